@@ -1,0 +1,390 @@
+.. ============================================================================
+.. interface.rst: ports, registers, resets and access rules of the slice
+.. ============================================================================
+
+=========================
+Wainscot-PDM Interface
+=========================
+
+1 Ports
+=======
+
+The slice has one clock, one asynchronous active-low reset, an APB4 slave
+for control, one input block port, one output block port and an interrupt.
+Every port is synchronous to ``clk_i``. ``S`` is the number of symbols per
+clock and per polarization (16 in the product build, 4 in the layout build)
+and ``T`` is the number of butterfly taps (11 and 7). Types are those of
+``wsc_pkg``.
+
+The ports are listed in the following table.
+
+=====================  =====  ============================  ==========================================
+Port                   Dir    Type                          Meaning
+=====================  =====  ============================  ==========================================
+``clk_i``              in     logic                         clock, 600 MHz
+``rst_ni``             in     logic                         reset, asserted low asynchronously,
+                                                            released synchronously to ``clk_i``
+``psel_i``             in     logic                         APB select
+``penable_i``          in     logic                         APB enable
+``pwrite_i``           in     logic                         APB write
+``paddr_i``            in     logic [11:0]                  APB byte address
+``pwdata_i``           in     logic [31:0]                  APB write data
+``pstrb_i``            in     logic [3:0]                   APB write byte strobes
+``pprot_i``            in     logic [2:0]                   APB protection, ignored
+``pready_o``           out    logic                         APB ready
+``prdata_o``           out    logic [31:0]                  APB read data
+``pslverr_o``          out    logic                         APB error response
+``in_valid_i``         in     logic                         input block present
+``in_sample_i``        in     sample_t [1:0][2S-1:0]        T/2 samples, [polarization][sample]
+``out_valid_o``        out    logic                         output block present
+``out_hard_o``         out    logic [1:0][S-1:0][5:0]       hard-decision bits per symbol
+``out_llr_o``          out    logic [1:0][S-1:0][5:0][4:0]  signed LLR per bit lane
+``out_pilot_o``        out    logic [1:0][S-1:0]            pilot symbol flag
+``out_frame_start_o``  out    logic                         block holds the first symbol of a frame
+``out_format_o``       out    format_e                      format of the block
+``irq_o``              out    logic                         interrupt, active high
+=====================  =====  ============================  ==========================================
+
+Polarization 0 is X (output 1 of the butterfly) and polarization 1 is Y.
+Sample and symbol 0 are the earliest in time. A ``sample_t`` holds 8-bit
+two's-complement I (``re``) and Q (``im``).
+
+2 Data ports
+============
+
+2.1 Input
+---------
+
+A block is accepted in every clock in which ``in_valid_i`` is high and the
+slice is out of hard and soft reset. The input has no ready, so the rate
+adapter upstream is free to insert gaps of any length and pattern. A gap
+moves no internal state that spans blocks: FIR history, oscillator phase,
+carrier-recovery history, frame position and adaptation all advance only
+on accepted blocks. Samples of a clock without ``in_valid_i`` are ignored.
+
+2.2 Output
+----------
+
+The output cannot be stalled. ``out_valid_o`` equals ``in_valid_i`` of
+exactly ``L`` clocks earlier, for every format, mode and gap pattern, where
+``L`` is given in the following table (section 1.3 of the
+microarchitecture gives the breakdown).
+
+======================  ===  ========
+Build                   S    L
+======================  ===  ========
+product                 16   28
+layout                  4    31
+======================  ===  ========
+
+The output of a block carries, per polarization and symbol, six bit lanes.
+Lane ``j`` of ``out_llr_o`` is the 5-bit two's-complement LLR of bit ``j``
+of the symbol's label, and bit ``j`` of ``out_hard_o`` is its hard
+decision. An LLR is positive when bit value 0 is the more likely. The lane
+order is given in the following table, where ``I`` bits come from the
+in-phase and ``Q`` bits from the quadrature dimension, and bit 0 of a
+dimension is its sign bit. Unused lanes are zero.
+
+========  ======  ======  ======  ======  ======  ======
+Format    lane 0  lane 1  lane 2  lane 3  lane 4  lane 5
+========  ======  ======  ======  ======  ======  ======
+QPSK      I0      Q0      0       0       0       0
+16-QAM    I0      I1      Q0      Q1      0       0
+64-QAM    I0      I1      I2      Q0      Q1      Q2
+========  ======  ======  ======  ======  ======  ======
+
+``out_frame_start_o`` marks the block that holds the first symbol of a frame
+of 2048 symbols, counted from the first block accepted after reset (section
+6). ``out_format_o`` is the format in which the block was demapped.
+``out_pilot_o`` is low in this release, because the pilot unit is not built.
+All output data is zero in clocks without ``out_valid_o``.
+
+3 APB4 slave
+============
+
+The slave has zero wait states. ``pready_o`` is high in every clock outside
+hard reset and low during it, so no transfer is accepted while the
+registers are in reset. Read data and ``pslverr_o`` are valid in the access
+phase. ``pprot_i`` is ignored.
+
+``pslverr_o`` is raised, and the access has no effect, for:
+
+* an address that is not mapped,
+* an address that is not a multiple of 4,
+* a write to a read-only register,
+* a write that would put a value outside the legal range into a field
+  (a format of 3, an adaptation gain shift outside 2 to 12, a half window
+  above 4).
+
+A read that fails returns zero. A write applies only the bytes whose strobe
+is high. Command bits act only when their byte is strobed. Reads of
+reserved bits and write-only bits return zero.
+
+4 Register map
+==============
+
+Every register is 32 bits wide. The map is given in the following table.
+Access types are RO (read-only), RW (read and write), W1C (write 1 to
+clear), CMD (write 1 to start, reads status) and CLR (any write clears).
+Registers marked shadowed are written by software into a shadow copy, which
+a commit (section 6) moves into the active copy that the data path uses.
+The active copy of a shadowed register at offset ``A`` is readable at
+``A + 0x100``.
+
+==========  ==============  ======  ========  =========================================
+Offset      Name            Access  Shadowed  Contents
+==========  ==============  ======  ========  =========================================
+0x000       ID              RO      no        block identifier
+0x004       BUILD           RO      no        build parameters
+0x008       CTRL            RW      no        resets and enables
+0x00C       STATUS          RO      no        live state
+0x010       COMMIT          CMD     no        commit request
+0x014       FRAME           RO      no        frame counter
+0x018       COEF_CMD        CMD     no        coefficient load and snapshot
+0x01C       EVENT           W1C     no        event flags
+0x020       EVENT_MASK      RW      no        interrupt mask
+0x024       AGC_GAIN        RO      no        AGC gains
+0x040       FORMAT          RW      yes       modulation format
+0x044       ADAPT           RW      yes       adaptation gain and leakage
+0x048       PATTERN         RW      yes       symbol selection for the gradient
+0x04C       BPS             RW      yes       carrier-recovery window
+0x050       LLR_SCALE       RW      yes       LLR scale per polarization
+0x054       RING_QPSK       RW      yes       QPSK ring power
+0x058       RING16_A        RW      yes       16-QAM ring powers 0 and 1
+0x05C       RING16_B        RW      yes       16-QAM ring power 2
+0x060       RING64_A        RW      yes       64-QAM ring powers 0 and 1
+0x064       RING64_B        RW      yes       64-QAM ring powers 2 and 3
+0x068       RING64_C        RW      yes       64-QAM ring powers 4 and 5
+0x06C       AGC             RW      yes       AGC loop
+0x070       LOS             RW      yes       loss-of-signal threshold
+0x074       GAP_LIMIT       RW      yes       gap length that raises fast loss
+0x078       LOS_TIME        RW      yes       loss-of-signal debounce and resume
+0x07C       FREQ_WORD       RW      yes       oscillator frequency word
+0x080       CNT_RSAT        CLR     no        blocks with saturated R
+0x084       CNT_XSAT        CLR     no        blocks with saturated X
+0x088       CNT_COMMIT      CLR     no        commits applied
+0x08C       CNT_LOAD        CLR     no        coefficient loads applied
+0x090       CNT_CANCEL      CLR     no        coefficient operations cancelled
+0x094       CNT_FLOSS       CLR     no        fast-loss rises
+0x098       CNT_LOS         CLR     no        loss-of-signal declarations
+0x09C       CNT_SEQ         CLR     no        sequencer transitions
+0x0A0       CNT_ACCSAT      CLR     no        updates with a saturated accumulator
+0x140-17C   (active copies) RO      no        active copies of 0x040 to 0x07C
+0x400-      COEF_STAGE      RW      no        staging coefficients, 4T words
+0x600-      COEF_SNAP       RO      no        snapshot coefficients, 4T words
+==========  ==============  ======  ========  =========================================
+
+5 Register fields
+=================
+
+The fields of every register are listed in the following table with their
+reset values. ``S`` and ``T`` are the build parameters.
+
+==============  =======  ============  ========================  ==================================================
+Register        Bits     Field         Reset                     Meaning
+==============  =======  ============  ========================  ==================================================
+ID              31:0     ID            0x5753_4350               constant
+BUILD           7:0      SYMBOLS       S                         symbols per clock
+BUILD           15:8     TAPS          T                         butterfly taps
+BUILD           23:16    LATENCY       L                         input to output latency in clocks
+BUILD           31:24    VERSION       0x01                      register map version
+CTRL            0        SOFT_RESET    0                         holds data path and sequencer in reset
+CTRL            1        ADAPT_EN      1                         coefficient adaptation enabled
+CTRL            2        AGC_EN        1                         AGC loop enabled
+CTRL            3        INIT_STAGED   0                         acquisition starts from the staged coefficients
+STATUS          0        FAST_LOSS     0                         fast-loss flag
+STATUS          1        LOS           0                         loss of signal declared
+STATUS          2        COMMIT_PEND   0                         a commit is pending
+STATUS          3        LOAD_PEND     0                         a coefficient load is pending
+STATUS          4        GAIN_RANGE    0                         active CMA gain outside the stable range
+STATUS          11:8     EPOCH         0                         coefficient epoch
+STATUS          15:12    SEQ_STATE     0                         sequencer state (``seq_state_e``)
+STATUS          17:16    FORMAT        1                         active format
+COMMIT          0        REQUEST       0                         write 1: request a commit; read: pending
+COMMIT          1        AT_FRAME      0                         0: next frame boundary, 1: target frame
+COMMIT          2        CANCEL        0                         write 1: cancel the pending commit; reads 0
+COMMIT          31:16    TARGET        0                         target frame number
+FRAME           15:0     NUMBER        0                         frame number of the next block
+FRAME           24:16    POSITION      0                         block position of the next block in its frame
+COEF_CMD        0        LOAD          0                         write 1: request a load; read: pending
+COEF_CMD        1        SNAPSHOT      0                         write 1: take a snapshot; reads 0
+COEF_CMD        11:8     SNAP_EPOCH    0                         epoch of the snapshot
+EVENT           10:0     FLAGS         0                         event flags (section 9)
+EVENT_MASK      10:0     MASK          0                         1 enables the flag onto ``irq_o``
+AGC_GAIN        11:0     GAIN_X        256                       AGC gain of X, unity 256
+AGC_GAIN        27:16    GAIN_Y        256                       AGC gain of Y, unity 256
+FORMAT          1:0      FORMAT        1                         0 QPSK, 1 16-QAM, 2 64-QAM
+ADAPT           3:0      MU_CMA        10                        CMA-QAM gain 2^-MU_CMA, 2 to 12
+ADAPT           12:8     LEAK          0                         leakage 2^-LEAK, 0 is none
+PATTERN         15:0     SLOT          S=16: 0xC840, S=4: 0x3210 four 4-bit slot indices, slot 0 in 3:0
+PATTERN         19:16    STEP          S=16: 1, S=4: 0           slot advance per block
+BPS             2:0      HALF          2                         window of 2*HALF+1 groups, 0 to 4
+LLR_SCALE       7:0      SCALE_X       32                        LLR scale of X
+LLR_SCALE       15:8     SCALE_Y       32                        LLR scale of Y
+RING_QPSK       15:0     P0            16384                     ring power, unity 16384
+RING16_A        15:0     P0            3277
+RING16_A        31:16    P1            16384
+RING16_B        15:0     P2            29491
+RING64_A        15:0     P0            780
+RING64_A        31:16    P1            4941
+RING64_B        15:0     P2            11703
+RING64_B        31:16    P3            20753
+RING64_C        15:0     P4            28867
+RING64_C        31:16    P5            38229
+AGC             15:0     TARGET        1024                      mean power of R per sample
+AGC             19:16    SHIFT         0                         loop gain 2^-SHIFT
+AGC             22:20    WINDOW        3                         window of 2^WINDOW blocks
+LOS             15:0     THRESH        64                        mean raw power per sample below which a block is low
+LOS             16       FAST_TWO      1                         fast loss after two low blocks instead of one
+GAP_LIMIT       15:0     CLOCKS        4096                      idle clocks that raise fast loss, 0 disables
+LOS_TIME        15:0     DEBOUNCE      256                       clocks of fast loss that declare LOS
+LOS_TIME        31:16    RESUME        64                        good blocks that end LOS
+FREQ_WORD       23:0     WORD          0                         signed phase step per sample, 2^24 per turn
+CNT_*           31:0     COUNT         0                         saturating count
+COEF_STAGE      11:0     RE            identity                  real part of a staging coefficient
+COEF_STAGE      27:16    IM            identity                  imaginary part
+COEF_SNAP       11:0     RE            0                         real part of a snapshot coefficient
+COEF_SNAP       27:16    IM            0                         imaginary part
+==============  =======  ============  ========================  ==================================================
+
+Coefficient word ``i`` of a window, at byte offset ``4i``, holds
+``M_pq[t]`` with ``i = (2p + q)T + t``, where ``p`` is the output
+polarization (row), ``q`` the input polarization (column) and ``t`` the
+tap. Coefficient fields are 12-bit two's complement with unity at 1024 and
+read back without sign extension. The identity has 1024 in the real part of
+the centre tap ``t = (T-1)/2`` of ``M_00`` and ``M_11`` and zero elsewhere.
+Word indices from ``4T`` up to the end of a window are unmapped. A staging
+value of -2048 is loaded as -2047.
+
+6 Frames and commits
+====================
+
+6.1 Frame counter
+-----------------
+
+A frame is 2048 symbols, ``2048/S`` blocks. The frame counter counts
+accepted blocks from the first block after reset, so that block starts
+frame 0. Every block whose position is 0 is a frame boundary, and the frame
+number advances by one, modulo 2^16, at every boundary after the first.
+FRAME reads the number and position that the next accepted block will
+have.
+
+6.2 Commit
+----------
+
+Writing COMMIT with REQUEST set makes a commit pending. With AT_FRAME clear
+it applies at the next frame boundary. With AT_FRAME set it applies at the
+first boundary whose frame number ``F`` satisfies
+``(F - TARGET) mod 2^16 < 2^15``, so a target that has already passed
+applies at the next boundary. A commit copies every shadowed register into
+its active copy at the end of the clock in which the boundary block is on
+the input port. The boundary block and every block after it carry the new
+format through the whole pipeline, so every unit changes format at exactly
+that block. The other active fields change for every unit in that same
+clock, so blocks already in flight see them in the units they have still to
+pass. A commit is never applied by a gap or by loss of signal alone: it
+waits for its boundary, however long the input is idle.
+
+7 Coefficient access
+====================
+
+Software writes coefficients into the staging window and sets
+COEF_CMD.LOAD. The load is pending from the next clock, and in that clock
+the adaptation accumulators take the whole staging set at once, the
+coefficient epoch advances, and gradients still in flight from blocks
+filtered with the old set are discarded. The new set filters the blocks
+that reach the butterfly from three clocks later. A load never waits for
+input data, so it completes during gaps and loss of signal as well.
+
+Setting COEF_CMD.SNAPSHOT copies the active coefficient bank of the
+butterfly, with its epoch, into the snapshot window at the end of the clock
+of the write. The snapshot always holds one coefficient set from one epoch.
+
+8 Resets
+========
+
+8.1 Hard reset
+--------------
+
+``rst_ni`` low puts every register, counter, flag, shadow and active copy,
+the staging window and the snapshot window to its reset value, empties the
+pipeline and holds ``pready_o`` and ``out_valid_o`` low. The accumulators
+and the active coefficient bank hold the identity. In the first clock after
+``rst_ni`` rises, an APB access completes normally and an input block is
+accepted as block 0 of frame 0.
+
+8.2 Soft reset
+--------------
+
+While CTRL.SOFT_RESET is set, the data path and the sequencer are held in
+reset and input blocks are ignored, so ``out_valid_o`` falls within ``L``
+clocks. The soft reset clears the pipeline valid bits, the FIR and carrier
+histories, the oscillator phase, the AGC gain (to unity), the loss-of-signal
+state, the frame counter, the accumulators and the active bank (to the
+identity) and the epoch. It keeps every register, shadow and active copy,
+the event flags, counters, staging and snapshot windows, and any pending
+commit or load, which take effect after the soft reset ends. The APB slave
+works normally throughout. The write that clears SOFT_RESET takes effect at
+the end of its access phase, so an input block in the next clock is
+accepted as block 0 of frame 0 and an APB access in that clock completes
+normally. A pending load is applied in that first clock.
+
+9 Events and interrupt
+======================
+
+Each event sets its flag in EVENT and advances its counter. The flags and
+counters are listed in the following table.
+
+====  ==============  =================  ==============================================
+Bit   Flag            Counter            Event
+====  ==============  =================  ==============================================
+0     RSAT            CNT_RSAT           an accepted block saturated a component of R
+1     XSAT            CNT_XSAT           a block saturated a component of X
+2     COMMIT          CNT_COMMIT         a commit was applied
+3     LOAD            CNT_LOAD           a coefficient load was applied
+4     CANCEL          CNT_CANCEL         a pending coefficient operation was cancelled
+5     FAST_LOSS       CNT_FLOSS          the fast-loss flag rose
+6     LOS_SET         CNT_LOS            loss of signal was declared
+7     LOS_CLEAR       (none)             loss of signal ended
+8     GAIN_RANGE      (none)             a commit made the active CMA gain leave the stable range
+9     SEQ             CNT_SEQ            the sequencer changed state
+10    ACC_SAT         CNT_ACCSAT         an update saturated an accumulator
+====  ==============  =================  ==============================================
+
+``irq_o`` is high while any flag is set whose mask bit is set. It is driven
+from registers, so it rises in the clock after the event.
+
+10 Accesses that meet
+=====================
+
+The outcome of every access that meets another on one register or resource
+is given in the following table. The clock of an APB write is its access
+phase.
+
+==================================================  ===========================================================
+Case                                                Outcome
+==================================================  ===========================================================
+shadow write while a commit is pending              the shadow takes the write, and the commit copies the
+                                                    shadow as it stands in the clock of the boundary
+shadow write in the clock of the commit             the commit copies the old shadow value, and the new value
+                                                    waits in the shadow for the next commit
+COMMIT request while a commit is pending            the new request replaces AT_FRAME and TARGET; one commit
+                                                    stays pending
+COMMIT with CANCEL set                              the pending commit is dropped, even with REQUEST set in the
+                                                    same write
+COMMIT request or cancel in the clock of a boundary the write takes effect from the next clock, so a commit that
+                                                    applies in that clock is applied, and a new request waits
+                                                    for the next boundary
+commit pending during a gap or loss of signal       stays pending until its boundary
+COEF_CMD.LOAD while a load is pending               one load stays pending
+staging write in the clock the load is applied      the load takes the old word, and the new word stays in the
+                                                    staging window
+load and another coefficient operation pending      the load is applied first, and every other pending
+                                                    operation derived from the old coefficients is cancelled
+snapshot during adaptation                          the snapshot is one set from one epoch
+SNAPSHOT and LOAD in the same write                 the snapshot takes the bank as it stands before the load
+write to a counter in the clock of its event        the counter reads 1 afterwards
+W1C of a flag in the clock of its event             the flag stays set
+read of a counter or flag in the clock of an event  returns the value before the event
+SOFT_RESET set while a load or commit is pending    the request stays pending and applies after the soft reset
+==================================================  ===========================================================

@@ -1,0 +1,351 @@
+.. ============================================================================
+.. microarchitecture.rst: units, arithmetic and timing of the slice
+.. ============================================================================
+
+=================================
+Wainscot-PDM Microarchitecture
+=================================
+
+1 Pipeline
+==========
+
+1.1 Data path
+-------------
+
+The slice is one pipeline on ``clk_i``. Every pipeline register advances in
+every clock, and a valid bit travels with each block, so an input gap is a
+bubble that moves down the pipeline and the latency is fixed. State that
+spans blocks advances only on valid blocks. The units on the data path, in
+order, are the ingress, the butterfly, the carrier recovery and the
+demapper. The blind error unit and the gradient engine close the
+adaptation loop from the butterfly output back to its coefficients. The
+control unit holds the registers, the frame counter, the commit logic and
+the sequencer.
+
+1.2 Clock numbering
+-------------------
+
+A value is said to be held at clock ``c`` when the register that holds it was
+written at the rising edge that starts clock ``c``. A block enters at clock
+``c`` when it is on the input port with ``in_valid_i`` high in clock ``c``.
+Every timing rule below is stated in these terms, and the bit-exact model
+follows them clock by clock.
+
+1.3 Latency
+-----------
+
+The following table gives the clock at which a block that entered at clock
+``c`` is held in each unit's output register. The look-ahead ``A`` of the
+carrier recovery is ``ceil(16/S)`` blocks (1 at ``S = 16``, 4 at
+``S = 4``).
+
+=========================  ====================  ======  =====
+Register                   Clock                 S = 16  S = 4
+=========================  ====================  ======  =====
+ingress input register     c + 1                 1       1
+ingress output (R)         c + 6                 6       6
+butterfly output (X)       c + 11                11      11
+carrier output (Z)         c + 11 + 12 + A       24      27
+slice output               c + 28 + A - 1        28      31
+=========================  ====================  ======  =====
+
+The measured latency is checked on every block by ``make test``.
+
+2 Arithmetic
+============
+
+Every quantity is an integer in two's complement. Two operators are used
+throughout.
+
+* ``rnd(v, k) = floor((v + 2^(k-1)) / 2^k)`` rounds half up, and
+  ``rnd(v, 0) = v``.
+* ``sat(v, n)`` clamps ``v`` to ``[-(2^(n-1)-1), 2^(n-1)-1]``. Saturation is
+  symmetric, so a saturated value can always be negated.
+
+Products of complex values are exact. A complex ``a`` times ``b`` is
+``(a.re*b.re - a.im*b.im, a.re*b.im + a.im*b.re)`` and ``conj(b)`` negates
+``b.im``. Constant tables use ``round()``, which rounds half away from zero.
+
+3 Ingress
+=========
+
+3.1 Derotation and gain
+-----------------------
+
+The oscillator phase ``PA`` is a 24-bit binary angle. A block that enters
+at clock ``c`` uses ``PA``, the gain ``G_p`` of each polarization and the
+active frequency word ``FW`` as held at clock ``c+1``. After that clock,
+``PA`` advances by ``2S*FW`` modulo 2^24. Sample ``n`` of the block has the
+phase ``theta_n = (PA + n*FW) mod 2^24`` and the phasor index
+``i_n = rnd(theta_n, 14) mod 1024``. The phasor tables hold
+``cos_tab[i] = round(2047*cos(2*pi*i/1024))`` and
+``sin_tab[i] = round(2047*sin(2*pi*i/1024))``.
+
+The complex scale of the sample is
+
+* ``C.re = rnd(G_p*cos_tab[i_n], 8)``,
+* ``C.im = rnd(-G_p*sin_tab[i_n], 8)``,
+
+and the output sample is ``R = (sat(rnd(P.re, 11), 8), sat(rnd(P.im, 11), 8))``
+with ``P = x*C``, where ``x`` is the input sample. A block in which any
+component of ``R`` saturated is an RSAT event.
+
+3.2 AGC
+-------
+
+The AGC of polarization ``p`` sums ``|R|^2 = R.re^2 + R.im^2`` over the
+``2S`` samples of each accepted block and over a window of ``2^WINDOW``
+accepted blocks. At the end of a window it takes the mean
+``P = floor(sum / (2S * 2^WINDOW))`` and the error ``E = TARGET - P``. The
+gain register ``GA`` is 20 bits, unsigned, with ``G = floor(GA / 256)``.
+The update is ``GA = min(max(GA + floor(E / 2^SHIFT), 0), 2^20 - 1)``.
+
+The window whose last block entered at clock ``c`` writes ``GA`` at the end
+of clock ``c + 10``, so blocks that enter from clock ``c + 10`` on use the new
+gain. The update is skipped when AGC_EN is clear or the fast-loss flag is
+held at clock ``c + 10``. Window membership is decided as blocks enter. The
+first block after reset and the boundary block of every commit start a new
+window, and a partial window before them is discarded. ``GA`` resets to
+65536 (unity).
+
+3.3 Loss-of-signal detector
+---------------------------
+
+A block is low when the sum of ``x.re^2 + x.im^2`` over both polarizations
+and all ``2S`` samples of each is below ``THRESH * 4S``. The detector is a
+state machine that processes the input port of clock ``c`` (valid and low)
+in clock ``c + 3``, so its flags after that step are held from clock
+``c + 4``. Each step, with ``v`` the valid bit and ``lo`` the low bit:
+
+1. ``idle = v ? 0 : min(idle + 1, 2^16 - 1)`` and
+   ``run = v ? (lo ? min(run + 1, 2) : 0) : run``.
+2. ``fire = (v and lo and run >= (FAST_TWO ? 2 : 1))`` or
+   ``(not v and CLOCKS != 0 and idle == CLOCKS)``, with the new ``idle``
+   and ``run``.
+3. Outside LOS: fast loss rises on ``fire`` and falls on ``v and not lo``.
+   The debounce count ``deb`` is then ``fast ? min(deb + 1, 2^16 - 1) : 0``
+   with the new fast-loss value, and LOS is declared when
+   ``deb >= DEBOUNCE`` while fast loss is held. Declaring LOS clears the
+   good-block count ``good``.
+4. In LOS: ``good = v ? (lo ? 0 : good + 1) : good``. When
+   ``good >= RESUME``, LOS and fast loss both fall and ``deb`` clears.
+
+A rise of fast loss is a FAST_LOSS event, a declaration a LOS_SET event and
+the end of LOS a LOS_CLEAR event. Fast loss and LOS freeze adaptation and
+the AGC, and LOS freezes the sequencer.
+
+4 Butterfly
+===========
+
+Output symbol ``k`` of polarization ``p`` is
+
+``X_p[k] = (sat(rnd(A.re, 8), 12), sat(rnd(A.im, 8), 12))`` with
+``A = sum over q in {0,1} and t in [0, T) of M_pq[t] * R_q[2k + 1 - t]``.
+
+``R_q[j]`` for ``j < 0`` is sample ``j + 2S`` of the previous accepted
+block, and zero before the first block after reset. The centre tap is
+``t = (T-1)/2``. A block in the ingress output register at clock ``c`` is
+filtered with the active bank held at clock ``c``. The active bank takes a
+whole coefficient set from the gradient engine in one clock together with
+its epoch, and the block carries that epoch. A block in which any component
+of ``X`` saturated is an XSAT event.
+
+5 Adaptation
+============
+
+5.1 Symbol selection
+--------------------
+
+The gradient engine keeps four slot indices ``s_i``. The block held in the
+butterfly output register at a clock uses symbols ``k_i = s_i mod S``. After
+each valid block ``s_i = (s_i + STEP) mod S``. A commit loads ``s_i`` from
+PATTERN at the end of its clock, as does reset.
+
+5.2 Blind error (CMA-QAM)
+-------------------------
+
+For each selected symbol ``X`` of polarization ``p``, with the block's format
+and the ring powers ``Phat_h`` of that format held at the block's butterfly
+output clock:
+
+1. ``P = X.re^2 + X.im^2``.
+2. ``d_h = Phat_h - P`` for every ring ``h`` of the format; ``h*`` is the ring
+   with the smallest ``|d_h|``, the lowest ``h`` on a tie.
+3. ``dP = sat(rnd(d_h*, 4), 12)``, with unity at 1024.
+4. ``e = (sat(rnd(dP*X.re, 10), 12), sat(rnd(dP*X.im, 10), 12))``.
+
+The 64-QAM rings group the nine radii of the square constellation into six
+classes, {2}, {10, 18}, {26, 34}, {50, 58}, {74} and {98} in units where the
+levels are odd integers, and each class power is the mean power of its
+points divided by 42.
+
+5.3 Gradient and update
+-----------------------
+
+For row ``p``, column ``q`` and tap ``t`` the gradient of a block is
+
+``Gr_pq[t] = sum over i of e_p[k_i] * conj(R_q[2k_i + 1 - t])``,
+
+with ``R`` as in section 4 for the same block. The accumulator ``acc_pq[t]``
+is a 26-bit complex value with unity at 2^24. The update, with the active
+gain shift ``m`` and leakage ``l`` held at the update clock, is
+
+``acc = sat(acc - leak(acc) + Gr * 2^(12 - m), 26)`` per component,
+
+where ``leak(a)`` is ``a / 2^l`` truncated toward zero, or zero when
+``l = 0``. An update in which any component saturated is an ACC_SAT event.
+The coefficient is ``M_pq[t] = sat(rnd(acc_pq[t], 14), 12)``.
+
+The increment of the block held in the butterfly output register at clock 0
+is written at the end of clock 9. It is written only if the block was
+valid, its epoch equals the accumulators' epoch at clock 9, no coefficient
+operation is applied in clock 9, ADAPT_EN is set, the sequencer is in a mode
+that adapts and neither fast loss nor LOS is held at clock 9. Accumulators
+written at the end of clock ``u`` filter the block held in the ingress
+output register at clock ``u + 3``, so the loop latency from the butterfly
+output register to the first block filtered with the update is 12 clocks.
+
+A committed gain shift ``m`` below 8 lies outside the measured stable range
+of the CMA-QAM loop and raises STATUS.GAIN_RANGE.
+
+5.4 Coefficient operations
+--------------------------
+
+A coefficient operation replaces every accumulator in one clock ``u`` and
+advances the epoch by one, modulo 16. At most one operation applies per
+clock, in the priority load, re-initialization, rotation. A request that
+is pending in a clock is applied in that clock, and when one applies every
+other pending re-initialization or rotation is cancelled, which is a CANCEL
+event. A load is never cancelled. The operations are:
+
+* load: ``acc = sat(stage, 12) * 2^14``, from the staging window as held at
+  clock ``u``;
+* re-initialization: row 0 is kept, ``acc_10[t] = -conj(acc_01[T-1-t])`` and
+  ``acc_11[t] = conj(acc_00[T-1-t])``;
+* rotation by a 10-bit binary angle ``a``: row 0 is multiplied by
+  ``(rc[a], rs[a])`` and row 1 by ``(rc[a], -rs[a])``, each product followed
+  by ``sat(rnd(., 15), 26)``, with ``rc[a] = round(32767*cos(2*pi*a/1024))``
+  and ``rs[a] = round(32767*sin(2*pi*a/1024))``.
+
+Reset and soft reset put the identity into the accumulators (``2^24`` at the
+real part of the centre tap of ``acc_00`` and ``acc_11``) and the active bank,
+and zero into the epoch.
+
+6 Carrier recovery
+==================
+
+6.1 Test phases
+---------------
+
+Each symbol of both polarizations is reduced to
+``Xq = (sat(rnd(X.re, 3), 8), sat(rnd(X.im, 3), 8))``. For test phase
+``i = 0..31``, with ``phi_i = (i - 16)*pi/64``,
+``bc_i = round(64*cos(phi_i))`` and ``bs_i = round(64*sin(phi_i))``, the
+rotated symbol is
+
+* ``Y_i.re = sat(rnd(Xq.re*bc_i + Xq.im*bs_i, 6), 8)``,
+* ``Y_i.im = sat(rnd(Xq.im*bc_i - Xq.re*bs_i, 6), 8)``.
+
+The distance of a symbol is ``D_i = DT_f(Y_i.re) + DT_f(Y_i.im)`` with the
+table ``DT_f(y) = min(255, round((y - l)^2))`` for the level ``l`` of format
+``f`` nearest to ``y``. The levels, in units of 1/16, are
+``16/sqrt(2)`` for QPSK, ``16*{1,3}/sqrt(10)`` for 16-QAM and
+``16*{1,3,5,7}/sqrt(42)`` for 64-QAM, each with both signs.
+
+6.2 Window and decision
+-----------------------
+
+A group is four consecutive symbols of one block, and its sum
+``GS_i`` adds ``D_i`` over the four symbols of both polarizations. The groups
+of all valid blocks, in order, form one sequence. The window of a group
+adds ``GS_i`` of the group itself, of the ``HALF`` groups before it in that
+sequence (zero where the sequence has none since reset) and of the ``HALF``
+groups after it, counting only groups of the blocks held in the butterfly
+output register in the ``A`` clocks after the group's own block, up to the
+first of those clocks with no valid block. ``HALF`` is the value held when
+the group's block is in the butterfly output register. The estimate
+``i_g`` is the test phase with the smallest window sum, the lowest ``i`` on
+a tie.
+
+6.3 Unwrapping and rotation
+---------------------------
+
+The unwrapper keeps the previous estimate ``i_p`` (reset 16) and a quadrant
+count ``q`` (reset 0, modulo 4), and steps once per valid group in order.
+With ``d = i_g - i_p``, ``q`` falls by one when ``d > 16`` and rises by one
+when ``d < -16``. The carrier phase is
+``Phi = (i_g - 16 + 32q) mod 128`` in units of ``pi/64``. Every symbol of
+the group is rotated at full precision:
+
+* ``Z.re = sat(rnd(X.re*rc7[Phi] + X.im*rs7[Phi], 11), 12)``,
+* ``Z.im = sat(rnd(X.im*rc7[Phi] - X.re*rs7[Phi], 11), 12)``,
+
+with ``rc7[j] = round(2047*cos(j*pi/64))`` and
+``rs7[j] = round(2047*sin(j*pi/64))``.
+
+6.4 Short estimate
+------------------
+
+For the decision-directed error unit the carrier recovery gives, for every
+valid block, the short estimate ``i_s``, the test phase with the smallest
+sum of ``GS_i`` over the block's own groups (lowest ``i`` on a tie), and
+for the four selected symbols of each polarization the nearest level index
+of each dimension of ``Y_i`` at every test phase. Both are held six clocks
+after the block's butterfly output clock.
+
+7 Demapper
+==========
+
+Each dimension ``y`` of ``Z`` is demapped against the levels ``n*A_f`` with
+``n`` odd and ``|n| < sqrt(M)``, where ``A_f`` is 91 for QPSK, 40 for 16-QAM
+and 20 for 64-QAM. The labels of a dimension are Gray codes with bit 0 the
+sign (1 for negative). For 16-QAM bit 1 is 1 on the inner levels. For 64-QAM
+the labels from ``-7A`` to ``7A`` are 100, 101, 111, 110, 010, 011, 001,
+000, written as bit 0, bit 1, bit 2.
+
+The max-log metric of bit ``b`` is
+
+``Lambda_b = (min over levels with b = 1 of (y - l)^2 - min over levels
+with b = 0 of (y - l)^2) / (4*A_f)``,
+
+which is an exact integer. The LLR is
+``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
+polarization held when the block is in the carrier output register, and
+the hard decision is 1 when ``Lambda_b < 0``.
+
+8 Control
+=========
+
+8.1 Sequencer
+-------------
+
+The sequencer leaves SEQ_IDLE in the first clock out of reset and soft
+reset. With CTRL.INIT_STAGED set it passes through SEQ_INIT, where it
+requests a load of the staging window and waits for it, and otherwise it
+goes straight to SEQ_BLIND, where CMA-QAM adapts. LOS freezes the state.
+Every change of state is a SEQ event.
+
+8.2 Unit boundaries
+-------------------
+
+The signals between units are listed in the following table. Each
+block-carrying signal travels with a valid bit.
+
+=====================  ===============  ===============  ==================================================
+Signal                 From             To               Contents
+=====================  ===============  ===============  ==================================================
+``in_tag``             control          ingress          format and frame start of the block on the port
+``r_*``                ingress          butterfly,       R block, tag
+                                        gradient
+``x_*``                butterfly        carrier, blind   X block, tag with epoch
+                                        error, gradient
+``sel_slot``           gradient         blind error,     slot indices of the block at the butterfly output
+                                        carrier
+``e_*``                blind error      gradient         errors of the selected symbols, epoch
+``coef``               gradient         butterfly        whole coefficient set, epoch, load strobe
+``coef_op``            control          gradient         pending load with staging set
+``z_*``                carrier          demapper         Z block, tag
+``cfg``                control          all              active configuration
+``fast_loss``, ``los`` ingress          control,         loss-of-signal flags
+                                        gradient
+=====================  ===============  ===============  ==================================================
