@@ -150,6 +150,46 @@ whole coefficient set from the gradient engine in one clock together with
 its epoch, and the block carries that epoch. A block in which any component
 of ``X`` saturated is an XSAT event.
 
+4.1 History and active bank
+---------------------------
+
+The history holds the last ``T - 2`` samples of each polarization of the
+last block that was valid in the ingress output register, and a gap leaves
+it unchanged. Hard and soft reset set it to zero, so the first block after
+either sees zero for every ``j < 0``.
+
+The active bank takes the set and its epoch at the end of every clock in
+which the gradient engine strobes a load, whether or not a block is
+present. A block in the ingress output register in that clock is still
+filtered with the previous set and carries the previous epoch. Hard and
+soft reset put the identity into the bank and zero into the epoch, and a
+soft reset in the same clock as a load takes precedence over the load. A
+coefficient of the active bank lies in ``[-2047, 2047]``, as every
+coefficient the gradient engine computes does, which keeps every product
+within 19 bits.
+
+XSAT is raised only for a valid block. The symbols, tag and epoch in the
+butterfly output register have no meaning in a clock without a valid
+block.
+
+4.2 Pipeline
+------------
+
+Every real product of a coefficient component and a sample component has
+its own register, and the sums are exact. The registers of a block held in
+the ingress output register at clock ``c`` are given in the following
+table.
+
+========  ==========  =========================================================
+Clock     Register    Contents
+========  ==========  =========================================================
+c + 1     product     the four real products of every complex product, 19 bits
+c + 2     pair sum    two complex products per symbol and component, 21 bits
+c + 3     quad sum    up to four pair sums, 23 bits
+c + 4     rounded     ``rnd(A, 8)`` of each component, 17 bits
+c + 5     output      ``X``, XSAT, tag and epoch, with the valid bit
+========  ==========  =========================================================
+
 5 Adaptation
 ============
 
@@ -158,8 +198,10 @@ of ``X`` saturated is an XSAT event.
 
 The gradient engine keeps four slot indices ``s_i``. The block held in the
 butterfly output register at a clock uses symbols ``k_i = s_i mod S``. After
-each valid block ``s_i = (s_i + STEP) mod S``. A commit loads ``s_i`` from
-PATTERN at the end of its clock, as does reset.
+each valid block ``s_i = (s_i + STEP) mod S``. In the clock after a commit,
+which is the first clock that holds the new active PATTERN, the slots are
+loaded from it instead of stepped. Reset loads them from the reset value of
+PATTERN.
 
 5.2 Blind error (CMA-QAM)
 -------------------------
@@ -346,6 +388,31 @@ Signal                 From             To               Contents
 ``coef_op``            control          gradient         pending load with staging set
 ``z_*``                carrier          demapper         Z block, tag
 ``cfg``                control          all              active configuration
-``fast_loss``, ``los`` ingress          control,         loss-of-signal flags
+``cfg_commit``         control          ingress,         high in the first clock that holds a newly
+                                        gradient         committed configuration
+``fast_loss``          ingress          control,         fast-loss flag
+                                        gradient
+``los``                ingress          control,         loss-of-signal flag
                                         gradient
 =====================  ===============  ===============  ==================================================
+
+9 Units to come
+===============
+
+The pilot unit, the decision-directed error unit, the false-lock search,
+the frequency estimator, the singularity check and the monitors are not
+built in this release. Two rules are fixed for them now, because the plan
+review showed failures without them.
+
+* Wrong data. Besides the pilot error rate, the pilot unit averages the
+  phase error of each polarization's pilots against the known symbol after
+  quadrant correction. It raises wrong-data when either mean exceeds a
+  programmable threshold below the smallest false-lock angle of the format
+  (about 28 degrees for 16-QAM), and the sequencer enters decision-directed
+  tracking only after this check has passed over a whole frame.
+* Duplicate polarization. When both outputs carry the same sync word, at
+  any pair of pilot positions, in a programmable number of consecutive
+  frames, the pilot unit reports a singularity, which requests the
+  re-initialization of section 5.4. This catches two rows that converged
+  on one polarization with different delays, which the centre-tap
+  determinant cannot see.

@@ -1,0 +1,281 @@
+// =============================================================================
+// wsc_butterfly.sv: 2x2 complex FIR butterfly with decimation
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_butterfly
+  import wsc_pkg::*;
+#(
+    parameter int unsigned S = SYMBOLS_PRODUCT,
+    parameter int unsigned T = TAPS_PRODUCT
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    input  logic                                       r_valid_i,
+    input  sample_t  [NUM_POL-1:0][    2*S-1:0]        r_sample_i,
+    input  blk_tag_t                                   r_tag_i,
+    input  coef_t    [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_i,
+    input  logic     [EPOCH_W-1:0]                     coef_epoch_i,
+    input  logic                                       coef_load_i,
+    output logic                                       x_valid_o,
+    output xsym_t    [NUM_POL-1:0][      S-1:0]        x_sym_o,
+    output xtag_t                                      x_tag_o,
+    output logic                                       xsat_o,
+    output coef_t    [NUM_POL-1:0][NUM_POL-1:0][T-1:0] active_coef_o,
+    output logic     [EPOCH_W-1:0]                     active_epoch_o
+);
+
+  // verilog_format: off
+  // Sizes and widths
+  localparam int unsigned HISTORY   = T - 2;
+  localparam int unsigned WINDOW    = HISTORY + 2 * S;
+  localparam int unsigned NUM_TERMS = NUM_POL * T;
+  localparam int unsigned PRODUCT_W = COEF_W + SAMPLE_W - 1;
+  localparam int unsigned SUM_W     = PRODUCT_W + 6;
+  localparam int unsigned ROUNDED_W = SUM_W - BF_SHIFT;
+
+  // Register stages
+  localparam int unsigned PRODUCT_STAGES = 1;
+  localparam int unsigned TREE_STAGES    = 3;
+  localparam int unsigned OUTPUT_STAGES  = 1;
+
+  // Symmetric output range
+  localparam logic signed [ROUNDED_W-1:0] X_MAX = ROUNDED_W'((1 << (X_W - 1)) - 1);
+  localparam logic signed [ROUNDED_W-1:0] X_MIN = -X_MAX;
+  // verilog_format: on
+
+  typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
+
+  coef_set_t active_coef;
+  logic [EPOCH_W-1:0] active_epoch;
+
+  sample_t [NUM_POL-1:0][HISTORY-1:0] history_d, history_q;
+  sample_t [NUM_POL-1:0][WINDOW-1:0] window;
+
+  logic [BUTTERFLY_LAT-1:0] valid_d, valid_q;
+  xtag_t [BUTTERFLY_LAT-1:0] tag_d, tag_q;
+
+  logic signed [ROUNDED_W-1:0] rounded_re[NUM_POL][S];
+  logic signed [ROUNDED_W-1:0] rounded_im[NUM_POL][S];
+  xsym_t [NUM_POL-1:0][S-1:0] x_sym_d, x_sym_q;
+  logic [NUM_POL-1:0][S-1:0] symbol_sat;
+  logic xsat_d, xsat_q;
+
+  // ===========================================================================
+  // Active bank
+  // ===========================================================================
+
+  wsc_bf_bank #(
+      .T(T)
+  ) u_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .load_i (coef_load_i),
+      .coef_i (coef_i),
+      .epoch_i(coef_epoch_i),
+      .coef_o (active_coef),
+      .epoch_o(active_epoch)
+  );
+
+  assign active_coef_o  = active_coef;
+  assign active_epoch_o = active_epoch;
+
+  // ===========================================================================
+  // Sample history
+  // ===========================================================================
+
+  always_comb begin
+    history_d = history_q;
+    if (clear_i) begin
+      history_d = '0;
+    end else if (r_valid_i) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        history_d[q] = r_sample_i[q][2*S-1-:HISTORY];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else begin
+      history_q <= history_d;
+    end
+  end
+
+  // Window position w holds sample w - HISTORY of the block
+  always_comb begin
+    for (int q = 0; q < NUM_POL; q++) begin
+      window[q] = {r_sample_i[q], history_q[q]};
+    end
+  end
+
+  // ===========================================================================
+  // Valid and tag pipeline
+  // ===========================================================================
+
+  always_comb begin
+    valid_d = {valid_q[BUTTERFLY_LAT-2:0], r_valid_i};
+    tag_d   = {tag_q[BUTTERFLY_LAT-2:0], xtag_t'{tag: r_tag_i, epoch: active_epoch}};
+    if (clear_i) begin
+      valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      tag_q   <= '0;
+    end else begin
+      valid_q <= valid_d;
+      tag_q   <= tag_d;
+    end
+  end
+
+  // ===========================================================================
+  // Products and adder trees
+  // ===========================================================================
+
+  for (genvar p = 0; p < NUM_POL; p++) begin : g_row
+    for (genvar k = 0; k < S; k++) begin : g_symbol
+      coef_t [NUM_TERMS-1:0] symbol_coef;
+      sample_t [NUM_TERMS-1:0] symbol_sample;
+      logic signed [PRODUCT_W-1:0] re_re[NUM_TERMS];
+      logic signed [PRODUCT_W-1:0] im_im[NUM_TERMS];
+      logic signed [PRODUCT_W-1:0] re_im[NUM_TERMS];
+      logic signed [PRODUCT_W-1:0] im_re[NUM_TERMS];
+
+      // Term q*T + t pairs M_pq[t] with R_q[2k + 1 - t]
+      always_comb begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int t = 0; t < T; t++) begin
+            symbol_coef[q*T+t]   = active_coef[p][q][t];
+            symbol_sample[q*T+t] = window[q][HISTORY+2*k+1-t];
+          end
+        end
+      end
+
+      wsc_bf_product #(
+          .NUM_TERMS(NUM_TERMS),
+          .PRODUCT_W(PRODUCT_W)
+      ) u_product (
+          .clk_i   (clk_i),
+          .coef_i  (symbol_coef),
+          .sample_i(symbol_sample),
+          .re_re_o (re_re),
+          .im_im_o (im_im),
+          .re_im_o (re_im),
+          .im_re_o (im_re)
+      );
+
+      wsc_bf_adder_tree #(
+          .NUM_TERMS(NUM_TERMS),
+          .PRODUCT_W(PRODUCT_W),
+          .SHIFT    (BF_SHIFT),
+          .SUM_W    (SUM_W),
+          .ROUNDED_W(ROUNDED_W)
+      ) u_adder_tree (
+          .clk_i       (clk_i),
+          .re_re_i     (re_re),
+          .im_im_i     (im_im),
+          .re_im_i     (re_im),
+          .im_re_i     (im_re),
+          .rounded_re_o(rounded_re[p][k]),
+          .rounded_im_o(rounded_im[p][k])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Saturation and output register
+  // ===========================================================================
+
+  function automatic logic signed [X_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
+    if (value > X_MAX) begin
+      return X_MAX[X_W-1:0];
+    end
+    if (value < X_MIN) begin
+      return X_MIN[X_W-1:0];
+    end
+    return value[X_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int k = 0; k < S; k++) begin
+        x_sym_d[p][k].re = saturate(rounded_re[p][k]);
+        x_sym_d[p][k].im = saturate(rounded_im[p][k]);
+        symbol_sat[p][k] = rounded_re[p][k] > X_MAX || rounded_re[p][k] < X_MIN
+                        || rounded_im[p][k] > X_MAX || rounded_im[p][k] < X_MIN;
+      end
+    end
+    xsat_d = valid_q[BUTTERFLY_LAT-2] && |symbol_sat;
+    if (clear_i) begin
+      xsat_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    x_sym_q <= x_sym_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xsat_q <= 1'b0;
+    end else begin
+      xsat_q <= xsat_d;
+    end
+  end
+
+  assign x_valid_o = valid_q[BUTTERFLY_LAT-1];
+  assign x_sym_o   = x_sym_q;
+  assign x_tag_o   = tag_q[BUTTERFLY_LAT-1];
+  assign xsat_o    = xsat_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  function automatic logic symbols_in_range(xsym_t [NUM_POL-1:0][S-1:0] symbols);
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int k = 0; k < S; k++) begin
+        if (symbols[p][k].re > X_W'(X_MAX) || symbols[p][k].re < X_W'(X_MIN)
+            || symbols[p][k].im > X_W'(X_MAX) || symbols[p][k].im < X_W'(X_MIN)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  `WSC_ASSERT_STATIC(s_taps, T % 2 == 1 && T >= 3 && T <= 16)
+  `WSC_ASSERT_STATIC(s_history, HISTORY <= 2 * S)
+  `WSC_ASSERT_STATIC(s_latency, BUTTERFLY_LAT == PRODUCT_STAGES + TREE_STAGES + OUTPUT_STAGES)
+
+  `WSC_ASSERT_KNOWN(a_r_valid_known, r_valid_i, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_clear_known, clear_i, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_x_valid_known, x_valid_o, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_xsat_known, xsat_o, clk_i, rst_ni)
+  `WSC_ASSERT(a_r_block_known, r_valid_i |-> !$isunknown({r_sample_i, r_tag_i}), clk_i, rst_ni)
+  `WSC_ASSERT(a_x_block_known, x_valid_o |-> !$isunknown({x_sym_o, x_tag_o}), clk_i, rst_ni)
+
+  `WSC_ASSERT(a_x_range, x_valid_o |-> symbols_in_range(x_sym_o), clk_i, rst_ni)
+  `WSC_ASSERT(a_xsat_with_block, xsat_o |-> x_valid_o, clk_i, rst_ni)
+
+  `WSC_ASSERT(a_latency_kept,
+              (r_valid_i && !clear_i) ##1 (!clear_i) [* BUTTERFLY_LAT - 1] |=> x_valid_o, clk_i,
+              rst_ni)
+  `WSC_ASSERT(a_latency_source, x_valid_o |-> $past(r_valid_i, BUTTERFLY_LAT), clk_i, rst_ni)
+  `WSC_ASSERT(a_latency_epoch, x_valid_o |-> x_tag_o.epoch == $past(active_epoch, BUTTERFLY_LAT),
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_clear_empties, clear_i |=> valid_q == '0 && !xsat_o && history_q == '0, clk_i,
+              rst_ni)
+
+  `WSC_COVER(c_xsat, xsat_o, clk_i, rst_ni)
+  `WSC_COVER(c_load_with_block, coef_load_i && r_valid_i, clk_i, rst_ni)
+  `WSC_COVER(c_gap, r_valid_i ##1 !r_valid_i ##1 r_valid_i, clk_i, rst_ni)
+
+endmodule
