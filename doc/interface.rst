@@ -169,7 +169,7 @@ Offset      Name            Access  Shadowed  Contents
 0x098       CNT_LOS         CLR     no        loss-of-signal declarations
 0x09C       CNT_SEQ         CLR     no        sequencer transitions
 0x0A0       CNT_ACCSAT      CLR     no        updates with a saturated accumulator
-0x140-17C   (active copies) RO      no        active copies of 0x040 to 0x07C
+0x140-17C   ACTIVE_*        RO      no        active copies of 0x040 to 0x07C
 0x400-      COEF_STAGE      RW      no        staging coefficients, 4T words
 0x600-      COEF_SNAP       RO      no        snapshot coefficients, 4T words
 ==========  ==============  ======  ========  =========================================
@@ -216,8 +216,8 @@ AGC_GAIN        27:16    GAIN_Y        256                       AGC gain of Y, 
 FORMAT          1:0      FORMAT        1                         0 QPSK, 1 16-QAM, 2 64-QAM
 ADAPT           3:0      MU_CMA        10                        CMA-QAM gain 2^-MU_CMA, 2 to 12
 ADAPT           12:8     LEAK          0                         leakage 2^-LEAK, 0 is none
-PATTERN         15:0     SLOT          S=16: 0xC840, S=4: 0x3210 four 4-bit slot indices, slot 0 in 3:0
-PATTERN         19:16    STEP          S=16: 1, S=4: 0           slot advance per block
+PATTERN         15:0     SLOT          0xC840 (S=4: 0x3210)      four 4-bit slot indices, slot 0 in 3:0
+PATTERN         19:16    STEP          1 (S=4: 0)                slot advance per block
 BPS             2:0      HALF          2                         window of 2*HALF+1 groups, 0 to 4
 LLR_SCALE       7:0      SCALE_X       32                        LLR scale of X
 LLR_SCALE       15:8     SCALE_Y       32                        LLR scale of Y
@@ -372,7 +372,7 @@ COMMIT request while a commit is pending            the new request replaces AT_
                                                     stays pending
 COMMIT with CANCEL set                              the pending commit is dropped, even with REQUEST set in the
                                                     same write
-COMMIT request or cancel in the clock of a boundary the write takes effect from the next clock, so a commit that
+COMMIT request or cancel in a boundary clock        the write takes effect from the next clock, so a commit that
                                                     applies in that clock is applied, and a new request waits
                                                     for the next boundary
 commit pending during a gap or loss of signal       stays pending until its boundary

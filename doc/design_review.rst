@@ -1,0 +1,116 @@
+.. ============================================================================
+.. design_review.rst: findings of the plan reviews and their coverage
+.. ============================================================================
+
+====================
+Design Review Record
+====================
+
+1 Findings
+==========
+
+The plan was reviewed twice before the design work, each time by readers
+who had no part in it and who worked concrete cases through it. The
+following table gives every finding that held, its severity, the change
+made, and the test or run that covers it. A finding whose test does not
+exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - Two coefficient operations meet. A rotation computed on the old
+       matrix is applied after another operation, a re-initialization in
+       the middle of a false-lock search mixes two matrices in the W_f
+       sums, and a determinant read across an operation returns zero.
+     - high
+     - Every operation advances a coefficient epoch, at most one applies
+       per clock with a load first, and the others pending are cancelled
+       and counted. A polarization swap is no coefficient operation. The
+       W_f sums, the singularity check and the determinant restart on a
+       new epoch.
+     - Gradient unit test of operations that meet. The top-level tests of
+       singularity during a false-lock search do not exist yet, because
+       those units are not built.
+   * - A swap or rotation lands about 17 blocks before its effect reaches
+       the pilots, so a part of a frame is judged against the wrong
+       sequence and trips wrong-data.
+     - medium
+     - The pilot unit exchanges its own lanes and state, and restarts
+       quadrant resolution and error counting on a new epoch.
+     - None yet, the pilot unit is not built.
+   * - A 30 dB drop of input power is hidden by the AGC, which raises its
+       gain while the decision-directed loop walks the taps on noise.
+     - high
+     - Loss of signal is detected on the raw input power before the gain.
+       Fast loss freezes adaptation and the AGC at once, and LOS follows
+       after a debounce.
+     - Top-level test ``los``.
+   * - A commit or coefficient load issued during a long outage never
+       completes, because boundaries advance only on valid blocks.
+     - medium
+     - Loads never wait for data. Commits wait for their frame boundary
+       by design, which the second review's first case requires.
+     - Top-level tests ``coef_load`` and ``commit_gap``.
+   * - An accumulator at full scale rounds to 2048 and wraps, a negation of
+       -2048 wraps, and a rotation leaves the range.
+     - medium
+     - Saturation is symmetric and applied after every rounding, negation
+       and rotation, with an assertion at each point.
+     - Gradient unit test of saturation followed by re-initialization and
+       rotation, with assertions on. The formal proof does not exist yet.
+   * - With the block update and a loop delay of about 17 blocks, gains
+       above about 0.09 per block diverge.
+     - medium
+     - The specification states the stable gain range, the reset value
+       lies inside it, and a status bit flags a committed gain outside it.
+     - Top-level test ``gain_range``.
+   * - A format change at the next frame boundary cannot be matched by the
+       far end, because frames carry no identity.
+     - medium
+     - A commit may name a target frame number. The pilots that carry the
+       number are not built yet, so the frame counter counts from reset.
+     - Top-level test ``commit_boundary`` for the local side. The test with
+       a transmitter that switches at its own frame number needs the pilot
+       unit.
+   * - The layout build is near 300,000 cells, far past the size at which
+       a block would be laid out in parts.
+     - medium
+     - None. The layout build is fixed at 4 symbols per clock and 7 taps,
+       and the layout tools take blocks of that size.
+     - ``make synth`` and ``make pnr``, not run yet.
+   * - The plain fourth-power frequency estimate needs about 45,000
+       symbols on 16-QAM, which overruns the acquisition budget.
+     - medium
+     - QPSK partitioning with per-ring normalization, running from reset
+       beside CMA, and fine tracking from the carrier phase.
+     - None yet, the frequency estimator is not built.
+   * - An input gap of L clocks, or a short LOS, makes a commit scheduled
+       for a later frame take effect at once, so the slice demaps the old
+       format as the new one.
+     - high
+     - Commits are never completed by idle time or LOS. They wait for the
+       boundary they name, and a target that passed applies at the next
+       boundary.
+     - Top-level test ``commit_gap``.
+   * - Corner pilots judged by quadrant cannot reveal a DPC false lock of
+       about 28 degrees, so tracking holds a state in which most symbols
+       are wrong.
+     - high
+     - The pilot unit will average the pilot phase error of each
+       polarization after quadrant correction and raise wrong-data above
+       a threshold well below the smallest false-lock angle, and the
+       sequencer will require this check before tracking.
+     - None yet, the pilot unit is not built.
+   * - Both rows converge on one polarization with different delays, so
+       the centre-tap determinant looks orthogonal and no
+       re-initialization follows.
+     - high
+     - When both outputs show the same sync word repeatedly, at any pair
+       of positions, the pilot unit will report a singularity, which
+       requests the re-initialization.
+     - None yet, the pilot unit and the singularity check are not built.
