@@ -1,0 +1,505 @@
+// =============================================================================
+// wsc_apb_regs.sv: APB decode, register file and shadow copies
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_apb_regs
+  import wsc_pkg::*;
+#(
+    parameter  int unsigned S              = SYMBOLS_PRODUCT,
+    parameter  int unsigned T              = TAPS_PRODUCT,
+    localparam int unsigned NUM_COUNTERS   = (32'(REG_CNT_ACCSAT) - 32'(REG_CNT_RSAT)) / 4 + 1,
+    localparam int unsigned WINDOW_INDEX_W = 7
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [APB_STRB_W-1:0] pstrb_i,
+    output logic                  pready_o,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o,
+
+    // CTRL
+    output logic soft_reset_o,
+    output logic adapt_en_o,
+    output logic agc_en_o,
+    output logic init_staged_o,
+
+    // Shadow and active configuration
+    input  logic                     commit_apply_i,
+    output format_e                  shadow_format_o,
+    output logic    [MU_SHIFT_W-1:0] shadow_mu_cma_o,
+    output cfg_t                     active_cfg_o,
+
+    // COMMIT
+    output logic                   commit_request_o,
+    output logic                   commit_cancel_o,
+    output logic                   commit_at_frame_o,
+    output logic [FRAME_NUM_W-1:0] commit_target_o,
+    input  logic                   commit_pending_i,
+    input  logic                   commit_at_frame_i,
+    input  logic [FRAME_NUM_W-1:0] commit_target_i,
+
+    // FRAME
+    input logic [FRAME_NUM_W-1:0] frame_number_i,
+    input logic [FRAME_POS_W-1:0] frame_position_i,
+
+    // Coefficient command and windows
+    output logic                      load_write_o,
+    output logic                      snapshot_write_o,
+    output logic                      stage_write_o,
+    output logic [WINDOW_INDEX_W-1:0] coef_index_o,
+    output logic [    APB_DATA_W-1:0] write_data_o,
+    output logic [    APB_STRB_W-1:0] write_strobe_o,
+    input  logic [    APB_DATA_W-1:0] stage_word_i,
+    input  logic [    APB_DATA_W-1:0] snap_word_i,
+    input  logic                      load_pending_i,
+    input  logic [       EPOCH_W-1:0] snap_epoch_i,
+
+    // Events and counters
+    output logic                                 mask_write_o,
+    output logic [     EVENT_W-1:0]              event_clear_o,
+    output logic [NUM_COUNTERS-1:0]              counter_clear_o,
+    input  logic [     EVENT_W-1:0]              event_flags_i,
+    input  logic [     EVENT_W-1:0]              event_mask_i,
+    input  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] counters_i,
+
+    // Status
+    input logic                                 fast_loss_i,
+    input logic                                 los_i,
+    input seq_state_e                           seq_state_i,
+    input logic       [EPOCH_W-1:0]             active_epoch_i,
+    input logic       [NUM_POL-1:0][GAIN_W-1:0] agc_gain_i
+);
+
+  // ===========================================================================
+  // Register layout
+  // ===========================================================================
+
+  localparam int unsigned NUM_SHADOW = (32'(REG_FREQ_WORD) - 32'(REG_FORMAT)) / 4 + 1;
+  localparam int unsigned COEF_WORDS = NUM_POL * NUM_POL * T;
+  localparam int unsigned LATENCY = slice_lat(S);
+
+  localparam logic [APB_ADDR_W-1:0] REG_ACTIVE = REG_FORMAT + ACTIVE_OFFSET;
+
+  // Shadow word indices
+  localparam int unsigned W_FORMAT = (32'(REG_FORMAT) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_ADAPT = (32'(REG_ADAPT) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_PATTERN = (32'(REG_PATTERN) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_BPS = (32'(REG_BPS) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_LLR_SCALE = (32'(REG_LLR_SCALE) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_RING_QPSK = (32'(REG_RING_QPSK) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_RING16_A = (32'(REG_RING16_A) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_RING16_B = (32'(REG_RING16_B) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_RING64_A = (32'(REG_RING64_A) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_RING64_B = (32'(REG_RING64_B) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_RING64_C = (32'(REG_RING64_C) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_AGC = (32'(REG_AGC) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_LOS = (32'(REG_LOS) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_GAP_LIMIT = (32'(REG_GAP_LIMIT) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_LOS_TIME = (32'(REG_LOS_TIME) - 32'(REG_FORMAT)) / 4;
+  localparam int unsigned W_FREQ_WORD = (32'(REG_FREQ_WORD) - 32'(REG_FORMAT)) / 4;
+
+  // CTRL fields
+  localparam int unsigned CTRL_SOFT_RESET = 0;
+  localparam int unsigned CTRL_ADAPT_EN = 1;
+  localparam int unsigned CTRL_AGC_EN = 2;
+  localparam int unsigned CTRL_INIT_STAGED = 3;
+  localparam int unsigned CTRL_W = 4;
+  localparam logic [CTRL_W-1:0] CTRL_RESET = 4'b0110;
+
+  // STATUS fields
+  localparam int unsigned STATUS_FAST_LOSS = 0;
+  localparam int unsigned STATUS_LOS = 1;
+  localparam int unsigned STATUS_COMMIT_PEND = 2;
+  localparam int unsigned STATUS_LOAD_PEND = 3;
+  localparam int unsigned STATUS_GAIN_RANGE = 4;
+  localparam int unsigned STATUS_EPOCH = 8;
+  localparam int unsigned STATUS_SEQ_STATE = 12;
+  localparam int unsigned STATUS_FORMAT = 16;
+
+  // COMMIT, FRAME, COEF_CMD and AGC_GAIN fields
+  localparam int unsigned COMMIT_REQUEST = 0;
+  localparam int unsigned COMMIT_AT_FRAME = 1;
+  localparam int unsigned COMMIT_CANCEL = 2;
+  localparam int unsigned COMMIT_TARGET = 16;
+  localparam int unsigned FRAME_NUMBER = 0;
+  localparam int unsigned FRAME_POSITION = 16;
+  localparam int unsigned COEF_CMD_LOAD = 0;
+  localparam int unsigned COEF_CMD_SNAPSHOT = 1;
+  localparam int unsigned COEF_CMD_SNAP_EPOCH = 8;
+  localparam int unsigned AGC_GAIN_X = 0;
+  localparam int unsigned AGC_GAIN_Y = 16;
+
+  // PATTERN reset spreads the four slots evenly over the block
+  localparam logic [3:0] SLOT_STEP_RESET = (S > NUM_SELECTED) ? 4'd1 : 4'd0;
+  localparam logic [15:0] SLOT_RESET = {
+    4'(3 * S / NUM_SELECTED), 4'(2 * S / NUM_SELECTED), 4'(S / NUM_SELECTED), 4'd0
+  };
+
+  typedef logic [NUM_SHADOW-1:0][APB_DATA_W-1:0] shadow_words_t;
+
+  function automatic logic [APB_DATA_W-1:0] shadow_mask(int unsigned index);
+    unique case (index)
+      W_FORMAT:    return 32'h0000_0003;
+      W_ADAPT:     return 32'h0000_1F0F;
+      W_PATTERN:   return 32'h000F_FFFF;
+      W_BPS:       return 32'h0000_0007;
+      W_LLR_SCALE: return 32'h0000_FFFF;
+      W_RING_QPSK: return 32'h0000_FFFF;
+      W_RING16_A:  return 32'hFFFF_FFFF;
+      W_RING16_B:  return 32'h0000_FFFF;
+      W_RING64_A:  return 32'hFFFF_FFFF;
+      W_RING64_B:  return 32'hFFFF_FFFF;
+      W_RING64_C:  return 32'hFFFF_FFFF;
+      W_AGC:       return 32'h007F_FFFF;
+      W_LOS:       return 32'h0001_FFFF;
+      W_GAP_LIMIT: return 32'h0000_FFFF;
+      W_LOS_TIME:  return 32'hFFFF_FFFF;
+      W_FREQ_WORD: return 32'h00FF_FFFF;
+      default:     return '0;
+    endcase
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] shadow_reset(int unsigned index);
+    unique case (index)
+      W_FORMAT:    return 32'h0000_0001;
+      W_ADAPT:     return 32'h0000_000A;
+      W_PATTERN:   return {12'h000, SLOT_STEP_RESET, SLOT_RESET};
+      W_BPS:       return 32'h0000_0002;
+      W_LLR_SCALE: return 32'h0000_2020;
+      W_RING_QPSK: return 32'h0000_4000;
+      W_RING16_A:  return 32'h4000_0CCD;
+      W_RING16_B:  return 32'h0000_7333;
+      W_RING64_A:  return 32'h134D_030C;
+      W_RING64_B:  return 32'h5111_2DB7;
+      W_RING64_C:  return 32'h9555_70C3;
+      W_AGC:       return 32'h0030_0400;
+      W_LOS:       return 32'h0001_0040;
+      W_GAP_LIMIT: return 32'h0000_1000;
+      W_LOS_TIME:  return 32'h0040_0100;
+      W_FREQ_WORD: return 32'h0000_0000;
+      default:     return '0;
+    endcase
+  endfunction
+
+  function automatic shadow_words_t shadow_reset_words();
+    shadow_words_t words;
+    for (int unsigned i = 0; i < NUM_SHADOW; i++) begin
+      words[i] = shadow_reset(i);
+    end
+    return words;
+  endfunction
+
+  function automatic cfg_t unpack_cfg(shadow_words_t words);
+    cfg_t cfg;
+    cfg.format        = format_e'(words[W_FORMAT][1:0]);
+    cfg.mu_cma        = words[W_ADAPT][3:0];
+    cfg.leak          = words[W_ADAPT][12:8];
+    cfg.slot          = words[W_PATTERN][15:0];
+    cfg.slot_step     = words[W_PATTERN][19:16];
+    cfg.bps_half      = words[W_BPS][2:0];
+    cfg.llr_scale[0]  = words[W_LLR_SCALE][7:0];
+    cfg.llr_scale[1]  = words[W_LLR_SCALE][15:8];
+    cfg.ring_power[0] = words[W_RING_QPSK][15:0];
+    cfg.ring_power[1] = words[W_RING16_A][15:0];
+    cfg.ring_power[2] = words[W_RING16_A][31:16];
+    cfg.ring_power[3] = words[W_RING16_B][15:0];
+    cfg.ring_power[4] = words[W_RING64_A][15:0];
+    cfg.ring_power[5] = words[W_RING64_A][31:16];
+    cfg.ring_power[6] = words[W_RING64_B][15:0];
+    cfg.ring_power[7] = words[W_RING64_B][31:16];
+    cfg.ring_power[8] = words[W_RING64_C][15:0];
+    cfg.ring_power[9] = words[W_RING64_C][31:16];
+    cfg.agc_target    = words[W_AGC][15:0];
+    cfg.agc_shift     = words[W_AGC][19:16];
+    cfg.agc_window    = words[W_AGC][22:20];
+    cfg.los_thresh    = words[W_LOS][15:0];
+    cfg.fast_two      = words[W_LOS][16];
+    cfg.gap_limit     = words[W_GAP_LIMIT][15:0];
+    cfg.los_debounce  = words[W_LOS_TIME][15:0];
+    cfg.resume_blocks = words[W_LOS_TIME][31:16];
+    cfg.freq_word     = words[W_FREQ_WORD][23:0];
+    return cfg;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] merge_bytes(
+      logic [APB_DATA_W-1:0] old_word, logic [APB_DATA_W-1:0] data, logic [APB_STRB_W-1:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    merged = old_word;
+    for (int unsigned b = 0; b < APB_STRB_W; b++) begin
+      if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+
+  logic                      access;
+  logic                      aligned;
+  logic                      shadow_hit;
+  logic                      active_hit;
+  logic                      counter_hit;
+  logic                      stage_hit;
+  logic                      snap_hit;
+  logic [               3:0] shadow_index;
+  logic [               4:0] counter_index;
+  logic [WINDOW_INDEX_W-1:0] window_index;
+  logic                      mapped;
+  logic                      read_only;
+  logic                      range_error;
+  logic                      error;
+  logic                      write_ok;
+  logic [    APB_DATA_W-1:0] read_word;
+  logic [    APB_DATA_W-1:0] shadow_written;
+  logic [    APB_DATA_W-1:0] shadow_merged;
+
+  assign access = psel_i & penable_i;
+  assign aligned = (paddr_i[1:0] == 2'b00);
+  assign shadow_index = paddr_i[5:2];
+  assign counter_index = paddr_i[6:2];
+  assign window_index = paddr_i[8:2];
+
+  assign shadow_hit = (paddr_i[APB_ADDR_W-1:6] == REG_FORMAT[APB_ADDR_W-1:6]);
+  assign active_hit = (paddr_i[APB_ADDR_W-1:6] == REG_ACTIVE[APB_ADDR_W-1:6]);
+  assign counter_hit   = (paddr_i[APB_ADDR_W-1:7] == REG_CNT_RSAT[APB_ADDR_W-1:7])
+                       && (32'(counter_index) < NUM_COUNTERS);
+  assign stage_hit     = (paddr_i[APB_ADDR_W-1:9] == REG_COEF_STAGE[APB_ADDR_W-1:9])
+                       && (32'(window_index) < COEF_WORDS);
+  assign snap_hit      = (paddr_i[APB_ADDR_W-1:9] == REG_COEF_SNAP[APB_ADDR_W-1:9])
+                       && (32'(window_index) < COEF_WORDS);
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  logic          [CTRL_W-1:0] ctrl_d;
+  logic          [CTRL_W-1:0] ctrl_q;
+  shadow_words_t              shadow_d;
+  shadow_words_t              shadow_q;
+  shadow_words_t              active_d;
+  shadow_words_t              active_q;
+
+  assign shadow_written = merge_bytes(shadow_q[shadow_index], pwdata_i, pstrb_i);
+  assign shadow_merged  = shadow_written & shadow_mask(32'(shadow_index));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q   <= CTRL_RESET;
+      shadow_q <= shadow_reset_words();
+      active_q <= shadow_reset_words();
+    end else begin
+      ctrl_q   <= ctrl_d;
+      shadow_q <= shadow_d;
+      active_q <= active_d;
+    end
+  end
+
+  // ===========================================================================
+  // Read mux and access checks
+  // ===========================================================================
+
+  always_comb begin
+    mapped      = 1'b1;
+    read_only   = 1'b0;
+    range_error = 1'b0;
+    read_word   = '0;
+
+    if (shadow_hit) begin
+      read_word = shadow_q[shadow_index];
+      unique case (32'(shadow_index))
+        W_FORMAT: range_error = (shadow_merged[1:0] == 2'd3);
+        W_ADAPT:
+        range_error = (32'(shadow_merged[3:0]) < MU_SHIFT_MIN)
+                    || (32'(shadow_merged[3:0]) > MU_SHIFT_MAX);
+        W_BPS: range_error = (32'(shadow_merged[2:0]) > BPS_HALF_MAX);
+        default: range_error = 1'b0;
+      endcase
+    end else if (active_hit) begin
+      read_word = active_q[shadow_index];
+      read_only = 1'b1;
+    end else if (counter_hit) begin
+      read_word = counters_i[counter_index];
+    end else if (stage_hit) begin
+      read_word = stage_word_i;
+    end else if (snap_hit) begin
+      read_word = snap_word_i;
+      read_only = 1'b1;
+    end else begin
+      unique case (paddr_i)
+        REG_ID: begin
+          read_word = ID_VALUE;
+          read_only = 1'b1;
+        end
+        REG_BUILD: begin
+          read_word = {VERSION, 8'(LATENCY), 8'(T), 8'(S)};
+          read_only = 1'b1;
+        end
+        REG_CTRL: begin
+          read_word[CTRL_W-1:0] = ctrl_q;
+        end
+        REG_STATUS: begin
+          read_word[STATUS_FAST_LOSS] = fast_loss_i;
+          read_word[STATUS_LOS] = los_i;
+          read_word[STATUS_COMMIT_PEND] = commit_pending_i;
+          read_word[STATUS_LOAD_PEND] = load_pending_i;
+          read_word[STATUS_GAIN_RANGE] = (32'(active_cfg_o.mu_cma) < CMA_MU_SHIFT_STABLE_MIN);
+          read_word[STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
+          read_word[STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
+          read_word[STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
+          read_only = 1'b1;
+        end
+        REG_COMMIT: begin
+          read_word[COMMIT_REQUEST]             = commit_pending_i;
+          read_word[COMMIT_AT_FRAME]            = commit_at_frame_i;
+          read_word[COMMIT_TARGET+:FRAME_NUM_W] = commit_target_i;
+        end
+        REG_FRAME: begin
+          read_word[FRAME_NUMBER+:FRAME_NUM_W]   = frame_number_i;
+          read_word[FRAME_POSITION+:FRAME_POS_W] = frame_position_i;
+          read_only                              = 1'b1;
+        end
+        REG_COEF_CMD: begin
+          read_word[COEF_CMD_LOAD]                = load_pending_i;
+          read_word[COEF_CMD_SNAP_EPOCH+:EPOCH_W] = snap_epoch_i;
+        end
+        REG_EVENT: begin
+          read_word[EVENT_W-1:0] = event_flags_i;
+        end
+        REG_EVENT_MASK: begin
+          read_word[EVENT_W-1:0] = event_mask_i;
+        end
+        REG_AGC_GAIN: begin
+          read_word[AGC_GAIN_X+:GAIN_W] = agc_gain_i[0];
+          read_word[AGC_GAIN_Y+:GAIN_W] = agc_gain_i[1];
+          read_only                     = 1'b1;
+        end
+        default: begin
+          mapped = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  assign error     = !aligned || !mapped || (pwrite_i && (read_only || range_error));
+  assign write_ok  = access && pwrite_i && !error;
+
+  assign pready_o  = rst_ni;
+  assign pslverr_o = access && error;
+  assign prdata_o  = (access && !pwrite_i && !error) ? read_word : '0;
+
+  // ===========================================================================
+  // Register writes
+  // ===========================================================================
+
+  always_comb begin
+    ctrl_d   = ctrl_q;
+    shadow_d = shadow_q;
+    active_d = active_q;
+
+    if (write_ok && (paddr_i == REG_CTRL) && pstrb_i[0]) begin
+      ctrl_d = pwdata_i[CTRL_W-1:0];
+    end
+
+    // The commit copies the shadows as held in this clock, so a write in the
+    // same clock waits for the next commit.
+    if (commit_apply_i) begin
+      active_d = shadow_q;
+    end
+    if (write_ok && shadow_hit) begin
+      shadow_d[shadow_index] = shadow_merged;
+    end
+  end
+
+  assign soft_reset_o    = ctrl_q[CTRL_SOFT_RESET];
+  assign adapt_en_o      = ctrl_q[CTRL_ADAPT_EN];
+  assign agc_en_o        = ctrl_q[CTRL_AGC_EN];
+  assign init_staged_o   = ctrl_q[CTRL_INIT_STAGED];
+
+  assign shadow_format_o = format_e'(shadow_q[W_FORMAT][1:0]);
+  assign shadow_mu_cma_o = shadow_q[W_ADAPT][3:0];
+  assign active_cfg_o    = unpack_cfg(active_q);
+
+  // ===========================================================================
+  // Commands and write strobes to the other blocks
+  // ===========================================================================
+
+  logic commit_write;
+  logic coef_cmd_write;
+
+  assign commit_write = write_ok && (paddr_i == REG_COMMIT) && pstrb_i[0];
+  assign commit_request_o = commit_write && pwdata_i[COMMIT_REQUEST];
+  assign commit_cancel_o = commit_write && pwdata_i[COMMIT_CANCEL];
+  assign commit_at_frame_o = pwdata_i[COMMIT_AT_FRAME];
+  assign commit_target_o = {
+    pstrb_i[3] ? pwdata_i[COMMIT_TARGET+8+:8] : commit_target_i[15:8],
+    pstrb_i[2] ? pwdata_i[COMMIT_TARGET+:8] : commit_target_i[7:0]
+  };
+
+  assign coef_cmd_write = write_ok && (paddr_i == REG_COEF_CMD) && pstrb_i[0];
+  assign load_write_o = coef_cmd_write && pwdata_i[COEF_CMD_LOAD];
+  assign snapshot_write_o = coef_cmd_write && pwdata_i[COEF_CMD_SNAPSHOT];
+
+  assign stage_write_o = write_ok && stage_hit;
+  assign coef_index_o = window_index;
+  assign write_data_o = pwdata_i;
+  assign write_strobe_o = pstrb_i;
+
+  assign mask_write_o = write_ok && (paddr_i == REG_EVENT_MASK);
+  always_comb begin
+    event_clear_o = '0;
+    for (int unsigned b = 0; b < EVENT_W; b++) begin
+      event_clear_o[b] = write_ok && (paddr_i == REG_EVENT) && pstrb_i[b/8] && pwdata_i[b];
+    end
+  end
+
+  // Any write clears a counter, whatever its data and strobes
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
+      counter_clear_o[k] = write_ok && counter_hit && (32'(counter_index) == k);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(window_fits_check, COEF_WORDS <= 2 ** WINDOW_INDEX_W)
+  `WSC_ASSERT_STATIC(build_fields_check, (S < 256) && (T < 256) && (LATENCY < 256))
+  `WSC_ASSERT_STATIC(shadow_block_check, NUM_SHADOW == 16)
+
+  `WSC_ASSERT_ALWAYS(pready_known_a, !$isunknown(pready_o), clk_i)
+  `WSC_ASSERT_KNOWN(psel_known_a, psel_i, clk_i, rst_ni)
+  `WSC_ASSERT(access_known_a, psel_i && penable_i |-> !$isunknown({pwrite_i, paddr_i}), clk_i,
+              rst_ni)
+
+  // APB4 phases: every access phase follows a setup phase, every setup phase
+  // is followed by an access phase, and the request holds across both.
+  `WSC_ASSERT(apb_access_after_setup_a, psel_i && penable_i |-> $past(psel_i && !penable_i), clk_i,
+              rst_ni)
+  `WSC_ASSERT(apb_setup_to_access_a, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
+  `WSC_ASSERT(apb_stable_a, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
+                            && (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))), clk_i,
+              rst_ni)
+
+  `WSC_ASSERT(pslverr_in_access_a, pslverr_o |-> access, clk_i, rst_ni)
+  `WSC_ASSERT(read_data_in_read_a, (prdata_o != '0) |-> access && !pwrite_i, clk_i, rst_ni)
+
+  // Range-checked fields never hold an illegal value
+  `WSC_ASSERT(shadow_format_legal_a, shadow_q[W_FORMAT][1:0] != 2'd3, clk_i, rst_ni)
+  `WSC_ASSERT(
+      shadow_mu_legal_a,
+      (32'(shadow_q[W_ADAPT][3:0]) >= MU_SHIFT_MIN) && (32'(shadow_q[W_ADAPT][3:0]) <= MU_SHIFT_MAX),
+      clk_i, rst_ni)
+  `WSC_ASSERT(shadow_half_legal_a, 32'(shadow_q[W_BPS][2:0]) <= BPS_HALF_MAX, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,171 @@
+// =============================================================================
+// wsc_commit.sv: frame counter, block tags and pending commit
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_commit
+  import wsc_pkg::*;
+#(
+    parameter int unsigned S = SYMBOLS_PRODUCT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic soft_reset_i,
+
+    // Input port
+    input  logic     in_valid_i,
+    output logic     in_accept_o,
+    output blk_tag_t in_tag_o,
+
+    // Commit request from COMMIT
+    input logic                   commit_request_i,
+    input logic                   commit_cancel_i,
+    input logic                   commit_at_frame_i,
+    input logic [FRAME_NUM_W-1:0] commit_target_i,
+
+    input format_e shadow_format_i,
+    input format_e active_format_i,
+
+    output logic                   commit_apply_o,
+    output logic                   cfg_commit_o,
+    output logic                   commit_pending_o,
+    output logic                   commit_at_frame_o,
+    output logic [FRAME_NUM_W-1:0] commit_target_o,
+
+    // Number and position of the next accepted block
+    output logic [FRAME_NUM_W-1:0] frame_number_o,
+    output logic [FRAME_POS_W-1:0] frame_position_o
+);
+
+  localparam int unsigned FRAME_BLOCKS = frame_blocks(S);
+  localparam logic [FRAME_POS_W-1:0] LAST_POSITION = FRAME_POS_W'(FRAME_BLOCKS - 1);
+
+  // ===========================================================================
+  // Frame counter
+  // ===========================================================================
+
+  logic [FRAME_NUM_W-1:0] number_d;
+  logic [FRAME_NUM_W-1:0] number_q;
+  logic [FRAME_POS_W-1:0] position_d;
+  logic [FRAME_POS_W-1:0] position_q;
+  logic                   boundary;
+
+  assign in_accept_o = in_valid_i && !soft_reset_i;
+  assign boundary    = in_accept_o && (position_q == '0);
+
+  always_comb begin
+    number_d   = number_q;
+    position_d = position_q;
+    if (soft_reset_i) begin
+      number_d   = '0;
+      position_d = '0;
+    end else if (in_accept_o) begin
+      if (position_q == LAST_POSITION) begin
+        number_d   = number_q + 1'b1;
+        position_d = '0;
+      end else begin
+        position_d = position_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      number_q   <= '0;
+      position_q <= '0;
+    end else begin
+      number_q   <= number_d;
+      position_q <= position_d;
+    end
+  end
+
+  assign frame_number_o   = number_q;
+  assign frame_position_o = position_q;
+
+  // ===========================================================================
+  // Pending commit
+  // ===========================================================================
+
+  logic                   pending_d;
+  logic                   pending_q;
+  logic                   at_frame_d;
+  logic                   at_frame_q;
+  logic [FRAME_NUM_W-1:0] target_d;
+  logic [FRAME_NUM_W-1:0] target_q;
+  logic [FRAME_NUM_W-1:0] target_distance;
+  logic                   target_reached;
+  logic                   cfg_commit_q;
+
+  // A target up to half the number space behind counts as reached
+  assign target_distance = number_q - target_q;
+  assign target_reached  = !at_frame_q || !target_distance[FRAME_NUM_W-1];
+  assign commit_apply_o  = pending_q && boundary && target_reached;
+
+  // A write in the clock of a boundary acts after the commit of that clock
+  always_comb begin
+    pending_d  = pending_q;
+    at_frame_d = at_frame_q;
+    target_d   = target_q;
+    if (commit_apply_o) begin
+      pending_d = 1'b0;
+    end
+    if (commit_request_i) begin
+      pending_d  = 1'b1;
+      at_frame_d = commit_at_frame_i;
+      target_d   = commit_target_i;
+    end
+    if (commit_cancel_i) begin
+      pending_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q    <= 1'b0;
+      at_frame_q   <= 1'b0;
+      target_q     <= '0;
+      cfg_commit_q <= 1'b0;
+    end else begin
+      pending_q    <= pending_d;
+      at_frame_q   <= at_frame_d;
+      target_q     <= target_d;
+      cfg_commit_q <= commit_apply_o;
+    end
+  end
+
+  assign commit_pending_o     = pending_q;
+  assign commit_at_frame_o    = at_frame_q;
+  assign commit_target_o      = target_q;
+  assign cfg_commit_o         = cfg_commit_q;
+
+  // The boundary block of a commit already carries the new format
+  assign in_tag_o.format      = commit_apply_o ? shadow_format_i : active_format_i;
+  assign in_tag_o.frame_start = boundary;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(frame_blocks_check,
+                     (FRAME_BLOCKS * S == FRAME_SYMBOLS) && (FRAME_BLOCKS <= 2 ** FRAME_POS_W))
+
+  `WSC_ASSERT_KNOWN(in_valid_known_a, in_valid_i, clk_i, rst_ni)
+  if (FRAME_BLOCKS < 2 ** FRAME_POS_W) begin : g_position_check
+    `WSC_ASSERT(position_range_a, position_q <= LAST_POSITION, clk_i, rst_ni)
+  end
+  `WSC_ASSERT(accept_outside_soft_reset_a, in_accept_o |-> !soft_reset_i, clk_i, rst_ni)
+  `WSC_ASSERT(commit_at_boundary_a, commit_apply_o |-> in_accept_o && (position_q == '0), clk_i,
+              rst_ni)
+
+  // One pending commit is applied once
+  `WSC_ASSERT(commit_once_a, commit_apply_o && !commit_request_i |=> !pending_q, clk_i, rst_ni)
+  `WSC_ASSERT(cfg_commit_single_a, cfg_commit_q |=> !cfg_commit_q, clk_i, rst_ni)
+  `WSC_ASSERT(frame_cleared_in_soft_reset_a, soft_reset_i |=> number_q == '0 && position_q == '0,
+              clk_i, rst_ni)
+
+  `WSC_COVER(commit_at_target_c, commit_apply_o && at_frame_q, clk_i, rst_ni)
+  `WSC_COVER(request_at_commit_c, commit_apply_o && commit_request_i, clk_i, rst_ni)
+
+endmodule

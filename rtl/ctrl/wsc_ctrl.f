@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/pkg/wsc_pkg.sv
+rtl/ctrl/wsc_apb_regs.sv
+rtl/ctrl/wsc_commit.sv
+rtl/ctrl/wsc_coef_window.sv
+rtl/ctrl/wsc_event_counters.sv
+rtl/ctrl/wsc_seq.sv
+rtl/ctrl/wsc_ctrl.sv
