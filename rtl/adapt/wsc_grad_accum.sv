@@ -1,0 +1,316 @@
+// =============================================================================
+// wsc_grad_accum.sv: accumulators, coefficient operations and output
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_grad_accum
+  import wsc_pkg::*;
+  import wsc_adapt_pkg::*;
+#(
+    parameter int unsigned T = TAPS_PRODUCT
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           clear_i,
+    input  logic     [ MU_SHIFT_W-1:0]                     mu_i,
+    input  logic     [     LEAK_W-1:0]                     leak_i,
+    input  logic                                           adapt_i,
+    input  logic                                           freeze_i,
+    input  logic                                           grad_valid_i,
+    input  logic     [    EPOCH_W-1:0]                     grad_epoch_i,
+    input  grad_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad_i,
+    input  logic                                           op_load_i,
+    input  coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_i,
+    input  logic                                           op_reinit_i,
+    input  logic                                           op_rotate_i,
+    input  logic     [ROT_ANGLE_W-1:0]                     rot_angle_i,
+    output coef_op_e                                       op_ack_o,
+    output logic                                           op_cancel_o,
+    output logic                                           acc_sat_o,
+    output coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
+    output logic     [    EPOCH_W-1:0]                     coef_epoch_o,
+    output logic                                           coef_load_o
+);
+
+  localparam int unsigned TAP_W = $clog2(T);
+  localparam int unsigned CENTRE = (T - 1) / 2;
+  localparam int unsigned SHIFT_W = $clog2(GRAD_SHIFT_BASE + 1);
+
+  typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
+  typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
+
+  function automatic acc_set_t identity_acc();
+    acc_set_t set;
+    set = '0;
+    for (int p = 0; p < NUM_POL; p++) begin
+      set[p][p][CENTRE].re = ACC_UNITY;
+    end
+    return set;
+  endfunction
+
+  function automatic coef_set_t coef_of(acc_set_t set);
+    coef_set_t coef;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          coef[p][q][t].re = acc_to_coef(set[p][q][t].re);
+          coef[p][q][t].im = acc_to_coef(set[p][q][t].im);
+        end
+      end
+    end
+    return coef;
+  endfunction
+
+  localparam acc_set_t ACC_IDENTITY = identity_acc();
+  localparam coef_set_t COEF_IDENTITY = coef_of(ACC_IDENTITY);
+
+  acc_set_t acc_d, acc_q;
+  acc_set_t updated;
+  logic [EPOCH_W-1:0] epoch_d, epoch_q;
+
+  coef_op_e op_apply;
+  logic update_en;
+  logic update_sat;
+  logic [SHIFT_W-1:0] grad_shift;
+
+  logic rotate_busy;
+  logic rotate_write;
+  logic [TAP_W-1:0] rotate_tap;
+  acc_t [NUM_POL-1:0][NUM_POL-1:0] rotate_acc;
+
+  logic change_d, change_q;
+  logic coef_take;
+  coef_set_t coef_q;
+  logic [EPOCH_W-1:0] coef_epoch_q;
+  logic coef_load_q;
+  logic acc_sat_q;
+
+  // ===========================================================================
+  // Operation arbitration
+  // ===========================================================================
+
+  // A rotation in flight holds off re-initializations and rotations, which
+  // read the accumulators, but never a load, which overwrites them.
+  always_comb begin
+    op_apply = OP_NONE;
+    if (!clear_i) begin
+      if (op_load_i) begin
+        op_apply = OP_LOAD;
+      end else if (!rotate_busy && op_reinit_i) begin
+        op_apply = OP_REINIT;
+      end else if (!rotate_busy && op_rotate_i) begin
+        op_apply = OP_ROTATE;
+      end
+    end
+  end
+
+  assign op_ack_o = op_apply;
+  assign op_cancel_o = (op_apply != OP_NONE) &&
+      ((op_reinit_i && op_apply != OP_REINIT) || (op_rotate_i && op_apply != OP_ROTATE));
+
+  // ===========================================================================
+  // Rotation
+  // ===========================================================================
+
+  wsc_grad_rotate #(
+      .T    (T),
+      .TAP_W(TAP_W)
+  ) u_rotate (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .start_i    (op_apply == OP_ROTATE),
+      .abort_i    (op_apply == OP_LOAD),
+      .angle_i    (rot_angle_i),
+      .acc_i      (acc_q),
+      .busy_o     (rotate_busy),
+      .write_o    (rotate_write),
+      .write_tap_o(rotate_tap),
+      .write_acc_o(rotate_acc)
+  );
+
+  // ===========================================================================
+  // Update: acc - leak(acc) + Gr * 2^(12 - m)
+  // ===========================================================================
+
+  assign grad_shift = (mu_i >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 :
+      SHIFT_W'(GRAD_SHIFT_BASE - int'(mu_i));
+
+  function automatic logic signed [UPDATE_W-1:0] update_sum(
+      logic signed [ACC_W-1:0] acc, logic signed [GRAD_W-1:0] grad, logic [SHIFT_W-1:0] shift,
+      logic [LEAK_W-1:0] leak_shift);
+    logic signed [ACC_W-1:0] floor_part;
+    logic [ACC_W-1:0] mask;
+    logic toward_zero;
+    logic signed [ACC_W-1:0] leak;
+    floor_part = acc >>> leak_shift;
+    mask = ~({ACC_W{1'b1}} << leak_shift);
+    toward_zero = acc[ACC_W-1] && ((acc & mask) != '0);
+    leak = (leak_shift == '0) ? '0 : floor_part + ACC_W'(toward_zero);
+    return UPDATE_W'(acc) - UPDATE_W'(leak) + (UPDATE_W'(grad) <<< shift);
+  endfunction
+
+  always_comb begin
+    update_sat = 1'b0;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          logic signed [UPDATE_W-1:0] sum_re;
+          logic signed [UPDATE_W-1:0] sum_im;
+          sum_re = update_sum(acc_q[p][q][t].re, grad_i[p][q][t].re, grad_shift, leak_i);
+          sum_im = update_sum(acc_q[p][q][t].im, grad_i[p][q][t].im, grad_shift, leak_i);
+          updated[p][q][t].re = sat_update(sum_re);
+          updated[p][q][t].im = sat_update(sum_im);
+          if (sum_re != UPDATE_W'(updated[p][q][t].re) || sum_im != UPDATE_W'(updated[p][q][t].im))
+          begin
+            update_sat = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign update_en = grad_valid_i && (grad_epoch_i == epoch_q) && (op_apply == OP_NONE) &&
+      !rotate_busy && adapt_i && !freeze_i && !clear_i;
+
+  // ===========================================================================
+  // Accumulators and epoch
+  // ===========================================================================
+
+  always_comb begin
+    acc_d = acc_q;
+    unique case (op_apply)
+      OP_LOAD: begin
+        for (int p = 0; p < NUM_POL; p++) begin
+          for (int q = 0; q < NUM_POL; q++) begin
+            for (int t = 0; t < T; t++) begin
+              acc_d[p][q][t].re = ACC_W'(sat_coef(stage_i[p][q][t].re)) <<< ACC_TO_COEF;
+              acc_d[p][q][t].im = ACC_W'(sat_coef(stage_i[p][q][t].im)) <<< ACC_TO_COEF;
+            end
+          end
+        end
+      end
+      // Row 1 becomes the orthogonal complement of row 0
+      OP_REINIT: begin
+        for (int t = 0; t < T; t++) begin
+          acc_d[1][0][t].re = sat_negate(acc_q[0][1][T-1-t].re);
+          acc_d[1][0][t].im = acc_q[0][1][T-1-t].im;
+          acc_d[1][1][t].re = acc_q[0][0][T-1-t].re;
+          acc_d[1][1][t].im = sat_negate(acc_q[0][0][T-1-t].im);
+        end
+      end
+      OP_ROTATE: begin
+      end
+      default: begin
+        if (rotate_write) begin
+          for (int p = 0; p < NUM_POL; p++) begin
+            for (int q = 0; q < NUM_POL; q++) begin
+              acc_d[p][q][rotate_tap] = rotate_acc[p][q];
+            end
+          end
+        end else if (update_en) begin
+          acc_d = updated;
+        end
+      end
+    endcase
+  end
+
+  assign epoch_d = (op_apply != OP_NONE) ? epoch_q + 1'b1 : epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q   <= ACC_IDENTITY;
+      epoch_q <= '0;
+    end else if (clear_i) begin
+      acc_q   <= ACC_IDENTITY;
+      epoch_q <= '0;
+    end else begin
+      acc_q   <= acc_d;
+      epoch_q <= epoch_d;
+    end
+  end
+
+  // ===========================================================================
+  // Coefficient output
+  // ===========================================================================
+
+  // The output register follows the accumulators one clock after each
+  // change, except while a rotation is in flight, so it always holds one
+  // whole set with its epoch.
+  assign change_d  = (op_apply != OP_NONE) || rotate_write || update_en;
+  assign coef_take = change_q && !rotate_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_q     <= 1'b0;
+      coef_q       <= COEF_IDENTITY;
+      coef_epoch_q <= '0;
+      coef_load_q  <= 1'b0;
+      acc_sat_q    <= 1'b0;
+    end else if (clear_i) begin
+      change_q     <= 1'b0;
+      coef_q       <= COEF_IDENTITY;
+      coef_epoch_q <= '0;
+      coef_load_q  <= 1'b0;
+      acc_sat_q    <= 1'b0;
+    end else begin
+      change_q    <= change_d;
+      coef_load_q <= coef_take;
+      acc_sat_q   <= update_en && update_sat;
+      if (coef_take) begin
+        coef_q       <= coef_of(acc_q);
+        coef_epoch_q <= epoch_q;
+      end
+    end
+  end
+
+  assign coef_o       = coef_q;
+  assign coef_epoch_o = coef_epoch_q;
+  assign coef_load_o  = coef_load_q;
+  assign acc_sat_o    = acc_sat_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(g_taps_odd, T >= 3 && T % 2 == 1)
+
+  `WSC_ASSERT(a_load_ack_pending, (op_ack_o == OP_LOAD) |-> op_load_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_reinit_ack_pending, (op_ack_o == OP_REINIT) |-> op_reinit_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_rotate_ack_pending, (op_ack_o == OP_ROTATE) |-> op_rotate_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_load_never_waits, (op_load_i && !clear_i) |-> (op_ack_o == OP_LOAD), clk_i, rst_ni)
+  `WSC_ASSERT(a_cancel_with_op, op_cancel_o |-> (op_ack_o != OP_NONE), clk_i, rst_ni)
+  `WSC_ASSERT(a_no_update_with_op, update_en |-> (op_ack_o == OP_NONE && !rotate_write), clk_i,
+              rst_ni)
+  `WSC_ASSERT(a_epoch_on_op, !$past(clear_i) |-> (epoch_q == EPOCH_W'($past(epoch_q) + ($past
+                             (op_ack_o) != OP_NONE))), clk_i, rst_ni)
+  `WSC_ASSERT(a_mu_legal,
+              adapt_i |-> (mu_i >= MU_SHIFT_W'(MU_SHIFT_MIN) && mu_i <= MU_SHIFT_W'(MU_SHIFT_MAX)),
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_coef_load_after_change, coef_load_o |-> $past(change_q), clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_op_ack_known, op_ack_o, clk_i, rst_ni)
+
+  // No accumulator or coefficient wraps
+  for (genvar p = 0; p < NUM_POL; p++) begin : g_row_check
+    for (genvar q = 0; q < NUM_POL; q++) begin : g_col_check
+      for (genvar t = 0; t < T; t++) begin : g_tap_check
+        `WSC_ASSERT(a_acc_no_wrap, acc_q[p][q][t].re != ACC_WRAP && acc_q[p][q][t].im != ACC_WRAP,
+                    clk_i, rst_ni)
+        `WSC_ASSERT(a_coef_no_wrap,
+                    coef_q[p][q][t].re != COEF_WRAP && coef_q[p][q][t].im != COEF_WRAP, clk_i,
+                    rst_ni)
+      end
+    end
+  end
+
+  // Negations of the re-initialization are exact
+  for (genvar t = 0; t < T; t++) begin : g_reinit_check
+    `WSC_ASSERT(a_reinit_exact,
+                (op_ack_o == OP_REINIT) |->
+                ((ACC_W + 1)'(acc_d[1][0][t].re) == -(ACC_W + 1)'(acc_q[0][1][T-1-t].re) &&
+                 (ACC_W + 1)'(acc_d[1][1][t].im) == -(ACC_W + 1)'(acc_q[0][0][T-1-t].im)),
+                clk_i, rst_ni)
+  end
+
+endmodule

@@ -1,0 +1,174 @@
+// =============================================================================
+// wsc_gradient.sv: gradient engine of the adaptation loop
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_gradient
+  import wsc_pkg::*;
+  import wsc_adapt_pkg::*;
+#(
+    parameter int unsigned S = SYMBOLS_PRODUCT,
+    parameter int unsigned T = TAPS_PRODUCT
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 clear_i,
+    // Only the adaptation fields of the configuration are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                                                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                 cfg_commit_i,
+    input  logic                                                 adapt_i,
+    input  logic                                                 freeze_i,
+    input  logic                                                 r_valid_i,
+    input  sample_t  [     NUM_POL-1:0][         2*S-1:0]        r_sample_i,
+    input  logic                                                 x_valid_i,
+    output logic     [NUM_SELECTED-1:0][             3:0]        sel_slot_o,
+    input  logic                                                 e_valid_i,
+    input  err_t     [     NUM_POL-1:0][NUM_SELECTED-1:0]        e_i,
+    input  logic     [     EPOCH_W-1:0]                          e_epoch_i,
+    input  logic                                                 op_load_i,
+    input  coef_t    [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] stage_i,
+    input  logic                                                 op_reinit_i,
+    input  logic                                                 op_rotate_i,
+    input  logic     [ ROT_ANGLE_W-1:0]                          rot_angle_i,
+    output coef_op_e                                             op_ack_o,
+    output logic                                                 op_cancel_o,
+    output logic                                                 acc_sat_o,
+    output coef_t    [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] coef_o,
+    output logic     [     EPOCH_W-1:0]                          coef_epoch_o,
+    output logic                                                 coef_load_o
+);
+
+  localparam int unsigned SLOT_W = $clog2(S);
+
+  typedef logic [NUM_SELECTED-1:0][SLOT_W-1:0] slots_t;
+
+  slots_t slot_d, slot_q;
+
+  logic window_valid;
+  sample_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window;
+
+  logic grad_valid;
+  logic [EPOCH_W-1:0] grad_epoch;
+  grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad;
+
+  // ===========================================================================
+  // Symbol selection
+  // ===========================================================================
+
+  // Reset value of PATTERN: slot i at symbol i*S/4
+  function automatic slots_t pattern_reset();
+    slots_t slots;
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      slots[i] = SLOT_W'(i * (S / NUM_SELECTED));
+    end
+    return slots;
+  endfunction
+
+  localparam slots_t SLOT_RESET = pattern_reset();
+
+  always_comb begin
+    slot_d = slot_q;
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      if (clear_i || cfg_commit_i) begin
+        slot_d[i] = cfg_i.slot[i][SLOT_W-1:0];
+      end else if (x_valid_i) begin
+        slot_d[i] = slot_q[i] + cfg_i.slot_step[SLOT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= SLOT_RESET;
+    end else begin
+      slot_q <= slot_d;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      sel_slot_o[i] = 4'(slot_q[i]);
+    end
+  end
+
+  // ===========================================================================
+  // R delay line and tap windows
+  // ===========================================================================
+
+  wsc_grad_delay #(
+      .S     (S),
+      .T     (T),
+      .SLOT_W(SLOT_W)
+  ) u_delay (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .r_valid_i     (r_valid_i),
+      .r_sample_i    (r_sample_i),
+      .slot_i        (slot_q),
+      .window_valid_o(window_valid),
+      .window_o      (window)
+  );
+
+  // ===========================================================================
+  // Gradient products and sum
+  // ===========================================================================
+
+  wsc_grad_product #(
+      .T(T)
+  ) u_product (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .e_valid_i     (e_valid_i),
+      .e_i           (e_i),
+      .e_epoch_i     (e_epoch_i),
+      .window_valid_i(window_valid),
+      .window_i      (window),
+      .grad_valid_o  (grad_valid),
+      .grad_epoch_o  (grad_epoch),
+      .grad_o        (grad)
+  );
+
+  // ===========================================================================
+  // Accumulators and coefficient operations
+  // ===========================================================================
+
+  wsc_grad_accum #(
+      .T(T)
+  ) u_accum (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .mu_i        (cfg_i.mu_cma),
+      .leak_i      (cfg_i.leak),
+      .adapt_i     (adapt_i),
+      .freeze_i    (freeze_i),
+      .grad_valid_i(grad_valid),
+      .grad_epoch_i(grad_epoch),
+      .grad_i      (grad),
+      .op_load_i   (op_load_i),
+      .stage_i     (stage_i),
+      .op_reinit_i (op_reinit_i),
+      .op_rotate_i (op_rotate_i),
+      .rot_angle_i (rot_angle_i),
+      .op_ack_o    (op_ack_o),
+      .op_cancel_o (op_cancel_o),
+      .acc_sat_o   (acc_sat_o),
+      .coef_o      (coef_o),
+      .coef_epoch_o(coef_epoch_o),
+      .coef_load_o (coef_load_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(g_symbols_pow2, S >= NUM_SELECTED && S <= 16 && (1 << SLOT_W) == S)
+
+  `WSC_ASSERT_KNOWN(a_sel_slot_known, sel_slot_o, clk_i, rst_ni)
+
+endmodule
