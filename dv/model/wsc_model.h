@@ -55,6 +55,24 @@ void         wsc_model_free(wsc_model_t *model);
  * state after the rising edge that ends it. */
 void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t *out);
 
+/* Probes of the state held in the current clock, that is after the last
+ * step. Coefficient word idx = (2p + q)T + t. */
+uint32_t wsc_model_coef_word(const wsc_model_t *model, int idx);
+int      wsc_model_bank_epoch(const wsc_model_t *model);
+int      wsc_model_acc_epoch(const wsc_model_t *model);
+int32_t  wsc_model_acc_re(const wsc_model_t *model, int idx);
+int32_t  wsc_model_acc_im(const wsc_model_t *model, int idx);
+int      wsc_model_seq_state(const wsc_model_t *model);
+int      wsc_model_fast_loss(const wsc_model_t *model);
+int      wsc_model_los(const wsc_model_t *model);
+uint32_t wsc_model_acc_saturations(const wsc_model_t *model);
+int      wsc_model_agc_gain(const wsc_model_t *model, int pol);
+/* Register value at a byte address as a read returns it; err is set for an
+ * access that fails */
+uint32_t wsc_model_read(const wsc_model_t *model, uint32_t paddr, int *err);
+/* Latency L in clocks */
+int      wsc_model_latency(const wsc_model_t *model);
+
 #ifdef __cplusplus
 }
 #endif

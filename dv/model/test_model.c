@@ -1,0 +1,938 @@
+/* =============================================================================
+ * test_model.c: self-test of the slice model
+ * ============================================================================= */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "wsc_model.h"
+#include "wsc_model_adapt.h"
+#include "wsc_model_arith.h"
+#include "wsc_model_carrier.h"
+#include "wsc_model_ctrl.h"
+#include "wsc_model_dpi.h"
+#include "wsc_model_units.h"
+
+static int failures;
+static int checks;
+
+#define CHECK_EQ(what, got, want)                                                      \
+  do {                                                                                 \
+    long long got_v  = (long long)(got);                                               \
+    long long want_v = (long long)(want);                                              \
+    checks++;                                                                          \
+    if (got_v != want_v) {                                                             \
+      failures++;                                                                      \
+      printf("FAIL %s:%d %s: got %lld, want %lld\n", __FILE__, __LINE__, what, got_v,  \
+             want_v);                                                                  \
+    }                                                                                  \
+  } while (0)
+
+/* =============================================================================
+ * Slice driver
+ * ============================================================================= */
+
+typedef struct {
+  wsc_model_t   *model;
+  int            symbols;
+  long           clock;
+  wsc_pins_in_t  in;
+  wsc_pins_out_t out;
+  /* clock at which each output block entered, by arrival order */
+  long           entered[4096];
+  int            entered_count;
+} bench_t;
+
+static void bench_open(bench_t *b, int symbols, int taps)
+{
+  memset(b, 0, sizeof(*b));
+  b->model   = wsc_model_new(symbols, taps);
+  b->symbols = symbols;
+  if (b->model == NULL) {
+    printf("FAIL model construction\n");
+    exit(1);
+  }
+}
+
+/* Constant block on the port */
+static void bench_block(bench_t *b, int valid, int re, int im)
+{
+  int p;
+  int n;
+
+  b->in.in_valid = valid;
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (n = 0; n < 2 * WSC_MAX_SYMBOLS; n++) {
+      b->in.in_re[p][n] = (int8_t)re;
+      b->in.in_im[p][n] = (int8_t)im;
+    }
+  }
+}
+
+static void bench_clock(bench_t *b, int psel, int penable, int pwrite, uint32_t addr,
+                        uint32_t wdata, uint32_t strb)
+{
+  b->in.rst_n   = 1;
+  b->in.psel    = psel;
+  b->in.penable = penable;
+  b->in.pwrite  = pwrite;
+  b->in.paddr   = addr;
+  b->in.pwdata  = wdata;
+  b->in.pstrb   = strb;
+  if (b->in.in_valid && b->entered_count < 4096) {
+    b->entered[b->entered_count++] = b->clock;
+  }
+  wsc_model_step(b->model, &b->in, &b->out);
+  b->clock++;
+}
+
+static void bench_idle(bench_t *b, int clocks)
+{
+  int i;
+
+  for (i = 0; i < clocks; i++) {
+    bench_clock(b, 0, 0, 0, 0, 0, 0);
+  }
+}
+
+/* Setup then access; returns pslverr of the access phase */
+static int bench_write(bench_t *b, uint32_t addr, uint32_t data, uint32_t strb)
+{
+  bench_clock(b, 1, 0, 1, addr, data, strb);
+  bench_clock(b, 1, 1, 1, addr, data, strb);
+  return b->out.pslverr;
+}
+
+static uint32_t bench_read(bench_t *b, uint32_t addr, int *err)
+{
+  bench_clock(b, 1, 0, 0, addr, 0, 0);
+  bench_clock(b, 1, 1, 0, addr, 0, 0);
+  if (err != NULL) {
+    *err = b->out.pslverr;
+  }
+  return b->out.prdata;
+}
+
+/* =============================================================================
+ * Arithmetic and tables
+ * ============================================================================= */
+
+static void test_arithmetic(void)
+{
+  CHECK_EQ("rnd(5,1)", wsc_rnd(5, 1), 3);
+  CHECK_EQ("rnd(-5,1)", wsc_rnd(-5, 1), -2);
+  CHECK_EQ("rnd(-3,1)", wsc_rnd(-3, 1), -1);
+  CHECK_EQ("rnd(-2,2)", wsc_rnd(-2, 2), 0);
+  CHECK_EQ("rnd(-3,2)", wsc_rnd(-3, 2), -1);
+  CHECK_EQ("rnd(7,0)", wsc_rnd(7, 0), 7);
+  CHECK_EQ("rnd(2047*1024,8)", wsc_rnd(2047 * 1024, 8), 8188);
+  CHECK_EQ("sat(200,8)", wsc_sat(200, 8), 127);
+  CHECK_EQ("sat(-128,8)", wsc_sat(-128, 8), -127);
+  CHECK_EQ("sat(-127,8)", wsc_sat(-127, 8), -127);
+  CHECK_EQ("sat(2048,12)", wsc_sat(2048, 12), 2047);
+  CHECK_EQ("sat clamps -2^25", wsc_sat_clamps(-(1 << 25), 26), 1);
+  CHECK_EQ("sat keeps 2^25-1", wsc_sat_clamps((1 << 25) - 1, 26), 0);
+  CHECK_EQ("sign extend 0x800", wsc_sign_extend(0x800u, 12), -2048);
+}
+
+static void test_tables(void)
+{
+  wsc_cplx_t v;
+
+  CHECK_EQ("cos_tab[0]", wsc_tab_cos(0), 2047);
+  CHECK_EQ("cos_tab[128]", wsc_tab_cos(128), 1447);
+  CHECK_EQ("cos_tab[512]", wsc_tab_cos(512), -2047);
+  CHECK_EQ("sin_tab[256]", wsc_tab_sin(256), 2047);
+  CHECK_EQ("sin_tab[768]", wsc_tab_sin(768), -2047);
+
+  v = wsc_rotation_phasor(0);
+  CHECK_EQ("rc[0]", v.re, 32767);
+  v = wsc_rotation_phasor(256);
+  CHECK_EQ("rc[256]", v.re, 0);
+  CHECK_EQ("rs[256]", v.im, 32767);
+  v = wsc_rotation_phasor(128);
+  CHECK_EQ("rc[128]", v.re, 23170);
+
+  v = wsc_bps_phasor(16);
+  CHECK_EQ("bc[16]", v.re, 64);
+  CHECK_EQ("bs[16]", v.im, 0);
+  v = wsc_bps_phasor(0);
+  CHECK_EQ("bc[0]", v.re, 45);
+  CHECK_EQ("bs[0]", v.im, -45);
+  v = wsc_bps_phasor(31);
+  CHECK_EQ("bc[31]", v.re, 47);
+  CHECK_EQ("bs[31]", v.im, 43);
+
+  v = wsc_carrier_phasor(0);
+  CHECK_EQ("rc7[0]", v.re, 2047);
+  v = wsc_carrier_phasor(32);
+  CHECK_EQ("rc7[32]", v.re, 0);
+  CHECK_EQ("rs7[32]", v.im, 2047);
+  v = wsc_carrier_phasor(16);
+  CHECK_EQ("rc7[16]", v.re, 1447);
+
+  /* Distances: QPSK level 11.31, 16-QAM 5.06 and 15.18, 64-QAM 2.47 ... 17.28 */
+  CHECK_EQ("DT_qpsk(11)", wsc_bps_distance(WSC_FMT_QPSK, 11), 0);
+  CHECK_EQ("DT_qpsk(0)", wsc_bps_distance(WSC_FMT_QPSK, 0), 128);
+  CHECK_EQ("DT_qpsk(-127)", wsc_bps_distance(WSC_FMT_QPSK, -127), 255);
+  CHECK_EQ("DT_16(10)", wsc_bps_distance(WSC_FMT_QAM16, 10), 24);
+  CHECK_EQ("DT_16(0)", wsc_bps_distance(WSC_FMT_QAM16, 0), 26);
+  CHECK_EQ("DT_64(0)", wsc_bps_distance(WSC_FMT_QAM64, 0), 6);
+  CHECK_EQ("DT_64(30)", wsc_bps_distance(WSC_FMT_QAM64, 30), 162);
+  CHECK_EQ("index_qpsk(0)", wsc_bps_level_index(WSC_FMT_QPSK, 0), 1);
+  CHECK_EQ("index_qpsk(-1)", wsc_bps_level_index(WSC_FMT_QPSK, -1), 0);
+  CHECK_EQ("index_16(10)", wsc_bps_level_index(WSC_FMT_QAM16, 10), 2);
+  CHECK_EQ("index_16(11)", wsc_bps_level_index(WSC_FMT_QAM16, 11), 3);
+  CHECK_EQ("index_64(100)", wsc_bps_level_index(WSC_FMT_QAM64, 100), 7);
+  CHECK_EQ("index_64(-5)", wsc_bps_level_index(WSC_FMT_QAM64, -5), 2);
+}
+
+/* =============================================================================
+ * Demapper labels
+ * ============================================================================= */
+
+static void test_demap(void)
+{
+  int lambda[3];
+  int bits;
+
+  bits = wsc_demap_metrics(WSC_FMT_QPSK, 91, lambda);
+  CHECK_EQ("qpsk bits", bits, 1);
+  CHECK_EQ("qpsk +A", lambda[0], 91);
+  CHECK_EQ("qpsk llr +A", wsc_demap_llr(lambda[0], 32), 11);
+  wsc_demap_metrics(WSC_FMT_QPSK, -91, lambda);
+  CHECK_EQ("qpsk -A", lambda[0], -91);
+  CHECK_EQ("qpsk llr -A", wsc_demap_llr(lambda[0], 32), -11);
+  CHECK_EQ("llr saturates", wsc_demap_llr(-2000, 255), -15);
+
+  bits = wsc_demap_metrics(WSC_FMT_QAM16, 40, lambda);
+  CHECK_EQ("16 bits", bits, 2);
+  CHECK_EQ("16 +A bit0", lambda[0], 40);
+  CHECK_EQ("16 +A bit1", lambda[1], -40);
+  wsc_demap_metrics(WSC_FMT_QAM16, -120, lambda);
+  CHECK_EQ("16 -3A bit0", lambda[0], -160);
+  CHECK_EQ("16 -3A bit1", lambda[1], 40);
+
+  bits = wsc_demap_metrics(WSC_FMT_QAM64, 0, lambda);
+  CHECK_EQ("64 bits", bits, 3);
+  CHECK_EQ("64 y=0 bit0", lambda[0], 0);
+  CHECK_EQ("64 y=0 bit1", lambda[1], -120);
+  CHECK_EQ("64 y=0 bit2", lambda[2], 40);
+
+  /* Label 101 at -5A: bit0 1, bit1 0, bit2 1 */
+  wsc_demap_metrics(WSC_FMT_QAM64, -100, lambda);
+  CHECK_EQ("64 -5A bit0 sign", lambda[0] < 0, 1);
+  CHECK_EQ("64 -5A bit1 sign", lambda[1] > 0, 1);
+  CHECK_EQ("64 -5A bit2 sign", lambda[2] < 0, 1);
+}
+
+/* =============================================================================
+ * Blind error and gradient engine
+ * ============================================================================= */
+
+static void test_blind_error(void)
+{
+  int rings[WSC_RINGS_TOTAL] = {16384, 3277, 16384, 29491, 780, 4941, 11703, 20753, 28867, 38229};
+  wsc_cplx_t x;
+  wsc_cplx_t e;
+
+  x.re = 128;
+  x.im = 0;
+  e = wsc_blind_error(WSC_FMT_QPSK, rings, x);
+  CHECK_EQ("cma on ring", e.re, 0);
+  x.re = 64;
+  e = wsc_blind_error(WSC_FMT_QPSK, rings, x);
+  CHECK_EQ("cma inside ring", e.re, 48);
+  x.re = 0;
+  x.im = -64;
+  e = wsc_blind_error(WSC_FMT_QPSK, rings, x);
+  CHECK_EQ("cma inside ring im", e.im, -48);
+  x.re = 100;
+  x.im = 0;
+  e = wsc_blind_error(WSC_FMT_QAM16, rings, x);
+  CHECK_EQ("16-QAM middle ring", e.re, 39);
+
+  /* Tie between rings 0 and 1 takes ring 0 */
+  rings[1] = 100;
+  rings[2] = 300;
+  rings[3] = 1000;
+  x.re = 0;
+  x.im = 0;
+  e = wsc_blind_error(WSC_FMT_QAM16, rings, x);
+  CHECK_EQ("zero symbol", e.re, 0);
+}
+
+static void adapt_idle_inputs(wsc_adapt_in_t *in, int symbols)
+{
+  memset(in, 0, sizeof(*in));
+  in->rst_n = 1;
+  wsc_cfg_reset(&in->cfg, symbols);
+  in->cfg.format = WSC_FMT_QPSK;
+  in->adapt      = 1;
+}
+
+static void test_gradient(void)
+{
+  wsc_adapt_t *stage = wsc_adapt_new(16, 11);
+  wsc_adapt_in_t in;
+  wsc_adapt_out_t out;
+  int clock;
+  wsc_cplx_t acc;
+
+  if (stage == NULL) {
+    CHECK_EQ("adapt stage", 0, 1);
+    return;
+  }
+
+  /* R at clock 0, X of the same block at clock 5, update at the end of 14 */
+  for (clock = 0; clock < 20; clock++) {
+    adapt_idle_inputs(&in, 16);
+    if (clock == 0) {
+      in.r_valid     = 1;
+      in.r[0][1].re  = 10;
+    }
+    if (clock == 5) {
+      in.x_valid         = 1;
+      in.x_tag.format    = WSC_FMT_QPSK;
+      in.x[0][0].re      = 64;
+      in.x[1][0].re      = 128;
+    }
+    wsc_adapt_step(stage, &in, &out);
+    if (clock == 0) {
+      CHECK_EQ("reset slot 1", out.sel_slot[1], 4);
+      CHECK_EQ("reset slot 3", out.sel_slot[3], 12);
+    }
+    if (clock == 6) {
+      CHECK_EQ("slot stepped", out.sel_slot[1], 5);
+    }
+    acc = wsc_adapt_acc(stage, 0, 0, 0);
+    if (clock == 13) {
+      CHECK_EQ("acc before update", acc.re, 0);
+    }
+    if (clock == 14) {
+      CHECK_EQ("acc after update", acc.re, 1920);
+      CHECK_EQ("acc im after update", acc.im, 0);
+      CHECK_EQ("no saturation", out.acc_sat, 0);
+    }
+    if (clock == 15) {
+      CHECK_EQ("coef_load one clock early", out.coef_load, 0);
+    }
+    if (clock == 16) {
+      CHECK_EQ("coef_load at u+2", out.coef_load, 1);
+      CHECK_EQ("coef centre", out.coef[0][0][5].re, 1024);
+      CHECK_EQ("coef tap 0", out.coef[0][0][0].re, 0);
+    }
+    if (clock == 17) {
+      CHECK_EQ("coef_load single", out.coef_load, 0);
+    }
+  }
+
+  /* Stale epoch is discarded */
+  for (clock = 0; clock < 16; clock++) {
+    adapt_idle_inputs(&in, 16);
+    if (clock == 0) {
+      in.r_valid    = 1;
+      in.r[0][1].re = 10;
+    }
+    if (clock == 5) {
+      in.x_valid      = 1;
+      in.x_tag.epoch  = 1;
+      in.x[0][0].re   = 64;
+      in.x[1][0].re   = 128;
+    }
+    wsc_adapt_step(stage, &in, &out);
+  }
+  acc = wsc_adapt_acc(stage, 0, 0, 0);
+  CHECK_EQ("stale epoch ignored", acc.re, 1920);
+
+  /* Load with a pending re-initialization: load wins, one cancel */
+  adapt_idle_inputs(&in, 16);
+  in.op_load          = 1;
+  in.op_reinit        = 1;
+  in.stage[0][0][5].re = -2048;
+  in.stage[1][1][5].re = 1024;
+  wsc_adapt_step(stage, &in, &out);
+  CHECK_EQ("load ack", out.op_ack, WSC_OP_LOAD);
+  CHECK_EQ("load cancels", out.op_cancel, 1);
+  CHECK_EQ("epoch before load", out.acc_epoch, 0);
+  acc = wsc_adapt_acc(stage, 0, 0, 5);
+  CHECK_EQ("load -2048 as -2047", acc.re, -2047 * 16384);
+  adapt_idle_inputs(&in, 16);
+  wsc_adapt_step(stage, &in, &out);
+  CHECK_EQ("epoch after load", out.acc_epoch, 1);
+
+  /* Re-initialization from row 0 */
+  adapt_idle_inputs(&in, 16);
+  in.op_reinit = 1;
+  wsc_adapt_step(stage, &in, &out);
+  CHECK_EQ("reinit ack", out.op_ack, WSC_OP_REINIT);
+  acc = wsc_adapt_acc(stage, 1, 1, 5);
+  CHECK_EQ("reinit acc11", acc.re, -2047 * 16384);
+  acc = wsc_adapt_acc(stage, 1, 0, 5);
+  CHECK_EQ("reinit acc10", acc.re, 0);
+
+  /* Rotation by a quarter turn */
+  adapt_idle_inputs(&in, 16);
+  in.op_rotate = 1;
+  in.rot_angle = 256;
+  wsc_adapt_step(stage, &in, &out);
+  CHECK_EQ("rotate ack", out.op_ack, WSC_OP_ROTATE);
+  acc = wsc_adapt_acc(stage, 0, 0, 5);
+  CHECK_EQ("rotate row 0 re", acc.re, 0);
+  CHECK_EQ("rotate row 0 im", acc.im, -33537024);
+  acc = wsc_adapt_acc(stage, 1, 1, 5);
+  CHECK_EQ("rotate row 1 im", acc.im, 33537025);
+
+  /* Slots reload from the committed PATTERN instead of stepping */
+  adapt_idle_inputs(&in, 16);
+  in.cfg_commit = 1;
+  in.x_valid    = 1;
+  in.cfg.slot[0] = 1;
+  in.cfg.slot[1] = 2;
+  in.cfg.slot[2] = 3;
+  in.cfg.slot[3] = 15;
+  wsc_adapt_step(stage, &in, &out);
+  adapt_idle_inputs(&in, 16);
+  wsc_adapt_step(stage, &in, &out);
+  CHECK_EQ("slot reload 0", out.sel_slot[0], 1);
+  CHECK_EQ("slot reload 3", out.sel_slot[3], 15);
+
+  wsc_adapt_free(stage);
+}
+
+/* =============================================================================
+ * Butterfly
+ * ============================================================================= */
+
+static void test_butterfly(void)
+{
+  wsc_butterfly_t *unit = wsc_butterfly_new(16, 11);
+  wsc_butterfly_in_t in;
+  wsc_butterfly_out_t out;
+  int clock;
+  int k;
+  int ok = 1;
+
+  if (unit == NULL) {
+    CHECK_EQ("butterfly unit", 0, 1);
+    return;
+  }
+  for (clock = 0; clock < 8; clock++) {
+    memset(&in, 0, sizeof(in));
+    in.rst_n = 1;
+    if (clock < 2) {
+      int n;
+      in.r_valid = 1;
+      for (n = 0; n < 32; n++) {
+        in.r[0][n].re = clock * 32 + n - 40;
+        in.r[0][n].im = -n;
+        in.r[1][n].re = 127;
+      }
+    }
+    wsc_butterfly_step(unit, &in, &out);
+    if (clock == 4 || clock == 7) {
+      CHECK_EQ("x invalid", out.x_valid, 0);
+    }
+    if (clock == 5) {
+      CHECK_EQ("x of block 0 valid", out.x_valid, 1);
+      CHECK_EQ("x[0][0] history zero", out.x[0][0].re, 0);
+      CHECK_EQ("x[0][2]", out.x[0][2].re, 4 * (0 - 40));
+      CHECK_EQ("x[1][5] full scale", out.x[1][5].re, 508);
+      CHECK_EQ("xsat clear", out.xsat, 0);
+    }
+    if (clock == 6) {
+      for (k = 0; k < 16; k++) {
+        int j      = 2 * k - 4;
+        int sample = j < 0 ? j + 32 : 32 + j;
+        ok &= out.x[0][k].re == 4 * (sample - 40);
+        ok &= out.x[0][k].im == 4 * -(j < 0 ? j + 32 : j);
+      }
+      CHECK_EQ("identity passes samples x4 two symbols late", ok, 1);
+    }
+  }
+  wsc_butterfly_free(unit);
+}
+
+/* =============================================================================
+ * Slice: latency, hand-computed output, frames and commits
+ * ============================================================================= */
+
+static void test_latency_and_zero_block(int symbols, int taps, int latency)
+{
+  bench_t b;
+  long first_out = -1;
+  int blocks_out = 0;
+  int last_idle  = 0;
+  int i;
+  int mismatches = 0;
+
+  bench_open(&b, symbols, taps);
+  CHECK_EQ("latency constant", wsc_model_latency(b.model), latency);
+
+  /* Gaps in a fixed pattern */
+  for (i = 0; i < 300; i++) {
+    int valid = (i % 7) != 3 && (i % 11) != 5;
+    bench_block(&b, valid && i < 250, 0, 0);
+    bench_clock(&b, 0, 0, 0, 0, 0, 0);
+    if (b.out.out_valid) {
+      long want = b.entered[blocks_out] + latency;
+      if (b.clock - 1 != want) {
+        mismatches++;
+      }
+      if (first_out < 0) {
+        first_out = b.clock - 1;
+        CHECK_EQ("first block frame start", b.out.frame_start, 1);
+        CHECK_EQ("first block format", b.out.format, WSC_FMT_QAM16);
+        CHECK_EQ("zero block hard", b.out.hard[0][0], 0xA);
+        CHECK_EQ("zero block llr lane 0", b.out.llr[0][0][0], 0);
+        CHECK_EQ("zero block llr lane 1", b.out.llr[1][symbols - 1][1], -10);
+        CHECK_EQ("zero block llr lane 3", b.out.llr[0][1][3], -10);
+        CHECK_EQ("zero block llr lane 4", b.out.llr[0][1][4], 0);
+      } else if (blocks_out == 2048 / symbols) {
+        CHECK_EQ("second frame start", b.out.frame_start, 1);
+      } else if (blocks_out == 1) {
+        CHECK_EQ("no frame start", b.out.frame_start, 0);
+      }
+      blocks_out++;
+    } else {
+      CHECK_EQ("idle output hard", b.out.hard[0][0], 0);
+      last_idle = 1;
+    }
+  }
+  CHECK_EQ("latency of every block", mismatches, 0);
+  CHECK_EQ("blocks out", blocks_out, b.entered_count);
+  CHECK_EQ("first output clock", first_out, latency);
+  CHECK_EQ("idle seen", last_idle, 1);
+  wsc_model_free(b.model);
+}
+
+static void test_registers(void)
+{
+  bench_t b;
+  int err;
+  uint32_t v;
+
+  bench_open(&b, 16, 11);
+
+  /* Reset outputs */
+  memset(&b.in, 0, sizeof(b.in));
+  wsc_model_step(b.model, &b.in, &b.out);
+  CHECK_EQ("pready in reset", b.out.pready, 0);
+
+  v = bench_read(&b, WSC_REG_ID, &err);
+  CHECK_EQ("ID", v, 0x57534350u);
+  CHECK_EQ("pready", b.out.pready, 1);
+  v = bench_read(&b, WSC_REG_BUILD, &err);
+  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (28u << 16) | (1u << 24));
+  v = bench_read(&b, WSC_REG_CTRL, &err);
+  CHECK_EQ("CTRL reset", v, 6);
+  v = bench_read(&b, WSC_REG_PATTERN, &err);
+  CHECK_EQ("PATTERN reset", v, 0x1C840u);
+  v = bench_read(&b, WSC_REG_RING64_C + WSC_ACTIVE_OFFSET, &err);
+  CHECK_EQ("RING64_C active", v, 28867u | (38229u << 16));
+  v = bench_read(&b, WSC_REG_COEF_STAGE + 4 * 5, &err);
+  CHECK_EQ("stage identity M00", v, 1024);
+  v = bench_read(&b, WSC_REG_COEF_STAGE + 4 * 38, &err);
+  CHECK_EQ("stage identity M11", v, 1024);
+  v = bench_read(&b, WSC_REG_COEF_STAGE + 4 * 44, &err);
+  CHECK_EQ("stage beyond 4T unmapped", err, 1);
+  CHECK_EQ("failed read data", v, 0);
+  v = bench_read(&b, WSC_REG_STATUS, &err);
+  CHECK_EQ("STATUS after reset", v, (2u << 12) | (1u << 16));
+
+  /* Errors */
+  CHECK_EQ("unaligned", bench_write(&b, 0x042, 0, 0xF), 1);
+  CHECK_EQ("unmapped", bench_write(&b, 0x028, 0, 0xF), 1);
+  CHECK_EQ("read-only", bench_write(&b, WSC_REG_ID, 0, 0xF), 1);
+  CHECK_EQ("active copy read-only", bench_write(&b, 0x140, 0, 0xF), 1);
+  CHECK_EQ("format 3", bench_write(&b, WSC_REG_FORMAT, 3, 0xF), 1);
+  CHECK_EQ("gain shift 13", bench_write(&b, WSC_REG_ADAPT, 13, 0xF), 1);
+  CHECK_EQ("half 5", bench_write(&b, WSC_REG_BPS, 5, 0xF), 1);
+  CHECK_EQ("format 3 unstrobed", bench_write(&b, WSC_REG_FORMAT, 3, 0xE), 0);
+  v = bench_read(&b, WSC_REG_FORMAT, &err);
+  CHECK_EQ("format kept", v, 1);
+
+  /* Byte strobes */
+  CHECK_EQ("strobed write", bench_write(&b, WSC_REG_LLR_SCALE, 0x7755, 0x2), 0);
+  v = bench_read(&b, WSC_REG_LLR_SCALE, &err);
+  CHECK_EQ("strobed byte only", v, 0x7720);
+  CHECK_EQ("staging write", bench_write(&b, WSC_REG_COEF_STAGE, 0xFFFFFFFFu, 0xF), 0);
+  v = bench_read(&b, WSC_REG_COEF_STAGE, &err);
+  CHECK_EQ("staging fields", v, 0x0FFF0FFFu);
+
+  wsc_model_free(b.model);
+}
+
+static void test_commit(void)
+{
+  bench_t b;
+  int err;
+  uint32_t v;
+  long out_index = 0;
+  int first_qam64 = -1;
+  int i;
+
+  bench_open(&b, 16, 11);
+
+  /* Commit pending before block 0 applies at block 0 */
+  CHECK_EQ("shadow QPSK", bench_write(&b, WSC_REG_FORMAT, 0, 0xF), 0);
+  CHECK_EQ("commit request", bench_write(&b, WSC_REG_COMMIT, 1, 0x1), 0);
+  v = bench_read(&b, WSC_REG_COMMIT, &err);
+  CHECK_EQ("commit pending", v & 1u, 1);
+  v = bench_read(&b, WSC_REG_FORMAT + WSC_ACTIVE_OFFSET, &err);
+  CHECK_EQ("active before boundary", v, 1);
+
+  bench_block(&b, 1, 0, 0);
+  bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  bench_block(&b, 0, 0, 0);
+  v = bench_read(&b, WSC_REG_FORMAT + WSC_ACTIVE_OFFSET, &err);
+  CHECK_EQ("active after boundary", v, 0);
+  v = bench_read(&b, WSC_REG_CNT_RSAT + 8, &err);
+  CHECK_EQ("CNT_COMMIT", v, 1);
+  v = bench_read(&b, WSC_REG_FRAME, &err);
+  CHECK_EQ("FRAME after block 0", v, 1u << 16);
+
+  /* Target frame 2 while blocks flow; every block valid from here */
+  CHECK_EQ("shadow 64-QAM", bench_write(&b, WSC_REG_FORMAT, 2, 0xF), 0);
+  bench_block(&b, 1, 0, 0);
+  CHECK_EQ("commit at frame", bench_write(&b, WSC_REG_COMMIT, 1u | 2u | (2u << 16), 0xF), 0);
+  for (i = 0; i < 400; i++) {
+    bench_clock(&b, 0, 0, 0, 0, 0, 0);
+    if (b.out.out_valid) {
+      if (b.out.format == WSC_FMT_QAM64 && first_qam64 < 0) {
+        first_qam64 = (int)out_index;
+        CHECK_EQ("format change at frame start", b.out.frame_start, 1);
+      }
+      if (first_qam64 < 0) {
+        CHECK_EQ("QPSK before change", b.out.format, WSC_FMT_QPSK);
+      }
+      out_index++;
+    }
+  }
+  CHECK_EQ("64-QAM from block 256", first_qam64, 256);
+  bench_block(&b, 0, 0, 0);
+  v = bench_read(&b, WSC_REG_STATUS, &err);
+  CHECK_EQ("STATUS format", (v >> 16) & 3u, 2);
+  CHECK_EQ("STATUS commit pending clear", (v >> 2) & 1u, 0);
+  v = bench_read(&b, WSC_REG_EVENT, &err);
+  CHECK_EQ("EVENT commit", (v >> WSC_EV_COMMIT) & 1u, 1);
+  CHECK_EQ("EVENT seq", (v >> WSC_EV_SEQ) & 1u, 1);
+
+  wsc_model_free(b.model);
+}
+
+/* =============================================================================
+ * Slice: coefficient load timing, AGC, loss of signal, soft reset
+ * ============================================================================= */
+
+static void test_load_timing(void)
+{
+  bench_t b;
+  int err;
+  uint32_t v;
+
+  bench_open(&b, 16, 11);
+  CHECK_EQ("stage word", bench_write(&b, WSC_REG_COEF_STAGE + 4 * 5, 512, 0xF), 0);
+
+  /* Write in clock w; after stepping w the state is that of w + 1 */
+  bench_write(&b, WSC_REG_COEF_CMD, 1, 0x1);
+  v = wsc_model_read(b.model, WSC_REG_COEF_CMD, &err);
+  CHECK_EQ("load pending at w+1", v & 1u, 1);
+  bench_idle(&b, 1);
+  CHECK_EQ("epoch at w+2", wsc_model_acc_epoch(b.model), 1);
+  CHECK_EQ("acc loaded", wsc_model_acc_re(b.model, 5), 512 * 16384);
+  CHECK_EQ("bank old at w+2", wsc_model_coef_word(b.model, 5), 1024);
+  bench_idle(&b, 1);
+  CHECK_EQ("bank old at w+3", wsc_model_coef_word(b.model, 5), 1024);
+  bench_idle(&b, 1);
+  CHECK_EQ("bank new at w+4", wsc_model_coef_word(b.model, 5), 512);
+  CHECK_EQ("bank epoch at w+4", wsc_model_bank_epoch(b.model), 1);
+  v = bench_read(&b, WSC_REG_CNT_RSAT + 12, &err);
+  CHECK_EQ("CNT_LOAD", v, 1);
+
+  /* Snapshot */
+  bench_write(&b, WSC_REG_COEF_CMD, 2, 0x1);
+  v = bench_read(&b, WSC_REG_COEF_SNAP + 4 * 5, &err);
+  CHECK_EQ("snapshot word", v, 512);
+  v = bench_read(&b, WSC_REG_COEF_CMD, &err);
+  CHECK_EQ("snapshot epoch", (v >> 8) & 15u, 1);
+  wsc_model_free(b.model);
+}
+
+static void test_agc(void)
+{
+  bench_t b;
+  int err;
+  uint32_t v;
+  int i;
+
+  bench_open(&b, 16, 11);
+
+  /* Eight blocks of |x|^2 = 256 close one window of 2^3 blocks */
+  bench_block(&b, 1, 16, 0);
+  for (i = 0; i < 8; i++) {
+    bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  }
+  bench_block(&b, 0, 0, 0);
+
+  /* Last block entered at clock 7: written at the end of clock 17 */
+  bench_idle(&b, 9);
+  CHECK_EQ("clock before update", b.clock, 17);
+  CHECK_EQ("gain held at 17", wsc_model_agc_gain(b.model, 0), 256);
+  bench_idle(&b, 1);
+  CHECK_EQ("gain held at 18", wsc_model_agc_gain(b.model, 0), 259);
+  v = bench_read(&b, WSC_REG_AGC_GAIN, &err);
+  CHECK_EQ("AGC_GAIN", v, 259u | (259u << 16));
+  wsc_model_free(b.model);
+}
+
+static void test_los(void)
+{
+  bench_t b;
+  int err;
+  uint32_t v;
+  int i;
+
+  bench_open(&b, 16, 11);
+
+  /* Low blocks from clock 0 on; the second raises fast loss at clock 5 */
+  bench_block(&b, 1, 0, 0);
+  bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  bench_idle(&b, 2);
+  CHECK_EQ("fast loss at 4", wsc_model_fast_loss(b.model), 0);
+  bench_idle(&b, 1);
+  CHECK_EQ("fast loss at 5", wsc_model_fast_loss(b.model), 1);
+
+  /* Debounce of 256 clocks: declared at the end of clock 259 */
+  while (b.clock < 259) {
+    bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  }
+  CHECK_EQ("LOS at 259", wsc_model_los(b.model), 0);
+  bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  CHECK_EQ("LOS at 260", wsc_model_los(b.model), 1);
+  v = wsc_model_read(b.model, WSC_REG_EVENT, &err);
+  CHECK_EQ("LOS events", v & 0x60u, 0x60u);
+
+  /* 64 good blocks end LOS */
+  bench_block(&b, 1, 100, 0);
+  for (i = 0; i < 63; i++) {
+    bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  }
+  bench_block(&b, 0, 0, 0);
+  bench_idle(&b, 3);
+  CHECK_EQ("LOS after 63 good", wsc_model_los(b.model), 1);
+  bench_block(&b, 1, 100, 0);
+  bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  bench_block(&b, 0, 0, 0);
+  bench_idle(&b, 3);
+  CHECK_EQ("LOS after 64 good", wsc_model_los(b.model), 0);
+  CHECK_EQ("fast loss after resume", wsc_model_fast_loss(b.model), 0);
+  wsc_model_free(b.model);
+}
+
+static void test_soft_reset(void)
+{
+  bench_t b;
+  int err;
+  uint32_t v;
+  int i;
+  int seen_start = 0;
+
+  bench_open(&b, 16, 11);
+  bench_block(&b, 1, 20, 3);
+  bench_idle(&b, 40);
+  CHECK_EQ("running", b.out.out_valid, 1);
+
+  /* Set: the pipeline empties and the frame counter clears */
+  bench_write(&b, WSC_REG_CTRL, 0x7, 0x1);
+  bench_idle(&b, 1);
+  CHECK_EQ("output held in the first clock of soft reset", b.out.out_valid, 1);
+  bench_idle(&b, 1);
+  CHECK_EQ("output cleared", b.out.out_valid, 0);
+  v = bench_read(&b, WSC_REG_FRAME, &err);
+  CHECK_EQ("frame cleared", v, 0);
+  CHECK_EQ("seq idle", wsc_model_seq_state(b.model), WSC_SEQ_IDLE);
+
+  /* Clear: the block of the next clock is block 0 of frame 0 */
+  bench_write(&b, WSC_REG_CTRL, 0x6, 0x1);
+  CHECK_EQ("seq idle in the first clock", wsc_model_seq_state(b.model), WSC_SEQ_IDLE);
+  for (i = 0; i < 30; i++) {
+    bench_clock(&b, 0, 0, 0, 0, 0, 0);
+    if (b.out.out_valid && !seen_start) {
+      seen_start = 1;
+      CHECK_EQ("first block after soft reset starts frame", b.out.frame_start, 1);
+      CHECK_EQ("first output clock after soft reset", i, 28);
+    }
+  }
+  CHECK_EQ("seq blind after release", wsc_model_seq_state(b.model), WSC_SEQ_BLIND);
+  CHECK_EQ("output after soft reset", seen_start, 1);
+  wsc_model_free(b.model);
+}
+
+/* =============================================================================
+ * Carrier recovery
+ * ============================================================================= */
+
+static void test_carrier(void)
+{
+  wsc_carrier_t *stage = wsc_carrier_new(4);
+  wsc_carrier_in_t in;
+  wsc_carrier_out_t out;
+  int clock;
+
+  if (stage == NULL) {
+    CHECK_EQ("carrier stage", 0, 1);
+    return;
+  }
+  CHECK_EQ("lookahead S=4", wsc_carrier_lookahead(4), 4);
+  CHECK_EQ("latency S=4", wsc_carrier_latency(4), 16);
+  CHECK_EQ("lookahead S=16", wsc_carrier_lookahead(16), 1);
+
+  /* QPSK point at 45 degrees: zero phase, Z = X rounded through rc7[0] */
+  for (clock = 0; clock < 20; clock++) {
+    int p;
+    int k;
+    memset(&in, 0, sizeof(in));
+    in.rst_n    = 1;
+    in.bps_half = 2;
+    if (clock == 0) {
+      in.x_valid = 1;
+      for (p = 0; p < 2; p++) {
+        for (k = 0; k < 4; k++) {
+          in.x[p][k].re = 91;
+          in.x[p][k].im = 91;
+        }
+      }
+      in.sel_slot[0] = 0;
+      in.x_tag.format = WSC_FMT_QPSK;
+    }
+    wsc_carrier_step(stage, &in, &out);
+    if (clock == 6) {
+      CHECK_EQ("short valid", out.short_valid, 1);
+      CHECK_EQ("short phase", out.short_phase, 16);
+      CHECK_EQ("short decision", out.short_dec[16][0][0], (1 << 3) | 1);
+    }
+    if (clock == 15) {
+      CHECK_EQ("z not yet", out.z_valid, 0);
+    }
+    if (clock == 16) {
+      CHECK_EQ("z valid at 12 + A", out.z_valid, 1);
+      CHECK_EQ("phase", out.phase, 0);
+      CHECK_EQ("z re", out.z[0][0].re, 91);
+    }
+  }
+  wsc_carrier_free(stage);
+}
+
+/* =============================================================================
+ * DPI wrappers
+ * ============================================================================= */
+
+static void test_dpi(void)
+{
+  static int in_re[64];
+  static int in_im[64];
+  static int hard[32];
+  static int llr[192];
+  static int pilot[32];
+  static int cfg[WSC_CFG_WORDS];
+  static int zeros[64];
+  static int coef_re[44];
+  static int coef_im[44];
+  static int sel[4];
+  static int z_re[32];
+  static int z_im[32];
+  static int dec[256];
+  int pready, prdata, pslverr, out_valid, frame_start, format, irq;
+  int op_ack, op_cancel, acc_sat, coef_epoch, coef_load, acc_epoch;
+  int z_valid, z_format, z_frame_start, z_epoch, phase, short_valid, short_phase;
+  wsc_cfg_t reset_cfg;
+  void *model = wsc_dpi_new(16, 11);
+  void *adapt;
+  void *carrier;
+  int clock;
+  int first = -1;
+
+  CHECK_EQ("dpi new", model != NULL, 1);
+  if (model == NULL) {
+    return;
+  }
+  CHECK_EQ("dpi rejects S=8", wsc_dpi_new(8, 11) == NULL, 1);
+  wsc_dpi_step(model, 0, 0, 0, 0, 0, 0, 0, 1, in_re, in_im, &pready, &prdata, &pslverr,
+               &out_valid, hard, llr, pilot, &frame_start, &format, &irq);
+  CHECK_EQ("dpi pready in reset", pready, 0);
+  for (clock = 0; clock < 40; clock++) {
+    wsc_dpi_step(model, 1, clock == 0, clock == 0, 0, WSC_REG_ID, 0, 0, clock == 0, in_re, in_im,
+                 &pready, &prdata, &pslverr, &out_valid, hard, llr, pilot, &frame_start, &format,
+                 &irq);
+    if (clock == 0) {
+      CHECK_EQ("dpi ID", (uint32_t)prdata, 0x57534350u);
+    }
+    if (out_valid && first < 0) {
+      first = clock;
+      CHECK_EQ("dpi llr index", llr[(1 * 16 + 15) * 6 + 3], -10);
+      CHECK_EQ("dpi hard index", hard[1 * 16 + 15], 0xA);
+      CHECK_EQ("dpi frame start", frame_start, 1);
+    }
+  }
+  CHECK_EQ("dpi latency", first, 28);
+  CHECK_EQ("dpi coef probe", wsc_dpi_coef(model, 5), 1024);
+  CHECK_EQ("dpi seq probe", wsc_dpi_seq_state(model), WSC_SEQ_BLIND);
+  CHECK_EQ("dpi reg probe", wsc_dpi_reg(model, WSC_REG_FRAME), 1 << 16);
+  wsc_dpi_free(model);
+
+  /* Stage wrappers */
+  wsc_cfg_reset(&reset_cfg, 4);
+  wsc_cfg_to_words(&reset_cfg, cfg);
+  adapt = wsc_dpi_adapt_new(4, 7);
+  CHECK_EQ("dpi adapt new", adapt != NULL, 1);
+  if (adapt != NULL) {
+    wsc_dpi_adapt_step(adapt, 1, 0, cfg, 0, 1, 0, 0, zeros, zeros, 0, zeros, zeros, 0, 0, 0,
+                       1, zeros, zeros, 0, 0, 0, sel, &op_ack, &op_cancel, &acc_sat, coef_re,
+                       coef_im, &coef_epoch, &coef_load, &acc_epoch);
+    CHECK_EQ("dpi adapt slots", sel[3], 3);
+    CHECK_EQ("dpi adapt load ack", op_ack, WSC_OP_LOAD);
+    CHECK_EQ("dpi adapt acc after load", wsc_dpi_adapt_acc_re(adapt, 3), 0);
+    wsc_dpi_adapt_free(adapt);
+  }
+  carrier = wsc_dpi_carrier_new(16);
+  CHECK_EQ("dpi carrier new", carrier != NULL, 1);
+  if (carrier != NULL) {
+    for (clock = 0; clock < 14; clock++) {
+      wsc_dpi_carrier_step(carrier, 1, 0, 2, clock == 0, zeros, zeros, 1, 1, 5, sel, &z_valid,
+                           z_re, z_im, &z_format, &z_frame_start, &z_epoch, &phase, &short_valid,
+                           &short_phase, dec);
+      if (clock == 13) {
+        CHECK_EQ("dpi carrier z valid", z_valid, 1);
+        CHECK_EQ("dpi carrier epoch", z_epoch, 5);
+        CHECK_EQ("dpi carrier phase of a tie", phase, 112);
+      }
+    }
+    wsc_dpi_carrier_free(carrier);
+  }
+}
+
+int main(void)
+{
+  test_arithmetic();
+  test_tables();
+  test_demap();
+  test_blind_error();
+  test_gradient();
+  test_butterfly();
+  test_carrier();
+  test_latency_and_zero_block(16, 11, 28);
+  test_latency_and_zero_block(4, 7, 31);
+  test_registers();
+  test_commit();
+  test_load_timing();
+  test_agc();
+  test_los();
+  test_soft_reset();
+  test_dpi();
+
+  printf("%d checks, %d failures\n", checks, failures);
+  return failures == 0 ? 0 : 1;
+}

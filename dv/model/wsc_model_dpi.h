@@ -1,0 +1,95 @@
+/* =============================================================================
+ * wsc_model_dpi.h: DPI-C functions of the slice and stage models
+ * ============================================================================= */
+
+#ifndef WSC_MODEL_DPI_H
+#define WSC_MODEL_DPI_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* =============================================================================
+ * Slice
+ * ============================================================================= */
+
+/* Sample arrays are indexed pol*32 + sample, symbol arrays pol*16 + symbol
+ * and LLR lanes (pol*16 + symbol)*6 + lane, for both builds. */
+void *wsc_dpi_new(int symbols, int taps);
+void  wsc_dpi_free(void *model);
+void  wsc_dpi_step(void *model,
+                   int rst_n, int psel, int penable, int pwrite,
+                   int paddr, int pwdata, int pstrb, int in_valid,
+                   const int *in_re, const int *in_im,
+                   int *pready, int *prdata, int *pslverr, int *out_valid,
+                   int *hard, int *llr, int *pilot,
+                   int *frame_start, int *format, int *irq);
+
+/* Probes of the state held in the current clock, that is after the last
+ * step. None of them changes the model. */
+
+/* Active bank word idx = (2p + q)T + t, RE in 11:0 and IM in 27:16 */
+int wsc_dpi_coef(void *model, int idx);
+/* Epoch of the active bank */
+int wsc_dpi_bank_epoch(void *model);
+/* Accumulator epoch, as STATUS.EPOCH */
+int wsc_dpi_epoch(void *model);
+/* Accumulator acc_pq[t] of word idx, real and imaginary part */
+int wsc_dpi_acc_re(void *model, int idx);
+int wsc_dpi_acc_im(void *model, int idx);
+/* Sequencer state (seq_state_e) */
+int wsc_dpi_seq_state(void *model);
+/* Fast-loss and loss-of-signal flags */
+int wsc_dpi_fast_loss(void *model);
+int wsc_dpi_los(void *model);
+/* Updates with a saturated accumulator since hard reset, never cleared */
+int wsc_dpi_acc_saturations(void *model);
+/* AGC gain G of a polarization, unity 256 */
+int wsc_dpi_agc_gain(void *model, int pol);
+/* Register read at a byte address, as an APB read would return it */
+int wsc_dpi_reg(void *model, int paddr);
+
+/* =============================================================================
+ * Blind error and gradient engine stage
+ * ============================================================================= */
+
+/* cfg uses the WSC_CFG_* word layout. r arrays are q*32 + sample, x arrays
+ * p*16 + symbol, stage and coef arrays (2p + q)T + t. */
+void *wsc_dpi_adapt_new(int symbols, int taps);
+void  wsc_dpi_adapt_free(void *stage);
+void  wsc_dpi_adapt_step(void *stage,
+                         int rst_n, int clear, const int *cfg, int cfg_commit,
+                         int adapt, int freeze,
+                         int r_valid, const int *r_re, const int *r_im,
+                         int x_valid, const int *x_re, const int *x_im,
+                         int x_format, int x_frame_start, int x_epoch,
+                         int op_load, const int *stage_re, const int *stage_im,
+                         int op_reinit, int op_rotate, int rot_angle,
+                         int *sel_slot, int *op_ack, int *op_cancel, int *acc_sat,
+                         int *coef_re, int *coef_im, int *coef_epoch, int *coef_load,
+                         int *acc_epoch);
+int   wsc_dpi_adapt_acc_re(void *stage, int idx);
+int   wsc_dpi_adapt_acc_im(void *stage, int idx);
+
+/* =============================================================================
+ * Carrier recovery stage
+ * ============================================================================= */
+
+/* x and z arrays are p*16 + symbol, short_dec (i*2 + p)*4 + s. */
+void *wsc_dpi_carrier_new(int symbols);
+void  wsc_dpi_carrier_free(void *stage);
+void  wsc_dpi_carrier_step(void *stage,
+                           int rst_n, int clear, int bps_half,
+                           int x_valid, const int *x_re, const int *x_im,
+                           int x_format, int x_frame_start, int x_epoch,
+                           const int *sel_slot,
+                           int *z_valid, int *z_re, int *z_im,
+                           int *z_format, int *z_frame_start, int *z_epoch,
+                           int *phase, int *short_valid, int *short_phase,
+                           int *short_dec);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

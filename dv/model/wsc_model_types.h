@@ -1,0 +1,142 @@
+/* =============================================================================
+ * wsc_model_types.h: shared types and constants of the slice model
+ * ============================================================================= */
+
+#ifndef WSC_MODEL_TYPES_H
+#define WSC_MODEL_TYPES_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* =============================================================================
+ * Sizes
+ * ============================================================================= */
+
+#define WSC_MAX_SYMBOLS      16
+#define WSC_MAX_SAMPLES      (2 * WSC_MAX_SYMBOLS)
+#define WSC_MAX_TAPS         11
+#define WSC_NUM_POL          2
+#define WSC_NUM_SELECTED     4
+#define WSC_RINGS_TOTAL      10
+#define WSC_RING_BASE_QPSK   0
+#define WSC_RING_BASE_QAM16  1
+#define WSC_RING_BASE_QAM64  4
+#define WSC_BPS_PHASES       32
+#define WSC_BPS_GROUP        4
+#define WSC_BPS_HALF_MAX     4
+#define WSC_EPOCH_MODULO     16
+#define WSC_FRAME_SYMBOLS    2048
+#define WSC_COEF_WORDS_MAX   (4 * WSC_MAX_TAPS)
+
+/* =============================================================================
+ * Pipeline timing, in clocks
+ * ============================================================================= */
+
+#define WSC_INGRESS_LAT      6
+#define WSC_BUTTERFLY_LAT    5
+#define WSC_CARRIER_LAT_BASE 13
+#define WSC_DEMAP_LAT        4
+#define WSC_LOS_STEP_LAT     3
+#define WSC_AGC_LAT          10
+#define WSC_UPDATE_CLK       9
+#define WSC_ACC_TO_USE       3
+#define WSC_SHORT_LAT        6
+
+/* =============================================================================
+ * Enumerations
+ * ============================================================================= */
+
+enum {
+  WSC_FMT_QPSK  = 0,
+  WSC_FMT_QAM16 = 1,
+  WSC_FMT_QAM64 = 2
+};
+
+enum {
+  WSC_OP_NONE   = 0,
+  WSC_OP_LOAD   = 1,
+  WSC_OP_REINIT = 2,
+  WSC_OP_ROTATE = 3
+};
+
+enum {
+  WSC_SEQ_IDLE  = 0,
+  WSC_SEQ_INIT  = 1,
+  WSC_SEQ_BLIND = 2
+};
+
+/* =============================================================================
+ * Values
+ * ============================================================================= */
+
+typedef struct {
+  int re;
+  int im;
+} wsc_cplx_t;
+
+/* Tag of a block behind the butterfly (xtag_t) */
+typedef struct {
+  int format;
+  int frame_start;
+  int epoch;
+} wsc_xtag_t;
+
+/* Active configuration (cfg_t) */
+typedef struct {
+  int     format;
+  int     mu_cma;
+  int     leak;
+  int     slot[WSC_NUM_SELECTED];
+  int     slot_step;
+  int     bps_half;
+  int     llr_scale[WSC_NUM_POL];
+  int     ring_power[WSC_RINGS_TOTAL];
+  int     agc_target;
+  int     agc_shift;
+  int     agc_window;
+  int     los_thresh;
+  int     fast_two;
+  int     gap_limit;
+  int     los_debounce;
+  int     resume_blocks;
+  int32_t freq_word;
+} wsc_cfg_t;
+
+/* Flat cfg word layout used by the DPI wrappers (int cfg[WSC_CFG_WORDS]) */
+enum {
+  WSC_CFG_FORMAT        = 0,
+  WSC_CFG_MU_CMA        = 1,
+  WSC_CFG_LEAK          = 2,
+  WSC_CFG_SLOT0         = 3,
+  WSC_CFG_SLOT_STEP     = 7,
+  WSC_CFG_BPS_HALF      = 8,
+  WSC_CFG_LLR_SCALE0    = 9,
+  WSC_CFG_RING_POWER0   = 11,
+  WSC_CFG_AGC_TARGET    = 21,
+  WSC_CFG_AGC_SHIFT     = 22,
+  WSC_CFG_AGC_WINDOW    = 23,
+  WSC_CFG_LOS_THRESH    = 24,
+  WSC_CFG_FAST_TWO      = 25,
+  WSC_CFG_GAP_LIMIT     = 26,
+  WSC_CFG_LOS_DEBOUNCE  = 27,
+  WSC_CFG_RESUME_BLOCKS = 28,
+  WSC_CFG_FREQ_WORD     = 29,
+  WSC_CFG_WORDS         = 32
+};
+
+/* Reset value of the active configuration for a build of S symbols */
+void wsc_cfg_reset(wsc_cfg_t *cfg, int symbols);
+
+/* Flat words to and from the structure; the frequency word is sign-extended
+ * from 24 bits */
+void wsc_cfg_from_words(wsc_cfg_t *cfg, const int *words);
+void wsc_cfg_to_words(const wsc_cfg_t *cfg, int *words);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
