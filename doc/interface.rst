@@ -120,6 +120,12 @@ A read that fails returns zero. A write applies only the bytes whose strobe
 is high. Command bits act only when their byte is strobed. Reads of
 reserved bits and write-only bits return zero.
 
+The legal range of a field is checked on the value that the write would
+leave in it after the byte strobes are applied, so a field whose bytes are
+not strobed is not checked. A write to a CLR register clears it whatever its
+data and strobes. ``prdata_o`` is zero outside the access phase and in the
+access phase of a write, and ``pslverr_o`` is zero outside the access phase.
+
 4 Register map
 ==============
 
@@ -197,7 +203,7 @@ STATUS          1        LOS           0                         loss of signal 
 STATUS          2        COMMIT_PEND   0                         a commit is pending
 STATUS          3        LOAD_PEND     0                         a coefficient load is pending
 STATUS          4        GAIN_RANGE    0                         active CMA gain outside the stable range
-STATUS          11:8     EPOCH         0                         coefficient epoch
+STATUS          11:8     EPOCH         0                         epoch of the active coefficient bank
 STATUS          15:12    SEQ_STATE     0                         sequencer state (``seq_state_e``)
 STATUS          17:16    FORMAT        1                         active format
 COMMIT          0        REQUEST       0                         write 1: request a commit; read: pending
@@ -267,7 +273,8 @@ accepted blocks from the first block after reset, so that block starts
 frame 0. Every block whose position is 0 is a frame boundary, and the frame
 number advances by one, modulo 2^16, at every boundary after the first.
 FRAME reads the number and position that the next accepted block will
-have.
+have. Block 0 after a reset or a soft reset is a boundary, so a commit that
+is pending when it arrives applies there.
 
 6.2 Commit
 ----------
@@ -284,6 +291,12 @@ that block. The other active fields change for every unit in that same
 clock, so blocks already in flight see them in the units they have still to
 pass. A commit is never applied by a gap or by loss of signal alone: it
 waits for its boundary, however long the input is idle.
+
+A write to COMMIT acts only when byte 0 is strobed. A write with REQUEST set
+takes AT_FRAME and TARGET, also when CANCEL is set, and a TARGET byte whose
+strobe is low keeps the value of the previous request. A write with neither
+REQUEST nor CANCEL set has no effect. AT_FRAME and TARGET read the values
+of the last request.
 
 7 Coefficient access
 ====================
@@ -329,6 +342,12 @@ the end of its access phase, so an input block in the next clock is
 accepted as block 0 of frame 0 and an APB access in that clock completes
 normally. A pending load is applied in that first clock.
 
+The frame counter and the sequencer are reset at the end of every clock in
+which SOFT_RESET reads 1. FRAME and STATUS.SEQ_STATE therefore keep their
+values in the first such clock and read zero and SEQ_IDLE from the second.
+An input block in the clock of the write that sets SOFT_RESET is still
+accepted, and a commit due at it is applied.
+
 9 Events and interrupt
 ======================
 
@@ -354,6 +373,11 @@ Bit   Flag            Counter            Event
 ``irq_o`` is high while any flag is set whose mask bit is set. It is driven
 from registers, so it rises in the clock after the event.
 
+A commit raises GAIN_RANGE when it moves the active MU_CMA from 8 or more
+to below 8. A commit that leaves a value below 8 in place raises none. The
+move of the sequencer to SEQ_IDLE at a soft reset is a SEQ event like any
+other change of state.
+
 10 Accesses that meet
 =====================
 
@@ -377,6 +401,9 @@ COMMIT request or cancel in a boundary clock        the write takes effect from 
                                                     for the next boundary
 commit pending during a gap or loss of signal       stays pending until its boundary
 COEF_CMD.LOAD while a load is pending               one load stays pending
+COEF_CMD.LOAD in the clock a load is applied        the applied load takes the staging window as held in that
+                                                    clock, and a new load is pending from the next clock
+COEF_CMD.LOAD while the sequencer is in SEQ_INIT    one load stays pending, and its application ends SEQ_INIT
 staging write in the clock the load is applied      the load takes the old word, and the new word stays in the
                                                     staging window
 load and another coefficient operation pending      the load is applied first, and every other pending

@@ -200,8 +200,10 @@ The gradient engine keeps four slot indices ``s_i``. The block held in the
 butterfly output register at a clock uses symbols ``k_i = s_i mod S``. After
 each valid block ``s_i = (s_i + STEP) mod S``. In the clock after a commit,
 which is the first clock that holds the new active PATTERN, the slots are
-loaded from it instead of stepped. Reset loads them from the reset value of
-PATTERN.
+loaded from it instead of stepped. The load takes effect at the end of that
+clock, so a block held in the butterfly output register in that clock still
+uses the old slots. Reset loads the slots from the reset value of PATTERN,
+and a soft reset loads them from the active PATTERN, which it keeps.
 
 5.2 Blind error (CMA-QAM)
 -------------------------
@@ -220,6 +222,9 @@ The 64-QAM rings group the nine radii of the square constellation into six
 classes, {2}, {10, 18}, {26, 34}, {50, 58}, {74} and {98} in units where the
 levels are odd integers, and each class power is the mean power of its
 points divided by 42.
+
+The errors of the block held in the butterfly output register at clock 0 are
+held in the blind error output register at clock 7, with the block's epoch.
 
 5.3 Gradient and update
 -----------------------
@@ -246,6 +251,13 @@ that adapts and neither fast loss nor LOS is held at clock 9. Accumulators
 written at the end of clock ``u`` filter the block held in the ingress
 output register at clock ``u + 3``, so the loop latency from the butterfly
 output register to the first block filtered with the update is 12 clocks.
+The gradient engine registers the coefficients and the epoch at the end of
+clock ``u + 1`` and raises the load strobe of the active bank in clock
+``u + 2``. The strobe is high only in the clock after the registered set
+changed, and the registered set always matches the bank.
+
+An update that saturates is reported as an ACC_SAT event in the clock after
+it is written, which is the first clock that holds the saturated value.
 
 A committed gain shift ``m`` below 8 lies outside the measured stable range
 of the CMA-QAM loop and raises STATUS.GAIN_RANGE.
@@ -268,6 +280,30 @@ event. A load is never cancelled. The operations are:
   ``(rc[a], rs[a])`` and row 1 by ``(rc[a], -rs[a])``, each product followed
   by ``sat(rnd(., 15), 26)``, with ``rc[a] = round(32767*cos(2*pi*a/1024))``
   and ``rs[a] = round(32767*sin(2*pi*a/1024))``.
+
+Each component of a rotated accumulator is rounded and saturated once, after
+the two products that form it are added, for example
+``sat(rnd(acc.re*rc[a] - acc.im*rs[a], 15), 26)`` for the real part in row 0.
+The negations of a re-initialization are saturated as well, although a
+symmetric accumulator never overflows there.
+
+An operation is applied in the clock in which it is pending: it is
+acknowledged to the control unit in that clock, and every other pending
+re-initialization or rotation is cancelled in that clock. No operation is
+applied during soft reset, and a pending load is applied in the first clock
+after it.
+
+A rotation needs a multiply stage, so it does not write the accumulators in
+its own clock ``u``. It reads the angle and the accumulators held at clock
+``u``, advances the epoch at the end of clock ``u``, and writes the rotated
+set tap by tap, so the last tap is written at the end of clock ``u + T + 3``,
+which counts as the write of the whole set for the coefficient timing of
+section 5.3. In clocks ``u + 1`` to ``u + T + 3`` no update is written and no
+re-initialization or rotation is applied; such a request stays pending and
+is applied in the first clock after. A load is applied in those clocks as
+in any other, and it overwrites the accumulators and abandons the rotation.
+Until the rotated set is complete, the coefficients and epoch sent to the
+active bank stay those from before the rotation.
 
 Reset and soft reset put the identity into the accumulators (``2^24`` at the
 real part of the centre tap of ``acc_00`` and ``acc_11``) and the active bank,
@@ -302,7 +338,8 @@ A group is four consecutive symbols of one block, and its sum
 of all valid blocks, in order, form one sequence. The window of a group
 adds ``GS_i`` of the group itself, of the ``HALF`` groups before it in that
 sequence (zero where the sequence has none since reset) and of the ``HALF``
-groups after it, counting only groups of the blocks held in the butterfly
+groups after it. The later groups of the group's own block always count.
+Groups of later blocks count only if those blocks are held in the butterfly
 output register in the ``A`` clocks after the group's own block, up to the
 first of those clocks with no valid block. ``HALF`` is the value held when
 the group's block is in the butterfly output register. The estimate
@@ -367,6 +404,28 @@ requests a load of the staging window and waits for it, and otherwise it
 goes straight to SEQ_BLIND, where CMA-QAM adapts. LOS freezes the state.
 Every change of state is a SEQ event.
 
+The state is SEQ_IDLE in the first clock after a hard reset, and after a
+soft reset from the second clock in which CTRL.SOFT_RESET reads 1 up to the
+first clock in which it reads 0. The transitions, each taken at the end of
+a clock, are listed in the following table. No transition other than
+the one to SEQ_IDLE is taken in a clock in which the LOS flag is held.
+
+===========  ===========  ==================================================
+From         To           Condition
+===========  ===========  ==================================================
+any          SEQ_IDLE     SOFT_RESET reads 1
+SEQ_IDLE     SEQ_INIT     SOFT_RESET reads 0 and INIT_STAGED is set
+SEQ_IDLE     SEQ_BLIND    SOFT_RESET reads 0 and INIT_STAGED is clear
+SEQ_INIT     SEQ_BLIND    a load is applied in the clock or none is pending
+===========  ===========  ==================================================
+
+The move to SEQ_INIT makes a load pending from the next clock, exactly as a
+COEF_CMD.LOAD write does, and it merges with a load that software has left
+pending. A load pending in SEQ_INIT is still applied while LOS is held, and
+the sequencer then moves to SEQ_BLIND at the end of the first clock without
+LOS. The gradient engine adapts (``adapt``) while CTRL.ADAPT_EN is set and the
+state is SEQ_BLIND.
+
 8.2 Unit boundaries
 -------------------
 
@@ -395,6 +454,57 @@ Signal                 From             To               Contents
 ``los``                ingress          control,         loss-of-signal flag
                                         gradient
 =====================  ===============  ===============  ==================================================
+
+8.3 Registers and commit
+------------------------
+
+The control unit has no pipeline of its own. Address decoding, read data
+and ``pslverr_o`` are combinational in the APB access phase, and every
+write, command and event acts at the end of its clock. ``pready_o`` follows
+``rst_ni``. Each shadowed register has a shadow copy and an active copy, and
+the active copies form ``cfg``. Re-initialization and rotation requests are
+held low, because their sources are not built.
+
+The frame counter holds the number and position of the next block. An
+accepted block with position 0 is a boundary and carries the frame start
+in ``in_tag``. A pending commit is due at a boundary when AT_FRAME is clear,
+or when the boundary's frame number ``F`` and TARGET satisfy
+``(F - TARGET) mod 2^16 < 2^15``. The comparison uses registered values
+and the input valid only.
+
+The timing of the control actions is listed in the following table, where
+clock ``c`` is the clock of the write, block or event.
+
+=====================================  ===================================================
+Action at clock ``c``                  Effect
+=====================================  ===================================================
+register write                         new value held from ``c + 1``
+SOFT_RESET set                         ``clear`` high and no block accepted from ``c + 1``,
+                                       frame counter and sequencer at reset from ``c + 2``
+SOFT_RESET cleared                     ``clear`` low and blocks accepted from ``c + 1``
+COMMIT request                         commit pending from ``c + 1``
+boundary block with a commit due       ``in_tag`` format is the shadow FORMAT at ``c``,
+                                       ``cfg`` holds the new values from ``c + 1`` and
+                                       ``cfg_commit`` is high at ``c + 1``
+COEF_CMD.LOAD                          load request high from ``c + 1``
+load acknowledged by the gradient      load request low from ``c + 1``, unless a new load
+                                       was requested at ``c``
+COEF_CMD.SNAPSHOT                      snapshot window holds the active bank of ``c``
+                                       from ``c + 1``
+event                                  flag and counter updated at ``c + 1``, ``irq_o``
+                                       follows at ``c + 1``
+=====================================  ===================================================
+
+8.4 Events and counters
+-----------------------
+
+The events of a clock are the input pulses RSAT, XSAT, ACC_SAT, FAST_LOSS,
+LOS_SET and LOS_CLEAR, the load acknowledge, the cancel pulse of the
+gradient engine, an applied commit, a commit that moves the CMA gain shift
+from 8 or more to below 8, and a change of the sequencer state. The
+interrupt register takes the OR of the next flags and the next mask, so
+``irq_o`` equals the OR of the masked flags as they read in the same clock.
+A counter at 2^32 - 1 stays there until it is written.
 
 9 Units to come
 ===============

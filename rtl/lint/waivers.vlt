@@ -1,5 +1,5 @@
 // =============================================================================
-// verilator.vlt: project-wide lint waivers
+// waivers.vlt: project-wide lint waivers
 // =============================================================================
 
 `verilator_config
@@ -10,4 +10,4 @@ lint_off -rule SYNCASYNCNET
 
 // The package holds the constants of every unit, and a single unit or build
 // uses only some of them.
-lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/wsc_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*wsc_pkg.sv"
