@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/pkg/wsc_pkg.sv
+rtl/ingress/wsc_phasor_rom.sv
+rtl/ingress/wsc_ingress_osc.sv
+rtl/ingress/wsc_ingress_derot.sv
+rtl/ingress/wsc_ingress_csa_tree.sv
+rtl/ingress/wsc_agc.sv
+rtl/ingress/wsc_los_detect.sv
+rtl/ingress/wsc_ingress.sv

@@ -1,0 +1,97 @@
+// =============================================================================
+// wsc_ingress_osc.sv: oscillator phase and per-sample phasors
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_ingress_osc
+  import wsc_pkg::*;
+#(
+    parameter int unsigned S = SYMBOLS_PRODUCT
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    clear_i,
+    input  logic                                    valid_i,
+    input  logic signed [PHASE_W-1:0]               freq_word_i,
+    output logic signed [    2*S-1:0][PHASOR_W-1:0] cos_o,
+    output logic signed [    2*S-1:0][PHASOR_W-1:0] neg_sin_o
+);
+
+  localparam int unsigned BLOCK_SHIFT = $clog2(2 * S);
+  localparam int unsigned INDEX_SHIFT = PHASE_W - PHASOR_ADDR_W;
+  localparam logic [PHASE_W-1:0] INDEX_HALF = PHASE_W'(1) << (INDEX_SHIFT - 1);
+
+  logic [PHASE_W-1:0] phase_d, phase_q;
+  logic [PHASE_W-1:0] step;
+  logic [2*S-1:0][PHASOR_ADDR_W-1:0] index_d, index_q;
+  logic signed [2*S-1:0][PHASOR_W-1:0] cos_d, cos_q, neg_sin_d, neg_sin_q;
+
+  // ===========================================================================
+  // Phase accumulator
+  // ===========================================================================
+
+  assign step = freq_word_i;
+
+  always_comb begin
+    phase_d = phase_q;
+    if (clear_i) begin
+      phase_d = '0;
+    end else if (valid_i) begin
+      phase_d = phase_q + (step << BLOCK_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_d;
+    end
+  end
+
+  // ===========================================================================
+  // Phasor index per sample
+  // ===========================================================================
+
+  // The rounding half is added before the wrap, so index 1024 wraps to 0
+  always_comb begin
+    for (int n = 0; n < 2 * S; n++) begin
+      index_d[n] = PHASOR_ADDR_W'((phase_q + PHASE_W'(n) * step + INDEX_HALF) >> INDEX_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    index_q <= index_d;
+  end
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+
+  for (genvar n = 0; n < 2 * S; n++) begin : g_rom
+    wsc_phasor_rom u_rom (
+        .index_i  (index_q[n]),
+        .cos_o    (cos_d[n]),
+        .neg_sin_o(neg_sin_d[n])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    cos_q     <= cos_d;
+    neg_sin_q <= neg_sin_d;
+  end
+
+  assign cos_o     = cos_q;
+  assign neg_sin_o = neg_sin_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_KNOWN(a_phase_known, phase_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_phase_hold, !$past(valid_i) && !$past(clear_i) |-> $stable(phase_q), clk_i, rst_ni)
+
+  `WSC_ASSERT_STATIC(g_block_power_of_two, (1 << BLOCK_SHIFT) == 2 * S)
+
+endmodule
