@@ -1,0 +1,219 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_carrier_tables.py: generates the constant tables of the carrier recovery
+# =============================================================================
+
+"""Write rtl/carrier/wsc_carrier_tables_pkg.sv.
+
+The package holds the test phasors bc/bs of the blind phase search by phase
+magnitude, the distance table DT_f and the nearest-level index of every
+format, and the rotation phasors rc7/rs7. round() is taken half away from
+zero. The distance and level tables cover y = -64..63 and are indexed by the
+seven low bits of y; the script checks that every y outside that range has
+the distance 255 and the outermost level index, which is what the lookup
+returns there.
+"""
+
+import argparse
+import math
+import pathlib
+
+PHASES = 32
+PHASE_CENTRE = 16
+PHASOR_SCALE = 64
+ROT_STEPS = 128
+ROT_SCALE = 2047
+Y_MAX = 127
+TABLE_SPAN = 64
+DIST_MAX = 255
+
+# Widths as in wsc_pkg and this package
+BPS_TEST_W = 8
+BPS_DIST_W = 8
+BPS_LEVEL_W = 3
+ROT_W = 12
+
+FORMATS = (
+    ("QPSK", 2),
+    ("QAM16", 4),
+    ("QAM64", 8),
+)
+
+OUTPUT = pathlib.Path("rtl/carrier/wsc_carrier_tables_pkg.sv")
+
+
+def round_away(value):
+    magnitude = math.floor(abs(value) + 0.5)
+    return magnitude if value >= 0 else -magnitude
+
+
+def checked_round(value, what):
+    """Round half away from zero, refusing values too close to a half."""
+    fraction = abs(value) - math.floor(abs(value))
+    if abs(fraction - 0.5) < 1e-9:
+        raise SystemExit(f"{what}: {value} is too close to a rounding tie")
+    return round_away(value)
+
+
+def test_cos(magnitude):
+    return checked_round(PHASOR_SCALE * math.cos(magnitude * math.pi / 64), "bc")
+
+
+def test_sin(magnitude):
+    return checked_round(PHASOR_SCALE * math.sin(magnitude * math.pi / 64), "bs")
+
+
+def levels(points):
+    """Levels of one dimension in units of 1/16, most negative first."""
+    mean_power = 2 * (points * points - 1) / 3
+    unit = 16 / math.sqrt(mean_power)
+    return [(2 * n - (points - 1)) * unit for n in range(points)]
+
+
+def nearest(points, y):
+    """Index of the nearest level; y = 0 takes the lowest positive level."""
+    table = levels(points)
+    best = 0
+    for index, level in enumerate(table[1:], start=1):
+        here = abs(y - level)
+        there = abs(y - table[best])
+        if abs(here - there) < 1e-9 and y != 0:
+            raise SystemExit(f"level tie at y = {y}")
+        if here < there or (here == there and level > 0):
+            best = index
+    return best
+
+
+def distance(points, y):
+    level = levels(points)[nearest(points, y)]
+    return min(DIST_MAX, checked_round((y - level) ** 2, "DT"))
+
+
+def table_index(y):
+    return y & (2 * TABLE_SPAN - 1)
+
+
+def span_values():
+    """y for table entries 0..127, in index order."""
+    return [e if e < TABLE_SPAN else e - 2 * TABLE_SPAN for e in range(2 * TABLE_SPAN)]
+
+
+def check():
+    for name, points in FORMATS:
+        for y in range(-Y_MAX, Y_MAX + 1):
+            if -TABLE_SPAN <= y < TABLE_SPAN:
+                continue
+            if distance(points, y) != DIST_MAX:
+                raise SystemExit(f"{name}: distance below {DIST_MAX} at y = {y}")
+            outer = points - 1 if y > 0 else 0
+            if nearest(points, y) != outer:
+                raise SystemExit(f"{name}: inner level nearest at y = {y}")
+        for y in span_values():
+            if table_index(y) != span_values().index(y):
+                raise SystemExit("table index mismatch")
+    for magnitude in range(PHASE_CENTRE + 1):
+        if test_cos(magnitude) > PHASOR_SCALE or test_sin(magnitude) > PHASOR_SCALE:
+            raise SystemExit("test phasor out of range")
+
+
+def literal(value, bits, signed):
+    if not signed:
+        return f"{bits}'d{value}"
+    return f"-{bits}'sd{-value}" if value < 0 else f"{bits}'sd{value}"
+
+
+def int_array(name, width, values, signed, comment):
+    """One constant array; width is (package name, bits), checked by the package."""
+    width_name, bits = width
+    limit = 1 << (bits - 1) if signed else 1 << bits
+    low = -limit if signed else 0
+    if any(v < low or v >= limit for v in values):
+        raise SystemExit(f"{name}: value does not fit {bits} bits")
+    kind = "logic signed" if signed else "logic"
+    lines = [f"  // {comment}", f"  localparam {kind} [{width_name}-1:0] {name}[{len(values)}] = '{{"]
+    # One value per line, as the formatter writes it
+    for index, value in enumerate(values):
+        tail = "," if index + 1 < len(values) else ""
+        lines.append(f"      {literal(value, bits, signed)}{tail}")
+    lines.append("  };")
+    return lines
+
+
+def render():
+    lines = [
+        "// =============================================================================",
+        "// wsc_carrier_tables_pkg.sv: constant tables of the carrier recovery",
+        "// =============================================================================",
+        "",
+        "// Generated by scripts/gen_carrier_tables.py. Edit the script, not this file.",
+        "",
+        "package wsc_carrier_tables_pkg;",
+        "",
+        "  import wsc_pkg::*;",
+        "",
+        "  // ===========================================================================",
+        "  // Test phasors",
+        "  // ===========================================================================",
+        "",
+        f"  localparam int unsigned BPS_MAGNITUDES = {PHASE_CENTRE + 1};",
+        f"  localparam int unsigned BPS_CENTRE = {PHASE_CENTRE};",
+        f"  localparam int unsigned BPS_TEST_W = {BPS_TEST_W};",
+        "",
+    ]
+    magnitudes = range(PHASE_CENTRE + 1)
+    lines += int_array("BPS_COS", ("BPS_TEST_W", BPS_TEST_W), [test_cos(m) for m in magnitudes], True,
+                       "round(64*cos(m*pi/64)) for m = 0..16")
+    lines.append("")
+    lines += int_array("BPS_SIN", ("BPS_TEST_W", BPS_TEST_W), [test_sin(m) for m in magnitudes], True,
+                       "round(64*sin(m*pi/64)) for m = 0..16")
+    lines += [
+        "",
+        "  // ===========================================================================",
+        "  // Distance and level tables, indexed by y[6:0] for y = -64..63",
+        "  // ===========================================================================",
+        "",
+        f"  localparam int unsigned BPS_TABLE_W = {(2 * TABLE_SPAN - 1).bit_length()};",
+        f"  localparam int unsigned BPS_LEVEL_W = {BPS_LEVEL_W};",
+        "",
+    ]
+    for name, points in FORMATS:
+        values = [distance(points, y) for y in span_values()]
+        lines += int_array(f"BPS_DIST_{name}", ("BPS_DIST_W", BPS_DIST_W), values, False,
+                           f"DT of {name}, min(255, round((y - l)^2))")
+        lines.append("")
+    for name, points in FORMATS:
+        values = [nearest(points, y) for y in span_values()]
+        lines += int_array(f"BPS_LEVEL_{name}", ("BPS_LEVEL_W", BPS_LEVEL_W), values, False,
+                           f"nearest level of {name}, 0 the most negative")
+        lines.append("")
+    lines += [
+        "  // ===========================================================================",
+        "  // Rotation phasors",
+        "  // ===========================================================================",
+        "",
+    ]
+    steps = range(ROT_STEPS)
+    lines += int_array("ROT_COS", ("ROT_W", ROT_W), [checked_round(ROT_SCALE * math.cos(j * math.pi / 64),
+                                                          "rc7") for j in steps], True,
+                       "round(2047*cos(j*pi/64)) for j = 0..127")
+    lines.append("")
+    lines += int_array("ROT_SIN", ("ROT_W", ROT_W), [checked_round(ROT_SCALE * math.sin(j * math.pi / 64),
+                                                          "rs7") for j in steps], True,
+                       "round(2047*sin(j*pi/64)) for j = 0..127")
+    lines += [
+        "",
+        "endpackage",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--output", type=pathlib.Path, default=OUTPUT)
+    args = parser.parse_args()
+    check()
+    args.output.write_text(render())
+
+
+if __name__ == "__main__":
+    main()
