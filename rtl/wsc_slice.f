@@ -1,0 +1,41 @@
++incdir+rtl/include
+rtl/pkg/wsc_pkg.sv
+rtl/ingress/wsc_phasor_rom.sv
+rtl/ingress/wsc_ingress_osc.sv
+rtl/ingress/wsc_ingress_derot.sv
+rtl/ingress/wsc_ingress_csa_tree.sv
+rtl/ingress/wsc_agc.sv
+rtl/ingress/wsc_los_detect.sv
+rtl/ingress/wsc_ingress.sv
+rtl/butterfly/wsc_bf_bank.sv
+rtl/butterfly/wsc_bf_product.sv
+rtl/butterfly/wsc_bf_adder_tree.sv
+rtl/butterfly/wsc_butterfly.sv
+rtl/adapt/wsc_adapt_pkg.sv
+rtl/adapt/wsc_rotation_rom.sv
+rtl/adapt/wsc_grad_delay.sv
+rtl/adapt/wsc_grad_product.sv
+rtl/adapt/wsc_grad_rotate.sv
+rtl/adapt/wsc_grad_accum.sv
+rtl/adapt/wsc_gradient.sv
+rtl/adapt/wsc_blind_error.sv
+rtl/carrier/wsc_carrier_tables_pkg.sv
+rtl/carrier/wsc_bps_select.sv
+rtl/carrier/wsc_bps_rotate.sv
+rtl/carrier/wsc_bps_distance.sv
+rtl/carrier/wsc_bps_group_sum.sv
+rtl/carrier/wsc_bps_short.sv
+rtl/carrier/wsc_bps_window.sv
+rtl/carrier/wsc_bps_argmin.sv
+rtl/carrier/wsc_bps_unwrap.sv
+rtl/carrier/wsc_carrier_rotate.sv
+rtl/carrier/wsc_carrier.sv
+rtl/demap/wsc_demap_dim.sv
+rtl/demap/wsc_demap.sv
+rtl/ctrl/wsc_apb_regs.sv
+rtl/ctrl/wsc_commit.sv
+rtl/ctrl/wsc_coef_window.sv
+rtl/ctrl/wsc_event_counters.sv
+rtl/ctrl/wsc_seq.sv
+rtl/ctrl/wsc_ctrl.sv
+rtl/wsc_slice.sv

@@ -1,0 +1,320 @@
+// =============================================================================
+// wsc_slice.sv: dual-polarization coherent receiver slice
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_slice
+  import wsc_pkg::*;
+#(
+    parameter int unsigned S = SYMBOLS_PRODUCT,
+    parameter int unsigned T = TAPS_PRODUCT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [APB_STRB_W-1:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic                  pready_o,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o,
+
+    input logic                           in_valid_i,
+    input sample_t [NUM_POL-1:0][2*S-1:0] in_sample_i,
+
+    output logic                                                   out_valid_o,
+    output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0]            out_hard_o,
+    output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_o,
+    output logic    [NUM_POL-1:0][S-1:0]                           out_pilot_o,
+    output logic                                                   out_frame_start_o,
+    output format_e                                                out_format_o,
+
+    output logic irq_o
+);
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
+
+  cfg_t                                           cfg;
+  logic                                           cfg_commit;
+  logic                                           clear;
+  logic                                           agc_en;
+  logic                                           adapt;
+
+  logic                                           in_accept;
+  blk_tag_t                                       in_tag;
+
+  logic                                           r_valid;
+  sample_t   [     NUM_POL-1:0][         2*S-1:0] r_sample;
+  blk_tag_t                                       r_tag;
+  logic                                           rsat;
+  logic                                           fast_loss;
+  logic                                           los;
+  logic                                           ev_fast_loss;
+  logic                                           ev_los_set;
+  logic                                           ev_los_clear;
+  logic      [     NUM_POL-1:0][      GAIN_W-1:0] agc_gain;
+
+  logic                                           x_valid;
+  xsym_t     [     NUM_POL-1:0][           S-1:0] x_sym;
+  xtag_t                                          x_tag;
+  logic                                           xsat;
+  coef_set_t                                      active_coef;
+  logic      [     EPOCH_W-1:0]                   active_epoch;
+
+  logic      [NUM_SELECTED-1:0][             3:0] sel_slot;
+  logic                                           e_valid;
+  err_t      [     NUM_POL-1:0][NUM_SELECTED-1:0] e_err;
+  logic      [     EPOCH_W-1:0]                   e_epoch;
+
+  logic                                           op_load;
+  coef_set_t                                      stage;
+  logic                                           op_reinit;
+  logic                                           op_rotate;
+  logic      [ ROT_ANGLE_W-1:0]                   rot_angle;
+  coef_op_e                                       op_ack;
+  logic                                           op_cancel;
+  logic                                           acc_sat;
+  coef_set_t                                      coef;
+  logic      [     EPOCH_W-1:0]                   coef_epoch;
+  logic                                           coef_load;
+
+  logic                                           z_valid;
+  xsym_t     [     NUM_POL-1:0][           S-1:0] z_sym;
+  xtag_t                                          z_tag;
+
+  // ===========================================================================
+  // Control unit
+  // ===========================================================================
+
+  wsc_ctrl #(
+      .S(S),
+      .T(T)
+  ) u_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pready_o      (pready_o),
+      .prdata_o      (prdata_o),
+      .pslverr_o     (pslverr_o),
+      .in_valid_i    (in_valid_i),
+      .in_accept_o   (in_accept),
+      .in_tag_o      (in_tag),
+      .cfg_o         (cfg),
+      .cfg_commit_o  (cfg_commit),
+      .clear_o       (clear),
+      .agc_en_o      (agc_en),
+      .adapt_o       (adapt),
+      .fast_loss_i   (fast_loss),
+      .los_i         (los),
+      .ev_fast_loss_i(ev_fast_loss),
+      .ev_los_set_i  (ev_los_set),
+      .ev_los_clear_i(ev_los_clear),
+      .op_load_o     (op_load),
+      .stage_o       (stage),
+      .op_reinit_o   (op_reinit),
+      .op_rotate_o   (op_rotate),
+      .rot_angle_o   (rot_angle),
+      .op_ack_i      (op_ack),
+      .op_cancel_i   (op_cancel),
+      .active_coef_i (active_coef),
+      .active_epoch_i(active_epoch),
+      .acc_epoch_i   (coef_epoch),
+      .rsat_i        (rsat),
+      .xsat_i        (xsat),
+      .acc_sat_i     (acc_sat),
+      .agc_gain_i    (agc_gain),
+      .irq_o         (irq_o)
+  );
+
+  // ===========================================================================
+  // Data path
+  // ===========================================================================
+
+  wsc_ingress #(
+      .S(S)
+  ) u_ingress (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .cfg_i         (cfg),
+      .cfg_commit_i  (cfg_commit),
+      .agc_en_i      (agc_en),
+      .in_valid_i    (in_accept),
+      .in_sample_i   (in_sample_i),
+      .in_tag_i      (in_tag),
+      .r_valid_o     (r_valid),
+      .r_sample_o    (r_sample),
+      .r_tag_o       (r_tag),
+      .rsat_o        (rsat),
+      .fast_loss_o   (fast_loss),
+      .los_o         (los),
+      .ev_fast_loss_o(ev_fast_loss),
+      .ev_los_set_o  (ev_los_set),
+      .ev_los_clear_o(ev_los_clear),
+      .agc_gain_o    (agc_gain)
+  );
+
+  wsc_butterfly #(
+      .S(S),
+      .T(T)
+  ) u_butterfly (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .r_valid_i     (r_valid),
+      .r_sample_i    (r_sample),
+      .r_tag_i       (r_tag),
+      .coef_i        (coef),
+      .coef_epoch_i  (coef_epoch),
+      .coef_load_i   (coef_load),
+      .x_valid_o     (x_valid),
+      .x_sym_o       (x_sym),
+      .x_tag_o       (x_tag),
+      .xsat_o        (xsat),
+      .active_coef_o (active_coef),
+      .active_epoch_o(active_epoch)
+  );
+
+  // The short estimate feeds the decision-directed error unit, which is not
+  // part of this build, so its outputs stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  wsc_carrier #(
+      .S(S)
+  ) u_carrier (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .cfg_i        (cfg),
+      .x_valid_i    (x_valid),
+      .x_sym_i      (x_sym),
+      .x_tag_i      (x_tag),
+      .sel_slot_i   (sel_slot),
+      .z_valid_o    (z_valid),
+      .z_sym_o      (z_sym),
+      .z_tag_o      (z_tag),
+      .phase_o      (),
+      .short_valid_o(),
+      .short_phase_o(),
+      .short_dec_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wsc_demap #(
+      .S(S)
+  ) u_demap (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear),
+      .cfg_i            (cfg),
+      .z_valid_i        (z_valid),
+      .z_sym_i          (z_sym),
+      .z_tag_i          (z_tag),
+      .out_valid_o      (out_valid_o),
+      .out_hard_o       (out_hard_o),
+      .out_llr_o        (out_llr_o),
+      .out_frame_start_o(out_frame_start_o),
+      .out_format_o     (out_format_o)
+  );
+
+  // Pilot flags stay low until the pilot unit marks pilot symbols
+  assign out_pilot_o = '0;
+
+  // ===========================================================================
+  // Adaptation loop
+  // ===========================================================================
+
+  wsc_blind_error #(
+      .S(S)
+  ) u_blind_error (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear),
+      .cfg_i     (cfg),
+      .x_valid_i (x_valid),
+      .x_sym_i   (x_sym),
+      .x_tag_i   (x_tag),
+      .sel_slot_i(sel_slot),
+      .e_valid_o (e_valid),
+      .e_o       (e_err),
+      .e_epoch_o (e_epoch)
+  );
+
+  wsc_gradient #(
+      .S(S),
+      .T(T)
+  ) u_gradient (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .cfg_i       (cfg),
+      .cfg_commit_i(cfg_commit),
+      .adapt_i     (adapt),
+      .freeze_i    (fast_loss | los),
+      .r_valid_i   (r_valid),
+      .r_sample_i  (r_sample),
+      .x_valid_i   (x_valid),
+      .sel_slot_o  (sel_slot),
+      .e_valid_i   (e_valid),
+      .e_i         (e_err),
+      .e_epoch_i   (e_epoch),
+      .op_load_i   (op_load),
+      .stage_i     (stage),
+      .op_reinit_i (op_reinit),
+      .op_rotate_i (op_rotate),
+      .rot_angle_i (rot_angle),
+      .op_ack_o    (op_ack),
+      .op_cancel_o (op_cancel),
+      .acc_sat_o   (acc_sat),
+      .coef_o      (coef),
+      .coef_epoch_o(coef_epoch),
+      .coef_load_o (coef_load)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  localparam int unsigned Latency = slice_lat(S);
+
+  // APB protection carries no meaning for this slave
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+`ifndef SYNTHESIS
+  // Accepted blocks, cleared with the pipeline by a soft reset
+  logic [Latency-1:0] accept_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_history_q <= '0;
+    end else if (clear) begin
+      accept_history_q <= '0;
+    end else begin
+      accept_history_q <= {accept_history_q[Latency-2:0], in_accept};
+    end
+  end
+
+  `WSC_ASSERT(fixed_latency, out_valid_o == accept_history_q[Latency-1], clk_i, rst_ni)
+`endif
+
+  `WSC_ASSERT_KNOWN(out_valid_known, out_valid_o, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
+  `WSC_ASSERT(quiet_output, !out_valid_o |-> (out_hard_o == '0 && out_llr_o == '0), clk_i, rst_ni)
+  `WSC_ASSERT_STATIC(latency_budget, Latency <= 40)
+  `WSC_ASSERT_STATIC(symbols_supported, S == SYMBOLS_PRODUCT || S == SYMBOLS_LAYOUT)
+
+endmodule
