@@ -79,7 +79,8 @@ active frequency word ``FW`` as held at clock ``c+1``. After that clock,
 phase ``theta_n = (PA + n*FW) mod 2^24`` and the phasor index
 ``i_n = rnd(theta_n, 14) mod 1024``. The phasor tables hold
 ``cos_tab[i] = round(2047*cos(2*pi*i/1024))`` and
-``sin_tab[i] = round(2047*sin(2*pi*i/1024))``.
+``sin_tab[i] = round(2047*sin(2*pi*i/1024))``. Reset and soft reset set
+``PA`` to zero.
 
 The complex scale of the sample is
 
@@ -104,9 +105,14 @@ The window whose last block entered at clock ``c`` writes ``GA`` at the end
 of clock ``c + 10``, so blocks that enter from clock ``c + 10`` on use the new
 gain. The update is skipped when AGC_EN is clear or the fast-loss flag is
 held at clock ``c + 10``. Window membership is decided as blocks enter. The
-first block after reset and the boundary block of every commit start a new
-window, and a partial window before them is discarded. ``GA`` resets to
-65536 (unity).
+first block after reset or soft reset and the boundary block of every
+commit start a new window, and a partial window before them is discarded.
+A window uses the WINDOW, TARGET and SHIFT held while its blocks are in the
+ingress input register (clock ``c + 1`` of each block). Because a commit
+starts a new window, these values are the same for every block of a
+window, and a commit that lands while the last block of a window is still
+in the pipeline does not change that window's update. ``GA`` resets to
+65536 (unity) at reset and soft reset.
 
 3.3 Loss-of-signal detector
 ---------------------------
@@ -130,9 +136,20 @@ in clock ``c + 3``, so its flags after that step are held from clock
 4. In LOS: ``good = v ? (lo ? 0 : good + 1) : good``. When
    ``good >= RESUME``, LOS and fast loss both fall and ``deb`` clears.
 
+Whether the step runs under rule 3 or rule 4 depends on the LOS flag held
+before the step, and the test ``deb >= DEBOUNCE`` uses the new ``deb`` and
+the new fast-loss value, so a DEBOUNCE of one or less declares LOS in the
+step in which fast loss rises. The step in clock ``c + 3`` uses THRESH,
+FAST_TWO, CLOCKS, DEBOUNCE and RESUME as held in that clock. Reset and soft
+reset set ``idle``, ``run``, ``deb`` and ``good`` to zero and clear both
+flags. The detector steps in every clock from the first clock after reset
+or soft reset, and its first three steps see no valid block, so they count
+as idle clocks.
+
 A rise of fast loss is a FAST_LOSS event, a declaration a LOS_SET event and
-the end of LOS a LOS_CLEAR event. Fast loss and LOS freeze adaptation and
-the AGC, and LOS freezes the sequencer.
+the end of LOS a LOS_CLEAR event. Each event is signalled for one clock,
+the first clock in which the new flag value is held (clock ``c + 4``). Fast
+loss and LOS freeze adaptation and the AGC, and LOS freezes the sequencer.
 
 4 Butterfly
 ===========
@@ -353,14 +370,17 @@ The unwrapper keeps the previous estimate ``i_p`` (reset 16) and a quadrant
 count ``q`` (reset 0, modulo 4), and steps once per valid group in order.
 With ``d = i_g - i_p``, ``q`` falls by one when ``d > 16`` and rises by one
 when ``d < -16``. The carrier phase is
-``Phi = (i_g - 16 + 32q) mod 128`` in units of ``pi/64``. Every symbol of
-the group is rotated at full precision:
+``Phi = (i_g - 16 + 32q) mod 128`` in units of ``pi/64``, with ``q`` as it
+stands after the step of the group, and ``i_p`` then takes ``i_g``. Reset
+and soft reset return the unwrapper and the window history to their reset
+values. Every symbol of the group is rotated at full precision:
 
 * ``Z.re = sat(rnd(X.re*rc7[Phi] + X.im*rs7[Phi], 11), 12)``,
 * ``Z.im = sat(rnd(X.im*rc7[Phi] - X.re*rs7[Phi], 11), 12)``,
 
 with ``rc7[j] = round(2047*cos(j*pi/64))`` and
-``rs7[j] = round(2047*sin(j*pi/64))``.
+``rs7[j] = round(2047*sin(j*pi/64))``. Each block in the carrier output
+register carries the ``Phi`` of its last group.
 
 6.4 Short estimate
 ------------------
@@ -370,7 +390,11 @@ valid block, the short estimate ``i_s``, the test phase with the smallest
 sum of ``GS_i`` over the block's own groups (lowest ``i`` on a tie), and
 for the four selected symbols of each polarization the nearest level index
 of each dimension of ``Y_i`` at every test phase. Both are held six clocks
-after the block's butterfly output clock.
+after the block's butterfly output clock. The level index counts the levels
+of the block's format from the most negative one, which is index 0, upward,
+and a component of zero takes the lowest positive level. The selected
+symbols are those of the slots ``k_i`` that the block uses in the blind
+error unit.
 
 7 Demapper
 ==========
@@ -390,7 +414,31 @@ with b = 0 of (y - l)^2) / (4*A_f)``,
 which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
 polarization held when the block is in the carrier output register, and
-the hard decision is 1 when ``Lambda_b < 0``.
+the hard decision is 1 when ``Lambda_b < 0``. The format of a block comes
+from its tag.
+
+The metric is a piecewise-linear function of ``y`` and ``u = |y|``. The
+following table gives it for every bit, with ``A = A_f`` and ``sgn(y)``
+equal to 1 for ``y >= 0`` and -1 otherwise. At a segment boundary both
+segments give the same value.
+
+=======  ===  ======================  ==========================
+Format   Bit  Segment                 ``Lambda_b``
+=======  ===  ======================  ==========================
+QPSK     0    all ``y``               ``y``
+16-QAM   0    ``u <= 2A``             ``y``
+16-QAM   0    ``u > 2A``              ``2y - 2A*sgn(y)``
+16-QAM   1    all ``y``               ``u - 2A``
+64-QAM   0    ``u <= 2A``             ``y``
+64-QAM   0    ``2A < u <= 4A``        ``2y - 2A*sgn(y)``
+64-QAM   0    ``4A < u <= 6A``        ``3y - 6A*sgn(y)``
+64-QAM   0    ``u > 6A``              ``4y - 12A*sgn(y)``
+64-QAM   1    ``u <= 2A``             ``2u - 6A``
+64-QAM   1    ``2A < u <= 6A``        ``u - 4A``
+64-QAM   1    ``u > 6A``              ``2u - 10A``
+64-QAM   2    ``u <= 4A``             ``2A - u``
+64-QAM   2    ``u > 4A``              ``u - 6A``
+=======  ===  ======================  ==========================
 
 8 Control
 =========

@@ -713,6 +713,9 @@ static void test_los(void)
   bench_clock(&b, 0, 0, 0, 0, 0, 0);
   CHECK_EQ("LOS at 260", wsc_model_los(b.model), 1);
   v = wsc_model_read(b.model, WSC_REG_EVENT, &err);
+  CHECK_EQ("LOS_SET one clock after LOS", v & 0x40u, 0u);
+  bench_clock(&b, 0, 0, 0, 0, 0, 0);
+  v = wsc_model_read(b.model, WSC_REG_EVENT, &err);
   CHECK_EQ("LOS events", v & 0x60u, 0x60u);
 
   /* 64 good blocks end LOS */

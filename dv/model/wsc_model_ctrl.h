@@ -98,7 +98,7 @@ enum {
 /* Clocks from the loss-of-signal step to the clock in which its events
  * count: 0 sets EVENT together with the STATUS flags. */
 #ifndef WSC_LOS_EVENT_DELAY
-#define WSC_LOS_EVENT_DELAY 0
+#define WSC_LOS_EVENT_DELAY 1
 #endif
 
 /* =============================================================================

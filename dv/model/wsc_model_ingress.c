@@ -30,6 +30,8 @@ typedef struct {
 typedef struct {
   int        done;
   int64_t    mean[WSC_NUM_POL];
+  int        target;
+  int        shift;
 } agc_record_t;
 
 typedef struct {
@@ -261,7 +263,9 @@ void wsc_ingress_step(wsc_ingress_t *unit, const wsc_ingress_in_t *in, wsc_ingre
     s->window_count++;
     if (s->window_count >= (1 << window_log)) {
       int shift = wsc_log2(2 * s->symbols) + window_log;
-      agc_new.done = 1;
+      agc_new.done   = 1;
+      agc_new.target = cfg->agc_target;
+      agc_new.shift  = cfg->agc_shift;
       for (p = 0; p < WSC_NUM_POL; p++) {
         agc_new.mean[p]  = s->window_sum[p] >> shift;
         s->window_sum[p] = 0;
@@ -273,8 +277,8 @@ void wsc_ingress_step(wsc_ingress_t *unit, const wsc_ingress_in_t *in, wsc_ingre
   /* AGC update of the window whose last block entered AGC_LAT clocks ago */
   if (due->done && in->agc_en && !fast_held) {
     for (p = 0; p < WSC_NUM_POL; p++) {
-      int64_t error = (int64_t)cfg->agc_target - due->mean[p];
-      int64_t next  = (int64_t)s->gain_acc[p] + wsc_floor_pow2(error, cfg->agc_shift);
+      int64_t error = (int64_t)due->target - due->mean[p];
+      int64_t next  = (int64_t)s->gain_acc[p] + wsc_floor_pow2(error, due->shift);
       if (next < 0) {
         next = 0;
       }
