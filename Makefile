@@ -1,0 +1,127 @@
+# =============================================================================
+# Makefile: lint, test, elaboration and mutants of the slice
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+PYTHON       ?= python3
+CC           ?= gcc
+VERILATOR    ?= verilator
+SLANG        ?= slang
+
+# Product and layout builds
+BUILDS         := product layout
+S_product      := 16
+T_product      := 11
+S_layout       := 4
+T_layout       := 7
+
+RTL_F          := rtl/wsc_slice.f
+RTL_SRC        := $(shell grep -v '^+' $(RTL_F))
+WAIVERS        := rtl/lint/waivers.vlt
+
+# =============================================================================
+# C models
+# =============================================================================
+
+CFLAGS       := -std=c99 -O2 -Wall -Wextra -Werror
+MODEL_SRC    := $(filter-out dv/model/test_model.c,$(wildcard dv/model/*.c))
+CHAN_SRC     := $(filter-out dv/chan/test_chan.c,$(wildcard dv/chan/*.c))
+ALGO_SRC     := $(filter-out dv/algo/run_algo.c,$(wildcard dv/algo/*.c))
+DPI_SRC      := $(MODEL_SRC) $(CHAN_SRC) $(ALGO_SRC)
+DPI_OBJ      := $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(DPI_SRC))
+DPI_INC      := -Idv/model -Idv/chan -Idv/algo -I$(dir $(shell command -v $(VERILATOR)))../share/verilator/include/vltstd
+
+$(BUILD)/obj/%.o: dv/%.c $(wildcard dv/*/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(CFLAGS) $(DPI_INC) -c $< -o $@
+
+$(BUILD)/bin/test_model: dv/model/test_model.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(MODEL_SRC))
+	@mkdir -p $(dir $@)
+	$(CC) $(CFLAGS) $(DPI_INC) $^ -o $@ -lm
+
+$(BUILD)/bin/test_chan: dv/chan/test_chan.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(CHAN_SRC))
+	@mkdir -p $(dir $@)
+	$(CC) $(CFLAGS) $(DPI_INC) $^ -o $@ -lm
+
+$(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(CHAN_SRC) $(ALGO_SRC))
+	@mkdir -p $(dir $@)
+	$(CC) $(CFLAGS) $(DPI_INC) $^ -o $@ -lm
+
+# =============================================================================
+# Lint and elaboration
+# =============================================================================
+
+.PHONY: ci lint elab test mutants clean
+
+ci: lint elab test mutants
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module wsc_slice -GS=$(S_$*) -GT=$(T_$*)
+	$(SLANG) -f $(RTL_F) --top wsc_slice -G S=$(S_$*) -G T=$(T_$*) -Werror --quiet
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(TEAM_ELAB) --top wsc_slice -f $(RTL_F) -G S=$(S_$*) -G T=$(T_$*)
+
+# =============================================================================
+# Simulation builds
+# =============================================================================
+
+VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+                --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
+                -CFLAGS -O1 -LDFLAGS -lm
+TB_F         := dv/tb/tb.f
+ADAPT_F      := dv/unit/adapt/tb_adapt.f
+CARRIER_F    := dv/unit/carrier/tb_carrier.f
+
+# Top-level testbench, one binary per build
+$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(DPI_OBJ)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(TB_F) $(abspath $(DPI_OBJ)) \
+	  --top-module tb_top -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_top
+
+# Unit testbenches
+$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(DPI_OBJ)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(ADAPT_F) $(abspath $(DPI_OBJ)) \
+	  --top-module tb_adapt -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_adapt
+
+$(BUILD)/vl/carrier-%/Vtb_carrier: $(RTL_SRC) $(wildcard dv/unit/carrier/*) $(DPI_OBJ)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(CARRIER_F) $(abspath $(DPI_OBJ)) \
+	  --top-module tb_carrier -GS=$(S_$*) -Mdir $(dir $@) -o Vtb_carrier
+
+VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
+             $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier)
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+                --known dv/tests/known_issues.list
+
+test: test-models $(VL_BINS)
+	$(RUN_TESTS) --sim verilator --list dv/tests/unit.list dv/tests/top.list
+	$(RUN_TESTS) --sim team --list dv/tests/team.list --team-cmd '$(TEAM_SIM)' \
+	  --team-top '$(TEAM_SIM_TOP)' --team-seed '$(TEAM_SIM_SEED)' --team-random '$(TEAM_SIM_RANDOM)'
+
+test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan
+	$(BUILD)/bin/test_model
+	$(BUILD)/bin/test_chan
+
+# =============================================================================
+# Mutants
+# =============================================================================
+
+mutants: $(DPI_OBJ)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --jobs $(JOBS) --objects $(DPI_OBJ)
+
+clean:
+	rm -rf $(BUILD)
