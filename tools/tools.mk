@@ -15,3 +15,10 @@ TEAM_ELAB       ?= gatesyn lint --rules chip --no-latches
 TEAM_SYNTH      ?= gatesyn
 TEAM_PNR        ?= laypnr
 TEAM_EQUIV      ?= eqcheck
+
+# A missing team tool fails the run
+.PHONY: check-team-tools
+check-team-tools:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
