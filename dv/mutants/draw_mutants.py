@@ -50,6 +50,9 @@ SKIP = re.compile(
     r"else\s*$|case|endcase|default|generate|endgenerate|genvar|\$)")
 
 
+CHECK_LOOP = re.compile(r"begin\s*:\s*\w*(check|assert)\w*")
+
+
 def read_table():
     rows = []
     if os.path.exists(TABLE):
@@ -68,12 +71,20 @@ def candidates(files, kind):
         with open(path, encoding="utf-8") as handle:
             lines = handle.readlines()
         in_check = False
+        macro_depth = 0
         for number, text in enumerate(lines, start=1):
             body = text.split("//")[0]
             if "ifndef SYNTHESIS" in text:
                 in_check = True
             if in_check and "`endif" in text:
                 in_check = False
+                continue
+            # Assertion macros and the loops that only hold checks
+            if macro_depth or body.lstrip().startswith("`"):
+                macro_depth += body.count("(") - body.count(")")
+                macro_depth = max(macro_depth, 0)
+                continue
+            if CHECK_LOOP.search(body):
                 continue
             if in_check or SKIP.match(body) or not body.strip():
                 continue
