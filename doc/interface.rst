@@ -306,7 +306,8 @@ COEF_CMD.LOAD. The load is pending from the next clock, and in that clock
 the adaptation accumulators take the whole staging set at once, the
 coefficient epoch advances, and gradients still in flight from blocks
 filtered with the old set are discarded. The new set filters the blocks
-that reach the butterfly from three clocks later. A load never waits for
+that reach the butterfly from three clocks later, and STATUS.EPOCH, which
+shows the epoch of the active bank, changes with it. A load never waits for
 input data, so it completes during gaps and loss of signal as well.
 
 Setting COEF_CMD.SNAPSHOT copies the active coefficient bank of the

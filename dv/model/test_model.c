@@ -379,6 +379,12 @@ static void test_gradient(void)
   wsc_adapt_step(stage, &in, &out);
   CHECK_EQ("rotate ack", out.op_ack, WSC_OP_ROTATE);
   acc = wsc_adapt_acc(stage, 0, 0, 5);
+  CHECK_EQ("rotate no write in its clock", acc.re, -2047 * 16384);
+  for (clock = 0; clock < 11 + 3; clock++) {
+    adapt_idle_inputs(&in, 16);
+    wsc_adapt_step(stage, &in, &out);
+  }
+  acc = wsc_adapt_acc(stage, 0, 0, 5);
   CHECK_EQ("rotate row 0 re", acc.re, 0);
   CHECK_EQ("rotate row 0 im", acc.im, -33537024);
   acc = wsc_adapt_acc(stage, 1, 1, 5);
@@ -398,6 +404,211 @@ static void test_gradient(void)
   CHECK_EQ("slot reload 0", out.sel_slot[0], 1);
   CHECK_EQ("slot reload 3", out.sel_slot[3], 15);
 
+  wsc_adapt_free(stage);
+}
+
+/* Stage with a loaded set: acc_00[t] = (16(t + 1), 0) and acc_11 the
+ * identity, epoch 1 from clock 1, coefficients settled by clock 5 */
+static wsc_adapt_t *rotation_stage(void)
+{
+  wsc_adapt_t *stage = wsc_adapt_new(16, 11);
+  wsc_adapt_in_t in;
+  wsc_adapt_out_t out;
+  int clock;
+  int t;
+
+  if (stage == NULL) {
+    return NULL;
+  }
+  for (clock = 0; clock < 5; clock++) {
+    adapt_idle_inputs(&in, 16);
+    if (clock == 0) {
+      in.op_load = 1;
+      for (t = 0; t < 11; t++) {
+        in.stage[0][0][t].re = 16 * (t + 1);
+      }
+      in.stage[1][1][5].re = 1024;
+    }
+    wsc_adapt_step(stage, &in, &out);
+  }
+  return stage;
+}
+
+/* Block with a known increment of (1920, 0) on acc_00[0]: R at clock r_at,
+ * X at clock r_at + 5 */
+static void rotation_block(wsc_adapt_in_t *in, int clock, int r_at, int epoch)
+{
+  if (clock == r_at) {
+    in->r_valid    = 1;
+    in->r[0][1].re = 10;
+  }
+  if (clock == r_at + 5) {
+    in->x_valid      = 1;
+    in->x_tag.format = WSC_FMT_QPSK;
+    in->x_tag.epoch  = epoch;
+    in->x[0][0].re   = 64;
+    in->x[1][0].re   = 128;
+  }
+}
+
+static void test_rotation_timing(void)
+{
+  const int u    = 5;
+  const int taps = 11;
+  wsc_adapt_t *stage;
+  wsc_adapt_in_t in;
+  wsc_adapt_out_t out;
+  wsc_cplx_t acc;
+  int clock;
+
+  /* Reinit request during a rotation, and an update due in its last clock */
+  stage = rotation_stage();
+  if (stage == NULL) {
+    CHECK_EQ("rotation stage", 0, 1);
+    return;
+  }
+  for (clock = 5; clock <= u + taps + 7; clock++) {
+    adapt_idle_inputs(&in, 16);
+    rotation_block(&in, clock, u + taps + 3 - 9 - 5, 2);
+    if (clock == u) {
+      in.op_rotate = 1;
+      in.rot_angle = 256;
+    }
+    if (clock >= u + 2 && clock <= u + taps + 4) {
+      in.op_reinit = 1;
+    }
+    wsc_adapt_step(stage, &in, &out);
+    acc = wsc_adapt_acc(stage, 0, 0, 0);
+    if (clock == u) {
+      CHECK_EQ("rotation ack", out.op_ack, WSC_OP_ROTATE);
+      CHECK_EQ("rotation epoch held at u", out.acc_epoch, 1);
+      CHECK_EQ("rotation no write at u", acc.re, 16 * 16384);
+    }
+    if (clock == u + 1) {
+      CHECK_EQ("rotation epoch at u+1", out.acc_epoch, 2);
+    }
+    if (clock > u && clock <= u + taps + 3) {
+      CHECK_EQ("reinit waits during rotation", out.op_ack, WSC_OP_NONE);
+      CHECK_EQ("no cancel during rotation", out.op_cancel, 0);
+    }
+    if (clock > u && clock <= u + taps + 4) {
+      CHECK_EQ("coef_load low during rotation", out.coef_load, 0);
+      CHECK_EQ("coef epoch old during rotation", out.coef_epoch, 1);
+      CHECK_EQ("coef old during rotation", out.coef[0][0][0].re, 16);
+      CHECK_EQ("coef old during rotation im", out.coef[0][0][0].im, 0);
+      CHECK_EQ("coef old last tap", out.coef[0][0][taps - 1].re, 176);
+    }
+    if (clock == u + 3) {
+      CHECK_EQ("tap 0 unwritten at u+3", acc.re, 16 * 16384);
+    }
+    if (clock == u + 4) {
+      CHECK_EQ("tap 0 written at u+4 re", acc.re, 0);
+      CHECK_EQ("tap 0 written at u+4 im", acc.im, 262136);
+      CHECK_EQ("tap 1 unwritten at u+4", wsc_adapt_acc(stage, 0, 0, 1).re, 32 * 16384);
+    }
+    if (clock == u + taps + 2) {
+      CHECK_EQ("last tap unwritten at u+T+2", wsc_adapt_acc(stage, 0, 0, taps - 1).re,
+               176 * 16384);
+    }
+    if (clock == u + taps + 3) {
+      CHECK_EQ("last tap written at u+T+3", wsc_adapt_acc(stage, 0, 0, taps - 1).im,
+               11 * 262136);
+      CHECK_EQ("update dropped in last rotation clock", acc.re, 0);
+      CHECK_EQ("update dropped im", acc.im, 262136);
+      CHECK_EQ("row 1 rotated", wsc_adapt_acc(stage, 1, 1, 5).im, -16776704);
+    }
+    if (clock == u + taps + 4) {
+      CHECK_EQ("reinit applied after rotation", out.op_ack, WSC_OP_REINIT);
+    }
+    if (clock == u + taps + 5) {
+      CHECK_EQ("rotated set strobed", out.coef_load, 1);
+      CHECK_EQ("rotated set epoch", out.coef_epoch, 2);
+      CHECK_EQ("rotated coef re", out.coef[0][0][0].re, 0);
+      CHECK_EQ("rotated coef im", out.coef[0][0][0].im, 16);
+      CHECK_EQ("rotated coef row 1", out.coef[1][1][5].im, -1024);
+      CHECK_EQ("no op after reinit", out.op_ack, WSC_OP_NONE);
+    }
+    if (clock == u + taps + 6) {
+      CHECK_EQ("reinit set strobed", out.coef_load, 1);
+      CHECK_EQ("reinit set epoch", out.coef_epoch, 3);
+    }
+  }
+  wsc_adapt_free(stage);
+
+  /* Updates resume in the first clock after the rotation */
+  stage = rotation_stage();
+  if (stage == NULL) {
+    CHECK_EQ("rotation stage", 0, 1);
+    return;
+  }
+  for (clock = 5; clock <= u + taps + 4; clock++) {
+    adapt_idle_inputs(&in, 16);
+    rotation_block(&in, clock, u + taps + 4 - 9 - 5, 2);
+    if (clock == u) {
+      in.op_rotate = 1;
+      in.rot_angle = 256;
+    }
+    wsc_adapt_step(stage, &in, &out);
+  }
+  acc = wsc_adapt_acc(stage, 0, 0, 0);
+  CHECK_EQ("update after rotation re", acc.re, 1920);
+  CHECK_EQ("update after rotation im", acc.im, 262136);
+  wsc_adapt_free(stage);
+
+  /* Load in the middle of a rotation, with a reinit request pending */
+  stage = rotation_stage();
+  if (stage == NULL) {
+    CHECK_EQ("rotation stage", 0, 1);
+    return;
+  }
+  for (clock = 5; clock <= u + taps + 8; clock++) {
+    adapt_idle_inputs(&in, 16);
+    if (clock == u) {
+      in.op_rotate = 1;
+      in.rot_angle = 256;
+    }
+    if (clock >= u + 2 && clock <= u + 6) {
+      in.op_reinit = 1;
+    }
+    if (clock == u + 6) {
+      in.op_load           = 1;
+      in.stage[0][0][5].re = 512;
+    }
+    wsc_adapt_step(stage, &in, &out);
+    acc = wsc_adapt_acc(stage, 0, 0, 0);
+    if (clock == u + 5) {
+      CHECK_EQ("taps 0 and 1 rotated before load", wsc_adapt_acc(stage, 0, 0, 1).im,
+               2 * 262136);
+      CHECK_EQ("reinit waits before load", out.op_ack, WSC_OP_NONE);
+    }
+    if (clock == u + 6) {
+      CHECK_EQ("load applied during rotation", out.op_ack, WSC_OP_LOAD);
+      CHECK_EQ("load cancels the reinit", out.op_cancel, 1);
+      CHECK_EQ("load overwrites tap 0", acc.im, 0);
+      CHECK_EQ("load centre", wsc_adapt_acc(stage, 0, 0, 5).re, 512 * 16384);
+    }
+    if (clock == u + 7) {
+      CHECK_EQ("epoch after abandoned rotation", out.acc_epoch, 3);
+      CHECK_EQ("coef still old after load clock", out.coef_load, 0);
+      CHECK_EQ("coef epoch still old", out.coef_epoch, 1);
+      CHECK_EQ("coef tap 0 still old", out.coef[0][0][0].re, 16);
+    }
+    if (clock == u + 8) {
+      CHECK_EQ("loaded set strobed", out.coef_load, 1);
+      CHECK_EQ("loaded set epoch", out.coef_epoch, 3);
+      CHECK_EQ("loaded centre coef", out.coef[0][0][5].re, 512);
+      CHECK_EQ("loaded tap 0 coef", out.coef[0][0][0].im, 0);
+    }
+    if (clock > u + 8) {
+      CHECK_EQ("no strobe from abandoned rotation", out.coef_load, 0);
+      CHECK_EQ("no op after abandoned rotation", out.op_ack, WSC_OP_NONE);
+    }
+  }
+  acc = wsc_adapt_acc(stage, 0, 0, taps - 1);
+  CHECK_EQ("abandoned rotation leaves last tap re", acc.re, 0);
+  CHECK_EQ("abandoned rotation leaves last tap im", acc.im, 0);
+  acc = wsc_adapt_acc(stage, 1, 1, 5);
+  CHECK_EQ("abandoned rotation leaves row 1", acc.re, 0);
   wsc_adapt_free(stage);
 }
 
@@ -735,6 +946,79 @@ static void test_los(void)
   wsc_model_free(b.model);
 }
 
+/* SEQ_INIT entered as loss of signal is declared: one load, then SEQ_BLIND
+ * at the end of the first clock without LOS */
+static void test_seq_init_los(void)
+{
+  bench_t b;
+  int err;
+  uint32_t v;
+  uint32_t losses;
+  int i;
+
+  bench_open(&b, 16, 11);
+
+  /* Gap limit 1, debounce 0, resume after one good block */
+  bench_write(&b, WSC_REG_GAP_LIMIT, 1, 0xF);
+  bench_write(&b, WSC_REG_LOS_TIME, 0u | (1u << 16), 0xF);
+  bench_write(&b, WSC_REG_COMMIT, 1, 0x1);
+  bench_block(&b, 1, 20, 20);
+  bench_idle(&b, 1);
+  bench_block(&b, 0, 0, 0);
+  bench_idle(&b, 10);
+  v = wsc_model_read(b.model, WSC_REG_GAP_LIMIT + WSC_ACTIVE_OFFSET, &err);
+  CHECK_EQ("gap limit committed", v, 1);
+
+  /* Soft reset with INIT_STAGED, then release in clock w. The detector is
+   * held in reset, so the gap limit of 1 raises no event meanwhile. */
+  losses = wsc_model_read(b.model, WSC_REG_CNT_RSAT + 20, &err);
+  CHECK_EQ("fast loss counted before soft reset", losses, 1);
+  bench_write(&b, WSC_REG_CTRL, 0xF, 0x1);
+  bench_idle(&b, 6);
+  bench_write(&b, WSC_REG_CTRL, 0xE, 0x1);
+  v = wsc_model_read(b.model, WSC_REG_CNT_RSAT + 20, &err);
+  CHECK_EQ("no fast loss during soft reset", v, losses);
+  v = wsc_model_read(b.model, WSC_REG_CNT_RSAT + 24, &err);
+  CHECK_EQ("no LOS during soft reset", v, 1);
+  CHECK_EQ("idle at w+1", wsc_model_seq_state(b.model), WSC_SEQ_IDLE);
+  CHECK_EQ("no LOS at w+1", wsc_model_los(b.model), 0);
+  bench_idle(&b, 1);
+  CHECK_EQ("init at w+2", wsc_model_seq_state(b.model), WSC_SEQ_INIT);
+  CHECK_EQ("LOS at w+2", wsc_model_los(b.model), 1);
+  v = wsc_model_read(b.model, WSC_REG_COEF_CMD, &err);
+  CHECK_EQ("init load pending at w+2", v & 1u, 1);
+  bench_idle(&b, 1);
+  v = wsc_model_read(b.model, WSC_REG_CNT_RSAT + 12, &err);
+  CHECK_EQ("init load applied under LOS", v, 1);
+  v = wsc_model_read(b.model, WSC_REG_CNT_RSAT + 20, &err);
+  CHECK_EQ("fast loss after soft reset counted at w+3", v, losses + 1);
+  CHECK_EQ("init held under LOS", wsc_model_seq_state(b.model), WSC_SEQ_INIT);
+  v = wsc_model_read(b.model, WSC_REG_STATUS, &err);
+  CHECK_EQ("no load pending after it", (v >> 3) & 1u, 0);
+  bench_idle(&b, 10);
+  v = wsc_model_read(b.model, WSC_REG_CNT_RSAT + 12, &err);
+  CHECK_EQ("one load only while LOS holds", v, 1);
+  CHECK_EQ("still init under LOS", wsc_model_seq_state(b.model), WSC_SEQ_INIT);
+
+  /* Good block at clock c ends LOS at c + 4 and SEQ_INIT at its end */
+  bench_block(&b, 1, 20, 20);
+  bench_idle(&b, 1);
+  bench_block(&b, 0, 0, 0);
+  for (i = 1; i <= 4; i++) {
+    CHECK_EQ("init until LOS ends", wsc_model_seq_state(b.model), WSC_SEQ_INIT);
+    if (i < 4) {
+      CHECK_EQ("LOS before c+4", wsc_model_los(b.model), 1);
+    } else {
+      CHECK_EQ("LOS ended from c+4", wsc_model_los(b.model), 0);
+    }
+    bench_idle(&b, 1);
+  }
+  CHECK_EQ("blind after LOS ends", wsc_model_seq_state(b.model), WSC_SEQ_BLIND);
+  v = wsc_model_read(b.model, WSC_REG_CNT_RSAT + 12, &err);
+  CHECK_EQ("no second load", v, 1);
+  wsc_model_free(b.model);
+}
+
 static void test_soft_reset(void)
 {
   bench_t b;
@@ -924,6 +1208,7 @@ int main(void)
   test_demap();
   test_blind_error();
   test_gradient();
+  test_rotation_timing();
   test_butterfly();
   test_carrier();
   test_latency_and_zero_block(16, 11, 28);
@@ -934,6 +1219,7 @@ int main(void)
   test_agc();
   test_los();
   test_soft_reset();
+  test_seq_init_los();
   test_dpi();
 
   printf("%d checks, %d failures\n", checks, failures);

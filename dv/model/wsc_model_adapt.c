@@ -16,6 +16,10 @@
 /* Clocks from the butterfly output register to the update clock */
 #define UPDATE_DEPTH WSC_UPDATE_CLK
 
+/* Clocks from the operation clock of a rotation to the clock that writes
+ * its first tap; the last tap is written T - 1 clocks later */
+#define ROT_FIRST_TAP_CLK 4
+
 typedef struct {
   int        valid;
   wsc_cplx_t r[WSC_NUM_POL][HIST_LEN];
@@ -36,6 +40,10 @@ struct wsc_adapt {
   wsc_cplx_t      acc[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int             acc_epoch;
   uint32_t        sat_updates;
+
+  /* Rotation in progress: clocks since its operation clock, 0 when idle */
+  int             rot_clock;
+  wsc_cplx_t      rot_set[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
 
   /* Slots */
   int             slot[WSC_NUM_SELECTED];
@@ -120,6 +128,8 @@ static void reset_accumulators(wsc_adapt_t *s)
   s->acc[0][0][centre].re = 1 << 24;
   s->acc[1][1][centre].re = 1 << 24;
   s->acc_epoch = 0;
+  s->rot_clock = 0;
+  memset(s->rot_set, 0, sizeof(s->rot_set));
 }
 
 static void reset_coef_register(wsc_adapt_t *s)
@@ -220,7 +230,8 @@ static void apply_reinit(wsc_adapt_t *s)
   }
 }
 
-static void apply_rotation(wsc_adapt_t *s, int angle)
+/* Rotated set of the accumulators held in the operation clock */
+static void start_rotation(wsc_adapt_t *s, int angle)
 {
   wsc_cplx_t w = wsc_rotation_phasor(angle);
   int p;
@@ -234,11 +245,36 @@ static void apply_rotation(wsc_adapt_t *s, int angle)
       for (t = 0; t < s->taps; t++) {
         int64_t re = s->acc[p][q][t].re;
         int64_t im = s->acc[p][q][t].im;
-        s->acc[p][q][t].re = (int)wsc_sat(wsc_rnd(re * c - im * sn, 15), 26);
-        s->acc[p][q][t].im = (int)wsc_sat(wsc_rnd(re * sn + im * c, 15), 26);
+        s->rot_set[p][q][t].re = (int)wsc_sat(wsc_rnd(re * c - im * sn, 15), 26);
+        s->rot_set[p][q][t].im = (int)wsc_sat(wsc_rnd(re * sn + im * c, 15), 26);
       }
     }
   }
+  s->rot_clock = 1;
+}
+
+/* One clock of a rotation in progress. Tap t of every row and column is
+ * written at the end of clock u + 4 + t. Returns whether the last tap was
+ * written, which completes the set. */
+static int step_rotation(wsc_adapt_t *s)
+{
+  int tap = s->rot_clock - ROT_FIRST_TAP_CLK;
+  int p;
+  int q;
+
+  if (tap >= 0) {
+    for (p = 0; p < WSC_NUM_POL; p++) {
+      for (q = 0; q < WSC_NUM_POL; q++) {
+        s->acc[p][q][tap] = s->rot_set[p][q][tap];
+      }
+    }
+  }
+  if (tap == s->taps - 1) {
+    s->rot_clock = 0;
+    return 1;
+  }
+  s->rot_clock++;
+  return 0;
 }
 
 /* =============================================================================
@@ -361,6 +397,8 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
   int cancel = 0;
   int updated = 0;
   int saturated = 0;
+  int rotating = s->rot_clock > 0;
+  int rotated = 0;
   int written;
   int p;
   int q;
@@ -377,11 +415,14 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
 
   wsc_adapt_held(s, out);
 
-  /* Operation of this clock */
+  /* Operation of this clock. While a rotation writes its taps, a
+   * re-initialization or rotation request stays pending. */
   if (!in->clear) {
     if (in->op_load) {
       op     = WSC_OP_LOAD;
       cancel = in->op_reinit || in->op_rotate;
+    } else if (rotating) {
+      op = WSC_OP_NONE;
     } else if (in->op_reinit) {
       op     = WSC_OP_REINIT;
       cancel = in->op_rotate;
@@ -391,41 +432,51 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
   }
 
   /* Increment of the block at the butterfly output UPDATE_DEPTH clocks ago */
-  if (!in->clear && op == WSC_OP_NONE && due->valid && due->epoch == s->acc_epoch &&
-      in->adapt && !in->freeze) {
+  if (!in->clear && op == WSC_OP_NONE && !rotating && due->valid &&
+      due->epoch == s->acc_epoch && in->adapt && !in->freeze) {
     updated = 1;
   }
 
-  /* Gradient of the block at the butterfly output now, with the rounded
-   * set of this clock captured before the accumulators change */
+  /* Gradient of the block at the butterfly output now */
   fresh.valid = 0;
   if (in->x_valid) {
     block_gradient(s, in, &s->r_line[WSC_BUTTERFLY_LAT - 1], &fresh);
   }
-  s->coef_load_q  = s->written_q;
-  s->coef_epoch_q = s->acc_epoch;
-  for (p = 0; p < WSC_NUM_POL; p++) {
-    for (q = 0; q < WSC_NUM_POL; q++) {
-      for (t = 0; t < WSC_MAX_TAPS; t++) {
-        s->coef_q[p][q][t] = wsc_acc_to_coef(s->acc[p][q][t]);
+
+  /* Coefficient register, from the set held in this clock. It keeps the
+   * set from before a rotation until the rotated set is complete, also in
+   * the clock of a load that abandons the rotation. */
+  if (rotating) {
+    s->coef_load_q = 0;
+  } else {
+    s->coef_load_q  = s->written_q;
+    s->coef_epoch_q = s->acc_epoch;
+    for (p = 0; p < WSC_NUM_POL; p++) {
+      for (q = 0; q < WSC_NUM_POL; q++) {
+        for (t = 0; t < WSC_MAX_TAPS; t++) {
+          s->coef_q[p][q][t] = wsc_acc_to_coef(s->acc[p][q][t]);
+        }
       }
     }
   }
 
-  /* Accumulator write */
+  /* Accumulator write. A load abandons a rotation in progress. */
   if (op == WSC_OP_LOAD) {
     apply_load(s, in);
+    s->rot_clock = 0;
   } else if (op == WSC_OP_REINIT) {
     apply_reinit(s);
   } else if (op == WSC_OP_ROTATE) {
-    apply_rotation(s, in->rot_angle);
+    start_rotation(s, in->rot_angle);
+  } else if (rotating) {
+    rotated = step_rotation(s);
   } else if (updated) {
     saturated = apply_update(s, due, in->cfg.mu_cma, in->cfg.leak);
   }
   if (op != WSC_OP_NONE) {
     s->acc_epoch = (s->acc_epoch + 1) & (WSC_EPOCH_MODULO - 1);
   }
-  written      = (op != WSC_OP_NONE) || updated;
+  written      = op == WSC_OP_LOAD || op == WSC_OP_REINIT || rotated || updated;
   s->written_q = written;
   if (saturated && s->sat_updates != 0xFFFFFFFFu) {
     s->sat_updates++;

@@ -39,10 +39,13 @@ typedef struct {
 
 /* Outputs seen during the clock. sel_slot is already reduced modulo S.
  * op_ack and op_cancel are combinational in the clock of the operation.
- * acc_sat is high in the clock after an update that saturated. coef and coef_epoch are meaningful while coef_load
- * is high: coef_load is high in clock u + 2 for accumulators written at the
- * end of clock u, and coef then holds the rounded set held at u + 1, with
- * its epoch. acc_epoch is the accumulators' epoch held in the clock. */
+ * acc_sat is high in the clock after an update that saturated. coef_load is
+ * high in clock u + 2 for accumulators written at the end of clock u, and
+ * coef then holds the rounded set held at u + 1, with its epoch. A rotation
+ * acknowledged in clock u writes its last tap at the end of u + T + 3, and
+ * coef keeps the set and epoch from before it until u + T + 5, when
+ * coef_load rises. acc_epoch is the accumulators' epoch held in the
+ * clock. */
 typedef struct {
   int        sel_slot[WSC_NUM_SELECTED];
   int        op_ack;

@@ -247,7 +247,7 @@ static uint32_t strobe_mask(uint32_t pstrb)
 
 static int load_pending_read(const wsc_ctrl_t *c)
 {
-  return c->load_pending || c->seq_state == WSC_SEQ_INIT;
+  return c->load_pending;
 }
 
 int wsc_ctrl_read(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view, uint32_t addr, uint32_t *data)
@@ -395,7 +395,7 @@ void wsc_ctrl_drive(const wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins,
   drive->cfg_commit = c->cfg_commit;
   drive->agc_en     = (int)((c->ctrl >> 2) & 1u);
   drive->adapt      = (int)((c->ctrl >> 1) & 1u) && c->seq_state == WSC_SEQ_BLIND;
-  drive->op_load    = c->load_pending || c->seq_state == WSC_SEQ_INIT;
+  drive->op_load    = c->load_pending;
   for (i = 0; i < 4 * c->taps; i++) {
     int p = i / (2 * c->taps);
     int q = (i / c->taps) & 1;
@@ -428,6 +428,7 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
   int cancel      = 0;
   int load        = 0;
   int snapshot    = 0;
+  int enter_init;
   int next_seq;
   int i;
 
@@ -476,10 +477,12 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
   } else if (!view->los) {
     if (c->seq_state == WSC_SEQ_IDLE) {
       next_seq = ((c->ctrl >> 3) & 1u) ? WSC_SEQ_INIT : WSC_SEQ_BLIND;
-    } else if (c->seq_state == WSC_SEQ_INIT && events->op_ack == WSC_OP_LOAD) {
+    } else if (c->seq_state == WSC_SEQ_INIT &&
+               (events->op_ack == WSC_OP_LOAD || !c->load_pending)) {
       next_seq = WSC_SEQ_BLIND;
     }
   }
+  enter_init = c->seq_state == WSC_SEQ_IDLE && next_seq == WSC_SEQ_INIT;
   if (next_seq != c->seq_state && (!drive->clear || WSC_SEQ_EVENT_ON_CLEAR)) {
     event |= 1u << WSC_EV_SEQ;
   }
@@ -525,8 +528,9 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     c->commit_pending = 0;
   }
 
-  /* Load request and snapshot */
-  if (load) {
+  /* Load request and snapshot. The move to SEQ_INIT requests a load like a
+   * COEF_CMD.LOAD write and merges with one already pending. */
+  if (load || enter_init) {
     c->load_pending = 1;
   } else if (events->op_ack == WSC_OP_LOAD) {
     c->load_pending = 0;

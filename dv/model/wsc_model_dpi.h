@@ -32,7 +32,8 @@ void  wsc_dpi_step(void *model,
 int wsc_dpi_coef(void *model, int idx);
 /* Epoch of the active bank */
 int wsc_dpi_bank_epoch(void *model);
-/* Accumulator epoch, as STATUS.EPOCH */
+/* Accumulator epoch, which advances at the end of the operation clock.
+ * STATUS.EPOCH reads the epoch of the active bank (wsc_dpi_bank_epoch). */
 int wsc_dpi_epoch(void *model);
 /* Accumulator acc_pq[t] of word idx, real and imaginary part */
 int wsc_dpi_acc_re(void *model, int idx);

@@ -289,8 +289,11 @@ void wsc_ingress_step(wsc_ingress_t *unit, const wsc_ingress_in_t *in, wsc_ingre
     }
   }
 
-  /* Loss-of-signal step of the port LOS_DEPTH clocks ago */
-  los_step(s, cfg, &s->los_line[LOS_DEPTH - 1], out);
+  /* Loss-of-signal step of the port LOS_DEPTH clocks ago. The detector is
+   * held in reset while clear is high, so it neither steps nor signals. */
+  if (!in->clear) {
+    los_step(s, cfg, &s->los_line[LOS_DEPTH - 1], out);
+  }
 
   /* Lines */
   memmove(&s->r_line[1], &s->r_line[0], sizeof(r_record_t) * (R_DEPTH - 1));
