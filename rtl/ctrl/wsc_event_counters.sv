@@ -117,10 +117,8 @@ module wsc_event_counters
   `WSC_ASSERT_KNOWN(events_known_a, events_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_ni)
   `WSC_ASSERT(irq_follows_flags_a, irq_q == |(flags_q & mask_q), clk_i, rst_ni)
-  // The reset in the antecedent keeps an event seen at the releasing edge,
-  // which the flops did not take, out of the check.
-  `WSC_ASSERT(event_sets_flag_a, rst_ni && (events_i != '0) |=> (flags_q & $past(events_i)
-                                 ) == $past(events_i), clk_i, rst_ni)
+  `WSC_ASSERT(event_sets_flag_a,
+              (events_i != '0) |=> (flags_q & $past(events_i)) == $past(events_i), clk_i, rst_ni)
 
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter_check
     `WSC_ASSERT(counter_no_wrap_a, (&count_q[k]) && !counter_clear_i[k] |=> &count_q[k], clk_i,

@@ -7,9 +7,11 @@
 
 `ifndef SYNTHESIS
 
-// Property checked on every rising edge outside reset
+// Property checked on every rising edge outside reset. The sampled reset in
+// the antecedent also skips the edge that releases a reset, where the flops
+// have not yet taken a value and $past still sees the state before it.
 `define WSC_ASSERT(name, prop, clk, rst_n) \
-  name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
+  name: assert property (@(posedge clk) disable iff (!(rst_n)) (rst_n) |-> (prop)) \
     else $error("%m: assertion %s failed", `"name`");
 
 // Property checked on every rising edge, reset or not
