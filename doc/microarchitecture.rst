@@ -270,8 +270,9 @@ output register at clock ``u + 3``, so the loop latency from the butterfly
 output register to the first block filtered with the update is 12 clocks.
 The gradient engine registers the coefficients and the epoch at the end of
 clock ``u + 1`` and raises the load strobe of the active bank in clock
-``u + 2``. The strobe is high only in the clock after the registered set
-changed, and the registered set always matches the bank.
+``u + 2``. The strobe is high in the clock after every write of the
+registered set, even one that leaves the values unchanged, and the
+registered set always matches the bank.
 
 An update that saturates is reported as an ACC_SAT event in the clock after
 it is written, which is the first clock that holds the saturated value.
@@ -321,6 +322,13 @@ is applied in the first clock after. A load is applied in those clocks as
 in any other, and it overwrites the accumulators and abandons the rotation.
 Until the rotated set is complete, the coefficients and epoch sent to the
 active bank stay those from before the rotation.
+
+The taps are written in ascending order, tap ``t`` of all four
+accumulators at the end of clock ``u + 4 + t``. An increment that falls due
+during the rotation is dropped. An abandoned rotation is no CANCEL event,
+because it was already applied, and the bank then goes from the epoch
+before the rotation straight to that of the load. A soft reset ends a
+rotation like any other state.
 
 Reset and soft reset put the identity into the accumulators (``2^24`` at the
 real part of the centre tap of ``acc_00`` and ``acc_11``) and the active bank,

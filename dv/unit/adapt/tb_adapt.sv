@@ -1,0 +1,916 @@
+// =============================================================================
+// tb_adapt.sv: blind error and gradient engine against the stage model
+// =============================================================================
+
+module tb_adapt
+  import wsc_pkg::*;
+  import wsc_tb_adapt_pkg::*;
+#(
+  parameter int unsigned S = 16,
+  parameter int unsigned T = 11
+);
+
+  localparam int unsigned NUM_WORDS = 4 * T;
+  localparam int unsigned CENTRE    = (T - 1) / 2;
+  localparam int unsigned PORT_TO_R = INGRESS_LAT;
+  localparam int unsigned R_TO_X    = BUTTERFLY_LAT;
+  localparam int unsigned E_LINE    = 16;
+
+  // Clocks from the butterfly output register to the blind error output
+  localparam int unsigned E_LAT     = 7;
+
+  // A rotation acknowledged in clock u writes its last tap at the end of
+  // u + T + 3, and no other update or operation but a load is applied in
+  // u + 1 to u + T + 3
+  localparam int unsigned ROT_BUSY  = T + 3;
+
+  // The block in the butterfly output register at clock 0 is written into the
+  // accumulators at the end of UPDATE_CLK_CMA. The bank takes a set at the end
+  // of a clock with coef_load_o and filters the block of the next clock, so
+  // the set that filters from UPDATE_CLK_CMA + ACC_TO_USE is presented one
+  // clock earlier.
+  localparam int unsigned COEF_PRESENT_CLK = UPDATE_CLK_CMA + ACC_TO_USE - 1;
+
+  typedef enum int {
+    R_UNIFORM,
+    R_SYMBOLS,
+    R_CONST
+  } r_mode_e;
+
+  typedef enum int {
+    X_FILTERED,
+    X_UNIFORM,
+    X_RING,
+    X_CONST
+  } x_mode_e;
+
+  typedef sample_t [NUM_POL-1:0][2*S-1:0]                 r_block_t;
+  typedef xsym_t [NUM_POL-1:0][S-1:0]                     x_block_t;
+  typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0]        coef_set_t;
+  typedef err_t [NUM_POL-1:0][NUM_SELECTED-1:0]           err_set_t;
+
+  typedef struct {
+    bit         valid;
+    format_e    format;
+    bit         frame_start;
+  } port_rec_t;
+
+  typedef struct {
+    bit         valid;
+    x_block_t   x;
+    xtag_t      tag;
+  } x_rec_t;
+
+  typedef struct {
+    bit         valid;
+    err_set_t   e;
+    logic [EPOCH_W-1:0] epoch;
+  } e_rec_t;
+
+  // ===========================================================================
+  // Clock and reset
+  // ===========================================================================
+
+  string           test_name = "";
+  int unsigned     seed = 1;
+  longint unsigned max_cycles = 60000;
+  wsc_tb_unit_rng  rng;
+
+  logic            clk = 1'b0;
+  logic            rst_ni = 1'b0;
+  longint unsigned cycle = 0;
+  bit              test_done = 1'b0;
+
+  initial begin
+    #5 clk = 1'b1;
+    forever begin
+      #5 clk = 1'b0;
+      #5 begin
+        cycle++;
+        clk = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Units under test, wired as in the slice
+  // ===========================================================================
+
+  logic                               clear;
+  cfg_t                               cfg;
+  logic                               cfg_commit;
+  logic                               adapt;
+  logic                               freeze;
+  logic                               r_valid;
+  r_block_t                           r_sample;
+  logic                               x_valid;
+  x_block_t                           x_sym;
+  xtag_t                              x_tag;
+  logic [NUM_SELECTED-1:0][3:0]       sel_slot;
+  logic                               e_valid;
+  err_set_t                           e_err;
+  logic [EPOCH_W-1:0]                 e_epoch;
+  logic                               op_load;
+  coef_set_t                          stage;
+  logic                               op_reinit;
+  logic                               op_rotate;
+  logic [ROT_ANGLE_W-1:0]             rot_angle;
+  coef_op_e                           op_ack;
+  logic                               op_cancel;
+  logic                               acc_sat;
+  coef_set_t                          coef;
+  logic [EPOCH_W-1:0]                 coef_epoch;
+  logic                               coef_load;
+
+  wsc_blind_error #(
+    .S(S)
+  ) u_blind_error (
+    .clk_i     (clk),
+    .rst_ni    (rst_ni),
+    .clear_i   (clear),
+    .cfg_i     (cfg),
+    .x_valid_i (x_valid),
+    .x_sym_i   (x_sym),
+    .x_tag_i   (x_tag),
+    .sel_slot_i(sel_slot),
+    .e_valid_o (e_valid),
+    .e_o       (e_err),
+    .e_epoch_o (e_epoch)
+  );
+
+  wsc_gradient #(
+    .S(S),
+    .T(T)
+  ) u_gradient (
+    .clk_i       (clk),
+    .rst_ni      (rst_ni),
+    .clear_i     (clear),
+    .cfg_i       (cfg),
+    .cfg_commit_i(cfg_commit),
+    .adapt_i     (adapt),
+    .freeze_i    (freeze),
+    .r_valid_i   (r_valid),
+    .r_sample_i  (r_sample),
+    .x_valid_i   (x_valid),
+    .sel_slot_o  (sel_slot),
+    .e_valid_i   (e_valid),
+    .e_i         (e_err),
+    .e_epoch_i   (e_epoch),
+    .op_load_i   (op_load),
+    .stage_i     (stage),
+    .op_reinit_i (op_reinit),
+    .op_rotate_i (op_rotate),
+    .rot_angle_i (rot_angle),
+    .op_ack_o    (op_ack),
+    .op_cancel_o (op_cancel),
+    .acc_sat_o   (acc_sat),
+    .coef_o      (coef),
+    .coef_epoch_o(coef_epoch),
+    .coef_load_o (coef_load)
+  );
+
+  // ===========================================================================
+  // Stimulus knobs, set by the tests between clocks
+  // ===========================================================================
+
+  // Loop bounds held in variables, so that the simulator keeps the loops
+  // instead of unrolling them with every call inlined
+  int unsigned pols = NUM_POL;
+  int unsigned symbols = S;
+  int unsigned samples = 2 * S;
+  int unsigned taps = T;
+  int unsigned words = NUM_WORDS;
+  int unsigned selected = NUM_SELECTED;
+  int unsigned sample_words = SAMPLE_WORDS;
+  int unsigned symbol_words = SYMBOL_WORDS;
+  int unsigned coef_words = COEF_WORDS;
+  int unsigned e_depth = E_LINE;
+  int unsigned port_depth = PORT_TO_R;
+  int unsigned x_depth = R_TO_X;
+  int unsigned rings = RINGS_TOTAL;
+  int          mu_min = MU_SHIFT_MIN;
+  int          mu_max = MU_SHIFT_MAX;
+
+  // Blocks at the input port with probability valid_num/valid_den, or in
+  // bursts
+  int unsigned valid_num = 3;
+  int unsigned valid_den = 4;
+  int unsigned burst_on = 0;
+  int unsigned burst_off = 0;
+
+  r_mode_e     r_mode = R_UNIFORM;
+  x_mode_e     x_mode = X_UNIFORM;
+  int          x_amplitude = 2047;
+  sample_t     r_const = '0;
+  bit          r_const_flip = 1'b0;
+  xsym_t       x_const = '0;
+  real         r_noise = 1.0;
+  real         x_noise = 4.0;
+  real         mix_angle = 0.3;
+  real         mix_phase = 0.7;
+
+  // Commits at accepted blocks, and the ranges of the committed fields
+  int unsigned commit_num = 0;
+  int unsigned commit_den = 1000;
+  int          mu_lo = MU_SHIFT_MIN;
+  int          mu_hi = MU_SHIFT_MAX;
+  int unsigned leak_num = 1;
+  int unsigned leak_den = 2;
+  int          format_fixed = -1;
+
+  // ADAPT_EN and freeze, each toggled with probability toggle/1000 per clock
+  int unsigned adapt_toggle = 0;
+  int unsigned freeze_toggle = 0;
+  bit          adapt_q = 1'b1;
+  bit          freeze_q = 1'b0;
+
+  // Coefficient requests per 1000 clocks, and staging writes
+  int unsigned load_rate = 0;
+  int unsigned reinit_rate = 0;
+  int unsigned rotate_rate = 0;
+  int unsigned meet_rate = 0;
+  int unsigned stage_rate = 0;
+  int          stage_amplitude = 2048;
+
+  // One-shot requests from the tests, taken at the end of the clock
+  bit          req_load = 1'b0;
+  bit          req_reinit = 1'b0;
+  bit          req_rotate = 1'b0;
+  int          req_angle = 0;
+  bit          req_commit = 1'b0;
+  cfg_t        req_cfg;
+  int unsigned clear_left = 0;
+
+  // Directed block at the ingress output, with its butterfly output
+  bit          inject = 1'b0;
+  r_block_t    inject_r;
+  x_block_t    inject_x;
+  format_e     inject_format = FMT_QPSK;
+
+  // ===========================================================================
+  // Bench state
+  // ===========================================================================
+
+  chandle      model = null;
+
+  port_rec_t   port_line[PORT_TO_R];
+  x_rec_t      x_line[R_TO_X];
+  r_block_t    r_prev;
+  coef_set_t   bank;
+  logic [EPOCH_W-1:0] bank_epoch;
+  bit          pend_load;
+  bit          pend_reinit;
+  bit          pend_rotate;
+  int          pend_angle;
+  coef_set_t   stage_q;
+  cfg_t        cfg_q;
+  bit          commit_q;
+  int unsigned burst_count = 0;
+  bit          burst_phase = 1'b1;
+
+  // Values of the clock, from drive() to evaluate()
+  port_rec_t   port_now;
+  bit          commit_now;
+  cfg_t        cfg_after;
+  x_rec_t      x_new;
+
+  // Blind error outputs expected at a fixed latency
+  e_rec_t      e_line[E_LINE];
+  int          e_lat = 0;
+
+  // Clocks left in which a rotation writes its taps
+  int unsigned rot_busy = 0;
+
+  // Statistics
+  bit          comparing = 1'b0;
+  longint unsigned blocks_compared = 0;
+  longint unsigned loads_compared = 0;
+  longint unsigned errors_compared = 0;
+  longint unsigned sat_seen = 0;
+  longint unsigned ops_seen[4];
+  longint unsigned cancels_seen = 0;
+  int unsigned     mismatch_clocks = 0;
+
+  // ===========================================================================
+  // Stimulus generation
+  // ===========================================================================
+
+  `include "wsc_tb_adapt_stimulus.svh"
+
+  // ===========================================================================
+  // Drive the pins of a clock, one time unit after its edge
+  // ===========================================================================
+
+  // Every source of these pins is a register of the slice that the hard
+  // reset clears at once
+  function automatic void drive_reset();
+    clear      = 1'b0;
+    cfg        = cfg_reset(S);
+    cfg_commit = 1'b0;
+    adapt      = 1'b0;
+    freeze     = 1'b0;
+    r_valid    = 1'b0;
+    r_sample   = '0;
+    x_valid    = 1'b0;
+    x_sym      = '0;
+    x_tag      = '0;
+    op_load    = 1'b0;
+    stage      = '0;
+    op_reinit  = 1'b0;
+    op_rotate  = 1'b0;
+    rot_angle  = '0;
+  endfunction
+
+  task automatic drive();
+    port_rec_t r_rec;
+    r_block_t  r_now;
+
+    port_now = '{valid: 1'b0, format: FMT_QPSK, frame_start: 1'b0};
+    commit_now = 1'b0;
+    x_new = '{valid: 1'b0, x: '0, tag: '0};
+
+    if (!rst_ni) begin
+      drive_reset();
+      return;
+    end
+
+    clear = (clear_left != 0);
+
+    // Input port, where commits happen at accepted blocks
+    if (!clear && !inject) begin
+      port_now.valid = next_valid();
+    end
+    if (port_now.valid && rng.chance(commit_num, commit_den)) begin
+      cfg_after = random_cfg();
+      commit_now = 1'b1;
+    end
+    port_now.format = commit_now ? cfg_after.format : cfg_q.format;
+    port_now.frame_start = rng.chance(1, 16);
+
+    // Ingress output, filtered with the bank of this clock
+    r_rec = port_line[PORT_TO_R-1];
+    if (inject) begin
+      r_rec = '{valid: 1'b1, format: inject_format, frame_start: 1'b0};
+    end
+    if (r_rec.valid) begin
+      r_now = inject ? inject_r : make_r(r_rec.format);
+      x_new.valid = 1'b1;
+      x_new.x = inject ? inject_x : make_x(r_now, r_prev);
+      x_new.tag.tag.format = r_rec.format;
+      x_new.tag.tag.frame_start = r_rec.frame_start;
+      x_new.tag.epoch = bank_epoch;
+    end else begin
+      for (int q = 0; q < pols; q++) begin
+        for (int n = 0; n < samples; n++) begin
+          r_now[q][n].re = SAMPLE_W'(rng.range(-128, 127));
+          r_now[q][n].im = SAMPLE_W'(rng.range(-128, 127));
+        end
+      end
+    end
+    inject = 1'b0;
+
+    r_valid  = r_rec.valid;
+    r_sample = r_now;
+
+    // Butterfly output, with noise in clocks without a block
+    x_valid = x_line[R_TO_X-1].valid;
+    x_tag   = x_line[R_TO_X-1].tag;
+    if (x_valid) begin
+      x_sym = x_line[R_TO_X-1].x;
+    end else begin
+      for (int p = 0; p < pols; p++) begin
+        for (int k = 0; k < symbols; k++) begin
+          x_sym[p][k].re = X_W'(rng.range(-2048, 2047));
+          x_sym[p][k].im = X_W'(rng.range(-2048, 2047));
+        end
+      end
+    end
+
+    cfg        = cfg_q;
+    cfg_commit = commit_q;
+    adapt      = adapt_q;
+    freeze     = freeze_q;
+    op_load    = pend_load;
+    op_reinit  = pend_reinit;
+    op_rotate  = pend_rotate;
+    rot_angle  = ROT_ANGLE_W'(pend_angle);
+    stage      = stage_q;
+  endtask
+
+  // ===========================================================================
+  // Model step, comparison and the edge that ends the clock
+  // ===========================================================================
+
+  int m_cfg[CFG_WORDS];
+  int m_r_re[SAMPLE_WORDS];
+  int m_r_im[SAMPLE_WORDS];
+  int m_x_re[SYMBOL_WORDS];
+  int m_x_im[SYMBOL_WORDS];
+  int m_stage_re[COEF_WORDS];
+  int m_stage_im[COEF_WORDS];
+  int m_sel_slot[NUM_SELECTED];
+  int m_op_ack;
+  int m_op_cancel;
+  int m_acc_sat;
+  int m_coef_re[COEF_WORDS];
+  int m_coef_im[COEF_WORDS];
+  int m_coef_epoch;
+  int m_coef_load;
+  int m_acc_epoch;
+
+  // Mismatches of one clock are listed field by field up to a limit, and
+  // count as one failure with a summary line
+  localparam int unsigned MAX_DETAIL = 40;
+
+  int unsigned detail_lines = 0;
+  string       clock_fields = "";
+  int unsigned clock_words = 0;
+
+  function automatic void mismatch(string field, int index, longint expected, longint observed);
+    if (detail_lines < MAX_DETAIL) begin
+      $display("MISMATCH clock %0d %s[%0d] expected %0d observed %0d", cycle, field, index,
+               expected, observed);
+    end
+    detail_lines++;
+    if (field == "coef.re" || field == "coef.im") begin
+      clock_words++;
+    end else begin
+      clock_fields = {clock_fields, " ", field};
+    end
+  endfunction
+
+  function automatic void model_step();
+    cfg_to_words(cfg, m_cfg);
+    for (int i = 0; i < sample_words; i++) begin
+      m_r_re[i] = 0;
+      m_r_im[i] = 0;
+    end
+    for (int i = 0; i < symbol_words; i++) begin
+      m_x_re[i] = 0;
+      m_x_im[i] = 0;
+    end
+    for (int i = 0; i < coef_words; i++) begin
+      m_stage_re[i] = 0;
+      m_stage_im[i] = 0;
+    end
+    for (int q = 0; q < pols; q++) begin
+      for (int n = 0; n < samples; n++) begin
+        m_r_re[q*SAMPLE_STRIDE+n] = int'(r_sample[q][n].re);
+        m_r_im[q*SAMPLE_STRIDE+n] = int'(r_sample[q][n].im);
+      end
+      for (int k = 0; k < symbols; k++) begin
+        m_x_re[q*SYMBOL_STRIDE+k] = int'(x_sym[q][k].re);
+        m_x_im[q*SYMBOL_STRIDE+k] = int'(x_sym[q][k].im);
+      end
+    end
+    for (int w = 0; w < words; w++) begin
+      m_stage_re[w] = int'(stage[w/(2*T)][(w/T)%2][w%T].re);
+      m_stage_im[w] = int'(stage[w/(2*T)][(w/T)%2][w%T].im);
+    end
+    wsc_dpi_adapt_step(model, int'(rst_ni), int'(clear), m_cfg, int'(cfg_commit), int'(adapt),
+                       int'(freeze), int'(r_valid), m_r_re, m_r_im, int'(x_valid), m_x_re,
+                       m_x_im, int'(x_tag.tag.format), int'(x_tag.tag.frame_start),
+                       int'(x_tag.epoch), int'(op_load), m_stage_re, m_stage_im, int'(op_reinit),
+                       int'(op_rotate), int'(rot_angle), m_sel_slot, m_op_ack, m_op_cancel,
+                       m_acc_sat, m_coef_re, m_coef_im, m_coef_epoch, m_coef_load, m_acc_epoch);
+  endfunction
+
+  // One line per clock of pins and outputs, from +TRACE_FROM to +TRACE_TO
+  bit              trace = 1'b0;
+  longint unsigned trace_from = 0;
+  longint unsigned trace_to = 0;
+
+  function automatic void trace_clock();
+    string pins;
+    string outs;
+    pins = $sformatf("TRACE %0d rst %0b clr %0b cmt %0b pat %h+%0d mu %0d lk %0d ad %0b fz %0b r %0b x %0b ep %0d",
+                     cycle, rst_ni, clear, cfg_commit, cfg.slot, cfg.slot_step, cfg.mu_cma,
+                     cfg.leak, adapt, freeze, r_valid, x_valid, x_tag.epoch);
+    outs = $sformatf(" ld %0b ri %0b ro %0b | sel %h ack %0d/%0d can %0b/%0b sat %0b/%0b", op_load,
+                     op_reinit, op_rotate, sel_slot, op_ack, m_op_ack, op_cancel, m_op_cancel,
+                     acc_sat, m_acc_sat);
+    $display("%s%s cl %0b/%0b cep %0d/%0d aep %0d e %0b ep %0d", pins, outs, coef_load,
+             m_coef_load, coef_epoch, m_coef_epoch, m_acc_epoch, e_valid, e_epoch);
+  endfunction
+
+  function automatic void compare_model();
+    coef_t c;
+    clock_fields = "";
+    clock_words = 0;
+    for (int i = 0; i < selected; i++) begin
+      if (sel_slot[i] !== 4'(m_sel_slot[i])) mismatch("sel_slot", i, m_sel_slot[i], sel_slot[i]);
+    end
+    if (op_ack !== coef_op_e'(m_op_ack)) mismatch("op_ack", 0, m_op_ack, op_ack);
+    if (op_cancel !== 1'(m_op_cancel)) mismatch("op_cancel", 0, m_op_cancel, op_cancel);
+    if (acc_sat !== 1'(m_acc_sat)) mismatch("acc_sat", 0, m_acc_sat, acc_sat);
+    if (coef_load !== 1'(m_coef_load)) mismatch("coef_load", 0, m_coef_load, coef_load);
+    if (coef_epoch !== EPOCH_W'(m_coef_epoch)) mismatch("coef_epoch", 0, m_coef_epoch, coef_epoch);
+    // The registered set always matches the bank, so it is compared in
+    // every clock and not only with the load strobe
+    for (int w = 0; w < words; w++) begin
+      c = coef[w/(2*T)][(w/T)%2][w%T];
+      if (c.re !== COEF_W'(m_coef_re[w])) mismatch("coef.re", w, m_coef_re[w], c.re);
+      if (c.im !== COEF_W'(m_coef_im[w])) mismatch("coef.im", w, m_coef_im[w], c.im);
+    end
+    if (coef_load === 1'b1 || m_coef_load != 0) loads_compared++;
+    check_count++;
+    if (clock_fields != "" || clock_words != 0) begin
+      mismatch_clocks++;
+      fail($sformatf("clock %0d: model mismatch in fields {%s } and %0d coefficient components",
+                     cycle, clock_fields, clock_words));
+    end
+  endfunction
+
+  // Rules that need no model: operation priority and cancellation, the
+  // coefficient range, and the blind error at its fixed latency
+  function automatic void check_rules();
+    coef_t    c;
+    coef_op_e expected_op = OP_NONE;
+    bit       expected_cancel;
+    e_rec_t   due;
+
+    if (rst_ni && !clear) begin
+      if (op_load) expected_op = OP_LOAD;
+      else if (rot_busy != 0) expected_op = OP_NONE;
+      else if (op_reinit) expected_op = OP_REINIT;
+      else if (op_rotate) expected_op = OP_ROTATE;
+    end
+    expected_cancel = (expected_op != OP_NONE) &&
+                      ((op_reinit && expected_op != OP_REINIT) ||
+                       (op_rotate && expected_op != OP_ROTATE));
+    check(op_ack === expected_op,
+          $sformatf("clock %0d: op_ack %0d, priority load, reinit, rotate gives %0d", cycle, op_ack,
+                    expected_op));
+    check(op_cancel === expected_cancel,
+          $sformatf("clock %0d: op_cancel %0b, pending requests give %0b", cycle, op_cancel,
+                    expected_cancel));
+    if (!rst_ni || clear || expected_op == OP_LOAD) rot_busy = 0;
+    else if (expected_op == OP_ROTATE) rot_busy = ROT_BUSY;
+    else if (rot_busy != 0) rot_busy--;
+
+    if (coef_load === 1'b1) begin
+      for (int w = 0; w < words; w++) begin
+        c = coef[w/(2*T)][(w/T)%2][w%T];
+        check(c.re != -12'sd2048 && c.im != -12'sd2048,
+              $sformatf("clock %0d: coefficient word %0d outside [-2047, 2047]", cycle, w));
+      end
+    end
+
+    for (int i = 0; i < selected; i++) begin
+      check(sel_slot[i] < S, $sformatf("clock %0d: sel_slot[%0d] = %0d not below S", cycle, i,
+                                       sel_slot[i]));
+    end
+
+    if (e_lat != 0) begin
+      due = e_line[e_lat-1];
+      check(e_valid === due.valid,
+            $sformatf("clock %0d: e_valid %0b, blocks %0d clocks earlier give %0b", cycle, e_valid,
+                      e_lat, due.valid));
+      if (due.valid && e_valid === 1'b1) begin
+        check(e_epoch === due.epoch, $sformatf("clock %0d: e_epoch %0d expected %0d", cycle,
+                                               e_epoch, due.epoch));
+        for (int p = 0; p < pols; p++) begin
+          for (int i = 0; i < selected; i++) begin
+            check(e_err[p][i] === due.e[p][i],
+                  $sformatf("clock %0d: e[%0d][%0d] = (%0d, %0d) expected (%0d, %0d)", cycle, p,
+                            i, int'(e_err[p][i].re), int'(e_err[p][i].im),
+                            int'(due.e[p][i].re), int'(due.e[p][i].im)));
+          end
+        end
+        errors_compared++;
+      end
+    end
+  endfunction
+
+  function automatic void reset_bench();
+    for (int i = 0; i < port_depth; i++) port_line[i] = '{valid: 1'b0, format: FMT_QPSK, frame_start: 1'b0};
+    for (int i = 0; i < x_depth; i++) x_line[i] = '{valid: 1'b0, x: '0, tag: '0};
+    for (int i = 0; i < e_depth; i++) e_line[i] = '{valid: 1'b0, e: '0, epoch: '0};
+    r_prev = '0;
+    bank = identity_set();
+    bank_epoch = '0;
+  endfunction
+
+  function automatic void request_ops();
+    if (rng.chance(load_rate, 1000)) req_load = 1'b1;
+    if (rng.chance(reinit_rate, 1000)) req_reinit = 1'b1;
+    if (rng.chance(rotate_rate, 1000)) begin
+      req_rotate = 1'b1;
+      req_angle = rng.range(0, 1023);
+    end
+    if (rng.chance(meet_rate, 1000)) begin
+      case (rng.range(0, 3))
+        0: begin
+          req_load = 1'b1;
+          req_reinit = 1'b1;
+        end
+        1: begin
+          req_load = 1'b1;
+          req_rotate = 1'b1;
+        end
+        2: begin
+          req_reinit = 1'b1;
+          req_rotate = 1'b1;
+        end
+        default: begin
+          req_load = 1'b1;
+          req_reinit = 1'b1;
+          req_rotate = 1'b1;
+        end
+      endcase
+      req_angle = rng.range(0, 1023);
+    end
+    if (rng.chance(stage_rate, 1000)) begin
+      if (rng.chance(1, 2)) begin
+        stage_q = random_set(stage_amplitude);
+      end else begin
+        int w = rng.range(0, NUM_WORDS - 1);
+        stage_q[w/(2*T)][(w/T)%2][w%T].re = COEF_W'(rng.range(-2048, 2047));
+        stage_q[w/(2*T)][(w/T)%2][w%T].im = COEF_W'(rng.range(-2048, 2047));
+      end
+    end
+  endfunction
+
+  task automatic evaluate();
+    e_rec_t e_now;
+
+    if (!rst_ni) reset_bench();
+    model_step();
+    if (trace && cycle >= trace_from && cycle <= trace_to) trace_clock();
+    if (comparing) begin
+      compare_model();
+      check_rules();
+      if (x_valid && rst_ni && !clear) blocks_compared++;
+      if (acc_sat === 1'b1) sat_seen++;
+      if (op_ack !== OP_NONE) ops_seen[int'(op_ack)]++;
+      if (op_cancel === 1'b1) cancels_seen++;
+    end
+
+    if (!rst_ni) begin
+      reset_bench();
+      cfg_q = cfg_reset(S);
+      commit_q = 1'b0;
+      pend_load = 1'b0;
+      pend_reinit = 1'b0;
+      pend_rotate = 1'b0;
+      req_load = 1'b0;
+      req_reinit = 1'b0;
+      req_rotate = 1'b0;
+      req_commit = 1'b0;
+      clear_left = 0;
+      inject = 1'b0;
+      comparing = 1'b1;
+      return;
+    end
+
+    // Operations acknowledged in this clock leave the pending set, and any
+    // operation takes every pending re-initialization and rotation with it
+    if (op_ack === OP_LOAD) pend_load = 1'b0;
+    if (op_ack !== OP_NONE) begin
+      pend_reinit = 1'b0;
+      pend_rotate = 1'b0;
+    end
+    request_ops();
+    if (req_load) pend_load = 1'b1;
+    if (req_reinit) pend_reinit = 1'b1;
+    if (req_rotate) begin
+      pend_rotate = 1'b1;
+      pend_angle = req_angle;
+    end
+    req_load = 1'b0;
+    req_reinit = 1'b0;
+    req_rotate = 1'b0;
+
+    // Blind error of this block, expected e_lat clocks later
+    e_now = '{valid: 1'b0, e: '0, epoch: '0};
+    if (x_valid && !clear) begin
+      e_now.valid = 1'b1;
+      e_now.epoch = x_tag.epoch;
+      for (int p = 0; p < pols; p++) begin
+        for (int i = 0; i < selected; i++) begin
+          e_now.e[p][i] = blind_error(int'(x_tag.tag.format), cfg, x_sym[p][sel_slot[i]]);
+        end
+      end
+    end
+    for (int i = e_depth - 1; i > 0; i--) e_line[i] = e_line[i-1];
+    e_line[0] = e_now;
+
+    // Butterfly bank and the block lines
+    if (coef_load === 1'b1) begin
+      bank = coef;
+      bank_epoch = coef_epoch;
+    end
+    for (int i = x_depth - 1; i > 0; i--) x_line[i] = x_line[i-1];
+    x_line[0] = x_new;
+    if (r_valid) r_prev = r_sample;
+    for (int i = port_depth - 1; i > 0; i--) port_line[i] = port_line[i-1];
+    port_line[0] = port_now;
+
+    // Soft reset empties the pipeline of the slice and keeps the configuration
+    if (clear) begin
+      reset_bench();
+      clear_left--;
+    end
+
+    // Configuration for the next clock
+    commit_q = 1'b0;
+    if (commit_now) begin
+      cfg_q = cfg_after;
+      commit_q = 1'b1;
+    end
+    if (req_commit) begin
+      cfg_q = req_cfg;
+      commit_q = 1'b1;
+      req_commit = 1'b0;
+    end
+    if (rng.chance(adapt_toggle, 1000)) adapt_q = !adapt_q;
+    if (rng.chance(freeze_toggle, 1000)) freeze_q = !freeze_q;
+  endtask
+
+  always @(posedge clk) begin
+    #1 drive();
+    #4 evaluate();
+  end
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (cycle >= max_cycles) begin
+      $display("TEST FAILED: watchdog at clock %0d", cycle);
+      $fatal(1, "tb_adapt %s: watchdog", test_name);
+    end
+  end
+
+  final begin
+    if (!test_done) $display("TEST FAILED: simulation ended at clock %0d before the test finished", cycle);
+  end
+
+  // ===========================================================================
+  // Common steps of the tests
+  // ===========================================================================
+
+  task automatic wait_clocks(input int unsigned clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  // Returns at the rising edge that starts the given clock
+  task automatic wait_until_clock(input longint unsigned target);
+    if (cycle > target) fail($sformatf("clock %0d has already started (now %0d)", target, cycle));
+    while (cycle < target) @(posedge clk);
+  endtask
+
+  // Asserts rst_ni between two edges, and releases it at an edge
+  task automatic hard_reset(input int unsigned clocks);
+    int unsigned offset = rng.range(2, 3);
+    @(posedge clk);
+    #(offset);
+    rst_ni = 1'b0;
+    drive_reset();
+    repeat (clocks) @(posedge clk);
+    rst_ni <= 1'b1;
+  endtask
+
+  task automatic soft_reset(input int unsigned clocks);
+    @(posedge clk);
+    clear_left = clocks;
+    wait_clocks(clocks + 1);
+  endtask
+
+  // Stops the input and lets every block and update leave the pipeline
+  task automatic idle(input int unsigned clocks);
+    int unsigned saved_num = valid_num;
+    int unsigned saved_burst = burst_on;
+    valid_num = 0;
+    burst_on = 0;
+    wait_clocks(clocks);
+    valid_num = saved_num;
+    burst_on = saved_burst;
+  endtask
+
+  // Commit at the end of the clock that has just started
+  task automatic commit(input cfg_t value);
+    @(posedge clk);
+    req_cfg = value;
+    req_commit = 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic load(input coef_set_t value);
+    @(posedge clk);
+    stage_q = value;
+    req_load = 1'b1;
+    @(posedge clk);
+    while (pend_load) @(posedge clk);
+  endtask
+
+  // One isolated block after reset sets the latency of e_valid_o
+  task automatic measure_e_latency();
+    longint unsigned x_clock;
+    int              seen = 0;
+    int unsigned     saved_num = valid_num;
+    int unsigned     saved_burst = burst_on;
+    valid_num = 0;
+    burst_on = 0;
+    wait_clocks(30);
+    @(posedge clk);
+    inject_r = make_r(FMT_QAM16);
+    inject_x = make_x(inject_r, r_prev);
+    inject_format = FMT_QAM16;
+    inject = 1'b1;
+    x_clock = cycle + R_TO_X;
+    e_lat = 0;
+    wait_until_clock(x_clock);
+    for (int d = 0; d < e_depth; d++) begin
+      @(negedge clk);
+      if (e_valid === 1'b1) begin
+        if (seen == 0) e_lat = d;
+        seen++;
+      end
+      @(posedge clk);
+    end
+    check(seen == 1, $sformatf("one block gave %0d clocks with e_valid_o", seen));
+    check(e_lat == int'(E_LAT), $sformatf("e_valid_o %0d clocks after x_valid_i, expected %0d",
+                                          e_lat, E_LAT));
+    e_lat = E_LAT;
+    note($sformatf("e_valid_o follows x_valid_i by %0d clocks", e_lat));
+    wait_clocks(20);
+    valid_num = saved_num;
+    burst_on = saved_burst;
+  endtask
+
+  task automatic start_test();
+    hard_reset(3);
+    measure_e_latency();
+  endtask
+
+  task automatic finish_test();
+    idle(40);
+    test_done = 1'b1;
+    check(blocks_compared > 0, "no block was compared");
+    check(errors_compared > 0, "no blind error was compared");
+    $display("blocks compared: %0d, coefficient sets compared: %0d, blind errors compared: %0d",
+             blocks_compared, loads_compared, errors_compared);
+    $display("operations load %0d reinit %0d rotate %0d, cancels %0d, saturated updates %0d",
+             ops_seen[OP_LOAD], ops_seen[OP_REINIT], ops_seen[OP_ROTATE], cancels_seen, sat_seen);
+    $display("tb_adapt %s seed %0d S=%0d T=%0d: %0d checks, %0d clocks, %0d clocks with mismatches",
+             test_name, seed, S, T, check_count, cycle, mismatch_clocks);
+    if (fail_count != 0) begin
+      $display("TEST FAILED: %0d errors, first: %s", fail_count, first_failure);
+      $fatal(1, "tb_adapt %s failed", test_name);
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  `include "wsc_tb_adapt_tests.svh"
+  `include "wsc_tb_adapt_timing.svh"
+
+  initial begin : main
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      $display("TEST FAILED: no +TEST=name given");
+      $fatal(1, "no test");
+    end
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 60000;
+    if ($value$plusargs("TRACE_FROM=%d", trace_from)) trace = 1'b1;
+    if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = trace_from + 100;
+    rng = new(seed, 1);
+    model = wsc_dpi_adapt_new(S, T);
+    if (model == null) begin
+      $display("TEST FAILED: the stage model refused S=%0d T=%0d", S, T);
+      $fatal(1, "no model");
+    end
+    for (int i = 0; i < 4; i++) ops_seen[i] = 0;
+    drive_reset();
+    reset_bench();
+    cfg_q = cfg_reset(S);
+    stage_q = identity_set();
+    req_cfg = cfg_q;
+    commit_q = 1'b0;
+    pend_load = 1'b0;
+    pend_reinit = 1'b0;
+    pend_rotate = 1'b0;
+    pend_angle = 0;
+    $display("tb_adapt test %s seed %0d S=%0d T=%0d", test_name, seed, S, T);
+
+    case (test_name)
+      "random":      test_random();
+      "coef_ops":    test_coef_ops();
+      "full_scale":  test_full_scale();
+      "loop_timing": test_loop_timing();
+      "resets":      test_resets();
+      default: begin
+        $display("TEST FAILED: unknown test %s", test_name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+    finish_test();
+  end
+
+endmodule

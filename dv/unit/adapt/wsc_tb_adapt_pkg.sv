@@ -1,0 +1,274 @@
+// =============================================================================
+// wsc_tb_adapt_pkg.sv: adaptation unit bench model, arithmetic and helpers
+// =============================================================================
+
+package wsc_tb_adapt_pkg;
+
+  import wsc_pkg::*;
+
+  // ===========================================================================
+  // Stage model
+  // ===========================================================================
+
+  localparam int unsigned CFG_WORDS     = 32;
+  localparam int unsigned SAMPLE_STRIDE = 32;
+  localparam int unsigned SYMBOL_STRIDE = 16;
+  localparam int unsigned SAMPLE_WORDS  = 64;
+  localparam int unsigned SYMBOL_WORDS  = 32;
+  localparam int unsigned COEF_WORDS    = 44;
+
+  import "DPI-C" function chandle wsc_dpi_adapt_new(
+    input int symbols,
+    input int taps
+  );
+  import "DPI-C" function void wsc_dpi_adapt_free(input chandle stage);
+  import "DPI-C" function void wsc_dpi_adapt_step(
+    input  chandle stage,
+    input  int     rst_n,
+    input  int     clear,
+    input  int     cfg        [CFG_WORDS],
+    input  int     cfg_commit,
+    input  int     adapt,
+    input  int     freeze,
+    input  int     r_valid,
+    input  int     r_re       [SAMPLE_WORDS],
+    input  int     r_im       [SAMPLE_WORDS],
+    input  int     x_valid,
+    input  int     x_re       [SYMBOL_WORDS],
+    input  int     x_im       [SYMBOL_WORDS],
+    input  int     x_format,
+    input  int     x_frame_start,
+    input  int     x_epoch,
+    input  int     op_load,
+    input  int     stage_re   [COEF_WORDS],
+    input  int     stage_im   [COEF_WORDS],
+    input  int     op_reinit,
+    input  int     op_rotate,
+    input  int     rot_angle,
+    output int     sel_slot   [NUM_SELECTED],
+    output int     op_ack,
+    output int     op_cancel,
+    output int     acc_sat,
+    output int     coef_re    [COEF_WORDS],
+    output int     coef_im    [COEF_WORDS],
+    output int     coef_epoch,
+    output int     coef_load,
+    output int     acc_epoch
+  );
+  // ===========================================================================
+  // Failure accounting
+  // ===========================================================================
+
+  localparam int unsigned MAX_LINES = 80;
+
+  int unsigned fail_count = 0;
+  int unsigned check_count = 0;
+  string       first_failure = "";
+
+  function automatic void fail(string msg);
+    if (fail_count == 0) first_failure = msg;
+    if (fail_count < MAX_LINES) $display("ERROR %0t: %s", $time, msg);
+    fail_count++;
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    check_count++;
+    if (!ok) fail(msg);
+  endfunction
+
+  function automatic void check_eq(string what, longint got, longint expected);
+    check_count++;
+    if (got != expected) begin
+      fail($sformatf("%s: got %0d, expected %0d", what, got, expected));
+    end
+  endfunction
+
+  function automatic void note(string msg);
+    $display("NOTE  %0t: %s", $time, msg);
+  endfunction
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+
+  // xorshift64* stream, which gives the same data in every simulator
+  class wsc_tb_unit_rng;
+    longint unsigned state;
+
+    function new(int unsigned seed, int unsigned stream);
+      state = {32'h9E37_79B9 ^ 32'(stream), 32'(seed) ^ 32'h7F4A_7C15};
+      if (state == 0) state = 64'd1;
+      repeat (4) void'(next());
+    endfunction
+
+    function longint unsigned next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    // Uniform in [lo, hi]
+    function int range(int lo, int hi);
+      longint unsigned span = longint'(hi) - longint'(lo) + 1;
+      longint unsigned value = next();
+      if (hi <= lo) return lo;
+      return lo + int'((value >> 16) % span);
+    endfunction
+
+    // True with probability num/den
+    function bit chance(int unsigned num, int unsigned den);
+      longint unsigned value = next();
+      return ((value >> 20) % den) < num;
+    endfunction
+
+    // Uniform in [0, 1)
+    function real uniform();
+      longint unsigned value = next();
+      return real'(value >> 11) / 9007199254740992.0;
+    endfunction
+
+    // Standard normal, Box-Muller
+    function real gauss();
+      real u1 = uniform();
+      real u2 = uniform();
+      if (u1 < 1.0e-300) u1 = 1.0e-300;
+      return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Arithmetic
+  // ===========================================================================
+
+  // rnd(v, k) = floor((v + 2^(k-1)) / 2^k)
+  function automatic longint rnd(longint v, int k);
+    if (k <= 0) return v;
+    return (v + (longint'(1) <<< (k - 1))) >>> k;
+  endfunction
+
+  // Symmetric clamp to [-(2^(n-1)-1), 2^(n-1)-1]
+  function automatic longint sat(longint v, int n);
+    longint top = (longint'(1) <<< (n - 1)) - 1;
+    if (v > top) return top;
+    if (v < -top) return -top;
+    return v;
+  endfunction
+
+  function automatic bit clamps(longint v, int n);
+    longint top = (longint'(1) <<< (n - 1)) - 1;
+    return (v > top) || (v < -top);
+  endfunction
+
+  // a / 2^l truncated toward zero, zero for l = 0
+  function automatic longint leak_of(longint a, int l);
+    longint step;
+    if (l == 0) return 0;
+    if (l >= 40) return 0;
+    step = longint'(1) <<< l;
+    return a / step;
+  endfunction
+
+  function automatic int ring_base(int format);
+    case (format)
+      0:       return RING_BASE_QPSK;
+      1:       return RING_BASE_QAM16;
+      default: return RING_BASE_QAM64;
+    endcase
+  endfunction
+
+  function automatic int ring_count(int format);
+    case (format)
+      0:       return RINGS_QPSK;
+      1:       return RINGS_QAM16;
+      default: return RINGS_QAM64;
+    endcase
+  endfunction
+
+  // Blind error of one symbol
+  function automatic err_t blind_error(int format, cfg_t cfg, xsym_t x);
+    longint power = longint'(x.re) * longint'(x.re) + longint'(x.im) * longint'(x.im);
+    longint best = 0;
+    longint best_mag = -1;
+    longint delta;
+    err_t   e;
+    for (int h = 0; h < ring_count(format); h++) begin
+      longint d = longint'(cfg.ring_power[ring_base(format) + h]) - power;
+      longint mag = (d < 0) ? -d : d;
+      if (best_mag < 0 || mag < best_mag) begin
+        best = d;
+        best_mag = mag;
+      end
+    end
+    delta = sat(rnd(best, 4), DELTA_P_W);
+    e.re = ERR_W'(sat(rnd(delta * longint'(x.re), DELTA_P_FRAC), ERR_W));
+    e.im = ERR_W'(sat(rnd(delta * longint'(x.im), DELTA_P_FRAC), ERR_W));
+    return e;
+  endfunction
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  // Active configuration after reset, from the register field table
+  function automatic cfg_t cfg_reset(int unsigned symbols);
+    cfg_t cfg;
+    cfg = '0;
+    cfg.format = FMT_QAM16;
+    cfg.mu_cma = MU_SHIFT_W'(10);
+    cfg.leak = '0;
+    if (symbols == 4) begin
+      cfg.slot = {4'd3, 4'd2, 4'd1, 4'd0};
+      cfg.slot_step = 4'd0;
+    end else begin
+      cfg.slot = {4'hC, 4'h8, 4'h4, 4'h0};
+      cfg.slot_step = 4'd1;
+    end
+    cfg.bps_half = BPS_HALF_W'(2);
+    cfg.llr_scale = {8'd32, 8'd32};
+    cfg.ring_power[0] = 16'd16384;
+    cfg.ring_power[1] = 16'd3277;
+    cfg.ring_power[2] = 16'd16384;
+    cfg.ring_power[3] = 16'd29491;
+    cfg.ring_power[4] = 16'd780;
+    cfg.ring_power[5] = 16'd4941;
+    cfg.ring_power[6] = 16'd11703;
+    cfg.ring_power[7] = 16'd20753;
+    cfg.ring_power[8] = 16'd28867;
+    cfg.ring_power[9] = 16'd38229;
+    cfg.agc_target = 16'd1024;
+    cfg.agc_shift = 4'd0;
+    cfg.agc_window = 3'd3;
+    cfg.los_thresh = 16'd64;
+    cfg.fast_two = 1'b1;
+    cfg.gap_limit = 16'd4096;
+    cfg.los_debounce = 16'd256;
+    cfg.resume_blocks = 16'd64;
+    cfg.freq_word = '0;
+    return cfg;
+  endfunction
+
+  // Flat words of the model (WSC_CFG_* layout)
+  function automatic void cfg_to_words(cfg_t cfg, output int words[CFG_WORDS]);
+    for (int i = 0; i < CFG_WORDS; i++) words[i] = 0;
+    words[0] = int'(cfg.format);
+    words[1] = int'(cfg.mu_cma);
+    words[2] = int'(cfg.leak);
+    for (int i = 0; i < NUM_SELECTED; i++) words[3+i] = int'(cfg.slot[i]);
+    words[7] = int'(cfg.slot_step);
+    words[8] = int'(cfg.bps_half);
+    words[9] = int'(cfg.llr_scale[0]);
+    words[10] = int'(cfg.llr_scale[1]);
+    for (int h = 0; h < RINGS_TOTAL; h++) words[11+h] = int'(cfg.ring_power[h]);
+    words[21] = int'(cfg.agc_target);
+    words[22] = int'(cfg.agc_shift);
+    words[23] = int'(cfg.agc_window);
+    words[24] = int'(cfg.los_thresh);
+    words[25] = int'(cfg.fast_two);
+    words[26] = int'(cfg.gap_limit);
+    words[27] = int'(cfg.los_debounce);
+    words[28] = int'(cfg.resume_blocks);
+    words[29] = int'(cfg.freq_word);
+  endfunction
+
+endpackage
