@@ -109,8 +109,8 @@ RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 
 test: test-models $(VL_BINS)
 	$(RUN_TESTS) --sim verilator --list dv/tests/unit.list dv/tests/top.list
-	$(RUN_TESTS) --sim team --list dv/tests/team.list --team-cmd '$(TEAM_SIM)' \
-	  --team-top '$(TEAM_SIM_TOP)' --team-seed '$(TEAM_SIM_SEED)' --team-random '$(TEAM_SIM_RANDOM)'
+	$(RUN_TESTS) --sim team --list dv/tests/team.list --team-cmd='$(TEAM_SIM)' \
+	  --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' --team-random='$(TEAM_SIM_RANDOM)'
 
 test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan
 	$(BUILD)/bin/test_model
