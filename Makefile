@@ -74,6 +74,7 @@ elab-%:
 # =============================================================================
 
 VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
                 -CFLAGS -O1 -LDFLAGS -lm
 TB_F         := dv/tb/tb.f

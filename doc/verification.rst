@@ -1,0 +1,135 @@
+.. ============================================================================
+.. verification.rst: testbench, test plan and results of the slice
+.. ============================================================================
+
+=========================
+Wainscot-PDM Verification
+=========================
+
+1 Testbench
+===========
+
+1.1 Models
+----------
+
+The testbench is SystemVerilog with C models over DPI. Three models are
+written from the specification alone.
+
+* The bit-exact transaction model (``dv/model``) steps one clock at a time
+  on the pins of the slice and gives every output bit, the APB read data
+  and the error responses. It is built from stage models of the units,
+  which the unit testbenches drive on their own.
+* The channel emulator (``dv/chan``) sends random symbols of the three
+  formats with the pilot scheme and frame numbers, applies a Jones matrix
+  with PDL, DGD, Wiener phase noise, frequency offset, endless rotation and
+  AWGN, shapes and samples at T/2, quantizes to 8 bits and inserts the gaps
+  of the rate adapter. Its downstream part aligns the hard decisions to the
+  sent labels, up to a polarization swap and a quadrant per polarization,
+  and counts bit errors and LLR quality.
+* The double-precision algorithm model (``dv/algo``) runs the same
+  algorithm without quantization, with the same block update and the same
+  loop delay, for the accuracy comparison.
+
+1.2 Benches
+-----------
+
+The top-level bench (``dv/tb``) drives the slice through an APB driver and
+an input source of random samples or emulator blocks with gap patterns. Its
+scoreboard steps the bit-exact model in every clock with the pins driven to
+the slice and compares every hard decision, LLR, pilot flag, frame start,
+format, the interrupt and the APB response. A latency checker, independent
+of the model, requires ``out_valid_o`` to equal the accepted input valid of
+``L`` clocks earlier. A cycle watchdog ends a hung test. Tests start from a
+random initial state of the slice.
+
+Two units have benches of their own, because their state is hard to reach
+from the ports: the adaptation loop (``dv/unit/adapt``, the blind error unit
+and the gradient engine wired as in the slice) and the carrier recovery
+(``dv/unit/carrier``). Each compares every output of its unit in every clock
+with the stage model.
+
+Every test runs in both simulators. Every test ends with a pass line only
+when it compared data, and fails on any mismatch, any assertion and the
+watchdog.
+
+2 Test plan
+===========
+
+2.1 Top-level tests
+-------------------
+
+The top-level tests are listed in the following table. Each runs in both
+builds unless the table says otherwise.
+
+==================  ===========================================================
+Test                What it checks
+==================  ===========================================================
+smoke               reset, identification, random traffic against the model
+registers           reset values, read and write of every field, PSLVERR for
+                    unmapped, misaligned, read-only and illegal values, byte
+                    strobes, W1C and clear-on-write counters
+gaps                single, long, back-to-back and random gaps, bit-exact, with
+                    the fixed latency
+resets              hard and soft reset in mid-traffic, an APB access and an
+                    input block in the first clock after each, what each keeps
+commit_boundary     commits at the next boundary and at a target frame, the
+                    collisions of a commit with shadow writes, requests and
+                    cancels, a format change end to end
+commit_gap          a commit pending over a gap longer than ``L`` and over a
+                    loss of signal waits for its frame boundary
+coef_load           staging writes, loads in traffic, in a long gap and in LOS,
+                    snapshot consistency, load and snapshot in one write
+los                 power drop mid-traffic, fast loss, LOS, freeze and resume
+formats_identity    the three formats on the emulator with the identity
+                    channel, bit-exact, BER against a bound
+formats_ber         the three formats on random unitary Jones matrices
+cma_qpsk            CMA acquisition of QPSK from the centre tap, product build
+cma_qam16           CMA acquisition of 16-QAM from the centre tap, product build
+cma_example         acquisition on the reference document's example matrix
+==================  ===========================================================
+
+2.2 Unit tests
+--------------
+
+The unit tests are listed in the following table. Each runs in both builds.
+
+==================  ===========================================================
+Test                What it checks
+==================  ===========================================================
+adapt loop_timing   an update from the block at clock 0 reaches the bank load
+                    strobe at clock 11, the scaling of every gain shift and
+                    leakage, the gating by freeze, adapt and operations
+adapt random        random X and R with gaps, all formats, gains and commits
+adapt coef_ops      loads, re-initializations and rotations alone and meeting,
+                    priority, cancellation, a load that abandons a rotation
+adapt full_scale    accumulators driven to full scale at both signs, then
+                    re-initialization and rotation, with no wrap
+adapt resets        hard and soft resets in mid-stream
+carrier random      random blocks, every window, every format, gaps
+carrier static_phase  constellations at static phases, estimate within one step
+carrier phase_noise Wiener phase noise at 2e-4 and 1e-3 and frequency offset
+carrier gaps        gaps at every position relative to the look-ahead
+carrier resets      hard and soft resets in mid-stream
+==================  ===========================================================
+
+2.3 Cases for units to come
+---------------------------
+
+The plan reviews gave cases for units that are not built yet. Their tests
+join the plan with those units: a singularity during a false-lock search, a
+rotation and a re-initialization requested in the same clock at the top
+level, a swapped channel that acquires with no wrong-data event, a
+false-lock rotation while frame-locked, a DPC false lock of about 28 degrees
+that the pilot phase error must reveal, two rows converged on one
+polarization one symbol apart, and a format change at a frame number chosen
+by the transmitter.
+
+3 Mutants
+=========
+
+One-line faults are drawn with ``shuf`` from the units' RTL lines, half in
+control logic, and kept in ``dv/mutants/mutants.tsv`` as old text, new text
+and the test that must catch each. They are deliberate test bugs, applied
+only to a copy of the RTL. ``make mutants`` runs the rows of the units that
+``dv/mutants/enabled_units.list`` names, which are the units whose own tests
+pass. A build error or a time-out counts as an error, never as a kill.

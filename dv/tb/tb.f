@@ -1,0 +1,8 @@
++incdir+dv/tb
+dv/tb/wsc_tb_pkg.sv
+dv/tb/wsc_tb_apb_if.sv
+dv/tb/wsc_tb_apb_pkg.sv
+dv/tb/wsc_tb_source.sv
+dv/tb/wsc_tb_scoreboard.sv
+dv/tb/wsc_tb_blocks.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,207 @@
+// =============================================================================
+// wsc_tb_source.sv: input block source with gap patterns
+// =============================================================================
+
+module wsc_tb_source
+  import wsc_pkg::*;
+  import wsc_tb_pkg::*;
+#(
+    parameter int unsigned S = 16,
+    parameter int unsigned L = 28
+) (
+    input  logic                                                     clk_i,
+    output logic                                                     in_valid_o,
+    output sample_t [NUM_POL-1:0][2*S-1:0]                           in_sample_o,
+    // Slice output, for the downstream model
+    input  logic                                                     out_valid_i,
+    input  logic    [NUM_POL-1:0][  S-1:0][LLR_LANES-1:0]            out_hard_i,
+    input  logic    [NUM_POL-1:0][  S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_i,
+    input  format_e                                                  out_format_i
+);
+
+  // ===========================================================================
+  // Settings, changed by the tests between rising edges
+  // ===========================================================================
+
+  gap_e            gap_mode = GAP_IDLE;
+  source_e         source = SRC_RANDOM;
+  int              amplitude = 48;
+  int unsigned     random_idle_permille = 200;
+
+  // Channel emulator and downstream model
+  chandle          chan = null;
+  bit              observe = 1'b0;
+
+  // Double-precision model on the same samples, with a second emulator of
+  // the same seed and settings as its downstream model
+  chandle          algo = null;
+  chandle          chan_ref = null;
+
+  // Counts
+  longint unsigned blocks_sent = 0;
+  longint unsigned clocks_idle = 0;
+  longint unsigned longest_gap = 0;
+  longint unsigned current_gap = 0;
+
+  wsc_tb_rng       rng;
+  wsc_tb_rng       gap_rng;
+
+  function automatic void seed(int unsigned value);
+    rng = new(value, 2);
+    gap_rng = new(value, 3);
+  endfunction
+
+  // ===========================================================================
+  // Gap pattern
+  // ===========================================================================
+
+  int run_left = 0;
+  int gap_left = 0;
+
+  function automatic bit next_valid();
+    case (gap_mode)
+      GAP_IDLE:   return 1'b0;
+      GAP_NONE:   return 1'b1;
+      GAP_RANDOM: return !gap_rng.chance(random_idle_permille, 1000);
+      default: begin
+        if (run_left > 0) begin
+          run_left--;
+          return 1'b1;
+        end
+        if (gap_left > 0) begin
+          gap_left--;
+          return 1'b0;
+        end
+
+        // Next run and gap
+        case (gap_mode)
+          GAP_SINGLE: begin
+            run_left = gap_rng.range(1, 16);
+            gap_left = 1;
+          end
+          GAP_LONG: begin
+            run_left = gap_rng.range(8, 160);
+            gap_left = gap_rng.range(L + 1, 4 * L);
+          end
+          default: begin
+            // Short bursts of back-to-back blocks between short gaps
+            run_left = gap_rng.range(1, 4);
+            gap_left = gap_rng.range(1, 3);
+          end
+        endcase
+        run_left--;
+        return 1'b1;
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Drive
+  // ===========================================================================
+
+  int in_re[SAMPLE_WORDS];
+  int in_im[SAMPLE_WORDS];
+  int ref_re[SAMPLE_WORDS];
+  int ref_im[SAMPLE_WORDS];
+  int ref_hard[HARD_WORDS];
+  int ref_llr[LLR_WORDS];
+
+  // The model's LLRs come scaled by 2^16 and unsaturated
+  function automatic void reference_clock(input bit valid);
+    int ref_valid;
+    int ref_format;
+    int block_format;
+    int value;
+    block_format = int'(wsc_chan_stat(chan, "block_format"));
+    wsc_algo_clock(algo, int'(valid), in_re, in_im, block_format, ref_valid, ref_hard, ref_llr,
+                   ref_format);
+    for (int i = 0; i < LLR_WORDS; i++) begin
+      value = (ref_llr[i] + 32768) >>> 16;
+      ref_llr[i] = (value > 15) ? 15 : (value < -15) ? -15 : value;
+    end
+    wsc_chan_observe(chan_ref, ref_valid, ref_hard, ref_llr, ref_format);
+  endfunction
+
+  initial begin
+    in_valid_o  = 1'b0;
+    in_sample_o = '0;
+  end
+
+  always @(posedge clk_i) begin
+    bit                             valid;
+    int                             limit;
+    int                             chan_valid;
+    sample_t [NUM_POL-1:0][2*S-1:0] samples;
+
+    valid = next_valid();
+    if (valid && source == SRC_CHAN) begin
+      wsc_chan_block(chan, chan_valid, in_re, in_im);
+      if (chan_valid != 1) fail("channel emulator gave an idle clock with gap_mode 0");
+      if (chan_ref != null) wsc_chan_block(chan_ref, chan_valid, ref_re, ref_im);
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int n = 0; n < 2 * S; n++) begin
+          samples[p][n].re = 8'(in_re[p*SAMPLE_STRIDE+n]);
+          samples[p][n].im = 8'(in_im[p*SAMPLE_STRIDE+n]);
+        end
+      end
+    end else begin
+      // Random samples, also in idle clocks, where the slice must ignore them
+      limit = valid ? amplitude : 127;
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int n = 0; n < 2 * S; n++) begin
+          samples[p][n].re = 8'(rng.range(-limit, limit));
+          samples[p][n].im = 8'(rng.range(-limit, limit));
+        end
+      end
+    end
+
+    if (source == SRC_CHAN && algo != null) reference_clock(valid);
+
+    if (valid) begin
+      blocks_sent++;
+      current_gap = 0;
+    end else begin
+      clocks_idle++;
+      current_gap++;
+      if (current_gap > longest_gap) longest_gap = current_gap;
+    end
+    in_valid_o  <= valid;
+    in_sample_o <= samples;
+  end
+
+  // ===========================================================================
+  // Downstream model
+  // ===========================================================================
+
+  int out_hard[HARD_WORDS];
+  int out_llr [ LLR_WORDS];
+
+  always @(negedge clk_i) begin
+    if (observe && out_valid_i) begin
+      for (int i = 0; i < HARD_WORDS; i++) out_hard[i] = 0;
+      for (int i = 0; i < LLR_WORDS; i++) out_llr[i] = 0;
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int k = 0; k < S; k++) begin
+          out_hard[p*SYMBOL_STRIDE+k] = int'(out_hard_i[p][k]);
+          for (int j = 0; j < LLR_LANES; j++) begin
+            out_llr[(p*SYMBOL_STRIDE+k)*LLR_LANES+j] = int'($signed(out_llr_i[p][k][j]));
+          end
+        end
+      end
+      wsc_chan_observe(chan, 1, out_hard, out_llr, int'(out_format_i));
+    end
+  end
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  function automatic void set_gap(gap_e mode);
+    gap_mode = mode;
+    run_left = 0;
+    gap_left = 0;
+    current_gap = 0;
+    longest_gap = 0;
+  endfunction
+
+endmodule
