@@ -110,12 +110,28 @@ RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 
 test: test-models $(VL_BINS)
 	$(RUN_TESTS) --sim verilator --list dv/tests/unit.list dv/tests/top.list
-	$(RUN_TESTS) --sim team --list dv/tests/team.list --team-cmd='$(TEAM_SIM)' \
+	$(RUN_TESTS) --sim team --list dv/tests/unit.list dv/tests/top.list --team-cmd='$(TEAM_SIM)' \
 	  --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' --team-random='$(TEAM_SIM_RANDOM)'
 
 test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan
 	$(BUILD)/bin/test_model
 	$(BUILD)/bin/test_chan
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+.PHONY: synth synth-layout
+
+synth: $(BUILD)/syn/product/netlist.v
+
+synth-layout: $(BUILD)/syn/layout/netlist.v
+
+$(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
+	@mkdir -p $(dir $@)
+	$(TEAM_SYNTH_CMD) --sdc syn/wsc_slice.sdc -f $(RTL_F) -G S=$(S_$*) -G T=$(T_$*) \
+	  --stat $(dir $@)cells.txt -o $@ > $(dir $@)synth.log 2>&1
+	$(TEAM_SYNTH_SUMMARY) $(dir $@)synth.log
 
 # =============================================================================
 # Mutants
