@@ -33,9 +33,10 @@ exist yet says so.
        and counted. A polarization swap is no coefficient operation. The
        W_f sums, the singularity check and the determinant restart on a
        new epoch.
-     - Gradient unit test of operations that meet. The top-level tests of
-       singularity during a false-lock search do not exist yet, because
-       those units are not built.
+     - Unit test ``adapt coef_ops`` (operations alone and meeting,
+       priority, cancellation). The top-level tests of a singularity during
+       a false-lock search do not exist yet, because those units are not
+       built.
    * - A swap or rotation lands about 17 blocks before its effect reaches
        the pilots, so a part of a frame is judged against the wrong
        sequence and trips wrong-data.
@@ -61,8 +62,9 @@ exist yet says so.
      - medium
      - Saturation is symmetric and applied after every rounding, negation
        and rotation, with an assertion at each point.
-     - Gradient unit test of saturation followed by re-initialization and
-       rotation, with assertions on. The formal proof does not exist yet.
+     - Unit test ``adapt full_scale`` (full scale at both signs followed by
+       re-initialization and rotation, with the no-wrap assertions on). The
+       formal proof does not exist yet.
    * - With the block update and a loop delay of about 17 blocks, gains
        above about 0.09 per block diverge.
      - medium
@@ -82,7 +84,8 @@ exist yet says so.
      - medium
      - None. The layout build is fixed at 4 symbols per clock and 7 taps,
        and the layout tools take blocks of that size.
-     - ``make synth`` and ``make pnr``, not run yet.
+     - ``make synth-layout`` (626,593 cells at the layout build, well over
+       the expected 300,000). ``make pnr`` does not exist yet.
    * - The plain fourth-power frequency estimate needs about 45,000
        symbols on 16-QAM, which overruns the acquisition budget.
      - medium
