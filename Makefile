@@ -54,9 +54,9 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # Lint and elaboration
 # =============================================================================
 
-.PHONY: ci lint elab test mutants clean
+.PHONY: ci lint elab test mutants mutant-proofs clean
 
-ci: lint elab test mutants
+ci: lint elab test mutants mutant-proofs
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -137,8 +137,13 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 # Mutants
 # =============================================================================
 
-mutants: $(DPI_OBJ)
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --jobs $(JOBS) --objects $(DPI_OBJ)
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --jobs $(JOBS) --c-sources $(DPI_SRC) \
+	  --sim-cmd='$(TEAM_SIM)' --elab-cmd='$(TEAM_SIM_ELAB)' --top-flag='$(TEAM_SIM_TOP)' \
+	  --seed-flag='$(TEAM_SIM_SEED)'
+
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -86,6 +86,15 @@ formats_ber         the three formats on random unitary Jones matrices
 cma_qpsk            CMA acquisition of QPSK from the centre tap, product build
 cma_qam16           CMA acquisition of 16-QAM from the centre tap, product build
 cma_example         acquisition on the reference document's example matrix
+carrier_noise       the three formats with Wiener phase noise at 2e-4 on the
+                    identity channel, bit-exact, BER against an absolute bound
+                    and within twice the double-precision model's BER on the
+                    same samples
+gain_range          GAIN_RANGE status, event and interrupt on commits into and
+                    out of the stable range, saturation at 2^-2 without a
+                    wrap, convergence at 2^-8
+loop_latency        butterfly output to first use of the updated coefficients,
+                    measured at the top level on single blocks after gaps
 ==================  ===========================================================
 
 2.2 Unit tests
@@ -93,24 +102,24 @@ cma_example         acquisition on the reference document's example matrix
 
 The unit tests are listed in the following table. Each runs in both builds.
 
-==================  ===========================================================
-Test                What it checks
-==================  ===========================================================
-adapt loop_timing   an update from the block at clock 0 reaches the bank load
-                    strobe at clock 11, the scaling of every gain shift and
-                    leakage, the gating by freeze, adapt and operations
-adapt random        random X and R with gaps, all formats, gains and commits
-adapt coef_ops      loads, re-initializations and rotations alone and meeting,
-                    priority, cancellation, a load that abandons a rotation
-adapt full_scale    accumulators driven to full scale at both signs, then
-                    re-initialization and rotation, with no wrap
-adapt resets        hard and soft resets in mid-stream
-carrier random      random blocks, every window, every format, gaps
+====================  =========================================================
+Test                  What it checks
+====================  =========================================================
+adapt loop_timing     an update from the block at clock 0 reaches the bank load
+                      strobe at clock 11, the scaling of every gain shift and
+                      leakage, the gating by freeze, adapt and operations
+adapt random          random X and R with gaps, all formats, gains and commits
+adapt coef_ops        loads, re-initializations and rotations alone and meeting,
+                      priority, cancellation, a load that abandons a rotation
+adapt full_scale      accumulators driven to full scale at both signs, then
+                      re-initialization and rotation, with no wrap
+adapt resets          hard and soft resets in mid-stream
+carrier random        random blocks, every window, every format, gaps
 carrier static_phase  constellations at static phases, estimate within one step
-carrier phase_noise Wiener phase noise at 2e-4 and 1e-3 and frequency offset
-carrier gaps        gaps at every position relative to the look-ahead
-carrier resets      hard and soft resets in mid-stream
-==================  ===========================================================
+carrier phase_noise   Wiener phase noise at 2e-4 and 1e-3 and frequency offset
+carrier gaps          gaps at every position relative to the look-ahead
+carrier resets        hard and soft resets in mid-stream
+====================  =========================================================
 
 2.3 Cases for units to come
 ---------------------------
@@ -133,3 +142,25 @@ and the test that must catch each. They are deliberate test bugs, applied
 only to a copy of the RTL. ``make mutants`` runs the rows of the units that
 ``dv/mutants/enabled_units.list`` names, which are the units whose own tests
 pass. A build error or a time-out counts as an error, never as a kill.
+
+4 Results
+=========
+
+The figures measured by ``make test`` are given in the following table.
+
+===========================================  ==================================
+Figure                                       Measured
+===========================================  ==================================
+latency, S = 16                              28 clocks on every block
+latency, S = 4                               31 clocks on every block
+butterfly output to coefficient in use       12 clocks (``loop_latency``)
+BER with phase noise 2e-4, QPSK, 10.8 dB     4.5e-4, model 4.2e-4
+BER with phase noise 2e-4, 16-QAM, 17.5 dB   1.05e-3, model 1.02e-3
+BER with phase noise 2e-4, 64-QAM, 23.6 dB   6.4e-3, model 5.2e-3
+acquisition of 16-QAM from the centre tap    0 of 4 random channels
+===========================================  ==================================
+
+The BER comparison with the double-precision model at one SNR per format
+is not the required-SNR comparison of 0.3 dB, which needs an SNR sweep and
+has not been run. The tests that fail for a known reason are listed, each
+with its reason, in ``dv/tests/known_issues.list``.

@@ -4,16 +4,19 @@
 # =============================================================================
 """Apply each mutant of the table to a copy of the RTL and run its test.
 
-A mutant is killed when its test fails, including by the testbench's cycle
+Each mutant is elaborated and then simulated with the team simulator. A
+mutant is killed when its test fails, including by the testbench's cycle
 watchdog. A build error, a wall-clock time-out or a line that no longer
 holds the old text is an error of the table, never a kill. Units join the
 run through the enabled-units file. A surviving mutant fails the run unless
-it is waived with a reason, and at most two may be waived.
+it is proved equivalent (equivalence list, checked by prove_mutants.py) or
+waived with a reason, and at most two may be waived.
 """
 
 import argparse
 import concurrent.futures
 import os
+import shlex
 import shutil
 import subprocess
 import sys
@@ -23,6 +26,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 ENABLED = os.path.join(HERE, "enabled_units.list")
 WAIVED = os.path.join(HERE, "waived.list")
+EQUIVALENT = os.path.join(HERE, "equivalent.list")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 SIZES = {"product": (16, 11), "layout": (4, 7)}
 BENCH = {
@@ -77,17 +81,13 @@ def run_mutant(args, row):
     bench, build, test, seed = row["test"].split(":")
     top, bench_list = BENCH[bench]
     symbols, taps = SIZES[build]
-    objects = [os.path.abspath(path) for path in args.objects]
-    build_cmd = (["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-                  "-Wno-style", "--build-jobs", "1", "-CFLAGS", "-O1", "-LDFLAGS", "-lm",
-                  "-f", "rtl/wsc_slice.f", "-f", bench_list] + objects
-                 + ["--top-module", top, f"-GS={symbols}", f"-GT={taps}",
-                    "-Mdir", "obj", "-o", "sim"])
-    if bench == "carrier":
-        build_cmd.remove(f"-GT={taps}")
+    sources = ["-f", "rtl/wsc_slice.f", "-f", bench_list] + [
+        os.path.join(ROOT, path) for path in args.c_sources]
+    sizes = ["-G", f"S={symbols}", "-G", f"T={taps}"]
+    elab_cmd = shlex.split(args.elab_cmd) + sources + [args.top_flag, top] + sizes
     with open(os.path.join(work, "build.log"), "w", encoding="utf-8") as log:
         try:
-            built = subprocess.run(build_cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+            built = subprocess.run(elab_cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                                    timeout=BUILD_TIMEOUT_S, check=False)
         except subprocess.TimeoutExpired:
             return row, "error", "build timed out"
@@ -97,9 +97,10 @@ def run_mutant(args, row):
     run_log = os.path.join(work, "run.log")
     with open(run_log, "w", encoding="utf-8") as log:
         try:
-            result = subprocess.run([os.path.join(work, "obj", "sim"), f"+TEST={test}",
-                                     f"+SEED={seed}"], cwd=work, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=RUN_TIMEOUT_S, check=False)
+            run_cmd = (shlex.split(args.sim_cmd) + sources + [args.top_flag, top, args.seed_flag,
+                       seed] + sizes + [f"+TEST={test}", f"+SEED={seed}"])
+            result = subprocess.run(run_cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=RUN_TIMEOUT_S, check=False)
         except subprocess.TimeoutExpired:
             return row, "error", "run timed out"
     with open(run_log, encoding="utf-8", errors="replace") as log:
@@ -116,11 +117,16 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--objects", nargs="+", required=True)
+    parser.add_argument("--c-sources", nargs="+", required=True)
+    parser.add_argument("--sim-cmd", required=True)
+    parser.add_argument("--elab-cmd", required=True)
+    parser.add_argument("--top-flag", required=True)
+    parser.add_argument("--seed-flag", required=True)
     args = parser.parse_args()
 
     enabled = read_words(ENABLED)
     waived = read_words(WAIVED)
+    equivalent = read_words(EQUIVALENT)
     if len(waived) > 2:
         sys.exit("more than two waived mutants")
     rows = [row for row in read_rows() if row["unit"] in enabled]
@@ -133,6 +139,9 @@ def main():
             label = f"{row['id']:>3} {row['unit']:10} {row['kind']:7} {row['file']}:{row['line']}"
             if outcome == "killed":
                 killed += 1
+            elif outcome == "survived" and row["id"] in equivalent:
+                print(f"EQUIV    {label}  proved by make mutant-proofs: {equivalent[row['id']]}")
+                continue
             elif outcome == "survived" and row["id"] in waived:
                 print(f"WAIVED  {label}  {waived[row['id']]}")
                 continue

@@ -356,6 +356,7 @@ module tb_top
   `include "wsc_tb_tests_basic.svh"
   `include "wsc_tb_tests_commit.svh"
   `include "wsc_tb_tests_chan.svh"
+  `include "wsc_tb_tests_targets.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -383,6 +384,9 @@ module tb_top
       "cma_qpsk":         test_cma_acquisition(0);
       "cma_qam16":        test_cma_acquisition(1);
       "cma_example":      test_cma_example();
+      "carrier_noise":    test_carrier_noise();
+      "gain_range":       test_gain_range();
+      "loop_latency":     test_loop_latency();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();

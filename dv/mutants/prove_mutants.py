@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+# =============================================================================
+# prove_mutants.py: proves surviving mutants equivalent with eqy
+# =============================================================================
+"""Prove each mutant of the equivalence list equal to the original module.
+
+The module that holds the mutated line is read twice, as written and with
+the mutant applied, and eqy compares the two flattened designs. An
+undecided or failed proof fails the run.
+"""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TABLE = os.path.join(HERE, "mutants.tsv")
+EQUIVALENT = os.path.join(HERE, "equivalent.list")
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+PACKAGES = ["rtl/pkg/wsc_pkg.sv", "rtl/adapt/wsc_adapt_pkg.sv",
+            "rtl/carrier/wsc_carrier_tables_pkg.sv"]
+TIMEOUT_S = 1800
+
+
+def rows_by_id():
+    rows = {}
+    with open(TABLE, encoding="utf-8") as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            row = dict(zip(COLUMNS, line.rstrip("\n").split("\t")))
+            rows[row["id"]] = row
+    return rows
+
+
+def listed_ids():
+    ids = []
+    with open(EQUIVALENT, encoding="utf-8") as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            ids.append(line.split("|", 1)[0].strip())
+    return ids
+
+
+def prove(build, row):
+    work = os.path.join(os.path.abspath(build), "proofs", f"mutant-{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(os.path.join(work, "gold"))
+    os.makedirs(os.path.join(work, "gate"))
+
+    source = os.path.join(ROOT, row["file"])
+    module = os.path.splitext(os.path.basename(source))[0]
+    with open(source, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if lines[index].rstrip("\n") != row["old"]:
+        return False, "line no longer holds the old text"
+    shutil.copy(source, os.path.join(work, "gold"))
+    lines[index] = row["new"] + "\n"
+    with open(os.path.join(work, "gate", os.path.basename(source)), "w",
+              encoding="utf-8") as handle:
+        handle.writelines(lines)
+
+    packages = " ".join(os.path.join(ROOT, path) for path in PACKAGES)
+    include = os.path.join(ROOT, "rtl", "include")
+    sections = []
+    for side in ("gold", "gate"):
+        sections.append(
+            f"[{side}]\n"
+            f"read_slang -I {include} {packages} {side}/{os.path.basename(source)} --top {module}\n"
+            f"prep -top {module}\nflatten\n")
+    config = "\n".join(sections) + "\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
+    with open(os.path.join(work, "mutant.eqy"), "w", encoding="utf-8") as handle:
+        handle.write(config)
+
+    try:
+        result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True,
+                                text=True, timeout=TIMEOUT_S, check=False)
+    except subprocess.TimeoutExpired:
+        return False, "proof timed out"
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    return proved, "" if proved else "not proved, see " + work
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build")
+    args = parser.parse_args()
+
+    rows = rows_by_id()
+    failed = 0
+    for mutant in listed_ids():
+        proved, note = prove(args.build, rows[mutant])
+        print(f"{'PROVED' if proved else 'FAILED':7} mutant {mutant} {note}".rstrip(), flush=True)
+        failed += not proved
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -68,7 +68,7 @@ It runs `make lint` (Verilator `-Wall` and slang on both builds), `make elab`
 undriven and multiply driven nets, on both builds), `make test` (the model
 self-tests, then the unit and top-level tests in Verilator and in the team
 simulator, with assertions on and a random initial state) and
-`make mutants`. `make synth` and `make synth-layout` synthesize the product
+`make mutants` with `make mutant-proofs`. `make synth` and `make synth-layout` synthesize the product
 and layout builds at the ASAP7 slow corner and are not part of `make ci`.
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -81,10 +81,11 @@ measured and the make target that measured it.
 |---|---|---|---|
 | Input to LLR latency, S = 16 | at most 40 clocks, fixed | 28 clocks on every block of every test | `make test` |
 | Input to LLR latency, S = 4 | at most 40 clocks, fixed | 31 clocks on every block of every test | `make test` |
-| Butterfly output to updated coefficient in use | at most 16 clocks | 12 clocks (unit test `adapt loop_timing`) | `make test` |
+| Butterfly output to updated coefficient in use | at most 16 clocks | 12 clocks, at the top level (`loop_latency`) and in the unit test `adapt loop_timing` | `make test` |
+| BER with Wiener phase noise at 2e-4, identity channel | | QPSK 4.5e-4 (model 4.2e-4), 16-QAM 1.05e-3 (model 1.02e-3), 64-QAM 6.4e-3 (model 5.2e-3), 200,000 symbols (`carrier_noise`) | `make test` |
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
 | Acquisition of 16-QAM, 100 channels | 98 of 100 within 50,000 symbols | 0 of 4 channels (`cma_qam16`) | `make test` |
-| Required SNR against the double-precision model | within 0.3 dB | not measured | none |
+| Required SNR against the double-precision model | within 0.3 dB | not measured, only the BER at one SNR per format (row above) | none |
 | Tracking penalty at 500 krad/s | at most 0.5 dB | not measured | none |
 | Clock of the layout build at the slow corner | 600 MHz | missed by 484 ps, 626,593 cells | `make synth-layout` |
 | Clock of the product build at the slow corner | 600 MHz | not run | `make synth` |
@@ -109,7 +110,7 @@ measured and the make target that measured it.
   and has about twice the expected cell count. The product build has not
   been synthesized, and `make pnr` and the equivalence check do not exist.
 - The coverage and formal targets are not written yet.
-- Mutant 13 of `dv/mutants/mutants.tsv` survives and is waived as
-  equivalent, without a proof by the equivalence tools.
+- Mutants 13 and 15 of `dv/mutants/mutants.tsv` survive their tests. Both
+  are equivalent to the design, which `make mutant-proofs` proves with eqy.
 - The short estimate of the carrier recovery has no consumer until the
   decision-directed error unit exists.
