@@ -4,6 +4,7 @@
 
 # Simulator
 TEAM_SIM        ?= poppy sim
+TEAM_SIM_ELAB   ?= poppy elab
 TEAM_SIM_SEED    = --seed
 TEAM_SIM_TOP     = --top
 TEAM_SIM_RANDOM  = --two-state=random:{seed} --two-state-module {dut}
