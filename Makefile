@@ -143,7 +143,7 @@ mutants:
 	  --seed-flag='$(TEAM_SIM_SEED)'
 
 mutant-proofs:
-	$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD)
+	$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

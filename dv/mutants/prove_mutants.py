@@ -46,7 +46,7 @@ def listed_ids():
     return ids
 
 
-def prove(build, row):
+def prove(build, jobs, row):
     work = os.path.join(os.path.abspath(build), "proofs", f"mutant-{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(os.path.join(work, "gold"))
@@ -73,12 +73,13 @@ def prove(build, row):
             f"[{side}]\n"
             f"read_slang -I {include} {packages} {side}/{os.path.basename(source)} --top {module}\n"
             f"prep -top {module}\nflatten\n")
-    config = "\n".join(sections) + "\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
+    config = "\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 2\n"
     with open(os.path.join(work, "mutant.eqy"), "w", encoding="utf-8") as handle:
         handle.write(config)
 
     try:
-        result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True,
+        result = subprocess.run(["eqy", "-j", str(jobs), "-f", "mutant.eqy"], cwd=work,
+                                capture_output=True,
                                 text=True, timeout=TIMEOUT_S, check=False)
     except subprocess.TimeoutExpired:
         return False, "proof timed out"
@@ -89,12 +90,13 @@ def prove(build, row):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
 
     rows = rows_by_id()
     failed = 0
     for mutant in listed_ids():
-        proved, note = prove(args.build, rows[mutant])
+        proved, note = prove(args.build, args.jobs, rows[mutant])
         print(f"{'PROVED' if proved else 'FAILED':7} mutant {mutant} {note}".rstrip(), flush=True)
         failed += not proved
     sys.exit(1 if failed else 0)
