@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_sine_roms.py: generates the quarter-wave cosine and sine tables
+# =============================================================================
+
+"""Write rtl/ingress/wsc_phasor_rom.sv and rtl/adapt/wsc_rotation_rom.sv.
+
+Each table holds one quarter of the sine wave, which its module folds into
+the cosine and the sine (or negated sine) of a 10-bit angle, with round()
+taken half away from zero. The script checks the folded result against the
+direct formula for every angle before it writes a file.
+"""
+
+import argparse
+import math
+import pathlib
+
+ANGLE_W = 10
+ENTRIES = 1 << ANGLE_W
+QUARTER = ENTRIES // 4
+QUARTER_W = 8
+LABEL_W = len(f"{QUARTER_W}'d{QUARTER - 1}:") + 1
+
+# Each table: module, description, amplitude, width names, ports, sine sign
+TABLES = {
+    "phasor": {
+        "output": pathlib.Path("rtl/ingress/wsc_phasor_rom.sv"),
+        "module": "wsc_phasor_rom",
+        "title": "oscillator cosine and negated sine table",
+        "amplitude": 2047,
+        "addr_w": "PHASOR_ADDR_W",
+        "data_w": "PHASOR_W",
+        "angle": "index_i",
+        "sine": "neg_sin_o",
+        "sine_sign": -1,
+        "addr_check": "g_addr_width",
+    },
+    "rotation": {
+        "output": pathlib.Path("rtl/adapt/wsc_rotation_rom.sv"),
+        "module": "wsc_rotation_rom",
+        "title": "coefficient rotation cosine and sine table",
+        "amplitude": 32767,
+        "addr_w": "ROT_ANGLE_W",
+        "data_w": "ROT_PHASOR_W",
+        "angle": "angle_i",
+        "sine": "sin_o",
+        "sine_sign": 1,
+        "addr_check": "g_angle_width",
+    },
+}
+
+
+def round_away(value):
+    magnitude = math.floor(abs(value) + 0.5)
+    return magnitude if value >= 0 else -magnitude
+
+
+def sine(amplitude, angle):
+    return round_away(amplitude * math.sin(2 * math.pi * angle / ENTRIES))
+
+
+def cosine(amplitude, angle):
+    return round_away(amplitude * math.cos(2 * math.pi * angle / ENTRIES))
+
+
+def folded(amplitude, angle):
+    """Cosine and sine as the RTL folds them."""
+    quadrant = angle // QUARTER
+    step = angle % QUARTER
+    rising = sine(amplitude, step)
+    falling = sine(amplitude, QUARTER - step)
+    return [(falling, rising), (-rising, falling), (-falling, -rising),
+            (rising, -falling)][quadrant]
+
+
+def check(table):
+    amplitude = table["amplitude"]
+    for angle in range(ENTRIES):
+        expected = (cosine(amplitude, angle), sine(amplitude, angle))
+        if folded(amplitude, angle) != expected:
+            raise SystemExit(f"fold mismatch at angle {angle}: "
+                             f"{folded(amplitude, angle)} != {expected}")
+        if any(abs(value) > amplitude for value in expected):
+            raise SystemExit(f"value out of range at angle {angle}")
+
+
+def table_function(name, comment, values, magnitude_w):
+    lines = [
+        f"  // {comment}",
+        f"  function automatic logic [MAGNITUDE_W-1:0] {name}(logic [QUARTER_W-1:0] entry);",
+        "    unique case (entry)",
+    ]
+    for step, value in enumerate(values):
+        label = f"{QUARTER_W}'d{step}:"
+        lines.append(f"      {label:<{LABEL_W}}return {magnitude_w}'d{value};")
+    lines += [
+        "    endcase",
+        "  endfunction",
+    ]
+    return lines
+
+
+def port_lines(table):
+    addr, data = table["addr_w"], table["data_w"]
+    width = max(len(addr), len(data))
+    return [
+        f"    input  logic        [{addr:>{width}}-1:0] {table['angle']},",
+        f"    output logic signed [{data:>{width}}-1:0] cos_o,",
+        f"    output logic signed [{data:>{width}}-1:0] {table['sine']}",
+    ]
+
+
+def fold_lines(table):
+    sine_port = table["sine"]
+    width = max(len("cos_o"), len(sine_port))
+    values = [("falling", "rising"), ("-rising", "falling"), ("-falling", "-rising"),
+              ("rising", "-falling")]
+    labels = ["2'd0", "2'd1", "2'd2", "default"]
+    lines = []
+    for label, (cos_value, sine_value) in zip(labels, values):
+        if table["sine_sign"] < 0:
+            sine_value = sine_value[1:] if sine_value.startswith("-") else "-" + sine_value
+        lines += [
+            f"      {label}: begin",
+            f"        {'cos_o':<{width}} = {cos_value};",
+            f"        {sine_port:<{width}} = {sine_value};",
+            "      end",
+        ]
+    return lines
+
+
+def render(name, table):
+    amplitude = table["amplitude"]
+    magnitude_w = amplitude.bit_length()
+    addr, data = table["addr_w"], table["data_w"]
+    rising = [sine(amplitude, step) for step in range(QUARTER)]
+    falling = [sine(amplitude, QUARTER - step) for step in range(QUARTER)]
+    lines = [
+        "// =============================================================================",
+        f"// {table['output'].name}: {table['title']}",
+        "// =============================================================================",
+        "",
+        f"// Generated by scripts/gen_sine_roms.py ({name}). Edit the script, not this file.",
+        "",
+        "`include \"wsc_assert.svh\"",
+        "",
+        f"module {table['module']}",
+        "  import wsc_pkg::*;",
+        "(",
+    ]
+    lines += port_lines(table)
+    lines += [
+        ");",
+        "",
+        f"  localparam int unsigned QUARTER_W = {QUARTER_W};",
+        f"  localparam int unsigned MAGNITUDE_W = {magnitude_w};",
+        "",
+        "  logic [1:0] quadrant;",
+        "  logic [QUARTER_W-1:0] step;",
+        f"  logic signed [{data}-1:0] rising;",
+        f"  logic signed [{data}-1:0] falling;",
+        "",
+    ]
+    lines += table_function("rising_sine",
+                            f"round({amplitude}*sin(2*pi*j/1024)) for j = 0..255",
+                            rising, magnitude_w)
+    lines.append("")
+    lines += table_function("falling_sine",
+                            f"round({amplitude}*sin(2*pi*(256-j)/1024)) for j = 0..255",
+                            falling, magnitude_w)
+    lines += [
+        "",
+        f"  assign quadrant = {table['angle']}[{addr}-1-:2];",
+        f"  assign step     = {table['angle']}[QUARTER_W-1:0];",
+        "  assign rising   = $signed({1'b0, rising_sine(step)});",
+        "  assign falling  = $signed({1'b0, falling_sine(step)});",
+        "",
+        "  // Quadrant fold",
+        "  always_comb begin",
+        "    unique case (quadrant)",
+    ]
+    lines += fold_lines(table)
+    lines += [
+        "    endcase",
+        "  end",
+        "",
+        f"  `WSC_ASSERT_STATIC({table['addr_check']}, {addr} == QUARTER_W + 2)",
+        f"  `WSC_ASSERT_STATIC(g_phasor_width, {data} == MAGNITUDE_W + 1)",
+        "",
+        "endmodule",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--table", choices=sorted(TABLES), nargs="*", default=sorted(TABLES))
+    args = parser.parse_args()
+    for name in args.table:
+        table = TABLES[name]
+        check(table)
+        table["output"].write_text(render(name, table))
+
+
+if __name__ == "__main__":
+    main()
