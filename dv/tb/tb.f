@@ -1,4 +1,5 @@
 +incdir+dv/tb
+dv/common/wsc_tb_util_pkg.sv
 dv/tb/wsc_tb_pkg.sv
 dv/tb/wsc_tb_apb_if.sv
 dv/tb/wsc_tb_apb_pkg.sv

@@ -4,6 +4,7 @@
 
 module tb_top
   import wsc_pkg::*;
+  import wsc_tb_util_pkg::*;
   import wsc_tb_pkg::*;
   import wsc_tb_apb_pkg::*;
 #(

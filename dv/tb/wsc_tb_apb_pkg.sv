@@ -5,6 +5,7 @@
 package wsc_tb_apb_pkg;
 
   import wsc_pkg::*;
+  import wsc_tb_util_pkg::*;
   import wsc_tb_pkg::*;
 
   // The driver is a class so that each access is one call rather than a

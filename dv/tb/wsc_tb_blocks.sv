@@ -9,6 +9,7 @@
 // and a commit copies the shadow as it stands in the boundary clock.
 module wsc_tb_blocks
   import wsc_pkg::*;
+  import wsc_tb_util_pkg::*;
   import wsc_tb_pkg::*;
 #(
     parameter int unsigned S = 16,

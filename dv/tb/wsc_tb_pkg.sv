@@ -5,6 +5,7 @@
 package wsc_tb_pkg;
 
   import wsc_pkg::*;
+  import wsc_tb_util_pkg::*;
 
   // ===========================================================================
   // Bit-exact model
@@ -139,75 +140,6 @@ package wsc_tb_pkg;
   function automatic logic [31:0] pattern_reset(int unsigned symbols);
     return (symbols == 4) ? 32'h0000_3210 : 32'h0001_C840;
   endfunction
-
-  // ===========================================================================
-  // Failure accounting
-  // ===========================================================================
-
-  int unsigned fail_count = 0;
-  int unsigned check_count = 0;
-
-  function automatic void fail(string msg);
-    fail_count++;
-    $display("ERROR %0t: %s", $time, msg);
-  endfunction
-
-  function automatic void check(bit ok, string msg);
-    check_count++;
-    if (!ok) fail(msg);
-  endfunction
-
-  function automatic void check_eq(string what, longint got, longint expected);
-    check_count++;
-    if (got != expected) begin
-      fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, expected));
-    end
-  endfunction
-
-  function automatic void note(string msg);
-    $display("NOTE  %0t: %s", $time, msg);
-  endfunction
-
-  // ===========================================================================
-  // Random numbers
-  // ===========================================================================
-
-  // xorshift64* streams, one per user, so that the data of one stream does
-  // not depend on how often another was drawn
-  class wsc_tb_rng;
-    longint unsigned state;
-
-    function new(int unsigned seed, int unsigned stream);
-      state = {32'h9E37_79B9 ^ 32'(stream), 32'(seed) ^ 32'h7F4A_7C15};
-      if (state == 0) state = 64'd1;
-      repeat (4) void'(next());
-    endfunction
-
-    function longint unsigned next();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_F491_4F6C_DD1D;
-    endfunction
-
-    function int unsigned word();
-      longint unsigned value = next();
-      return value[63:32];
-    endfunction
-
-    // Uniform in [lo, hi]
-    function int range(int lo, int hi);
-      longint unsigned span = longint'(hi) - longint'(lo) + 1;
-      longint unsigned value = next();
-      if (hi <= lo) return lo;
-      return lo + int'((value >> 16) % span);
-    endfunction
-
-    // True with probability num/den
-    function bit chance(int unsigned num, int unsigned den);
-      return (word() % den) < num;
-    endfunction
-  endclass
 
   // ===========================================================================
   // Bit error rate of Gray-mapped square QAM on AWGN

@@ -4,6 +4,7 @@
 
 module wsc_tb_source
   import wsc_pkg::*;
+  import wsc_tb_util_pkg::*;
   import wsc_tb_pkg::*;
 #(
     parameter int unsigned S = 16,

@@ -1,4 +1,5 @@
 +incdir+rtl/include
 +incdir+dv/unit/adapt
+dv/common/wsc_tb_util_pkg.sv
 dv/unit/adapt/wsc_tb_adapt_pkg.sv
 dv/unit/adapt/tb_adapt.sv

@@ -1,4 +1,5 @@
 +incdir+rtl/include
 +incdir+dv/unit/carrier
+dv/common/wsc_tb_util_pkg.sv
 dv/unit/carrier/wsc_tb_carrier_pkg.sv
 dv/unit/carrier/tb_carrier.sv

@@ -4,6 +4,7 @@
 
 module tb_carrier
   import wsc_pkg::*;
+  import wsc_tb_util_pkg::*;
   import wsc_tb_carrier_pkg::*;
 #(
   parameter int unsigned S = 16,
@@ -41,7 +42,7 @@ module tb_carrier
   string           test_name = "";
   int unsigned     seed = 1;
   longint unsigned max_cycles = 60000;
-  wsc_tb_unit_rng  rng;
+  wsc_tb_rng  rng;
 
   logic            clk = 1'b0;
   logic            rst_ni = 1'b0;

@@ -5,6 +5,7 @@
 package wsc_tb_carrier_pkg;
 
   import wsc_pkg::*;
+  import wsc_tb_util_pkg::*;
 
   // ===========================================================================
   // Stage model
@@ -39,81 +40,6 @@ package wsc_tb_carrier_pkg;
     output int     short_phase,
     output int     short_dec     [DEC_WORDS]
   );
-
-  // ===========================================================================
-  // Failure accounting
-  // ===========================================================================
-
-  localparam int unsigned MAX_LINES = 80;
-
-  int unsigned fail_count = 0;
-  int unsigned check_count = 0;
-  string       first_failure = "";
-
-  function automatic void fail(string msg);
-    if (fail_count == 0) first_failure = msg;
-    if (fail_count < MAX_LINES) $display("ERROR %0t: %s", $time, msg);
-    fail_count++;
-  endfunction
-
-  function automatic void check(bit ok, string msg);
-    check_count++;
-    if (!ok) fail(msg);
-  endfunction
-
-  function automatic void note(string msg);
-    $display("NOTE  %0t: %s", $time, msg);
-  endfunction
-
-  // ===========================================================================
-  // Random numbers
-  // ===========================================================================
-
-  // xorshift64* stream, which gives the same data in every simulator
-  class wsc_tb_unit_rng;
-    longint unsigned state;
-
-    function new(int unsigned seed, int unsigned stream);
-      state = {32'h9E37_79B9 ^ 32'(stream), 32'(seed) ^ 32'h7F4A_7C15};
-      if (state == 0) state = 64'd1;
-      repeat (4) void'(next());
-    endfunction
-
-    function longint unsigned next();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_F491_4F6C_DD1D;
-    endfunction
-
-    // Uniform in [lo, hi]
-    function int range(int lo, int hi);
-      longint unsigned span = longint'(hi) - longint'(lo) + 1;
-      longint unsigned value = next();
-      if (hi <= lo) return lo;
-      return lo + int'((value >> 16) % span);
-    endfunction
-
-    // True with probability num/den
-    function bit chance(int unsigned num, int unsigned den);
-      longint unsigned value = next();
-      return ((value >> 20) % den) < num;
-    endfunction
-
-    // Uniform in [0, 1)
-    function real uniform();
-      longint unsigned value = next();
-      return real'(value >> 11) / 9007199254740992.0;
-    endfunction
-
-    // Standard normal, Box-Muller
-    function real gauss();
-      real u1 = uniform();
-      real u2 = uniform();
-      if (u1 < 1.0e-300) u1 = 1.0e-300;
-      return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
-    endfunction
-  endclass
 
   // ===========================================================================
   // Constellations and phase
