@@ -277,8 +277,13 @@ registered set always matches the bank.
 An update that saturates is reported as an ACC_SAT event in the clock after
 it is written, which is the first clock that holds the saturated value.
 
-A committed gain shift ``m`` below 8 lies outside the measured stable range
-of the CMA-QAM loop and raises STATUS.GAIN_RANGE.
+A committed gain shift ``m`` below 8 lies outside the stable range of the
+CMA-QAM loop and raises STATUS.GAIN_RANGE. The bound comes from the delayed
+first-order loop, which is stable only while its gain per block stays below
+``2*sin(pi/(2*(2D+1)))``, about 0.13 at the loop delay ``D`` of 12 blocks,
+with the sum of four products per block. The test ``gain_range`` confirms convergence
+at ``m = 8`` and saturation without a wrap at ``m = 2``. A sweep that locates
+the boundary by simulation has not been run.
 
 5.4 Coefficient operations
 --------------------------
