@@ -7,24 +7,26 @@ per polarization as hard decisions and 5-bit LLRs, a fixed number of clocks
 later. An 800G-class DSP instantiates it eight times per receiver.
 
 ```
-                  APB4                                           irq_o
-                   |                                               ^
-        +----------v-----------------------------------------------+----+
-        |  wsc_ctrl: registers, shadows, commits, frame counter,        |
-        |  coefficient windows, events, counters, sequencer             |
-        +---+-------------------+-------------------+----------------+--+
-            | tags, cfg         | loads, staging    | cfg            | cfg
-            v                   v                   v                v
- in  +-------------+  R  +---------------+  X  +-------------+  Z  +-----------+  out
----->| wsc_ingress |---->| wsc_butterfly |---->| wsc_carrier |---->| wsc_demap |---->
-     | derotation  |  |  | 2x2 FIR, T/2  |  |  | blind phase |     | max-log   |
-     | AGC, LOS    |  |  | taps, bank    |  |  | search      |     | LLRs      |
-     +-------------+  |  +-------^-------+  |  +-------------+     +-----------+
-                      |          | coefficients
-                      |  +-------+------+  e  +-----------------+
-                      +->| wsc_gradient |<----| wsc_blind_error |<-- X
-                         | accumulators |     | CMA-QAM rings   |
-                         +--------------+     +-----------------+
+            APB4                                                      irq_o
+             |                                                          ^
+   +---------v----------------------------------------------------------+---+
+   | wsc_ctrl: registers, shadows, commits, frame counter, coefficient      |
+   | windows, events, counters, sequencer                                   |
+   +--+-----------------------------------------------------+--------------++
+      | tags, cfg                                           | cfg          | cfg
+      v                                                     v              v
+ +-------------+  R  +---------------+  X  +-------------+  Z  +-----------+
+ | wsc_ingress |--+->| wsc_butterfly |--+->| wsc_carrier |---->| wsc_demap |--> out
+ | derotation  |  |  | 2x2 FIR, T/2  |  |  | blind phase |     | max-log   |
+ | AGC, LOS    |  |  | taps, bank    |  |  | search      |     | LLRs      |
+ +------^------+  |  +-------^-------+  |  +-------------+     +-----------+
+        |         |          |          |
+       in         |          | coefficient set
+                  |  +-------+------+---v----+  e  +-----------------+
+                  +->| wsc_gradient          |<----| wsc_blind_error |<-- X
+ loads, cfg from --->| accumulators, ops     |     | CMA-QAM rings   |
+ wsc_ctrl            |                       |     |                 |
+                     +-----------------------+     +-----------------+
 ```
 
 ## Features
