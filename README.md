@@ -116,3 +116,9 @@ measured and the make target that measured it.
   are equivalent to the design, which `make mutant-proofs` proves with eqy.
 - The short estimate of the carrier recovery has no consumer until the
   decision-directed error unit exists.
+- The acquisition tests run 4 channels per seed, not the 100 of the
+  target, and the stable gain range of the CMA-QAM loop is derived from the
+  delayed-loop bound, not located by a sweep.
+- Synthesis warns about two index reads past the end of an array in
+  `wsc_apb_regs` and `wsc_grad_rotate`. Both are guarded by range checks,
+  which the warning does not take into account.
