@@ -1,0 +1,46 @@
+// =============================================================================
+// wsc_tb_unit_steps.svh: watchdog and common steps of the unit benches
+// =============================================================================
+
+  // The including bench declares clk, rst_ni, cycle, max_cycles, test_name,
+  // test_done and rng, and a task drive_reset.
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (cycle >= max_cycles) begin
+      $display("TEST FAILED: watchdog at clock %0d", cycle);
+      $fatal(1, "%m %s: watchdog", test_name);
+    end
+  end
+
+  final begin
+    if (!test_done) $display("TEST FAILED: simulation ended at clock %0d before the test finished", cycle);
+  end
+
+  // ===========================================================================
+  // Common steps of the tests
+  // ===========================================================================
+
+  task automatic wait_clocks(input int unsigned clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  // Returns at the rising edge that starts the given clock
+  task automatic wait_until_clock(input longint unsigned target);
+    if (cycle > target) fail($sformatf("clock %0d has already started (now %0d)", target, cycle));
+    while (cycle < target) @(posedge clk);
+  endtask
+
+  // Asserts rst_ni between two edges, and releases it at an edge
+  task automatic hard_reset(input int unsigned clocks);
+    int unsigned offset = rng.range(2, 3);
+    @(posedge clk);
+    #(offset);
+    rst_ni = 1'b0;
+    drive_reset();
+    repeat (clocks) @(posedge clk);
+    rst_ni <= 1'b1;
+  endtask
