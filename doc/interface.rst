@@ -150,6 +150,12 @@ Offset      Name            Access  Shadowed  Contents
 0x01C       EVENT           W1C     no        event flags
 0x020       EVENT_MASK      RW      no        interrupt mask
 0x024       AGC_GAIN        RO      no        AGC gains
+0x028       FLS_CMD         CMD     no        false-lock search command and result
+0x02C       PILOT_STATUS    RO      no        pilot unit state
+0x030       FREQ_EST        RO      no        frequency word in use
+0x034       SNR             RO      no        SNR estimate per polarization
+0x038       PDL             RO      no        PDL estimate from the taps
+0x03C       DGD             RO      no        DGD estimate from the taps
 0x040       FORMAT          RW      yes       modulation format
 0x044       ADAPT           RW      yes       adaptation gain and leakage
 0x048       PATTERN         RW      yes       symbol selection for the gradient
@@ -175,7 +181,24 @@ Offset      Name            Access  Shadowed  Contents
 0x098       CNT_LOS         CLR     no        loss-of-signal declarations
 0x09C       CNT_SEQ         CLR     no        sequencer transitions
 0x0A0       CNT_ACCSAT      CLR     no        updates with a saturated accumulator
+0x0A4       CNT_ROTATE      CLR     no        false-lock rotations applied
+0x0A8       CNT_REINIT      CLR     no        re-initializations applied
+0x0AC       CNT_SING        CLR     no        singularities detected
+0x0B0       CNT_SLIP        CLR     no        cycle slips corrected
+0x0B4       CNT_UNLOCK      CLR     no        losses of frame lock
+0x0B8       CNT_WRONG       CLR     no        wrong-data reports
+0x0BC       CNT_ZSAT        CLR     no        blocks with saturated Z
+0x0C0       GAINS           RW      yes       MDDA and DPC gains
+0x0C4       ACQ_CMA         RW      yes       durations of CMA and CMA-QAM
+0x0C8       ACQ_DPC         RW      yes       durations of DPC and settling
+0x0CC       ACQ_HUNT        RW      yes       pilot hunt timeout, retries, resume timeout
+0x0D0       FLS             RW      yes       false-lock search length and margin
+0x0D4       FREQ            RW      yes       frequency loop
+0x0D8       PILOT           RW      yes       pilot unit thresholds
+0x0DC       SING            RW      yes       singularity check
+0x0E0       MON             RW      yes       monitors and LLR scale source
 0x140-17C   ACTIVE_*        RO      no        active copies of 0x040 to 0x07C
+0x1C0-1E0   ACTIVE_*        RO      no        active copies of 0x0C0 to 0x0E0
 0x400-      COEF_STAGE      RW      no        staging coefficients, 4T words
 0x600-      COEF_SNAP       RO      no        snapshot coefficients, 4T words
 ==========  ==============  ======  ========  =========================================
@@ -193,7 +216,7 @@ ID              31:0     ID            0x5753_4350               constant
 BUILD           7:0      SYMBOLS       S                         symbols per clock
 BUILD           15:8     TAPS          T                         butterfly taps
 BUILD           23:16    LATENCY       L                         input to output latency in clocks
-BUILD           31:24    VERSION       0x01                      register map version
+BUILD           31:24    VERSION       0x02                      register map version
 CTRL            0        SOFT_RESET    0                         holds data path and sequencer in reset
 CTRL            1        ADAPT_EN      1                         coefficient adaptation enabled
 CTRL            2        AGC_EN        1                         AGC loop enabled
@@ -215,10 +238,34 @@ FRAME           24:16    POSITION      0                         block position 
 COEF_CMD        0        LOAD          0                         write 1: request a load; read: pending
 COEF_CMD        1        SNAPSHOT      0                         write 1: take a snapshot; reads 0
 COEF_CMD        11:8     SNAP_EPOCH    0                         epoch of the snapshot
-EVENT           10:0     FLAGS         0                         event flags (section 9)
-EVENT_MASK      10:0     MASK          0                         1 enables the flag onto ``irq_o``
+EVENT           20:0     FLAGS         0                         event flags (section 9)
+EVENT_MASK      20:0     MASK          0                         1 enables the flag onto ``irq_o``
 AGC_GAIN        11:0     GAIN_X        256                       AGC gain of X, unity 256
 AGC_GAIN        27:16    GAIN_Y        256                       AGC gain of Y, unity 256
+FLS_CMD         0        START         0                         write 1: start a search; read: search running
+FLS_CMD         21:16    BEST          0                         offset index f of the last completed search
+FLS_CMD         24       ROTATED       0                         the last search requested a rotation
+FLS_CMD         25       CANCELLED     0                         that rotation was cancelled
+PILOT_STATUS    0        LOCK          0                         frame lock
+PILOT_STATUS    1        NUMBER_VALID  0                         received frame number accepted
+PILOT_STATUS    2        SWAP          0                         outputs exchanged by the pilot unit
+PILOT_STATUS    5:4      QUAD_X        0                         quadrant correction of X
+PILOT_STATUS    7:6      QUAD_Y        0                         quadrant correction of Y
+PILOT_STATUS    12:8     POSITION      0                         pilot position in the 32-symbol period
+PILOT_STATUS    13       WRONG_DATA    0                         wrong data over the last frame
+PILOT_STATUS    14       PHASE_OK      0                         pilot phase-error check passed
+PILOT_STATUS    31:16    FRAME_NUMBER  0                         received frame number
+FREQ_EST        23:0     WORD          0                         frequency word in use, signed
+FREQ_EST        31       SATURATED     0                         estimate held at the range limit
+SNR             7:0      SNR_X         0                         SNR of X in steps of 0.25 dB
+SNR             15:8     SNR_Y         0                         SNR of Y in steps of 0.25 dB
+SNR             31       VALID         0                         a full window has been measured
+PDL             7:0      PDL           0                         PDL in steps of 0.1 dB
+PDL             11:8     EPOCH         0                         coefficient epoch of the estimate
+PDL             31       VALID         0                         estimate present
+DGD             11:0     DGD           0                         DGD in steps of 1/256 symbol
+DGD             19:16    EPOCH         0                         coefficient epoch of the estimate
+DGD             31       VALID         0                         estimate present
 FORMAT          1:0      FORMAT        1                         0 QPSK, 1 16-QAM, 2 64-QAM
 ADAPT           3:0      MU_CMA        10                        CMA-QAM gain 2^-MU_CMA, 2 to 12
 ADAPT           12:8     LEAK          0                         leakage 2^-LEAK, 0 is none
@@ -246,6 +293,32 @@ GAP_LIMIT       15:0     CLOCKS        4096                      idle clocks tha
 LOS_TIME        15:0     DEBOUNCE      256                       clocks of fast loss that declare LOS
 LOS_TIME        31:16    RESUME        64                        good blocks that end LOS
 FREQ_WORD       23:0     WORD          0                         signed phase step per sample, 2^24 per turn
+GAINS           3:0      MU_DD         8                         MDDA gain 2^-MU_DD, 2 to 12
+GAINS           11:8     MU_DPC        6                         DPC gain 2^-MU_DPC, 2 to 12
+GAINS           16       DPC_WEIGHT    0                         weight the phase difference by the ring powers
+ACQ_CMA         15:0     CMA           4096/S                    blocks of plain CMA, 0 skips it
+ACQ_CMA         31:16    QAM           4096/S                    blocks of CMA-QAM before DPC
+ACQ_DPC         15:0     DPC           4096/S                    blocks of DPC-CMA-QAM before the search
+ACQ_DPC         31:16    SETTLE        1024/S                    blocks of settling after the search
+ACQ_HUNT        15:0     HUNT          8192/S                    blocks of pilot hunt before a retry
+ACQ_HUNT        19:16    RETRIES       2                         retries before a restart
+ACQ_HUNT        23:20    CONFIRM       4                         frames for the pilots to confirm lock after LOS
+FLS             15:0     PAIRS         128                       pairs K summed by the false-lock search
+FLS             31:16    MARGIN        256                       margin by which the best offset must win
+FREQ            0        AUTO          1                         1: estimator drives the oscillator, 0: FREQ_WORD
+FREQ            7:4      ACQ_SHIFT     2                         acquisition loop gain 2^-ACQ_SHIFT
+FREQ            11:8     TRACK_SHIFT   6                         tracking loop gain 2^-TRACK_SHIFT
+FREQ            15:12    WINDOW        4                         estimate over 2^WINDOW blocks
+PILOT           2:0      LOCK          3                         frames with the sync word that give lock
+PILOT           6:4      UNLOCK        3                         bad sync words that drop lock
+PILOT           10:8     SLIP          2                         consecutive pilots that confirm a slip
+PILOT           14:12    DUPLICATE     2                         frames with one sync word on both outputs
+PILOT           23:16    ERR_THRESH    16                        pilot errors per frame that raise wrong data
+PILOT           31:24    PHASE_THRESH  24                        mean pilot phase error that raises wrong data
+SING            7:0      FRACTION      32                        threshold of the determinant test, in 1/256
+SING            11:8     CHECKS        4                         consecutive low checks that declare a singularity
+MON             3:0      SNR_WINDOW    8                         SNR over 2^SNR_WINDOW blocks
+MON             4        LLR_AUTO      0                         1: the SNR monitor sets the LLR scale
 CNT_*           31:0     COUNT         0                         saturating count
 COEF_STAGE      11:0     RE            identity                  real part of a staging coefficient
 COEF_STAGE      27:16    IM            identity                  imaginary part
@@ -369,6 +442,16 @@ Bit   Flag            Counter            Event
 8     GAIN_RANGE      (none)             a commit made the active CMA gain leave the stable range
 9     SEQ             CNT_SEQ            the sequencer changed state
 10    ACC_SAT         CNT_ACCSAT         an update saturated an accumulator
+11    ZSAT            CNT_ZSAT           a block saturated a component of Z
+12    ROTATE          CNT_ROTATE         a false-lock rotation was applied
+13    REINIT          CNT_REINIT         a re-initialization was applied
+14    SINGULAR        CNT_SING           a singularity was detected
+15    SLIP            CNT_SLIP           a cycle slip was corrected
+16    LOCK            (none)             frame lock was gained
+17    UNLOCK          CNT_UNLOCK         frame lock was lost
+18    WRONG           CNT_WRONG          the pilot unit reported wrong data
+19    FREQ_SAT        (none)             the frequency estimate reached its range limit
+20    FLS_DONE        (none)             a false-lock search completed
 ====  ==============  =================  ==============================================
 
 ``irq_o`` is high while any flag is set whose mask bit is set. It is driven

@@ -514,6 +514,29 @@ Signal                 From             To               Contents
                                         gradient
 ``los``                ingress          control,         loss-of-signal flag
                                         gradient
+``err_mode``           control          blind error,     error that drives the update (``err_mode_e``)
+                                        gradient
+``dpc_en``             control          blind error,     DPC row term enabled
+                                        gradient
+``dpc_*``              blind error      gradient         phase difference of the block, epoch
+``pair``               blind error      false-lock       phase difference and ring classes of one selected
+                                                         pair (``pair_t``), epoch
+``fls_*``              control          false-lock       start; busy, done, best offset
+``rot_req``            false-lock       control          rotation request with its angle
+``short_*``            carrier          DD error         short estimate and tentative decisions
+``dd_*``               DD error         gradient         MDDA errors of the selected symbols, epoch
+``phase``              carrier          frequency        unwrapped carrier phase of the block
+                                        estimator
+``freq_word``          frequency        ingress,         oscillator frequency word in use, saturation
+                       estimator        control
+``zp_*``               pilot            demapper         corrected Z block, tag, pilot flags
+``pilot_status``       pilot            control          lock, swap, quadrants, position, frame number
+                                                         (``pilot_status_t``)
+``pilot_events``       pilot            control          one-clock events (``pilot_events_t``)
+``frame_align``        pilot            control          received frame of a block against the counter
+                                                         (``frame_align_t``)
+``reinit_req``         control          gradient         re-initialization from the singularity check or
+                                                         the pilot unit's duplicate report
 =====================  ===============  ===============  ==================================================
 
 8.3 Registers and commit
@@ -567,23 +590,32 @@ interrupt register takes the OR of the next flags and the next mask, so
 ``irq_o`` equals the OR of the masked flags as they read in the same clock.
 A counter at 2^32 - 1 stays there until it is written.
 
-9 Units to come
-===============
+9 Differential phase compensation
+=================================
 
-The pilot unit, the decision-directed error unit, the false-lock search,
-the frequency estimator, the singularity check and the monitors are not
-built in this release. Two rules are fixed for them now, because the plan
-review showed failures without them.
+Section owned by the blind error unit.
 
-* Wrong data. Besides the pilot error rate, the pilot unit averages the
-  phase error of each polarization's pilots against the known symbol after
-  quadrant correction. It raises wrong-data when either mean exceeds a
-  programmable threshold below the smallest false-lock angle of the format
-  (about 28 degrees for 16-QAM), and the sequencer enters decision-directed
-  tracking only after this check has passed over a whole frame.
-* Duplicate polarization. When both outputs carry the same sync word, at
-  any pair of pilot positions, in a programmable number of consecutive
-  frames, the pilot unit reports a singularity, which requests the
-  re-initialization of section 5.4. This catches two rows that converged
-  on one polarization with different delays, which the centre-tap
-  determinant cannot see.
+10 False-lock search
+====================
+
+Section owned by the false-lock search.
+
+11 Decision-directed error
+==========================
+
+Section owned by the decision-directed error unit.
+
+12 Frequency estimator
+======================
+
+Section owned by the frequency estimator.
+
+13 Pilot unit
+=============
+
+Section owned by the pilot unit.
+
+14 Singularity check and monitors
+=================================
+
+Section owned by the control unit.

@@ -200,6 +200,7 @@ module wsc_apb_regs
 
   function automatic cfg_t unpack_cfg(shadow_words_t words);
     cfg_t cfg;
+    cfg = '0;
     cfg.format        = format_e'(words[W_FORMAT][1:0]);
     cfg.mu_cma        = words[W_ADAPT][3:0];
     cfg.leak          = words[W_ADAPT][12:8];

@@ -143,6 +143,8 @@ module wsc_commit
   // The boundary block of a commit already carries the new format
   assign in_tag_o.format      = commit_apply_o ? shadow_format_i : active_format_i;
   assign in_tag_o.frame_start = boundary;
+  assign in_tag_o.frame_pos   = position_q;
+  assign in_tag_o.frame_num   = number_q;
 
   // ===========================================================================
   // Assertions

@@ -40,7 +40,7 @@ module wsc_seq
             state_d        = SEQ_INIT;
             load_request_o = 1'b1;
           end else begin
-            state_d = SEQ_BLIND;
+            state_d = SEQ_CMA_QAM;
           end
         end
 
@@ -48,12 +48,12 @@ module wsc_seq
         // covers a load that was applied while LOS held the state.
         SEQ_INIT: begin
           if (load_ack_i || !load_pending_i) begin
-            state_d = SEQ_BLIND;
+            state_d = SEQ_CMA_QAM;
           end
         end
 
-        SEQ_BLIND: begin
-          state_d = SEQ_BLIND;
+        SEQ_CMA_QAM: begin
+          state_d = SEQ_CMA_QAM;
         end
 
         default: begin
@@ -73,13 +73,13 @@ module wsc_seq
 
   assign state_o  = state_q;
   assign change_o = (state_d != state_q);
-  assign adapt_o  = adapt_en_i && (state_q == SEQ_BLIND);
+  assign adapt_o  = adapt_en_i && (state_q == SEQ_CMA_QAM);
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `WSC_ASSERT(state_legal_a, state_q inside {SEQ_IDLE, SEQ_INIT, SEQ_BLIND}, clk_i, rst_ni)
+  `WSC_ASSERT(state_legal_a, state_q inside {SEQ_IDLE, SEQ_INIT, SEQ_CMA_QAM}, clk_i, rst_ni)
   `WSC_ASSERT(idle_after_soft_reset_a, soft_reset_i |=> state_q == SEQ_IDLE, clk_i, rst_ni)
   `WSC_ASSERT(frozen_by_los_a, los_i && !soft_reset_i |-> !change_o, clk_i, rst_ni)
   `WSC_ASSERT(init_requests_load_a, state_q == SEQ_IDLE && state_d == SEQ_INIT |=> load_pending_i,

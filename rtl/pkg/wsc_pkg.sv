@@ -80,6 +80,32 @@ package wsc_pkg;
   localparam int unsigned CARRIER_PHASE_W = 7;
   localparam int unsigned ROT_W           = 12;
 
+  // Differential phase and false-lock search: binary angles, 2^DPC_ANGLE_W
+  // per turn, so a quarter turn is a bit slice
+  localparam int unsigned DPC_ANGLE_W     = 12;
+  localparam int unsigned DPC_SUM_W       = DPC_ANGLE_W + 2;
+  localparam int unsigned RING_IDX_W      = 3;
+  localparam int unsigned FLS_OFFSET_W    = 6;
+
+  // Frequency estimator
+  localparam int unsigned FREQ_SHIFT_W    = 4;
+
+  // Pilots: one in PILOT_SPACING symbols per polarization, 64 a frame
+  localparam int unsigned PILOT_SPACING   = 32;
+  localparam int unsigned PILOT_POS_W     = 5;
+  localparam int unsigned FRAME_PILOTS    = 64;
+  localparam int unsigned PILOT_IDX_W     = 6;
+  localparam int unsigned SYNC_PILOTS     = 8;
+  localparam int unsigned NUMBER_PILOTS   = 8;
+
+  // Monitors
+  localparam int unsigned SNR_W           = 8;
+  localparam int unsigned PDL_W           = 8;
+  localparam int unsigned DGD_W           = 12;
+
+  // Acquisition durations, in accepted blocks
+  localparam int unsigned ACQ_COUNT_W     = 16;
+
   // Demapper
   localparam int unsigned LLR_W           = 5;
   localparam int unsigned LLR_LANES       = 6;
@@ -108,7 +134,7 @@ package wsc_pkg;
   localparam int unsigned APB_ADDR_W      = 12;
   localparam int unsigned APB_DATA_W      = 32;
   localparam int unsigned APB_STRB_W      = APB_DATA_W / 8;
-  localparam int unsigned EVENT_W         = 11;
+  localparam int unsigned EVENT_W         = 21;
   localparam int unsigned COUNT_W         = 32;
 
   // ===========================================================================
@@ -122,7 +148,9 @@ package wsc_pkg;
   // Butterfly output register to carrier output register, for one block of
   // look-ahead; each further block of look-ahead adds one clock
   localparam int unsigned CARRIER_LAT_BASE = 13;
-  // Carrier output register to the slice output register
+  // Carrier output register to the pilot output register
+  localparam int unsigned PILOT_LAT       = 1;
+  // Pilot output register to the slice output register
   localparam int unsigned DEMAP_LAT       = 4;
 
   // Block that enters the input port at clock c moves the fast-loss flag
@@ -166,10 +194,25 @@ package wsc_pkg;
   } format_e;
 
   typedef enum logic [3:0] {
-    SEQ_IDLE  = 4'd0,
-    SEQ_INIT  = 4'd1,
-    SEQ_BLIND = 4'd2
+    SEQ_IDLE    = 4'd0,
+    SEQ_INIT    = 4'd1,
+    SEQ_CMA_QAM = 4'd2,
+    SEQ_CMA     = 4'd3,
+    SEQ_DPC     = 4'd4,
+    SEQ_SEARCH  = 4'd5,
+    SEQ_SETTLE  = 4'd6,
+    SEQ_HUNT    = 4'd7,
+    SEQ_TRACK   = 4'd8,
+    SEQ_RESTART = 4'd9,
+    SEQ_RESUME  = 4'd10
   } seq_state_e;
+
+  // Error that drives the gradient engine
+  typedef enum logic [1:0] {
+    ERR_CMA     = 2'd0,
+    ERR_CMA_QAM = 2'd1,
+    ERR_DD      = 2'd2
+  } err_mode_e;
 
   typedef enum logic [1:0] {
     OP_NONE   = 2'd0,
@@ -203,10 +246,48 @@ package wsc_pkg;
     logic signed [ACC_W-1:0] im;
   } acc_t;
 
-  // Travels with every block from the input port to the output port
+  // Phase difference of one selected pair, for the false-lock search
   typedef struct packed {
-    format_e format;
-    logic    frame_start;
+    logic [DPC_ANGLE_W-1:0]           angle;
+    logic [NUM_POL-1:0][RING_IDX_W-1:0] ring;
+  } pair_t;
+
+  // Pilot unit state seen by the control unit
+  typedef struct packed {
+    logic                   lock;
+    logic                   number_valid;
+    logic                   swap;
+    logic [NUM_POL-1:0][1:0] quadrant;
+    logic [PILOT_POS_W-1:0] position;
+    logic                   wrong_data;
+    logic                   phase_ok;
+    logic [FRAME_NUM_W-1:0] frame_num;
+  } pilot_status_t;
+
+  // One-clock pilot events
+  typedef struct packed {
+    logic lock;
+    logic unlock;
+    logic slip;
+    logic wrong;
+    logic duplicate;
+  } pilot_events_t;
+
+  // Received frame of one block, to move the control unit's frame counter
+  typedef struct packed {
+    logic                   valid;
+    logic [FRAME_POS_W-1:0] pos_delta;
+    logic [FRAME_NUM_W-1:0] num_delta;
+  } frame_align_t;
+
+  // Travels with every block from the input port to the output port. The
+  // frame position and number are those of the control unit's counter when
+  // the block entered.
+  typedef struct packed {
+    format_e                 format;
+    logic                    frame_start;
+    logic [FRAME_POS_W-1:0]  frame_pos;
+    logic [FRAME_NUM_W-1:0]  frame_num;
   } blk_tag_t;
 
   // Block tag behind the butterfly, with the coefficient epoch
@@ -234,6 +315,38 @@ package wsc_pkg;
     logic [LOS_COUNT_W-1:0]           los_debounce;
     logic [LOS_COUNT_W-1:0]           resume_blocks;
     logic signed [PHASE_W-1:0]        freq_word;
+    // Gains of the other adaptation modes
+    logic [MU_SHIFT_W-1:0]            mu_dd;
+    logic [MU_SHIFT_W-1:0]            mu_dpc;
+    logic                             dpc_weight;
+    // Acquisition sequence
+    logic [ACQ_COUNT_W-1:0]           cma_blocks;
+    logic [ACQ_COUNT_W-1:0]           qam_blocks;
+    logic [ACQ_COUNT_W-1:0]           dpc_blocks;
+    logic [ACQ_COUNT_W-1:0]           settle_blocks;
+    logic [ACQ_COUNT_W-1:0]           hunt_blocks;
+    logic [3:0]                       retries;
+    logic [3:0]                       confirm_frames;
+    // False-lock search
+    logic [15:0]                      fls_pairs;
+    logic [15:0]                      fls_margin;
+    // Frequency estimator
+    logic                             freq_auto;
+    logic [FREQ_SHIFT_W-1:0]          freq_acq_shift;
+    logic [FREQ_SHIFT_W-1:0]          freq_track_shift;
+    logic [3:0]                       freq_window;
+    // Pilot unit
+    logic [2:0]                       pilot_lock_frames;
+    logic [2:0]                       pilot_unlock_frames;
+    logic [2:0]                       pilot_slip_pilots;
+    logic [2:0]                       pilot_dup_frames;
+    logic [7:0]                       pilot_err_thresh;
+    logic [7:0]                       pilot_phase_thresh;
+    // Singularity check and monitors
+    logic [7:0]                       sing_fraction;
+    logic [3:0]                       sing_checks;
+    logic [3:0]                       snr_window;
+    logic                             llr_auto;
   } cfg_t;
 
   // ===========================================================================
@@ -250,6 +363,12 @@ package wsc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_EVENT       = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_EVENT_MASK  = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_AGC_GAIN    = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_FLS_CMD     = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_STAT  = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_FREQ_EST    = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_SNR         = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_PDL         = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_DGD         = 12'h03C;
 
   // Shadowed configuration; the active copy sits ACTIVE_OFFSET higher
   localparam logic [APB_ADDR_W-1:0] REG_FORMAT      = 12'h040;
@@ -268,6 +387,15 @@ package wsc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GAP_LIMIT   = 12'h074;
   localparam logic [APB_ADDR_W-1:0] REG_LOS_TIME    = 12'h078;
   localparam logic [APB_ADDR_W-1:0] REG_FREQ_WORD   = 12'h07C;
+  localparam logic [APB_ADDR_W-1:0] REG_GAINS       = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_CMA     = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_DPC     = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_HUNT    = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] REG_FLS         = 12'h0D0;
+  localparam logic [APB_ADDR_W-1:0] REG_FREQ        = 12'h0D4;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT       = 12'h0D8;
+  localparam logic [APB_ADDR_W-1:0] REG_SING        = 12'h0DC;
+  localparam logic [APB_ADDR_W-1:0] REG_MON         = 12'h0E0;
   localparam logic [APB_ADDR_W-1:0] ACTIVE_OFFSET   = 12'h100;
 
   // Saturating event counters, cleared by any write
@@ -280,13 +408,20 @@ package wsc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_LOS     = 12'h098;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_SEQ     = 12'h09C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ACCSAT  = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ROTATE  = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_REINIT  = 12'h0A8;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_SING    = 12'h0AC;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_SLIP    = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_UNLOCK  = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_WRONG   = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ZSAT    = 12'h0BC;
 
   // Coefficient windows, one word per complex tap
   localparam logic [APB_ADDR_W-1:0] REG_COEF_STAGE  = 12'h400;
   localparam logic [APB_ADDR_W-1:0] REG_COEF_SNAP   = 12'h600;
 
   localparam logic [31:0] ID_VALUE                  = 32'h5753_4350;
-  localparam logic [7:0]  VERSION                   = 8'h01;
+  localparam logic [7:0]  VERSION                   = 8'h02;
 
   // Event flag bits
   localparam int unsigned EV_RSAT        = 0;
@@ -300,5 +435,15 @@ package wsc_pkg;
   localparam int unsigned EV_GAIN_RANGE  = 8;
   localparam int unsigned EV_SEQ         = 9;
   localparam int unsigned EV_ACC_SAT     = 10;
+  localparam int unsigned EV_ZSAT        = 11;
+  localparam int unsigned EV_ROTATE      = 12;
+  localparam int unsigned EV_REINIT      = 13;
+  localparam int unsigned EV_SINGULAR    = 14;
+  localparam int unsigned EV_SLIP        = 15;
+  localparam int unsigned EV_LOCK        = 16;
+  localparam int unsigned EV_UNLOCK      = 17;
+  localparam int unsigned EV_WRONG       = 18;
+  localparam int unsigned EV_FREQ_SAT    = 19;
+  localparam int unsigned EV_FLS_DONE    = 20;
 
 endpackage
