@@ -103,6 +103,38 @@ typedef struct {
   int     los_debounce;
   int     resume_blocks;
   int32_t freq_word;
+  /* Gains of the other adaptation modes */
+  int     mu_dd;
+  int     mu_dpc;
+  int     dpc_weight;
+  /* Acquisition sequence */
+  int     cma_blocks;
+  int     qam_blocks;
+  int     dpc_blocks;
+  int     settle_blocks;
+  int     hunt_blocks;
+  int     retries;
+  int     confirm_frames;
+  /* False-lock search */
+  int     fls_pairs;
+  int     fls_margin;
+  /* Frequency estimator */
+  int     freq_auto;
+  int     freq_acq_shift;
+  int     freq_track_shift;
+  int     freq_window;
+  /* Pilot unit */
+  int     pilot_lock_frames;
+  int     pilot_unlock_frames;
+  int     pilot_slip_pilots;
+  int     pilot_dup_frames;
+  int     pilot_err_thresh;
+  int     pilot_phase_thresh;
+  /* Singularity check and monitors */
+  int     sing_fraction;
+  int     sing_checks;
+  int     snr_window;
+  int     llr_auto;
 } wsc_cfg_t;
 
 /* Flat cfg word layout used by the DPI wrappers (int cfg[WSC_CFG_WORDS]) */
