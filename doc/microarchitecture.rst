@@ -246,44 +246,139 @@ held in the blind error output register at clock 7, with the block's epoch.
 5.3 Gradient and update
 -----------------------
 
-For row ``p``, column ``q`` and tap ``t`` the gradient of a block is
+The accumulator ``acc_pq[t]`` of row ``p``, column ``q`` and tap ``t`` is a
+26-bit complex value with unity at 2^24. The coefficient is
+``M_pq[t] = sat(rnd(acc_pq[t], 14), 12)``. The accumulators move by at most
+one update per clock, written at the end of that clock, and an update adds
+one increment ``inc`` to every accumulator:
+
+``acc = sat(acc + inc, 26)`` per component.
+
+The increment is the sum of two terms, the gradient term of one block and
+the differential phase (DPC) term of one block, each of which counts or is
+zero on its own:
+
+``inc = sat(G + D, 27)`` per component.
+
+The saturation to 27 bits never changes a result, because a term of that
+size saturates the accumulator either way. An update in which any
+component of any accumulator saturated at 26 bits is an ACC_SAT event, in
+the clock after it is written, which is the first clock that holds the
+saturated value.
+
+**Error source.** The errors of a block come from the blind error unit in
+the modes ERR_CMA and ERR_CMA_QAM, held in its output register at clock 7
+after the block's butterfly output clock, and from the decision-directed
+error unit in ERR_DD, held in its output register at clock 9. The engine
+multiplies in clock ``c`` the errors held at ``c`` of the source that
+``err_mode`` selected in clock ``c - 1``, so a change of ``err_mode`` takes
+effect one clock later and every product of a clock comes from one source.
+Because the blind path is two clocks shorter, a change from a blind mode to
+ERR_DD would meet the two blocks that the blind path has just used again.
+The products of a clock are therefore discarded when its source is the
+DD unit and the source of either of the two clocks before was the blind
+error unit. A change from ERR_DD to a blind mode skips two blocks. Every
+block contributes to at most one gradient term, and every update holds at
+most one gradient term, so a change of mode never adds more than one
+normal update to the accumulators. An ``err_mode`` of 3 selects the blind
+error unit.
+
+**Gradient term.** For row ``p``, column ``q`` and tap ``t`` the gradient of
+a block is
 
 ``Gr_pq[t] = sum over i of e_p[k_i] * conj(R_q[2k_i + 1 - t])``,
 
-with ``R`` as in section 4 for the same block. The accumulator ``acc_pq[t]``
-is a 26-bit complex value with unity at 2^24. The update, with the active
-gain shift ``m`` and leakage ``l`` held at the update clock, is
+with ``R`` as in section 4 for the same block. Its term is
 
-``acc = sat(acc - leak(acc) + Gr * 2^(12 - m), 26)`` per component,
+``G = Gr * 2^(12 - m) - leak(A2)`` per component,
 
-where ``leak(a)`` is ``a / 2^l`` truncated toward zero, or zero when
-``l = 0``. An update in which any component saturated is an ACC_SAT event.
-The coefficient is ``M_pq[t] = sat(rnd(acc_pq[t], 14), 12)``.
+where ``m`` is MU_CMA for a block of the blind source and MU_DD for a block
+of the DD source, taken as 12 when it is larger, ``A2`` is the accumulator
+held two clocks before the update, and ``leak(a)`` is ``a / 2^l``
+truncated toward zero, or zero when ``l = 0``. The shift ``m`` and the
+leakage ``l`` are the active values held two clocks before the update, in
+the clock that computes the shift and the leakage. The leakage reads the
+accumulator of two clocks earlier so that neither the variable shift nor
+the leakage lies in the clock that writes the accumulators. With an update
+in each clock, the leakage of one update is thus taken from the value
+before the two updates that precede it.
 
-The increment of the block held in the butterfly output register at clock 0
-is written at the end of clock 9. It is written only if the block was
-valid, its epoch equals the accumulators' epoch at clock 9, no coefficient
-operation is applied in clock 9, ADAPT_EN is set, the sequencer is in a mode
-that adapts and neither fast loss nor LOS is held at clock 9. Accumulators
-written at the end of clock ``u`` filter the block held in the ingress
-output register at clock ``u + 3``, so the loop latency from the butterfly
-output register to the first block filtered with the update is 12 clocks.
-The gradient engine registers the coefficients and the epoch at the end of
-clock ``u + 1`` and raises the load strobe of the active bank in clock
-``u + 2``. The strobe is high in the clock after every write of the
-registered set, even one that leaves the values unchanged, and the
-registered set always matches the bank.
+**DPC term.** While ``dpc_en`` is high the blind error unit's phase
+difference ``dphi`` of a block (``dpc_phase``, the sum of the four pair
+differences in binary-angle units of ``2*pi/2^12``) turns row 0 by
+``-j*g*dphi/2`` and row 1 by ``+j*g*dphi/2`` (Electronic Polarization
+Control Algorithms for Coherent Optical Transmission, section II.B and
+II.C). With ``a = floor(A3 / 2^10)`` for each component of the accumulator
+``A3`` held three clocks before the update, and
+``d(a) = sat(rnd(dphi * a, MU_DPC), 26)``, the term is
 
-An update that saturates is reported as an ACC_SAT event in the clock after
-it is written, which is the first clock that holds the saturated value.
+============  =============================  =============================
+Row           ``D.re``                       ``D.im``
+============  =============================  =============================
+0             ``d(A3.im)``                   ``-d(A3.re)``
+1             ``-d(A3.im)``                  ``d(A3.re)``
+============  =============================  =============================
 
-A committed gain shift ``m`` below 8 lies outside the stable range of the
-CMA-QAM loop and raises STATUS.GAIN_RANGE. The bound comes from the delayed
-first-order loop, which is stable only while its gain per block stays below
-``2*sin(pi/(2*(2D+1)))``, about 0.13 at the loop delay ``D`` of 12 blocks,
-with the sum of four products per block. The test ``gain_range`` confirms convergence
-at ``m = 8`` and saturation without a wrap at ``m = 2``. A sweep that locates
-the boundary by simulation has not been run.
+MU_DPC is the value held two clocks before the update. The term measures
+``dphi/2`` in units of ``pi/4`` (``dphi / 2^10``), so the gain in radians is
+``4/pi * 2^-MU_DPC``. A value of ``dphi`` enters when ``dpc_valid`` and
+``dpc_en`` are both high in the clock in which it is held, which is
+clock 9 after the block's butterfly output clock.
+
+**Timing.** The following table gives, for a block held in the butterfly
+output register at clock 0, the clock at the end of which each term is
+written and the loop latency from the butterfly output register to the
+first block filtered with the update.
+
+=====================  ==============  =============  ============
+Term                   Input held at   Written at     Loop latency
+=====================  ==============  =============  ============
+gradient, blind modes  7               11             14
+gradient, ERR_DD       9               13             16
+DPC                    9               12             15
+=====================  ==============  =============  ============
+
+The gradient term passes these registers, with ``c`` the clock that
+holds the errors.
+
+========  ====================================================================
+Clock     Register
+========  ====================================================================
+c + 1     the four real products of every ``e * conj(R)``, with the source
+c + 2     ``Gr``, the sum over the four selected symbols
+c + 3     ``Gr * 2^(12 - m)`` and ``leak(A2)``, ``A2`` read in clock ``c + 2``
+c + 4     ``inc``
+========  ====================================================================
+
+The DPC term passes the products ``dphi * a`` (clock ``c + 1``, with ``A3``
+read in clock ``c``), the rounded ``d`` (``c + 2``) and ``inc`` (``c + 3``),
+with ``c`` the clock that holds ``dphi``. In steady state the update of
+one clock thus holds the gradient term of one block and the DPC term of the
+block before it.
+
+A term counts only if its block was valid and the block's epoch equals the
+accumulators' epoch at the clock of the update. An update is written only
+if one of its terms counts, no coefficient operation is applied in that
+clock and no rotation is in flight (section 5.4), ADAPT_EN is set, the
+sequencer is in a mode that adapts, and neither fast loss nor LOS is held
+in that clock. Accumulators written at the end of clock ``u`` filter the
+block held in the ingress output register at clock ``u + 3``. The gradient
+engine registers the coefficients and the epoch at the end of clock
+``u + 1`` and raises the load strobe of the active bank in clock ``u + 2``.
+The strobe is high in the clock after every write of the registered set,
+even one that leaves the values unchanged, and the registered set always
+matches the bank.
+
+**Stable range.** A committed gain shift ``m`` below 8 lies outside the
+stable range of the CMA-QAM loop and raises STATUS.GAIN_RANGE. The bound
+comes from the delayed first-order loop, which is stable only while its
+gain per block stays below ``2*sin(pi/(2*(2D+1)))``, about 0.11 at the loop
+delay ``D`` of 14 blocks, with the sum of four products per block. The
+test ``gain_range`` confirms convergence at ``m = 8`` and saturation
+without a wrap at ``m = 2``. A sweep that locates the boundary by
+simulation has not been run. For the DPC term the loop gain per block on
+the differential phase is ``16/pi * 2^-MU_DPC``, and at ``D = 15`` it stays
+below the bound of about 0.10 for MU_DPC of 6 and more.
 
 5.4 Coefficient operations
 --------------------------
@@ -329,7 +424,7 @@ Until the rotated set is complete, the coefficients and epoch sent to the
 active bank stay those from before the rotation.
 
 The taps are written in ascending order, tap ``t`` of all four
-accumulators at the end of clock ``u + 4 + t``. An increment that falls due
+accumulators at the end of clock ``u + 4 + t``. An update that falls due
 during the rotation is dropped. An abandoned rotation is no CANCEL event,
 because it was already applied, and the bank then goes from the epoch
 before the rotation straight to that of the load. A soft reset ends a
@@ -337,7 +432,9 @@ rotation like any other state.
 
 Reset and soft reset put the identity into the accumulators (``2^24`` at the
 real part of the centre tap of ``acc_00`` and ``acc_11``) and the active bank,
-and zero into the epoch.
+and zero into the epoch. They discard every term in flight, and the
+source of the clocks before them counts as the blind error unit for the
+discard rule of section 5.3.
 
 6 Carrier recovery
 ==================
