@@ -15,62 +15,71 @@ module wsc_bps_argmin
     output logic [BPS_PHASE_W-1:0] index_o
 );
 
-  localparam int unsigned PARTS = 4;
-  localparam int unsigned PART_N = BPS_PHASES / PARTS;
-  localparam int unsigned PART_INDEX_W = $clog2(PART_N);
-  localparam int unsigned PART_SEL_W = $clog2(PARTS);
+  // Five levels of pairwise comparison, registered after the third
+  localparam int unsigned LEVELS = BPS_PHASE_W;
+  localparam int unsigned CUT = 3;
+  localparam int unsigned CUT_N = BPS_PHASES >> CUT;
 
-  logic [VALUE_W-1:0] part_value[PARTS][PART_N];
-  logic [VALUE_W-1:0] part_min_d[PARTS], part_min_q[PARTS];
-  logic [PART_INDEX_W-1:0] part_index_d[PARTS], part_index_q[PARTS];
-  logic [VALUE_W-1:0] best_min;
-  logic [PART_SEL_W-1:0] best_part;
+  logic [VALUE_W-1:0] cut_value_d[CUT_N], cut_value_q[CUT_N];
+  logic [BPS_PHASE_W-1:0] cut_index_d[CUT_N], cut_index_q[CUT_N];
+  logic [VALUE_W-1:0] best_value;
   logic [BPS_PHASE_W-1:0] index_d, index_q;
 
   // ===========================================================================
-  // Smallest of each part of eight phases
+  // Comparison tree
   // ===========================================================================
 
-  for (genvar q = 0; q < PARTS; q++) begin : g_part
-    always_comb begin
-      for (int k = 0; k < PART_N; k++) begin
-        part_value[q][k] = value_i[PART_N*q+k];
+  // Each level halves the candidates in place. The left candidate of a pair
+  // always holds the lower indices and wins a tie, so the tree returns the
+  // lowest index of the smallest sum.
+  always_comb begin
+    logic [VALUE_W-1:0] value[BPS_PHASES];
+    logic [BPS_PHASE_W-1:0] index[BPS_PHASES];
+    for (int k = 0; k < BPS_PHASES; k++) begin
+      value[k] = value_i[k];
+      index[k] = BPS_PHASE_W'(k);
+    end
+    for (int l = 0; l < CUT; l++) begin
+      for (int k = 0; k < (BPS_PHASES >> (l + 1)); k++) begin
+        if (value[2*k] <= value[2*k+1]) begin
+          value[k] = value[2*k];
+          index[k] = index[2*k];
+        end else begin
+          value[k] = value[2*k+1];
+          index[k] = index[2*k+1];
+        end
       end
     end
-
-    wsc_bps_select #(
-        .N      (PART_N),
-        .VALUE_W(VALUE_W)
-    ) u_select (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .value_i(part_value[q]),
-        .min_o  (part_min_d[q]),
-        .index_o(part_index_d[q])
-    );
+    for (int k = 0; k < CUT_N; k++) begin
+      cut_value_d[k] = value[k];
+      cut_index_d[k] = index[k];
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    part_min_q   <= part_min_d;
-    part_index_q <= part_index_d;
+    cut_value_q <= cut_value_d;
+    cut_index_q <= cut_index_d;
   end
 
-  // ===========================================================================
-  // Smallest of the parts
-  // ===========================================================================
-
-  wsc_bps_select #(
-      .N      (PARTS),
-      .VALUE_W(VALUE_W)
-  ) u_select (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .value_i(part_min_q),
-      .min_o  (best_min),
-      .index_o(best_part)
-  );
-
-  assign index_d = {best_part, part_index_q[best_part]};
+  always_comb begin
+    logic [VALUE_W-1:0] value[CUT_N];
+    logic [BPS_PHASE_W-1:0] index[CUT_N];
+    value = cut_value_q;
+    index = cut_index_q;
+    for (int l = CUT; l < LEVELS; l++) begin
+      for (int k = 0; k < (BPS_PHASES >> (l + 1)); k++) begin
+        if (value[2*k] <= value[2*k+1]) begin
+          value[k] = value[2*k];
+          index[k] = index[2*k];
+        end else begin
+          value[k] = value[2*k+1];
+          index[k] = index[2*k+1];
+        end
+      end
+    end
+    best_value = value[0];
+    index_d    = index[0];
+  end
 
   always_ff @(posedge clk_i) begin
     index_q <= index_d;
@@ -82,9 +91,12 @@ module wsc_bps_argmin
   // Assertions
   // ===========================================================================
 
-  `WSC_ASSERT_STATIC(s_parts, PARTS * PART_N == BPS_PHASES)
-  `WSC_ASSERT_STATIC(s_index_width, PART_SEL_W + PART_INDEX_W == BPS_PHASE_W)
-  `WSC_ASSERT(a_best_is_part_min, $isunknown(part_min_q) || best_min == part_min_q[best_part],
-              clk_i, rst_ni)
+  `WSC_ASSERT_STATIC(s_phases_pow2, (1 << BPS_PHASE_W) == BPS_PHASES && CUT < LEVELS)
+
+  // The winner of the second stage is at or below every candidate of the cut
+  for (genvar k = 0; k < CUT_N; k++) begin : g_check
+    `WSC_ASSERT(a_winner_smallest,
+                $isunknown(cut_value_q[k]) || best_value <= cut_value_q[k], clk_i, rst_ni)
+  end
 
 endmodule
