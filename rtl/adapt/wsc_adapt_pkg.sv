@@ -14,9 +14,14 @@ package wsc_adapt_pkg;
 
   // Errors of the block are held in the blind error output register
   localparam int unsigned BLIND_LAT = 7;
-  // Gradient products, then the sum over the selected symbols
-  localparam int unsigned PRODUCT_CLK = BLIND_LAT;
-  localparam int unsigned SUM_CLK = PRODUCT_CLK + 1;
+  // Errors of the block are held in the decision-directed output register
+  localparam int unsigned DD_LAT = 9;
+  // Phase difference of the block is held in the blind error output register
+  localparam int unsigned DPC_LAT = 9;
+  // Clocks from the errors that the products take to the update clock
+  localparam int unsigned GRAD_STAGES = 4;
+  // Clocks from the phase difference to the update clock
+  localparam int unsigned DPC_STAGES = 3;
 
   // ===========================================================================
   // Blind error widths
@@ -39,8 +44,21 @@ package wsc_adapt_pkg;
 
   localparam int unsigned GRAD_PROD_W = ERR_W + SAMPLE_W;
   localparam int unsigned GRAD_W = GRAD_PROD_W + 3;
-  localparam int unsigned UPDATE_W = GRAD_W + GRAD_SHIFT_BASE + 2;
+  localparam int unsigned SHIFT_W = $clog2(GRAD_SHIFT_BASE + 1);
+  localparam int unsigned SHIFTED_W = GRAD_W + GRAD_SHIFT_BASE;
+  // Increment: sat(G + D, INC_W); a larger increment saturates the
+  // accumulator anyway, and so does a shifted gradient past GS_W
+  localparam int unsigned INC_W = ACC_W + 1;
+  localparam int unsigned GS_W = INC_W + 1;
+  localparam int unsigned INC_SUM_W = GS_W + 2;
+  localparam int unsigned UPDATE_W = INC_W + 1;
   localparam int unsigned COEF_RND_W = ACC_W - ACC_TO_COEF + 1;
+
+  // DPC term: dphi times the accumulator's top bits, rounded by MU_DPC
+  localparam int unsigned DPC_A_SHIFT = 10;
+  localparam int unsigned DPC_A_W = ACC_W - DPC_A_SHIFT;
+  localparam int unsigned DPC_PROD_W = DPC_SUM_W + DPC_A_W;
+  localparam int unsigned DPC_RND_W = DPC_PROD_W + 1;
 
   // Rotation: 16-bit phasor with unity at 2^ROT_FRAC
   localparam int unsigned ROT_FRAC = 15;
@@ -49,12 +67,16 @@ package wsc_adapt_pkg;
   localparam int unsigned ROT_RND_W = ROT_SUM_W - ROT_FRAC + 1;
 
   localparam logic signed [ACC_W-1:0] ACC_MAX = ACC_W'((1 << (ACC_W - 1)) - 1);
+  localparam logic signed [INC_W-1:0] INC_MAX = INC_W'((1 << (INC_W - 1)) - 1);
+  localparam logic signed [GS_W-1:0] GS_MAX = GS_W'((1 << (GS_W - 1)) - 1);
   localparam logic signed [ACC_W-1:0] ACC_MIN = -ACC_MAX;
   localparam logic signed [ACC_W-1:0] ACC_UNITY = ACC_W'(1 << ACC_FRAC);
   localparam logic signed [COEF_W-1:0] COEF_MAX = COEF_W'((1 << (COEF_W - 1)) - 1);
   localparam logic signed [COEF_W-1:0] COEF_MIN = -COEF_MAX;
   // Most negative codes, which symmetric saturation never produces
   localparam logic [ACC_W-1:0] ACC_WRAP = {1'b1, (ACC_W - 1)'(0)};
+  localparam logic [INC_W-1:0] INC_WRAP = {1'b1, (INC_W - 1)'(0)};
+  localparam logic [GS_W-1:0] GS_WRAP = {1'b1, (GS_W - 1)'(0)};
   localparam logic [COEF_W-1:0] COEF_WRAP = {1'b1, (COEF_W - 1)'(0)};
 
   // ===========================================================================
@@ -73,6 +95,21 @@ package wsc_adapt_pkg;
     logic signed [GRAD_PROD_W-1:0] im_re;
     logic signed [GRAD_PROD_W-1:0] re_im;
   } grad_prod_t;
+
+  typedef struct packed {
+    logic signed [GS_W-1:0] re;
+    logic signed [GS_W-1:0] im;
+  } shifted_t;
+
+  typedef struct packed {
+    logic signed [INC_W-1:0] re;
+    logic signed [INC_W-1:0] im;
+  } inc_t;
+
+  typedef struct packed {
+    logic signed [DPC_PROD_W-1:0] re;
+    logic signed [DPC_PROD_W-1:0] im;
+  } dpc_prod_t;
 
   typedef struct packed {
     logic signed [ROT_PHASOR_W-1:0] cos;
@@ -96,11 +133,31 @@ package wsc_adapt_pkg;
   // Symmetric saturation
   // ===========================================================================
 
-  function automatic logic signed [ACC_W-1:0] sat_update(logic signed [UPDATE_W-1:0] value);
-    if (value > UPDATE_W'(ACC_MAX)) begin
+  function automatic logic signed [GS_W-1:0] sat_shifted(logic signed [SHIFTED_W-1:0] value);
+    if (value > SHIFTED_W'(GS_MAX)) begin
+      return GS_MAX;
+    end
+    if (value < -SHIFTED_W'(GS_MAX)) begin
+      return -GS_MAX;
+    end
+    return value[GS_W-1:0];
+  endfunction
+
+  function automatic logic signed [INC_W-1:0] sat_increment(logic signed [INC_SUM_W-1:0] value);
+    if (value > INC_SUM_W'(INC_MAX)) begin
+      return INC_MAX;
+    end
+    if (value < -INC_SUM_W'(INC_MAX)) begin
+      return -INC_MAX;
+    end
+    return value[INC_W-1:0];
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] sat_dpc(logic signed [DPC_RND_W-1:0] value);
+    if (value > DPC_RND_W'(ACC_MAX)) begin
       return ACC_MAX;
     end
-    if (value < UPDATE_W'(ACC_MIN)) begin
+    if (value < DPC_RND_W'(ACC_MIN)) begin
       return ACC_MIN;
     end
     return value[ACC_W-1:0];

@@ -13,13 +13,10 @@ module wsc_grad_accum
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic                                           clear_i,
-    input  logic     [ MU_SHIFT_W-1:0]                     mu_i,
-    input  logic     [     LEAK_W-1:0]                     leak_i,
     input  logic                                           adapt_i,
     input  logic                                           freeze_i,
-    input  logic                                           grad_valid_i,
-    input  logic     [    EPOCH_W-1:0]                     grad_epoch_i,
-    input  grad_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad_i,
+    input  logic                                           inc_valid_i,
+    input  inc_t     [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_i,
     input  logic                                           op_load_i,
     input  coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_i,
     input  logic                                           op_reinit_i,
@@ -28,6 +25,9 @@ module wsc_grad_accum
     output coef_op_e                                       op_ack_o,
     output logic                                           op_cancel_o,
     output logic                                           acc_sat_o,
+    output acc_t     [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_o,
+    output logic     [    EPOCH_W-1:0]                     epoch_o,
+    output logic     [    EPOCH_W-1:0]                     epoch_next_o,
     output coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
     output logic     [    EPOCH_W-1:0]                     coef_epoch_o,
     output logic                                           coef_load_o
@@ -35,7 +35,6 @@ module wsc_grad_accum
 
   localparam int unsigned TAP_W = $clog2(T);
   localparam int unsigned CENTRE = (T - 1) / 2;
-  localparam int unsigned SHIFT_W = $clog2(GRAD_SHIFT_BASE + 1);
 
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
@@ -72,7 +71,6 @@ module wsc_grad_accum
   coef_op_e op_apply;
   logic update_en;
   logic update_sat;
-  logic [SHIFT_W-1:0] grad_shift;
 
   logic rotate_busy;
   logic rotate_write;
@@ -131,26 +129,10 @@ module wsc_grad_accum
   );
 
   // ===========================================================================
-  // Update: acc - leak(acc) + Gr * 2^(12 - m)
+  // Update: acc + inc, with the increment formed a clock earlier
   // ===========================================================================
 
-  assign grad_shift = (mu_i >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 :
-      SHIFT_W'(GRAD_SHIFT_BASE - int'(mu_i));
-
-  function automatic logic signed [UPDATE_W-1:0] update_sum(
-      logic signed [ACC_W-1:0] acc, logic signed [GRAD_W-1:0] grad, logic [SHIFT_W-1:0] shift,
-      logic [LEAK_W-1:0] leak_shift);
-    logic signed [ACC_W-1:0] floor_part;
-    logic [ACC_W-1:0] mask;
-    logic toward_zero;
-    logic signed [ACC_W-1:0] leak;
-    floor_part = acc >>> leak_shift;
-    mask = ~({ACC_W{1'b1}} << leak_shift);
-    toward_zero = acc[ACC_W-1] && ((acc & mask) != '0);
-    leak = (leak_shift == '0) ? '0 : floor_part + ACC_W'(toward_zero);
-    return UPDATE_W'(acc) - UPDATE_W'(leak) + (UPDATE_W'(grad) <<< shift);
-  endfunction
-
+  // The clamp flags decide both the saturated value and the ACC_SAT event
   always_comb begin
     update_sat = 1'b0;
     for (int p = 0; p < NUM_POL; p++) begin
@@ -158,21 +140,23 @@ module wsc_grad_accum
         for (int t = 0; t < T; t++) begin
           logic signed [UPDATE_W-1:0] sum_re;
           logic signed [UPDATE_W-1:0] sum_im;
-          sum_re = update_sum(acc_q[p][q][t].re, grad_i[p][q][t].re, grad_shift, leak_i);
-          sum_im = update_sum(acc_q[p][q][t].im, grad_i[p][q][t].im, grad_shift, leak_i);
-          updated[p][q][t].re = sat_update(sum_re);
-          updated[p][q][t].im = sat_update(sum_im);
-          if (sum_re != UPDATE_W'(updated[p][q][t].re) || sum_im != UPDATE_W'(updated[p][q][t].im))
-          begin
-            update_sat = 1'b1;
-          end
+          logic high_re, low_re, high_im, low_im;
+          sum_re = UPDATE_W'(acc_q[p][q][t].re) + UPDATE_W'(inc_i[p][q][t].re);
+          sum_im = UPDATE_W'(acc_q[p][q][t].im) + UPDATE_W'(inc_i[p][q][t].im);
+          high_re = sum_re > UPDATE_W'(ACC_MAX);
+          low_re = sum_re < UPDATE_W'(ACC_MIN);
+          high_im = sum_im > UPDATE_W'(ACC_MAX);
+          low_im = sum_im < UPDATE_W'(ACC_MIN);
+          updated[p][q][t].re = high_re ? ACC_MAX : low_re ? ACC_MIN : sum_re[ACC_W-1:0];
+          updated[p][q][t].im = high_im ? ACC_MAX : low_im ? ACC_MIN : sum_im[ACC_W-1:0];
+          update_sat = update_sat | high_re | low_re | high_im | low_im;
         end
       end
     end
   end
 
-  assign update_en = grad_valid_i && (grad_epoch_i == epoch_q) && (op_apply == OP_NONE) &&
-      !rotate_busy && adapt_i && !freeze_i && !clear_i;
+  assign update_en = inc_valid_i && (op_apply == OP_NONE) && !rotate_busy && adapt_i && !freeze_i &&
+      !clear_i;
 
   // ===========================================================================
   // Accumulators and epoch
@@ -217,6 +201,11 @@ module wsc_grad_accum
   end
 
   assign epoch_d = (op_apply != OP_NONE) ? epoch_q + 1'b1 : epoch_q;
+
+  // Terms are checked against the epoch of the clock that writes them
+  assign epoch_next_o = epoch_d;
+  assign epoch_o = epoch_q;
+  assign acc_o = acc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,9 +274,6 @@ module wsc_grad_accum
               rst_ni)
   `WSC_ASSERT(a_epoch_on_op, !$past(clear_i) |-> (epoch_q == EPOCH_W'($past(epoch_q) + ($past
                              (op_ack_o) != OP_NONE))), clk_i, rst_ni)
-  `WSC_ASSERT(a_mu_legal,
-              adapt_i |-> (mu_i >= MU_SHIFT_W'(MU_SHIFT_MIN) && mu_i <= MU_SHIFT_W'(MU_SHIFT_MAX)),
-              clk_i, rst_ni)
   `WSC_ASSERT(a_coef_load_after_change, coef_load_o |-> $past(change_q), clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_op_ack_known, op_ack_o, clk_i, rst_ni)
 

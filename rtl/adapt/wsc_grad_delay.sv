@@ -18,6 +18,7 @@ module wsc_grad_delay
     input  logic                                           r_valid_i,
     input  sample_t [     NUM_POL-1:0][    2*S-1:0]        r_sample_i,
     input  logic    [NUM_SELECTED-1:0][ SLOT_W-1:0]        slot_i,
+    input  logic                                           source_dd_i,
     output logic                                           window_valid_o,
     output sample_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_o
 );
@@ -25,23 +26,32 @@ module wsc_grad_delay
   localparam int unsigned HISTORY = T - 2;
   localparam int unsigned EXTENDED = HISTORY + 2 * S;
   // The block leaves the ingress output register BUTTERFLY_LAT clocks before
-  // its butterfly output clock and is needed at clock PRODUCT_CLK - 1
-  localparam int unsigned BLOCK_STAGES = BUTTERFLY_LAT + PRODUCT_CLK - 1;
-  localparam int unsigned SLOT_STAGES = PRODUCT_CLK - 1;
-  localparam int unsigned LAST = BLOCK_STAGES - 1;
+  // its butterfly output clock, and its window is formed one clock before
+  // the errors of its source are held
+  localparam int unsigned BLIND_STAGE = BUTTERFLY_LAT + BLIND_LAT - 2;
+  localparam int unsigned DD_STAGE = BUTTERFLY_LAT + DD_LAT - 2;
+  localparam int unsigned BLOCK_STAGES = DD_STAGE + 1;
+  localparam int unsigned SLOT_STAGES = DD_LAT - 1;
+  localparam int unsigned TAPS = 2;
 
   typedef sample_t [NUM_POL-1:0][2*S-1:0] block_t;
   typedef logic [NUM_SELECTED-1:0][SLOT_W-1:0] slots_t;
+  typedef sample_t [NUM_POL-1:0][HISTORY-1:0] history_t;
+  typedef sample_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_t;
 
   logic [BLOCK_STAGES-1:0] block_valid_q;
   block_t block_q[BLOCK_STAGES];
   slots_t slot_q[SLOT_STAGES];
 
-  sample_t [NUM_POL-1:0][HISTORY-1:0] history_d, history_q;
-  sample_t [NUM_POL-1:0][EXTENDED-1:0] extended;
+  // Tap 0 feeds the blind source, tap 1 the decision-directed source
+  logic [TAPS-1:0] tap_valid;
+  block_t tap_block[TAPS];
+  slots_t tap_slot[TAPS];
+  history_t history_d[TAPS], history_q[TAPS];
+  window_t tap_window[TAPS];
 
   logic window_valid_q;
-  sample_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_d, window_q;
+  window_t window_d, window_q;
 
   // ===========================================================================
   // Block and slot delay lines
@@ -76,60 +86,73 @@ module wsc_grad_delay
     end
   end
 
+  assign tap_valid    = {block_valid_q[DD_STAGE], block_valid_q[BLIND_STAGE]};
+  assign tap_block[0] = block_q[BLIND_STAGE];
+  assign tap_block[1] = block_q[DD_STAGE];
+  assign tap_slot[0]  = slot_q[BLIND_LAT-2];
+  assign tap_slot[1]  = slot_q[DD_LAT-2];
+
   // ===========================================================================
-  // Previous accepted block
+  // Previous accepted block and tap windows of each source
   // ===========================================================================
 
-  always_comb begin
-    history_d = history_q;
-    if (clear_i) begin
-      history_d = '0;
-    end else if (block_valid_q[LAST]) begin
-      for (int q = 0; q < NUM_POL; q++) begin
-        history_d[q] = block_q[LAST][q][2*S-1-:HISTORY];
+  for (genvar k = 0; k < TAPS; k++) begin : g_tap
+    sample_t [NUM_POL-1:0][EXTENDED-1:0] extended;
+
+    always_comb begin
+      history_d[k] = history_q[k];
+      if (clear_i) begin
+        history_d[k] = '0;
+      end else if (tap_valid[k]) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          history_d[k][q] = tap_block[k][q][2*S-1-:HISTORY];
+        end
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      history_q <= '0;
-    end else begin
-      history_q <= history_d;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        history_q[k] <= '0;
+      end else begin
+        history_q[k] <= history_d[k];
+      end
     end
-  end
 
-  // Position w holds sample w - HISTORY of the block
-  always_comb begin
-    for (int q = 0; q < NUM_POL; q++) begin
-      extended[q] = {block_q[LAST][q], history_q[q]};
-    end
-  end
-
-  // ===========================================================================
-  // Tap windows: tap t of symbol k reads R[2k + 1 - t]
-  // ===========================================================================
-
-  always_comb begin
-    for (int i = 0; i < NUM_SELECTED; i++) begin
+    // Position w holds sample w - HISTORY of the block
+    always_comb begin
       for (int q = 0; q < NUM_POL; q++) begin
-        for (int t = 0; t < T; t++) begin
-          window_d[i][q][t] = extended[q][HISTORY+2*int'(slot_q[SLOT_STAGES-1][i])+1-t];
+        extended[q] = {tap_block[k][q], history_q[k][q]};
+      end
+    end
+
+    // Tap t of symbol k reads R[2k + 1 - t]
+    always_comb begin
+      for (int i = 0; i < NUM_SELECTED; i++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int t = 0; t < T; t++) begin
+            tap_window[k][i][q][t] = extended[q][HISTORY+2*int'(tap_slot[k][i])+1-t];
+          end
         end
       end
     end
   end
 
+  // ===========================================================================
+  // Window of the source selected in this clock
+  // ===========================================================================
+
+  assign window_d = source_dd_i ? tap_window[1] : tap_window[0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_valid_q <= 1'b0;
     end else begin
-      window_valid_q <= block_valid_q[LAST] && !clear_i;
+      window_valid_q <= tap_valid[source_dd_i] && !clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (block_valid_q[LAST]) begin
+    if (tap_valid[source_dd_i]) begin
       window_q <= window_d;
     end
   end
@@ -144,6 +167,7 @@ module wsc_grad_delay
   `WSC_ASSERT_STATIC(g_taps_odd, T >= 3 && T % 2 == 1)
   `WSC_ASSERT_STATIC(g_history_fits, HISTORY <= 2 * S)
   `WSC_ASSERT_STATIC(g_slot_width, (1 << SLOT_W) == S)
+  `WSC_ASSERT_STATIC(g_dd_after_blind, DD_LAT > BLIND_LAT && BLIND_LAT >= 2)
   `WSC_ASSERT_KNOWN(a_window_valid_known, window_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -16,10 +16,12 @@ module wsc_grad_product
     input  logic                                                e_valid_i,
     input  err_t    [     NUM_POL-1:0][NUM_SELECTED-1:0]        e_i,
     input  logic    [     EPOCH_W-1:0]                          e_epoch_i,
+    input  logic                                                e_dd_i,
     input  logic                                                window_valid_i,
     input  sample_t [NUM_SELECTED-1:0][     NUM_POL-1:0][T-1:0] window_i,
     output logic                                                grad_valid_o,
     output logic    [     EPOCH_W-1:0]                          grad_epoch_o,
+    output logic                                                grad_dd_o,
     output grad_t   [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] grad_o
 );
 
@@ -27,21 +29,24 @@ module wsc_grad_product
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][EPOCH_W-1:0] epoch_q;
+  logic [STAGES-1:0] dd_q;
 
   grad_prod_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0] prod_q;
   grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad_d, grad_q;
 
   // ===========================================================================
-  // Valid and epoch
+  // Valid, epoch and source
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       epoch_q <= '0;
+      dd_q    <= '0;
     end else begin
       valid_q <= clear_i ? '0 : {valid_q[STAGES-2:0], e_valid_i};
       epoch_q <= {epoch_q[STAGES-2:0], e_epoch_i};
+      dd_q    <= {dd_q[STAGES-2:0], e_dd_i};
     end
   end
 
@@ -94,13 +99,14 @@ module wsc_grad_product
 
   assign grad_valid_o = valid_q[STAGES-1];
   assign grad_epoch_o = epoch_q[STAGES-1];
+  assign grad_dd_o    = dd_q[STAGES-1];
   assign grad_o       = grad_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `WSC_ASSERT(a_window_matches_error, e_valid_i == window_valid_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_window_with_error, e_valid_i |-> window_valid_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_grad_valid_known, grad_valid_o, clk_i, rst_ni)
 
 endmodule

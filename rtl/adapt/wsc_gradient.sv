@@ -20,6 +20,8 @@ module wsc_gradient
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                 cfg_commit_i,
     input  logic                                                 adapt_i,
+    input  err_mode_e                                            err_mode_i,
+    input  logic                                                 dpc_en_i,
     input  logic                                                 freeze_i,
     input  logic                                                 r_valid_i,
     input  sample_t  [     NUM_POL-1:0][         2*S-1:0]        r_sample_i,
@@ -28,6 +30,12 @@ module wsc_gradient
     input  logic                                                 e_valid_i,
     input  err_t     [     NUM_POL-1:0][NUM_SELECTED-1:0]        e_i,
     input  logic     [     EPOCH_W-1:0]                          e_epoch_i,
+    input  logic                                                 dd_valid_i,
+    input  err_t     [     NUM_POL-1:0][NUM_SELECTED-1:0]        dd_err_i,
+    input  logic     [     EPOCH_W-1:0]                          dd_epoch_i,
+    input  logic                                                 dpc_valid_i,
+    input  logic signed [DPC_SUM_W-1:0]                          dpc_phase_i,
+    input  logic     [     EPOCH_W-1:0]                          dpc_epoch_i,
     input  logic                                                 op_load_i,
     input  coef_t    [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] stage_i,
     input  logic                                                 op_reinit_i,
@@ -36,6 +44,7 @@ module wsc_gradient
     output coef_op_e                                             op_ack_o,
     output logic                                                 op_cancel_o,
     output logic                                                 acc_sat_o,
+    output logic     [     EPOCH_W-1:0]                          acc_epoch_o,
     output coef_t    [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] coef_o,
     output logic     [     EPOCH_W-1:0]                          coef_epoch_o,
     output logic                                                 coef_load_o
@@ -47,12 +56,34 @@ module wsc_gradient
 
   slots_t slot_d, slot_q;
 
+  // Source history: bit n is high when the products of n clocks ago took
+  // the decision-directed errors
+  localparam int unsigned SOURCE_HISTORY = DD_LAT - BLIND_LAT + 1;
+
+  logic source_dd;
+  logic [SOURCE_HISTORY-1:0] source_dd_q;
+  logic source_valid;
+  logic source_discard;
+  logic take_valid;
+  err_t [NUM_POL-1:0][NUM_SELECTED-1:0] take_err;
+  logic [EPOCH_W-1:0] take_epoch;
+
   logic window_valid;
   sample_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window;
 
   logic grad_valid;
   logic [EPOCH_W-1:0] grad_epoch;
+  logic grad_dd;
   grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad;
+
+  logic dpc_term_valid;
+  logic [EPOCH_W-1:0] dpc_term_epoch;
+  acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] dpc_term;
+
+  logic inc_valid;
+  inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc;
+  acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc;
+  logic [EPOCH_W-1:0] epoch_next;
 
   // ===========================================================================
   // Symbol selection
@@ -95,6 +126,30 @@ module wsc_gradient
   end
 
   // ===========================================================================
+  // Error source, one clock after err_mode
+  // ===========================================================================
+
+  assign source_dd = (err_mode_i == ERR_DD);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_dd_q <= '0;
+    end else if (clear_i) begin
+      source_dd_q <= '0;
+    end else begin
+      source_dd_q <= {source_dd_q[SOURCE_HISTORY-2:0], source_dd};
+    end
+  end
+
+  // The blind path is shorter, so the first DD blocks after a change from a
+  // blind mode have already been used and are dropped
+  assign source_valid = source_dd_q[0] ? dd_valid_i : e_valid_i;
+  assign source_discard = source_dd_q[0] && !(&source_dd_q);
+  assign take_valid = source_valid && !source_discard;
+  assign take_err = source_dd_q[0] ? dd_err_i : e_i;
+  assign take_epoch = source_dd_q[0] ? dd_epoch_i : e_epoch_i;
+
+  // ===========================================================================
   // R delay line and tap windows
   // ===========================================================================
 
@@ -109,6 +164,7 @@ module wsc_gradient
       .r_valid_i     (r_valid_i),
       .r_sample_i    (r_sample_i),
       .slot_i        (slot_q),
+      .source_dd_i   (source_dd),
       .window_valid_o(window_valid),
       .window_o      (window)
   );
@@ -123,14 +179,62 @@ module wsc_gradient
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
-      .e_valid_i     (e_valid_i),
-      .e_i           (e_i),
-      .e_epoch_i     (e_epoch_i),
+      .e_valid_i     (take_valid),
+      .e_i           (take_err),
+      .e_epoch_i     (take_epoch),
+      .e_dd_i        (source_dd_q[0]),
       .window_valid_i(window_valid),
       .window_i      (window),
       .grad_valid_o  (grad_valid),
       .grad_epoch_o  (grad_epoch),
+      .grad_dd_o     (grad_dd),
       .grad_o        (grad)
+  );
+
+  // ===========================================================================
+  // DPC row term
+  // ===========================================================================
+
+  wsc_grad_dpc #(
+      .T(T)
+  ) u_dpc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .dpc_valid_i (dpc_valid_i && dpc_en_i),
+      .dpc_phase_i (dpc_phase_i),
+      .dpc_epoch_i (dpc_epoch_i),
+      .acc_i       (acc),
+      .mu_i        (cfg_i.mu_dpc),
+      .term_valid_o(dpc_term_valid),
+      .term_epoch_o(dpc_term_epoch),
+      .term_o      (dpc_term)
+  );
+
+  // ===========================================================================
+  // Gain shift, leakage and increment
+  // ===========================================================================
+
+  wsc_grad_increment #(
+      .T(T)
+  ) u_increment (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .mu_cma_i    (cfg_i.mu_cma),
+      .mu_dd_i     (cfg_i.mu_dd),
+      .leak_i      (cfg_i.leak),
+      .grad_valid_i(grad_valid),
+      .grad_epoch_i(grad_epoch),
+      .grad_dd_i   (grad_dd),
+      .grad_i      (grad),
+      .dpc_valid_i (dpc_term_valid),
+      .dpc_epoch_i (dpc_term_epoch),
+      .dpc_term_i  (dpc_term),
+      .acc_i       (acc),
+      .epoch_next_i(epoch_next),
+      .inc_valid_o (inc_valid),
+      .inc_o       (inc)
   );
 
   // ===========================================================================
@@ -143,13 +247,10 @@ module wsc_gradient
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
-      .mu_i        (cfg_i.mu_cma),
-      .leak_i      (cfg_i.leak),
       .adapt_i     (adapt_i),
       .freeze_i    (freeze_i),
-      .grad_valid_i(grad_valid),
-      .grad_epoch_i(grad_epoch),
-      .grad_i      (grad),
+      .inc_valid_i (inc_valid),
+      .inc_i       (inc),
       .op_load_i   (op_load_i),
       .stage_i     (stage_i),
       .op_reinit_i (op_reinit_i),
@@ -158,6 +259,9 @@ module wsc_gradient
       .op_ack_o    (op_ack_o),
       .op_cancel_o (op_cancel_o),
       .acc_sat_o   (acc_sat_o),
+      .acc_o       (acc),
+      .epoch_o     (acc_epoch_o),
+      .epoch_next_o(epoch_next),
       .coef_o      (coef_o),
       .coef_epoch_o(coef_epoch_o),
       .coef_load_o (coef_load_o)
@@ -170,5 +274,8 @@ module wsc_gradient
   `WSC_ASSERT_STATIC(g_symbols_pow2, S >= NUM_SELECTED && S <= 16 && (1 << SLOT_W) == S)
 
   `WSC_ASSERT_KNOWN(a_sel_slot_known, sel_slot_o, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_source_known, source_dd, clk_i, rst_ni)
+  `WSC_ASSERT(a_blind_window_aligned, !source_dd_q[0] |-> (e_valid_i == window_valid), clk_i, rst_ni)
+  `WSC_ASSERT(a_dd_window_aligned, (source_dd_q[0] && dd_valid_i) |-> window_valid, clk_i, rst_ni)
 
 endmodule

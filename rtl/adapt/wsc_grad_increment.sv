@@ -1,0 +1,171 @@
+// =============================================================================
+// wsc_grad_increment.sv: gain shift, leakage and increment of an update
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_grad_increment
+  import wsc_pkg::*;
+  import wsc_adapt_pkg::*;
+#(
+    parameter int unsigned T = TAPS_PRODUCT
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  logic     [MU_SHIFT_W-1:0]                        mu_cma_i,
+    input  logic     [MU_SHIFT_W-1:0]                        mu_dd_i,
+    input  logic     [    LEAK_W-1:0]                        leak_i,
+    input  logic                                             grad_valid_i,
+    input  logic     [   EPOCH_W-1:0]                        grad_epoch_i,
+    input  logic                                             grad_dd_i,
+    input  grad_t    [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    grad_i,
+    input  logic                                             dpc_valid_i,
+    input  logic     [   EPOCH_W-1:0]                        dpc_epoch_i,
+    input  acc_t     [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    dpc_term_i,
+    input  acc_t     [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    acc_i,
+    input  logic     [   EPOCH_W-1:0]                        epoch_next_i,
+    output logic                                             inc_valid_o,
+    output inc_t     [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    inc_o
+);
+
+  typedef shifted_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] shifted_set_t;
+  typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
+  typedef inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_set_t;
+
+  logic [MU_SHIFT_W-1:0] mu;
+  logic [SHIFT_W-1:0] shift;
+
+  logic shift_valid_q;
+  logic [EPOCH_W-1:0] shift_epoch_q;
+  shifted_set_t shifted_d, shifted_q;
+  acc_set_t leak_d, leak_q;
+
+  logic grad_counts;
+  logic dpc_counts;
+  logic inc_valid_d, inc_valid_q;
+  inc_set_t inc_d, inc_q;
+
+  // ===========================================================================
+  // Gain shift and leakage, a clock ahead of the increment
+  // ===========================================================================
+
+  assign mu = grad_dd_i ? mu_dd_i : mu_cma_i;
+  assign shift = (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 : SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
+
+  // a / 2^l truncated toward zero
+  function automatic logic signed [ACC_W-1:0] leak_of(logic signed [ACC_W-1:0] value,
+                                                      logic [LEAK_W-1:0] leak_shift);
+    logic signed [ACC_W-1:0] floor_part;
+    logic [ACC_W-1:0] mask;
+    logic toward_zero;
+    floor_part = value >>> leak_shift;
+    mask = ~({ACC_W{1'b1}} << leak_shift);
+    toward_zero = value[ACC_W-1] && ((value & mask) != '0);
+    return (leak_shift == '0) ? '0 : floor_part + ACC_W'(toward_zero);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          shifted_d[p][q][t].re = sat_shifted(SHIFTED_W'(grad_i[p][q][t].re) <<< shift);
+          shifted_d[p][q][t].im = sat_shifted(SHIFTED_W'(grad_i[p][q][t].im) <<< shift);
+          leak_d[p][q][t].re = leak_of(acc_i[p][q][t].re, leak_i);
+          leak_d[p][q][t].im = leak_of(acc_i[p][q][t].im, leak_i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_valid_q <= 1'b0;
+    end else begin
+      shift_valid_q <= grad_valid_i && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grad_valid_i) begin
+      shift_epoch_q <= grad_epoch_i;
+      shifted_q     <= shifted_d;
+      leak_q        <= leak_d;
+    end
+  end
+
+  // ===========================================================================
+  // Increment: each term counts if its epoch is the one it will be written in
+  // ===========================================================================
+
+  assign grad_counts = shift_valid_q && (shift_epoch_q == epoch_next_i);
+  assign dpc_counts  = dpc_valid_i && (dpc_epoch_i == epoch_next_i);
+  assign inc_valid_d = (grad_counts || dpc_counts) && !clear_i;
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          logic signed [INC_SUM_W-1:0] sum_re;
+          logic signed [INC_SUM_W-1:0] sum_im;
+          sum_re = '0;
+          sum_im = '0;
+          if (grad_counts) begin
+            sum_re = INC_SUM_W'(shifted_q[p][q][t].re) - INC_SUM_W'(leak_q[p][q][t].re);
+            sum_im = INC_SUM_W'(shifted_q[p][q][t].im) - INC_SUM_W'(leak_q[p][q][t].im);
+          end
+          if (dpc_counts) begin
+            sum_re = sum_re + INC_SUM_W'(dpc_term_i[p][q][t].re);
+            sum_im = sum_im + INC_SUM_W'(dpc_term_i[p][q][t].im);
+          end
+          inc_d[p][q][t].re = sat_increment(sum_re);
+          inc_d[p][q][t].im = sat_increment(sum_im);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_valid_q <= 1'b0;
+    end else begin
+      inc_valid_q <= inc_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inc_valid_d) begin
+      inc_q <= inc_d;
+    end
+  end
+
+  assign inc_valid_o = inc_valid_q;
+  assign inc_o       = inc_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(g_shift_fits, SHIFTED_W >= GRAD_W + GRAD_SHIFT_BASE)
+  `WSC_ASSERT_STATIC(g_sum_fits, INC_SUM_W >= GS_W + 2 && GS_W > ACC_W)
+
+  // No wrap at the gain shift, the leakage and the increment
+  for (genvar p = 0; p < NUM_POL; p++) begin : g_row_check
+    for (genvar q = 0; q < NUM_POL; q++) begin : g_col_check
+      for (genvar t = 0; t < T; t++) begin : g_tap_check
+        `WSC_ASSERT(a_shift_no_wrap,
+                    grad_valid_i |-> (shifted_d[p][q][t].re != GS_WRAP &&
+                                      shifted_d[p][q][t].im != GS_WRAP), clk_i, rst_ni)
+        `WSC_ASSERT(a_leak_no_wrap,
+                    grad_valid_i |-> (leak_d[p][q][t].re != ACC_WRAP &&
+                                      leak_d[p][q][t].im != ACC_WRAP), clk_i, rst_ni)
+        `WSC_ASSERT(a_inc_no_wrap,
+                    inc_valid_d |-> (inc_d[p][q][t].re != INC_WRAP &&
+                                     inc_d[p][q][t].im != INC_WRAP), clk_i, rst_ni)
+      end
+    end
+  end
+
+  `WSC_ASSERT_KNOWN(a_inc_valid_known, inc_valid_o, clk_i, rst_ni)
+
+endmodule
