@@ -83,6 +83,7 @@ module wsc_slice
   coef_op_e                                       op_ack;
   logic                                           op_cancel;
   logic                                           acc_sat;
+  logic      [     EPOCH_W-1:0]                   acc_epoch;
   coef_set_t                                      coef;
   logic      [     EPOCH_W-1:0]                   coef_epoch;
   logic                                           coef_load;
@@ -263,6 +264,8 @@ module wsc_slice
       .cfg_i       (cfg),
       .cfg_commit_i(cfg_commit),
       .adapt_i     (adapt),
+      .err_mode_i  (ERR_CMA_QAM),
+      .dpc_en_i    (1'b0),
       .freeze_i    (fast_loss | los),
       .r_valid_i   (r_valid),
       .r_sample_i  (r_sample),
@@ -271,6 +274,12 @@ module wsc_slice
       .e_valid_i   (e_valid),
       .e_i         (e_err),
       .e_epoch_i   (e_epoch),
+      .dd_valid_i  (1'b0),
+      .dd_err_i    ('0),
+      .dd_epoch_i  ('0),
+      .dpc_valid_i (1'b0),
+      .dpc_phase_i ('0),
+      .dpc_epoch_i ('0),
       .op_load_i   (op_load),
       .stage_i     (stage),
       .op_reinit_i (op_reinit),
@@ -279,6 +288,7 @@ module wsc_slice
       .op_ack_o    (op_ack),
       .op_cancel_o (op_cancel),
       .acc_sat_o   (acc_sat),
+      .acc_epoch_o (acc_epoch),
       .coef_o      (coef),
       .coef_epoch_o(coef_epoch),
       .coef_load_o (coef_load)
@@ -289,6 +299,10 @@ module wsc_slice
   // ===========================================================================
 
   localparam int unsigned Latency = slice_lat(S);
+
+  // Accumulator epoch waits for the false-lock search
+  logic unused_acc_epoch;
+  assign unused_acc_epoch = ^acc_epoch;
 
   // APB protection carries no meaning for this slave
   logic unused_pprot;
