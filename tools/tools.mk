@@ -24,15 +24,14 @@ check-team-tools:
 	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool" >&2; exit 1; }; \
 	done
 
-# Synthesis at the ASAP7 slow corner
+# Synthesis at the ASAP7 slow corner, by tools/synth.tcl with the words
+# output folder, top, S, T, constraints, file list and threads
 ASAP7_LIB_DIR   ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                    OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
                    SIMPLE_RVT_SS_nldm_211120.lib.gz
-TEAM_SYNTH_CMD   = gatesyn --top wsc_slice \
-                   $(addprefix --lib $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(ASAP7_SLOW_LIBS)) \
-                   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' \
-                   --dont-use 'ICG*' --same-polarity --threads $(JOBS)
+TEAM_SYNTH_LIBS  = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(ASAP7_SLOW_LIBS))
+TEAM_SYNTH_RUN   = $(TEAM_SYNTH) tools/synth.tcl
 
-# Cell count and timing estimate of a synthesis log
-TEAM_SYNTH_SUMMARY = grep -E 'FLOW-040|FLOW-046|error' 
+# Timing, worst path and cells per unit of a synthesis log
+TEAM_SYNTH_SUMMARY = python3 tools/synth_report.py

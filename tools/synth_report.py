@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+# =============================================================================
+# synth_report.py: timing and per-unit cells of a synthesis log
+# =============================================================================
+"""Summarize a log of tools/synth.tcl: the timing estimate, the worst slack
+and path of the timing report, and the cell count of each kept unit.
+
+Exits with 1 when a section is missing or cannot be parsed, so that a run
+that did not finish never reads as a result.
+"""
+
+import re
+import sys
+
+UNITS = ("wsc_ctrl", "wsc_ingress", "wsc_butterfly", "wsc_blind_error",
+         "wsc_gradient", "wsc_carrier", "wsc_demap")
+
+
+def section(text, name):
+    match = re.search(r"^=== REPORT " + name + r"\n(.*?)^=== REPORT ", text,
+                      re.S | re.M)
+    if not match:
+        sys.exit(f"synthesis log: no {name} report")
+    return match.group(1)
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit("usage: synth_report.py SYNTH_LOG")
+    with open(sys.argv[1], encoding="utf-8") as handle:
+        text = handle.read()
+    for line in text.splitlines():
+        if line.startswith("Error") or "[ERROR" in line:
+            sys.exit(f"synthesis log: {line}")
+
+    estimate = re.search(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+                         r"the clock of (\d+) ps is (met with|missed by) (\d+) ps", text)
+    if not estimate:
+        sys.exit("synthesis log: no timing estimate")
+    cells, registers, area, period, verdict, margin = estimate.groups()
+    estimate_slack = int(margin) if verdict == "met with" else -int(margin)
+
+    latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", text)
+    if not latest:
+        sys.exit("synthesis log: no latest path of the estimate")
+
+    slack = re.search(r"^worst slack (-?[\d.]+)", section(text, "slack"), re.M)
+    worst = re.search(r"^Endpoint (\S+), slack (-?[\d.]+)\nStartpoint (\S+),",
+                      section(text, "worst"), re.M)
+    if not slack or not worst:
+        sys.exit("synthesis log: no worst slack or path")
+
+    counts = {}
+    for name, count in re.findall(r"^=== (\w+) ===\n(?:.*\n){0,6}?\s+(\d+)\s+[\d.]+ cells$",
+                                  section(text, "cells"), re.M):
+        counts[name] = int(count)
+    missing = [unit for unit in UNITS if unit not in counts]
+    if missing:
+        sys.exit("synthesis log: no cell count of " + ", ".join(missing))
+
+    print(f"period {period} ps")
+    print(f"estimate of the layout: slack {estimate_slack} ps, {cells} cells, "
+          f"{registers} registers, area {area} um2")
+    print(f"  from {latest.group(1)}")
+    print(f"  to   {latest.group(2)}")
+    print(f"timing report: worst slack {float(slack.group(1)):.1f} ps")
+    print(f"  from {worst.group(3)}")
+    print(f"  to   {worst.group(1)}")
+    print("cells per unit:")
+    for unit in UNITS:
+        print(f"  {unit:<18} {counts[unit]:>9}")
+    rest = int(cells) - sum(counts[unit] for unit in UNITS)
+    print(f"  {'top level':<18} {rest:>9}")
+
+
+if __name__ == "__main__":
+    main()
