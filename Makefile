@@ -129,9 +129,10 @@ synth-layout: $(BUILD)/syn/layout/netlist.v
 
 $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 	@mkdir -p $(dir $@)
-	$(TEAM_SYNTH_CMD) --sdc syn/wsc_slice.sdc -f $(RTL_F) -G S=$(S_$*) -G T=$(T_$*) \
-	  --stat $(dir $@)cells.txt -o $@ > $(dir $@)synth.log 2>&1
-	$(TEAM_SYNTH_SUMMARY) $(dir $@)synth.log
+	$(TEAM_SYNTH_RUN) $(dir $@) wsc_slice $(S_$*) $(T_$*) syn/wsc_slice.sdc $(RTL_F) $(JOBS) \
+	  $(TEAM_SYNTH_LIBS) > $(dir $@)synth.log 2>&1
+	$(TEAM_SYNTH_SUMMARY) $(dir $@)synth.log > $(dir $@)summary.txt
+	cat $(dir $@)summary.txt
 
 # =============================================================================
 # Mutants
