@@ -70,7 +70,7 @@ module wsc_grad_accum
 
   coef_op_e op_apply;
   logic update_en;
-  logic update_sat;
+  logic [NUM_POL-1:0][NUM_POL-1:0] update_sat;
 
   logic rotate_busy;
   logic rotate_write;
@@ -82,7 +82,7 @@ module wsc_grad_accum
   coef_set_t coef_q;
   logic [EPOCH_W-1:0] coef_epoch_q;
   logic coef_load_q;
-  logic acc_sat_q;
+  logic [NUM_POL-1:0][NUM_POL-1:0] acc_sat_q;
 
   // ===========================================================================
   // Operation arbitration
@@ -134,7 +134,7 @@ module wsc_grad_accum
 
   // The clamp flags decide both the saturated value and the ACC_SAT event
   always_comb begin
-    update_sat = 1'b0;
+    update_sat = '0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
@@ -149,7 +149,7 @@ module wsc_grad_accum
           low_im = sum_im < UPDATE_W'(ACC_MIN);
           updated[p][q][t].re = high_re ? ACC_MAX : low_re ? ACC_MIN : sum_re[ACC_W-1:0];
           updated[p][q][t].im = high_im ? ACC_MAX : low_im ? ACC_MIN : sum_im[ACC_W-1:0];
-          update_sat = update_sat | high_re | low_re | high_im | low_im;
+          update_sat[p][q] = update_sat[p][q] | high_re | low_re | high_im | low_im;
         end
       end
     end
@@ -236,17 +236,17 @@ module wsc_grad_accum
       coef_q       <= COEF_IDENTITY;
       coef_epoch_q <= '0;
       coef_load_q  <= 1'b0;
-      acc_sat_q    <= 1'b0;
+      acc_sat_q    <= '0;
     end else if (clear_i) begin
       change_q     <= 1'b0;
       coef_q       <= COEF_IDENTITY;
       coef_epoch_q <= '0;
       coef_load_q  <= 1'b0;
-      acc_sat_q    <= 1'b0;
+      acc_sat_q    <= '0;
     end else begin
       change_q    <= change_d;
       coef_load_q <= coef_take;
-      acc_sat_q   <= update_en && update_sat;
+      acc_sat_q   <= update_en ? update_sat : '0;
       if (coef_take) begin
         coef_q       <= coef_of(acc_q);
         coef_epoch_q <= epoch_q;
@@ -257,7 +257,9 @@ module wsc_grad_accum
   assign coef_o       = coef_q;
   assign coef_epoch_o = coef_epoch_q;
   assign coef_load_o  = coef_load_q;
-  assign acc_sat_o    = acc_sat_q;
+  // The event is kept per accumulator and joined after the register, to
+  // keep the wide OR out of the clock of the update
+  assign acc_sat_o    = |acc_sat_q;
 
   // ===========================================================================
   // Assertions
