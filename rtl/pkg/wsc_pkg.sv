@@ -65,7 +65,7 @@ package wsc_pkg;
 
   // Largest CMA-QAM gain shift outside the stable range: a committed
   // gain 2^-m with m below this value raises the gain-range status.
-  localparam int unsigned CMA_MU_SHIFT_STABLE_MIN = 8;
+  localparam int unsigned CMA_MU_SHIFT_STABLE_MIN = 9;
 
   // Carrier recovery
   localparam int unsigned BPS_Q_W         = 8;
