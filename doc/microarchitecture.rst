@@ -369,16 +369,26 @@ The strobe is high in the clock after every write of the registered set,
 even one that leaves the values unchanged, and the registered set always
 matches the bank.
 
-**Stable range.** A committed gain shift ``m`` below 8 lies outside the
-stable range of the CMA-QAM loop and raises STATUS.GAIN_RANGE. The bound
-comes from the delayed first-order loop, which is stable only while its
+**Stable range.** The gains that keep each loop stable were measured with
+the double-precision model of the same block update and loop delay
+(``make gain-sweep``, 16-QAM at 17 dB, 30 to 40 seeded channels per gain),
+and are given in the following table. The RTL has not been swept.
+
+==============  ==========================  ==================
+Loop            Stable gain shift           Reset default
+==============  ==========================  ==================
+plain CMA       9 to 12 (QPSK 8 to 12)      MU_CMA 10
+CMA-QAM         9 to 12                     MU_CMA 10
+DPC             5 to 12                     MU_DPC 6
+MDDA            7 to 12                     MU_DD 8
+==============  ==========================  ==================
+
+A committed CMA gain shift MU_CMA below 9 raises STATUS.GAIN_RANGE. The
+limit follows the delayed first-order loop, which is stable only while its
 gain per block stays below ``2*sin(pi/(2*(2D+1)))``, about 0.11 at the loop
 delay ``D`` of 14 blocks, with the sum of four products per block. The
-test ``gain_range`` confirms convergence at ``m = 8`` and saturation
-without a wrap at ``m = 2``. A sweep that locates the boundary by
-simulation has not been run. For the DPC term the loop gain per block on
-the differential phase is ``16/pi * 2^-MU_DPC``, and at ``D = 15`` it stays
-below the bound of about 0.10 for MU_DPC of 6 and more.
+test ``gain_range`` checks convergence inside the range and saturation
+without a wrap at ``m = 2``.
 
 5.4 Coefficient operations
 --------------------------
@@ -432,9 +442,10 @@ rotation like any other state.
 
 Reset and soft reset put the identity into the accumulators (``2^24`` at the
 real part of the centre tap of ``acc_00`` and ``acc_11``) and the active bank,
-and zero into the epoch. They discard every term in flight, and the
-source of the clocks before them counts as the blind error unit for the
-discard rule of section 5.3.
+and zero into the epoch. They discard every term in flight, and
+``err_mode`` counts as selecting the blind error unit in every clock of the
+reset, for the source of the next clock and for the discard rule of
+section 5.3.
 
 6 Carrier recovery
 ==================
