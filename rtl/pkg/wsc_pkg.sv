@@ -63,7 +63,7 @@ package wsc_pkg;
   localparam int unsigned ROT_PHASOR_W    = 16;
   localparam int unsigned EPOCH_W         = 4;
 
-  // Largest CMA-QAM gain shift outside the stable range: a committed
+  // Smallest CMA gain shift of the stable range: a committed
   // gain 2^-m with m below this value raises the gain-range status.
   localparam int unsigned CMA_MU_SHIFT_STABLE_MIN = 9;
 
