@@ -482,7 +482,9 @@ output register in the ``A`` clocks after the group's own block, up to the
 first of those clocks with no valid block. ``HALF`` is the value held when
 the group's block is in the butterfly output register. The estimate
 ``i_g`` is the test phase with the smallest window sum, the lowest ``i`` on
-a tie.
+a tie. The selection is a tree of five levels of pairwise
+comparison, registered after the third, in which the lower index wins a
+tie, and it takes two clocks.
 
 6.3 Unwrapping and rotation
 ---------------------------
