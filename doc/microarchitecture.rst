@@ -290,18 +290,19 @@ a block is
 
 with ``R`` as in section 4 for the same block. Its term is
 
-``G = Gr * 2^(12 - m) - leak(A2)`` per component,
+``G = Gr * 2^(12 - m) - leak(A3)`` per component,
 
 where ``m`` is MU_CMA for a block of the blind source and MU_DD for a block
-of the DD source, taken as 12 when it is larger, ``A2`` is the accumulator
-held two clocks before the update, and ``leak(a)`` is ``a / 2^l``
-truncated toward zero, or zero when ``l = 0``. The shift ``m`` and the
-leakage ``l`` are the active values held two clocks before the update, in
-the clock that computes the shift and the leakage. The leakage reads the
-accumulator of two clocks earlier so that neither the variable shift nor
-the leakage lies in the clock that writes the accumulators. With an update
-in each clock, the leakage of one update is thus taken from the value
-before the two updates that precede it.
+of the DD source, taken as 12 when it is larger, ``A3`` is the accumulator
+held three clocks before the update, and ``leak(a)`` is ``a / 2^l``
+truncated toward zero, or zero when ``l = 0``. The leakage ``l`` is the
+active value held three clocks before the update, in the clock that
+computes the leakage, and ``m`` the one held two clocks before, in the
+clock that computes the shift. The leakage is taken a clock ahead of the
+shift so that the clocks of the shift, of the increment and of the write
+each hold a single carry chain. With an update in each clock, the leakage
+of one update is thus taken from the value before the three updates that
+precede it.
 
 **DPC term.** While ``dpc_en`` is high the blind error unit's phase
 difference ``dphi`` of a block (``dpc_phase``, the sum of the four pair
@@ -345,8 +346,9 @@ holds the errors.
 Clock     Register
 ========  ====================================================================
 c + 1     the four real products of every ``e * conj(R)``, with the source
-c + 2     ``Gr``, the sum over the four selected symbols
-c + 3     ``Gr * 2^(12 - m)`` and ``leak(A2)``, ``A2`` read in clock ``c + 2``
+c + 2     ``Gr``, the sum over the four selected symbols, and ``leak(A3)``,
+          ``A3`` read in clock ``c + 1``
+c + 3     ``Gr * 2^(12 - m) - leak(A3)``
 c + 4     ``inc``
 ========  ====================================================================
 
