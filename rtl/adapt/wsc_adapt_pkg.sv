@@ -50,7 +50,8 @@ package wsc_adapt_pkg;
   // accumulator anyway, and so does a shifted gradient past GS_W
   localparam int unsigned INC_W = ACC_W + 1;
   localparam int unsigned GS_W = INC_W + 1;
-  localparam int unsigned INC_SUM_W = GS_W + 2;
+  localparam int unsigned NET_W = GS_W + 1;
+  localparam int unsigned INC_SUM_W = NET_W + 1;
   localparam int unsigned UPDATE_W = INC_W + 1;
   localparam int unsigned COEF_RND_W = ACC_W - ACC_TO_COEF + 1;
 
@@ -100,6 +101,11 @@ package wsc_adapt_pkg;
     logic signed [GS_W-1:0] re;
     logic signed [GS_W-1:0] im;
   } shifted_t;
+
+  typedef struct packed {
+    logic signed [NET_W-1:0] re;
+    logic signed [NET_W-1:0] im;
+  } net_t;
 
   typedef struct packed {
     logic signed [INC_W-1:0] re;

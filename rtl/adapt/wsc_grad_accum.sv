@@ -132,24 +132,58 @@ module wsc_grad_accum
   // Update: acc + inc, with the increment formed a clock earlier
   // ===========================================================================
 
-  // The clamp flags decide both the saturated value and the ACC_SAT event
+  // The low part of the sum selects one of two upper parts computed for
+  // either carry, and each upper part gives its own clamp flags, so that the
+  // carry of the low part is the last input of the saturation.
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = UPDATE_W - LOW_W;
+  localparam logic signed [HIGH_W-1:0] HIGH_LIMIT = HIGH_W'(1 << (ACC_W - 1 - LOW_W));
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] value;
+    logic                    clamped;
+  } sum_t;
+
+  function automatic sum_t saturated_sum(logic signed [ACC_W-1:0] acc, logic signed [INC_W-1:0] inc);
+    logic [LOW_W:0] low;
+    logic signed [HIGH_W-1:0] high[2];
+    logic [1:0] above;
+    logic [1:0] below;
+    logic [1:0] at_limit;
+    logic carry;
+    sum_t sum;
+    low = {1'b0, acc[LOW_W-1:0]} + {1'b0, inc[LOW_W-1:0]};
+    carry = low[LOW_W];
+    for (int c = 0; c < 2; c++) begin
+      high[c] = HIGH_W'($signed(acc[ACC_W-1:LOW_W])) + HIGH_W'($signed(inc[INC_W-1:LOW_W])) +
+          HIGH_W'(c);
+      above[c] = high[c] >= HIGH_LIMIT;
+      below[c] = high[c] < -HIGH_LIMIT;
+      at_limit[c] = high[c] == -HIGH_LIMIT;
+    end
+    sum.clamped = above[carry] || below[carry] || (at_limit[carry] && low[LOW_W-1:0] == '0);
+    if (above[carry]) begin
+      sum.value = ACC_MAX;
+    end else if (sum.clamped) begin
+      sum.value = ACC_MIN;
+    end else begin
+      sum.value = {high[carry][ACC_W-LOW_W-1:0], low[LOW_W-1:0]};
+    end
+    return sum;
+  endfunction
+
   always_comb begin
     update_sat = '0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
-          logic signed [UPDATE_W-1:0] sum_re;
-          logic signed [UPDATE_W-1:0] sum_im;
-          logic high_re, low_re, high_im, low_im;
-          sum_re = UPDATE_W'(acc_q[p][q][t].re) + UPDATE_W'(inc_i[p][q][t].re);
-          sum_im = UPDATE_W'(acc_q[p][q][t].im) + UPDATE_W'(inc_i[p][q][t].im);
-          high_re = sum_re > UPDATE_W'(ACC_MAX);
-          low_re = sum_re < UPDATE_W'(ACC_MIN);
-          high_im = sum_im > UPDATE_W'(ACC_MAX);
-          low_im = sum_im < UPDATE_W'(ACC_MIN);
-          updated[p][q][t].re = high_re ? ACC_MAX : low_re ? ACC_MIN : sum_re[ACC_W-1:0];
-          updated[p][q][t].im = high_im ? ACC_MAX : low_im ? ACC_MIN : sum_im[ACC_W-1:0];
-          update_sat[p][q] = update_sat[p][q] | high_re | low_re | high_im | low_im;
+          sum_t sum_re;
+          sum_t sum_im;
+          sum_re = saturated_sum(acc_q[p][q][t].re, inc_i[p][q][t].re);
+          sum_im = saturated_sum(acc_q[p][q][t].im, inc_i[p][q][t].im);
+          updated[p][q][t].re = sum_re.value;
+          updated[p][q][t].im = sum_im.value;
+          update_sat[p][q] = update_sat[p][q] | sum_re.clamped | sum_im.clamped;
         end
       end
     end

@@ -30,16 +30,19 @@ module wsc_grad_increment
 );
 
   typedef shifted_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] shifted_set_t;
+  typedef net_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] net_set_t;
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_set_t;
 
   logic [MU_SHIFT_W-1:0] mu;
   logic [SHIFT_W-1:0] shift;
 
+  acc_set_t leak_d, leak_q;
+
   logic shift_valid_q;
   logic [EPOCH_W-1:0] shift_epoch_q;
-  shifted_set_t shifted_d, shifted_q;
-  acc_set_t leak_d, leak_q;
+  shifted_set_t shifted;
+  net_set_t net_d, net_q;
 
   logic grad_counts;
   logic dpc_counts;
@@ -47,11 +50,8 @@ module wsc_grad_increment
   inc_set_t inc_d, inc_q;
 
   // ===========================================================================
-  // Gain shift and leakage, a clock ahead of the increment
+  // Leakage, from the accumulators of the clock that sums the products
   // ===========================================================================
-
-  assign mu = grad_dd_i ? mu_dd_i : mu_cma_i;
-  assign shift = (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 : SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
 
   // a / 2^l truncated toward zero
   function automatic logic signed [ACC_W-1:0] leak_of(logic signed [ACC_W-1:0] value,
@@ -69,10 +69,33 @@ module wsc_grad_increment
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
-          shifted_d[p][q][t].re = sat_shifted(SHIFTED_W'(grad_i[p][q][t].re) <<< shift);
-          shifted_d[p][q][t].im = sat_shifted(SHIFTED_W'(grad_i[p][q][t].im) <<< shift);
           leak_d[p][q][t].re = leak_of(acc_i[p][q][t].re, leak_i);
           leak_d[p][q][t].im = leak_of(acc_i[p][q][t].im, leak_i);
+        end
+      end
+    end
+  end
+
+  // Taken in every clock, so that it is ready beside the gradient sum
+  always_ff @(posedge clk_i) begin
+    leak_q <= leak_d;
+  end
+
+  // ===========================================================================
+  // Gain shift less the leakage, a clock ahead of the increment
+  // ===========================================================================
+
+  assign mu = grad_dd_i ? mu_dd_i : mu_cma_i;
+  assign shift = (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 : SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          shifted[p][q][t].re = sat_shifted(SHIFTED_W'(grad_i[p][q][t].re) <<< shift);
+          shifted[p][q][t].im = sat_shifted(SHIFTED_W'(grad_i[p][q][t].im) <<< shift);
+          net_d[p][q][t].re = NET_W'(shifted[p][q][t].re) - NET_W'(leak_q[p][q][t].re);
+          net_d[p][q][t].im = NET_W'(shifted[p][q][t].im) - NET_W'(leak_q[p][q][t].im);
         end
       end
     end
@@ -89,8 +112,7 @@ module wsc_grad_increment
   always_ff @(posedge clk_i) begin
     if (grad_valid_i) begin
       shift_epoch_q <= grad_epoch_i;
-      shifted_q     <= shifted_d;
-      leak_q        <= leak_d;
+      net_q        <= net_d;
     end
   end
 
@@ -108,16 +130,16 @@ module wsc_grad_increment
         for (int t = 0; t < T; t++) begin
           logic signed [INC_SUM_W-1:0] sum_re;
           logic signed [INC_SUM_W-1:0] sum_im;
-          sum_re = '0;
-          sum_im = '0;
-          if (grad_counts) begin
-            sum_re = INC_SUM_W'(shifted_q[p][q][t].re) - INC_SUM_W'(leak_q[p][q][t].re);
-            sum_im = INC_SUM_W'(shifted_q[p][q][t].im) - INC_SUM_W'(leak_q[p][q][t].im);
-          end
-          if (dpc_counts) begin
-            sum_re = sum_re + INC_SUM_W'(dpc_term_i[p][q][t].re);
-            sum_im = sum_im + INC_SUM_W'(dpc_term_i[p][q][t].im);
-          end
+          logic signed [INC_SUM_W-1:0] grad_re;
+          logic signed [INC_SUM_W-1:0] grad_im;
+          logic signed [INC_SUM_W-1:0] dpc_re;
+          logic signed [INC_SUM_W-1:0] dpc_im;
+          grad_re = grad_counts ? INC_SUM_W'(net_q[p][q][t].re) : '0;
+          grad_im = grad_counts ? INC_SUM_W'(net_q[p][q][t].im) : '0;
+          dpc_re  = dpc_counts ? INC_SUM_W'(dpc_term_i[p][q][t].re) : '0;
+          dpc_im  = dpc_counts ? INC_SUM_W'(dpc_term_i[p][q][t].im) : '0;
+          sum_re  = grad_re + dpc_re;
+          sum_im  = grad_im + dpc_im;
           inc_d[p][q][t].re = sat_increment(sum_re);
           inc_d[p][q][t].im = sat_increment(sum_im);
         end
@@ -147,18 +169,18 @@ module wsc_grad_increment
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(g_shift_fits, SHIFTED_W >= GRAD_W + GRAD_SHIFT_BASE)
-  `WSC_ASSERT_STATIC(g_sum_fits, INC_SUM_W >= GS_W + 2 && GS_W > ACC_W)
+  `WSC_ASSERT_STATIC(g_sum_fits, INC_SUM_W > NET_W && NET_W > GS_W && GS_W > ACC_W)
 
   // No wrap at the gain shift, the leakage and the increment
   for (genvar p = 0; p < NUM_POL; p++) begin : g_row_check
     for (genvar q = 0; q < NUM_POL; q++) begin : g_col_check
       for (genvar t = 0; t < T; t++) begin : g_tap_check
         `WSC_ASSERT(a_shift_no_wrap,
-                    grad_valid_i |-> (shifted_d[p][q][t].re != GS_WRAP &&
-                                      shifted_d[p][q][t].im != GS_WRAP), clk_i, rst_ni)
+                    grad_valid_i |-> (shifted[p][q][t].re != GS_WRAP &&
+                                      shifted[p][q][t].im != GS_WRAP), clk_i, rst_ni)
         `WSC_ASSERT(a_leak_no_wrap,
-                    grad_valid_i |-> (leak_d[p][q][t].re != ACC_WRAP &&
-                                      leak_d[p][q][t].im != ACC_WRAP), clk_i, rst_ni)
+                    leak_d[p][q][t].re != ACC_WRAP && leak_d[p][q][t].im != ACC_WRAP, clk_i,
+                    rst_ni)
         `WSC_ASSERT(a_inc_no_wrap,
                     inc_valid_d |-> (inc_d[p][q][t].re != INC_WRAP &&
                                      inc_d[p][q][t].im != INC_WRAP), clk_i, rst_ni)
