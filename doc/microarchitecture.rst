@@ -372,9 +372,11 @@ even one that leaves the values unchanged, and the registered set always
 matches the bank.
 
 **Stable range.** The gains that keep each loop stable were measured with
-the double-precision model of the same block update and loop delay
-(``make gain-sweep``, 16-QAM at 17 dB, 30 to 40 seeded channels per gain),
-and are given in the following table. The RTL has not been swept.
+the double-precision model of the same block update (``make gain-sweep``,
+16-QAM at 17 dB, 30 to 40 seeded channels per gain), and are given in the
+following table. The DPC and MDDA ranges were measured with the loop
+delays and the DPC gain scale of this section, and the CMA ranges with
+the earlier loop delay of 12 clocks. The RTL has not been swept.
 
 ==============  ==========================  ==================
 Loop            Stable gain shift           Reset default
@@ -382,7 +384,7 @@ Loop            Stable gain shift           Reset default
 plain CMA       9 to 12 (QPSK 8 to 12)      MU_CMA 10
 CMA-QAM         9 to 12                     MU_CMA 10
 DPC             5 to 12                     MU_DPC 6
-MDDA            7 to 12                     MU_DD 8
+MDDA            8 to 12                     MU_DD 8
 ==============  ==========================  ==================
 
 A committed CMA gain shift MU_CMA below 9 raises STATUS.GAIN_RANGE. The
