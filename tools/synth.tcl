@@ -61,7 +61,7 @@ puts "=== REPORT slack"
 report_worst_slack -digits 1
 report_tns -digits 1
 puts "=== REPORT paths"
-report_checks -path_count 20 -format end
+report_checks -path_count 5000 -format end
 puts "=== REPORT worst"
 report_checks -digits 1
 puts "=== REPORT estimate"

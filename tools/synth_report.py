@@ -50,6 +50,18 @@ def main():
     if not slack or not worst:
         sys.exit("synthesis log: no worst slack or path")
 
+    # Worst endpoint of each unit among the listed endpoints of the report
+    unit_slack = {}
+    listed = 0
+    for endpoint, value in re.findall(r"^Endpoint (\S+), slack (-?[\d.]+)",
+                                      section(text, "paths"), re.M):
+        listed += 1
+        unit = endpoint.split("/", 1)[0] if "/" in endpoint else "top level"
+        unit_slack.setdefault(unit, float(value))
+    if listed == 0:
+        sys.exit("synthesis log: no endpoints in the path report")
+    last = float(value)
+
     counts = {}
     for name, count in re.findall(r"^=== (\w+) ===\n(?:.*\n){0,6}?\s+(\d+)\s+[\d.]+ cells$",
                                   section(text, "cells"), re.M):
@@ -66,9 +78,12 @@ def main():
     print(f"timing report: worst slack {float(slack.group(1)):.1f} ps")
     print(f"  from {worst.group(3)}")
     print(f"  to   {worst.group(1)}")
-    print("cells per unit:")
+    print(f"cells and worst slack per unit (report over the {listed} worst endpoints):")
     for unit in UNITS:
-        print(f"  {unit:<18} {counts[unit]:>9}")
+        instance = "u_" + unit[len("wsc_"):]
+        worst_unit = unit_slack.get(instance)
+        slack_text = f"{worst_unit:.1f}" if worst_unit is not None else f"above {last:.1f}"
+        print(f"  {unit:<18} {counts[unit]:>9}   {slack_text}")
     rest = int(cells) - sum(counts[unit] for unit in UNITS)
     print(f"  {'top level':<18} {rest:>9}")
 
