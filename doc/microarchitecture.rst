@@ -339,6 +339,10 @@ gradient, ERR_DD       9               13             16
 DPC                    9               12             15
 =====================  ==============  =============  ============
 
+Every path stays within the requirement of 16 clocks. The DPC path takes
+three clocks more than the budget of 12 in the slice architecture, because
+its product of two signals and its rounding by MU_DPC each take a stage.
+
 The gradient term passes these registers, with ``c`` the clock that
 holds the errors.
 
