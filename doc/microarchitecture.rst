@@ -295,12 +295,11 @@ with ``R`` as in section 4 for the same block. Its term is
 where ``m`` is MU_CMA for a block of the blind source and MU_DD for a block
 of the DD source, taken as 12 when it is larger, ``A3`` is the accumulator
 held three clocks before the update, and ``leak(a)`` is ``a / 2^l``
-truncated toward zero, or zero when ``l = 0``. The leakage ``l`` is the
-active value held three clocks before the update, in the clock that
-computes the leakage, and ``m`` the one held two clocks before, in the
-clock that computes the shift. The leakage is taken a clock ahead of the
-shift so that the clocks of the shift, of the increment and of the write
-each hold a single carry chain. With an update in each clock, the leakage
+truncated toward zero, or zero when ``l = 0``. The shift ``m`` and the
+leakage ``l`` are the active values held three clocks before the update,
+in the clock that computes the leakage. The leakage is taken a clock ahead
+of the shift so that the clocks of the shift, of the increment and of the
+write each hold a single carry chain. With an update in each clock, the leakage
 of one update is thus taken from the value before the three updates that
 precede it.
 
