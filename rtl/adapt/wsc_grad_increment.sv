@@ -34,7 +34,7 @@ module wsc_grad_increment
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_set_t;
 
-  logic [MU_SHIFT_W-1:0] mu;
+  logic [SHIFT_W-1:0] shift_cma_q, shift_dd_q;
   logic [SHIFT_W-1:0] shift;
 
   acc_set_t leak_d, leak_q;
@@ -85,8 +85,22 @@ module wsc_grad_increment
   // Gain shift less the leakage, a clock ahead of the increment
   // ===========================================================================
 
-  assign mu = grad_dd_i ? mu_dd_i : mu_cma_i;
-  assign shift = (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 : SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
+  function automatic logic [SHIFT_W-1:0] shift_of(logic [MU_SHIFT_W-1:0] mu);
+    return (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 : SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
+  endfunction
+
+  // Shifts of both sources, taken with the leakage a clock ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_cma_q <= '0;
+      shift_dd_q  <= '0;
+    end else begin
+      shift_cma_q <= shift_of(mu_cma_i);
+      shift_dd_q  <= shift_of(mu_dd_i);
+    end
+  end
+
+  assign shift = grad_dd_i ? shift_dd_q : shift_cma_q;
 
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
