@@ -33,7 +33,7 @@ module wsc_grad_rotate
   logic [TAP_W-1:0] select_tap_q;
   logic operand_valid_q;
   logic [TAP_W-1:0] operand_tap_q;
-  column_t operand_q;
+  column_t operand_d, operand_q;
   logic prod_valid_q;
   logic [TAP_W-1:0] prod_tap_q;
   rot_prod_t [NUM_POL-1:0][NUM_POL-1:0] prod_q;
@@ -103,13 +103,23 @@ module wsc_grad_rotate
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (select_run_q) begin
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          operand_q[p][q] <= acc_i[p][q][select_tap_q];
+  // Taps past T - 1 are never selected, so they read as zero
+  always_comb begin
+    operand_d = '0;
+    for (int t = 0; t < T; t++) begin
+      if (select_tap_q == TAP_W'(t)) begin
+        for (int p = 0; p < NUM_POL; p++) begin
+          for (int q = 0; q < NUM_POL; q++) begin
+            operand_d[p][q] = acc_i[p][q][t];
+          end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_run_q) begin
+      operand_q <= operand_d;
     end
   end
 
