@@ -27,7 +27,7 @@ module wsc_grad_rotate
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0] column_t;
 
   logic signed [ROT_PHASOR_W-1:0] rom_cos, rom_sin;
-  rot_phasor_t [NUM_POL-1:0][NUM_POL-1:0] phasor_q;
+  rot_phasor_t phasor_q;
 
   logic select_run_q;
   logic [TAP_W-1:0] select_tap_q;
@@ -52,15 +52,9 @@ module wsc_grad_rotate
       .sin_o  (rom_sin)
   );
 
-  // One copy per accumulator keeps the load on each phasor bit low enough
-  // for the multiply stage
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          phasor_q[p][q] <= '{cos: rom_cos, sin: rom_sin};
-        end
-      end
+      phasor_q <= '{cos: rom_cos, sin: rom_sin};
     end
   end
 
@@ -127,10 +121,10 @@ module wsc_grad_rotate
     if (operand_valid_q) begin
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
-          prod_q[p][q].re_cos <= operand_q[p][q].re * phasor_q[p][q].cos;
-          prod_q[p][q].im_sin <= operand_q[p][q].im * phasor_q[p][q].sin;
-          prod_q[p][q].re_sin <= operand_q[p][q].re * phasor_q[p][q].sin;
-          prod_q[p][q].im_cos <= operand_q[p][q].im * phasor_q[p][q].cos;
+          prod_q[p][q].re_cos <= operand_q[p][q].re * phasor_q.cos;
+          prod_q[p][q].im_sin <= operand_q[p][q].im * phasor_q.sin;
+          prod_q[p][q].re_sin <= operand_q[p][q].re * phasor_q.sin;
+          prod_q[p][q].im_cos <= operand_q[p][q].im * phasor_q.cos;
         end
       end
     end
