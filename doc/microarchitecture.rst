@@ -760,6 +760,13 @@ Top level                     201             3,006
 Total                     623,731         2,175,596
 =================  ==============  ================
 
+The slice was synthesized with the decision-directed and DPC inputs of the
+gradient engine held at zero at the top level, which leaves the DPC term
+and the DD window out of the figures of the gradient engine. The gradient
+engine synthesized alone with every input live, by the same script with
+``wsc_gradient`` as the top, has 269,980 cells at ``S = 4``, ``T = 7``
+and 454,973 cells at ``S = 16``, ``T = 11``, and these are its budget.
+
 The layout build holds 66,731 registers in 83,212 um2 of cells and the
 product build 211,157 registers in 288,515 um2. Both totals are about
 twice the estimates of the slice architecture (300,000 and 1.2 million
@@ -796,6 +803,13 @@ the layout build runs from the blind error unit into the gradient
 products and meets the clock. The accumulator update, whose path missed
 the clock before the gain shift and the leakage left its clock, has its
 worst endpoint at -44 ps in the layout build and -141 ps in the product
-build. The phase selection of the carrier recovery (section 6.2) has its
+build. Alone, the gradient engine meets the estimate
+with 5 ps to spare at ``S = 4`` and misses it by 58 ps at ``S = 16``, on a
+path from the phase-difference input, whose constraint of 400 ps before
+the edge stands for the register of the blind error unit, into the DPC
+products. Its latest path between its own registers at ``S = 16`` misses
+by 42 ps, from the source register through the error selection into the
+gradient products, where the select drives every error bit. The phase
+selection of the carrier recovery (section 6.2) has its
 worst endpoint at -49 ps in the layout build and -186 ps in the product
 build.
