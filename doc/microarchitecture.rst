@@ -297,11 +297,11 @@ of the DD source, taken as 12 when it is larger, ``A3`` is the accumulator
 held three clocks before the update, and ``leak(a)`` is ``a / 2^l``
 truncated toward zero, or zero when ``l = 0``. The shift ``m`` and the
 leakage ``l`` are the active values held three clocks before the update,
-in the clock that computes the leakage. The leakage is taken a clock ahead
-of the shift so that the clocks of the shift, of the increment and of the
-write each hold a single carry chain. With an update in each clock, the leakage
-of one update is thus taken from the value before the three updates that
-precede it.
+in the clock that computes the leakage. The leakage is taken a clock
+ahead of the shift so that the clocks of the shift, of the increment and
+of the write each hold a single carry chain. With an update in each clock,
+the leakage of one update is thus taken from the value before the three
+updates that precede it.
 
 **DPC term.** While ``dpc_en`` is high the blind error unit's phase
 difference ``dphi`` of a block (``dpc_phase``, the sum of the four pair
