@@ -272,6 +272,9 @@ module wsc_gradient
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(g_symbols_pow2, S >= NUM_SELECTED && S <= 16 && (1 << SLOT_W) == S)
+  `WSC_ASSERT_STATIC(g_update_clocks, BLIND_LAT + GRAD_STAGES == UPDATE_CLK_CMA &&
+                     DD_LAT + GRAD_STAGES == UPDATE_CLK_DD && DPC_LAT + DPC_STAGES == UPDATE_CLK_DPC)
+  `WSC_ASSERT_STATIC(g_loop_limit, LOOP_LAT_CMA <= 16 && LOOP_LAT_DD <= 16 && LOOP_LAT_DPC <= 16)
 
   `WSC_ASSERT_KNOWN(a_sel_slot_known, sel_slot_o, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_source_known, source_dd, clk_i, rst_ni)
