@@ -15,9 +15,9 @@ module wsc_bps_argmin
     output logic [BPS_PHASE_W-1:0] index_o
 );
 
-  // Five levels of pairwise comparison, registered after the third
+  // Five levels of pairwise comparison, registered after the second
   localparam int unsigned LEVELS = BPS_PHASE_W;
-  localparam int unsigned CUT = 3;
+  localparam int unsigned CUT = 2;
   localparam int unsigned CUT_N = BPS_PHASES >> CUT;
 
   logic [VALUE_W-1:0] cut_value_d[CUT_N], cut_value_q[CUT_N];
