@@ -490,7 +490,7 @@ first of those clocks with no valid block. ``HALF`` is the value held when
 the group's block is in the butterfly output register. The estimate
 ``i_g`` is the test phase with the smallest window sum, the lowest ``i`` on
 a tie. The selection is a tree of five levels of pairwise
-comparison, registered after the third, in which the lower index wins a
+comparison, registered after the second, in which the lower index wins a
 tie, and it takes two clocks.
 
 6.3 Unwrapping and rotation
