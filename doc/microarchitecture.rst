@@ -744,20 +744,20 @@ The cell budget of each unit is its cell count from synthesis at the ASAP7
 slow corner with a clock of 1667 ps, with the units kept apart. The
 figures of the following table were measured by ``make synth-layout``
 (``S = 4``, ``T = 7``) and ``make synth`` (``S = 16``, ``T = 11``) on the
-RTL of commit f0bb14c, and the summary of each build lists them again.
+RTL of commit 8d921b6, and the summary of each build lists them again.
 
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
 =================  ==============  ================
-Control unit               10,434            13,197
-Ingress                    47,576           195,788
-Butterfly                 107,863           678,547
-Blind error unit           28,219            28,683
-Gradient engine           190,270           324,392
-Carrier recovery          219,163           850,674
-Demapper                   20,005            81,309
-Top level                     201             3,006
-Total                     623,731         2,175,596
+Control unit               10,550            13,207
+Ingress                    46,601           198,781
+Butterfly                 108,361           682,301
+Blind error unit           28,201            28,894
+Gradient engine           192,766           320,110
+Carrier recovery          218,181           848,825
+Demapper                   19,921            81,462
+Top level                     259             1,586
+Total                     624,840         2,175,166
 =================  ==============  ================
 
 The slice was synthesized with the decision-directed and DPC inputs of the
@@ -767,18 +767,18 @@ engine synthesized alone with every input live, by the same script with
 ``wsc_gradient`` as the top, has 269,980 cells at ``S = 4``, ``T = 7``
 and 454,973 cells at ``S = 16``, ``T = 11``, and these are its budget.
 
-The layout build holds 66,731 registers in 83,212 um2 of cells and the
-product build 211,157 registers in 288,515 um2. Both totals are about
+The layout build holds 66,727 registers in 83,369 um2 of cells and the
+product build 211,513 registers in 288,981 um2. Both totals are about
 twice the estimates of the slice architecture (300,000 and 1.2 million
 cells). A unit that grows by more than a tenth past its figure updates
 this section with the new measurement and its reason.
 
 The synthesis gives two timing figures. Its estimate of the layout, with
-wires, clock tree and port buffers, meets the clock with 19 ps to spare
-in the layout build and misses it by 77 ps in the product build, where the
+wires, clock tree and port buffers, meets the clock with 42 ps to spare
+in the layout build and misses it by 70 ps in the product build, where the
 latest path is the scale multiply of the demapper. Its timing report,
-which takes longer wires and less repair, gives a worst slack of -249 ps
-in the layout build (data rotation of the carrier recovery) and -451 ps in
+which takes longer wires and less repair, gives a worst slack of -273 ps
+in the layout build (data rotation of the carrier recovery) and -452 ps in
 the product build (tables of the ingress oscillator). The worst endpoint
 of each unit in that report is given in the following table, in
 picoseconds. An entry in parentheses is the bound below which the unit
@@ -787,29 +787,26 @@ has no endpoint among the 5,000 worst.
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
 =================  ==============  ================
-Control unit               (67.8)          (-102.8)
-Ingress                    -168.4            -450.8
-Butterfly                  -228.0            -242.6
-Blind error unit            -89.8            -195.0
-Gradient engine            -130.6            -212.0
-Carrier recovery           -249.2            -259.4
-Demapper                   -157.3            -188.7
+Control unit                 44.8           (-88.7)
+Ingress                    -196.3            -451.8
+Butterfly                  -121.9            -201.7
+Blind error unit            -60.7            -195.9
+Gradient engine            -120.2            -199.1
+Carrier recovery           -272.6            -297.1
+Demapper                    -99.1            -151.5
 =================  ==============  ================
 
 In the gradient engine the worst endpoints of the timing report are the
-registers of the gradient products (layout build) and of the sum over the
-four selected symbols (product build). The latest path of the estimate in
-the layout build runs from the blind error unit into the gradient
-products and meets the clock. The accumulator update, whose path missed
-the clock before the gain shift and the leakage left its clock, has its
-worst endpoint at -44 ps in the layout build and -141 ps in the product
-build. Alone, the gradient engine meets the estimate
-with 5 ps to spare at ``S = 4`` and misses it by 58 ps at ``S = 16``, on a
-path from the phase-difference input, whose constraint of 400 ps before
-the edge stands for the register of the blind error unit, into the DPC
-products. Its latest path between its own registers at ``S = 16`` misses
-by 42 ps, from the source register through the error selection into the
-gradient products, where the select drives every error bit. The phase
-selection of the carrier recovery (section 6.2) has its
-worst endpoint at -49 ps in the layout build and -186 ps in the product
-build.
+registers of the leakage-corrected gradient, behind the gain shift, whose
+shift amount drives every bit of every shifter. The accumulator update,
+whose path missed the clock before the gain shift and the leakage left its
+clock, has its worst endpoint at -11 ps in the layout build and -134 ps in
+the product build. Alone, the gradient engine meets the estimate with 5 ps
+to spare at ``S = 4`` and misses it by 58 ps at ``S = 16``, on a path from
+the phase-difference input, whose constraint of 400 ps before the edge
+stands for the register of the blind error unit, into the DPC products.
+Its latest path between its own registers at ``S = 16`` misses by 42 ps,
+from the source register through the error selection into the gradient
+products, where the select drives every error bit. The phase selection of
+the carrier recovery (section 6.2) has its worst endpoint at -32 ps in the
+layout build and -99 ps in the product build.
