@@ -13,13 +13,10 @@ module wsc_grad_accum
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic                                           clear_i,
-    input  logic     [ MU_SHIFT_W-1:0]                     mu_i,
-    input  logic     [     LEAK_W-1:0]                     leak_i,
     input  logic                                           adapt_i,
     input  logic                                           freeze_i,
-    input  logic                                           grad_valid_i,
-    input  logic     [    EPOCH_W-1:0]                     grad_epoch_i,
-    input  grad_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad_i,
+    input  logic                                           inc_valid_i,
+    input  inc_t     [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_i,
     input  logic                                           op_load_i,
     input  coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_i,
     input  logic                                           op_reinit_i,
@@ -28,6 +25,9 @@ module wsc_grad_accum
     output coef_op_e                                       op_ack_o,
     output logic                                           op_cancel_o,
     output logic                                           acc_sat_o,
+    output acc_t     [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_o,
+    output logic     [    EPOCH_W-1:0]                     epoch_o,
+    output logic     [    EPOCH_W-1:0]                     epoch_next_o,
     output coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
     output logic     [    EPOCH_W-1:0]                     coef_epoch_o,
     output logic                                           coef_load_o
@@ -35,7 +35,6 @@ module wsc_grad_accum
 
   localparam int unsigned TAP_W = $clog2(T);
   localparam int unsigned CENTRE = (T - 1) / 2;
-  localparam int unsigned SHIFT_W = $clog2(GRAD_SHIFT_BASE + 1);
 
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
@@ -71,8 +70,7 @@ module wsc_grad_accum
 
   coef_op_e op_apply;
   logic update_en;
-  logic update_sat;
-  logic [SHIFT_W-1:0] grad_shift;
+  logic [NUM_POL-1:0][NUM_POL-1:0] update_sat;
 
   logic rotate_busy;
   logic rotate_write;
@@ -84,7 +82,7 @@ module wsc_grad_accum
   coef_set_t coef_q;
   logic [EPOCH_W-1:0] coef_epoch_q;
   logic coef_load_q;
-  logic acc_sat_q;
+  logic [NUM_POL-1:0][NUM_POL-1:0] acc_sat_q;
 
   // ===========================================================================
   // Operation arbitration
@@ -131,48 +129,68 @@ module wsc_grad_accum
   );
 
   // ===========================================================================
-  // Update: acc - leak(acc) + Gr * 2^(12 - m)
+  // Update: acc + inc, with the increment formed a clock earlier
   // ===========================================================================
 
-  assign grad_shift = (mu_i >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 :
-      SHIFT_W'(GRAD_SHIFT_BASE - int'(mu_i));
+  // The low part of the sum selects one of two upper parts computed for
+  // either carry, and each upper part gives its own clamp flags, so that the
+  // carry of the low part is the last input of the saturation.
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = UPDATE_W - LOW_W;
+  localparam logic signed [HIGH_W-1:0] HIGH_LIMIT = HIGH_W'(1 << (ACC_W - 1 - LOW_W));
 
-  function automatic logic signed [UPDATE_W-1:0] update_sum(
-      logic signed [ACC_W-1:0] acc, logic signed [GRAD_W-1:0] grad, logic [SHIFT_W-1:0] shift,
-      logic [LEAK_W-1:0] leak_shift);
-    logic signed [ACC_W-1:0] floor_part;
-    logic [ACC_W-1:0] mask;
-    logic toward_zero;
-    logic signed [ACC_W-1:0] leak;
-    floor_part = acc >>> leak_shift;
-    mask = ~({ACC_W{1'b1}} << leak_shift);
-    toward_zero = acc[ACC_W-1] && ((acc & mask) != '0);
-    leak = (leak_shift == '0) ? '0 : floor_part + ACC_W'(toward_zero);
-    return UPDATE_W'(acc) - UPDATE_W'(leak) + (UPDATE_W'(grad) <<< shift);
+  typedef struct packed {
+    logic signed [ACC_W-1:0] value;
+    logic                    clamped;
+  } sum_t;
+
+  function automatic sum_t saturated_sum(logic signed [ACC_W-1:0] acc, logic signed [INC_W-1:0] inc);
+    logic [LOW_W:0] low;
+    logic signed [HIGH_W-1:0] high[2];
+    logic [1:0] above;
+    logic [1:0] below;
+    logic [1:0] at_limit;
+    logic carry;
+    sum_t sum;
+    low = {1'b0, acc[LOW_W-1:0]} + {1'b0, inc[LOW_W-1:0]};
+    carry = low[LOW_W];
+    for (int c = 0; c < 2; c++) begin
+      high[c] = HIGH_W'($signed(acc[ACC_W-1:LOW_W])) + HIGH_W'($signed(inc[INC_W-1:LOW_W])) +
+          HIGH_W'(c);
+      above[c] = high[c] >= HIGH_LIMIT;
+      below[c] = high[c] < -HIGH_LIMIT;
+      at_limit[c] = high[c] == -HIGH_LIMIT;
+    end
+    sum.clamped = above[carry] || below[carry] || (at_limit[carry] && low[LOW_W-1:0] == '0);
+    if (above[carry]) begin
+      sum.value = ACC_MAX;
+    end else if (sum.clamped) begin
+      sum.value = ACC_MIN;
+    end else begin
+      sum.value = {high[carry][ACC_W-LOW_W-1:0], low[LOW_W-1:0]};
+    end
+    return sum;
   endfunction
 
   always_comb begin
-    update_sat = 1'b0;
+    update_sat = '0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
-          logic signed [UPDATE_W-1:0] sum_re;
-          logic signed [UPDATE_W-1:0] sum_im;
-          sum_re = update_sum(acc_q[p][q][t].re, grad_i[p][q][t].re, grad_shift, leak_i);
-          sum_im = update_sum(acc_q[p][q][t].im, grad_i[p][q][t].im, grad_shift, leak_i);
-          updated[p][q][t].re = sat_update(sum_re);
-          updated[p][q][t].im = sat_update(sum_im);
-          if (sum_re != UPDATE_W'(updated[p][q][t].re) || sum_im != UPDATE_W'(updated[p][q][t].im))
-          begin
-            update_sat = 1'b1;
-          end
+          sum_t sum_re;
+          sum_t sum_im;
+          sum_re = saturated_sum(acc_q[p][q][t].re, inc_i[p][q][t].re);
+          sum_im = saturated_sum(acc_q[p][q][t].im, inc_i[p][q][t].im);
+          updated[p][q][t].re = sum_re.value;
+          updated[p][q][t].im = sum_im.value;
+          update_sat[p][q] = update_sat[p][q] | sum_re.clamped | sum_im.clamped;
         end
       end
     end
   end
 
-  assign update_en = grad_valid_i && (grad_epoch_i == epoch_q) && (op_apply == OP_NONE) &&
-      !rotate_busy && adapt_i && !freeze_i && !clear_i;
+  assign update_en = inc_valid_i && (op_apply == OP_NONE) && !rotate_busy && adapt_i && !freeze_i &&
+      !clear_i;
 
   // ===========================================================================
   // Accumulators and epoch
@@ -218,6 +236,11 @@ module wsc_grad_accum
 
   assign epoch_d = (op_apply != OP_NONE) ? epoch_q + 1'b1 : epoch_q;
 
+  // Terms are checked against the epoch of the clock that writes them
+  assign epoch_next_o = epoch_d;
+  assign epoch_o = epoch_q;
+  assign acc_o = acc_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q   <= ACC_IDENTITY;
@@ -247,17 +270,17 @@ module wsc_grad_accum
       coef_q       <= COEF_IDENTITY;
       coef_epoch_q <= '0;
       coef_load_q  <= 1'b0;
-      acc_sat_q    <= 1'b0;
+      acc_sat_q    <= '0;
     end else if (clear_i) begin
       change_q     <= 1'b0;
       coef_q       <= COEF_IDENTITY;
       coef_epoch_q <= '0;
       coef_load_q  <= 1'b0;
-      acc_sat_q    <= 1'b0;
+      acc_sat_q    <= '0;
     end else begin
       change_q    <= change_d;
       coef_load_q <= coef_take;
-      acc_sat_q   <= update_en && update_sat;
+      acc_sat_q   <= update_en ? update_sat : '0;
       if (coef_take) begin
         coef_q       <= coef_of(acc_q);
         coef_epoch_q <= epoch_q;
@@ -268,7 +291,9 @@ module wsc_grad_accum
   assign coef_o       = coef_q;
   assign coef_epoch_o = coef_epoch_q;
   assign coef_load_o  = coef_load_q;
-  assign acc_sat_o    = acc_sat_q;
+  // The event is kept per accumulator and joined after the register, to
+  // keep the wide OR out of the clock of the update
+  assign acc_sat_o    = |acc_sat_q;
 
   // ===========================================================================
   // Assertions
@@ -285,9 +310,6 @@ module wsc_grad_accum
               rst_ni)
   `WSC_ASSERT(a_epoch_on_op, !$past(clear_i) |-> (epoch_q == EPOCH_W'($past(epoch_q) + ($past
                              (op_ack_o) != OP_NONE))), clk_i, rst_ni)
-  `WSC_ASSERT(a_mu_legal,
-              adapt_i |-> (mu_i >= MU_SHIFT_W'(MU_SHIFT_MIN) && mu_i <= MU_SHIFT_W'(MU_SHIFT_MAX)),
-              clk_i, rst_ni)
   `WSC_ASSERT(a_coef_load_after_change, coef_load_o |-> $past(change_q), clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_op_ack_known, op_ack_o, clk_i, rst_ni)
 
