@@ -74,8 +74,8 @@ Products of complex values are exact. A complex ``a`` times ``b`` is
 
 The oscillator phase ``PA`` is a 24-bit binary angle. A block that enters
 at clock ``c`` uses ``PA``, the gain ``G_p`` of each polarization and the
-active frequency word ``FW`` as held at clock ``c+1``. After that clock,
-``PA`` advances by ``2S*FW`` modulo 2^24. Sample ``n`` of the block has the
+frequency word ``FW`` in use (section 12.4) as held at clock ``c+1``. After
+that clock, ``PA`` advances by ``2S*FW`` modulo 2^24. Sample ``n`` of the block has the
 phase ``theta_n = (PA + n*FW) mod 2^24`` and the phasor index
 ``i_n = rnd(theta_n, 14) mod 1024``. The phasor tables hold
 ``cos_tab[i] = round(2047*cos(2*pi*i/1024))`` and
@@ -529,6 +529,10 @@ Signal                 From             To               Contents
                                         estimator
 ``freq_word``          frequency        ingress,         oscillator frequency word in use, saturation
                        estimator        control
+``freq_fine``          control          frequency        carrier recovery locked, fine tracking
+                                        estimator
+``freq_hold``          control          frequency        hold the loop (fast loss or LOS)
+                                        estimator
 ``zp_*``               pilot            demapper         corrected Z block, tag, pilot flags
 ``pilot_status``       pilot            control          lock, swap, quadrants, position, frame number
                                                          (``pilot_status_t``)
@@ -603,12 +607,309 @@ Section owned by the false-lock search.
 11 Decision-directed error
 ==========================
 
-Section owned by the decision-directed error unit.
+11.1 Error
+----------
+
+The decision-directed error unit gives the MDDA error of "Electronic
+Polarization Control Algorithms for Coherent Optical Transmission", section
+III.B (eq. 31 and 32), moved into the frame of the butterfly output. The
+reference forms ``c - X*exp(-j*phi)`` behind the carrier recovery. Here the
+error is that value multiplied by ``exp(j*phi)``, so the gradient engine can
+correlate it with ``R`` exactly as it does the blind error:
+
+``e_p = c_p*exp(j*phi_s) - X_p``.
+
+The phase ``phi_s`` is the short estimate of section 6.4, and ``c_p`` is the
+tentative decision of the same symbol at that test phase. Both come from the
+carrier recovery, so the long estimate and its look-ahead stay out of the
+adaptation loop.
+
+For each of the four selected symbols ``X`` of polarization ``p`` of a valid
+block (the slots ``k_i`` of section 5.1 that the block uses in the butterfly
+output register), with the short estimate ``i_s`` of the block and the level
+indices ``n_re`` and ``n_im`` of that symbol at test phase ``i_s``, the error is
+
+* ``e.re = sat(cr - X.re, 12)``,
+* ``e.im = sat(ci - X.im, 12)``,
+
+with
+
+* ``cr = DC_f[n_re][i_s] - DS_f[n_im][i_s]``,
+* ``ci = DS_f[n_re][i_s] + DC_f[n_im][i_s]``.
+
+The format ``f`` is the one in the block's tag. The constant tables are
+
+* ``DC_f[n][i] = round(128*(2n - m_f + 1)*cos(phi_i)/sqrt(E_f))``,
+* ``DS_f[n][i] = round(128*(2n - m_f + 1)*sin(phi_i)/sqrt(E_f))``,
+
+for ``n = 0..m_f-1`` and ``i = 0..31``, with ``phi_i = (i - 16)*pi/64`` as in
+section 6.1, ``m_f`` equal to 2, 4 and 8 and ``E_f`` equal to 2, 10 and 42 for
+QPSK, 16-QAM and 64-QAM. Level index ``n`` is the level ``2n - m_f + 1`` in
+units of the format's half spacing, so index 0 is the most negative level, as
+in section 6.4. The carrier recovery never gives an index of ``m_f`` or more.
+The product ``c*exp(j*phi)`` is thus a table read and one addition, and the
+unit has no multiplier.
+
+11.2 Scaling
+------------
+
+The decisions have unit mean power at an amplitude of 128
+(``2^X_UNIT_SHIFT``), which is the scale that the ring powers give ``X``
+(unity 16384 for ``|X|^2``). The error is in units of one LSB of ``X``, which
+is also the unit of the blind error, whose ``dP`` has unity 1024 (section
+5.2). A symbol with a decision error ``d`` therefore gives an MDDA error of
+magnitude ``|d|`` and a CMA-QAM error of about ``2*|X|^2*|d|``, so one gain
+shift ``m`` gives steps of the same order in both modes.
+
+11.3 Timing
+-----------
+
+The clocks of the unit are listed in the following table, counted from the
+clock in which the block is held in the butterfly output register.
+
+=====  ===================================================================
+Clock  Register
+=====  ===================================================================
+0      ``X``, tag and epoch of the block, slots ``k_i`` (inputs)
+1      selected symbols, format, epoch and valid
+6      short estimate ``i_s`` and level indices at every test phase (inputs)
+7      level indices at ``i_s`` and the table row of ``f`` and ``i_s``
+8      ``cr`` and ``ci``
+9      ``e``, epoch and valid in the output register (``dd_*``)
+=====  ===================================================================
+
+``dd_valid`` at clock 9 is the block's valid at clock 0, and the short
+estimate of the same block is valid at clock 6. The errors and the epoch have
+no meaning in a clock without ``dd_valid``. Reset and soft reset clear the
+valid bits of the pipeline, so a block that was in the unit when either
+began gives no error. The unit has no other state.
+
+The outputs are listed in the following table.
+
+==============  =======================================  =======================================
+Signal          Type                                     Meaning
+==============  =======================================  =======================================
+``dd_valid``    logic                                    errors of a valid block are present
+``dd_err``      err_t [NUM_POL-1:0][NUM_SELECTED-1:0]    ``e`` per polarization and slot ``i``
+``dd_epoch``    logic [EPOCH_W-1:0]                      coefficient epoch of the block
+==============  =======================================  =======================================
 
 12 Frequency estimator
 ======================
 
-Section owned by the frequency estimator.
+The frequency estimator closes a first-order loop from the butterfly output
+to the oscillator of the ingress. From reset it estimates the residual
+frequency offset from the fourth power of differential products of ``X``
+(coarse estimate), in parallel with the blind adaptation. Once the control
+unit reports that the carrier recovery is locked (``fine`` high) the loop
+takes the slope of the unwrapped carrier phase instead (fine estimate). The
+frequency word ``FW`` is a 24-bit signed phase step per T/2 sample, with
+2^24 per turn, and it is the word that the oscillator of section 3.1 uses.
+
+12.1 Coarse estimate
+--------------------
+
+Every symbol ``X`` of both polarizations of a valid block is reduced to
+
+``V = (sat(rnd(X.re, 2), 8), sat(rnd(X.im, 2), 8))``
+
+with unit amplitude at 32, and its power is ``P = V.re^2 + V.im^2``. The
+symbol qualifies when ``P`` falls in the interval of a ring whose points all
+lie at odd multiples of pi/4, and it is then scaled to unit modulus by that
+ring's constant ``G``. The intervals and constants, for the format in the
+block's tag, are given in the following table. ``G`` is
+``round(64/sqrt(p))`` for the ring power ``p``, and the interval bounds are
+``round(1024*b)`` for the midpoints ``b`` between ring powers.
+
+=======  ================  ======================  =====
+Format   Ring (power)      Qualifies when          ``G``
+=======  ================  ======================  =====
+QPSK     1                 always                  64
+16-QAM   0.2               ``P < 614``             143
+16-QAM   1.8               ``P >= 1434``           48
+64-QAM   2/42              ``P < 146``             293
+64-QAM   18/42             ``341 <= P < 536``      98
+64-QAM   98/42             ``P >= 2097``           42
+=======  ================  ======================  =====
+
+The scaled symbol, with unit modulus at 64, is
+
+``W = (sat(rnd(V.re*G, 5), 9), sat(rnd(V.im*G, 5), 9))``.
+
+A symbol that does not qualify takes no ``G``, and its ``W`` is not used.
+
+The pairs are the consecutive symbols ``k-1`` and ``k`` of one block and one
+polarization, for ``k = 1..S-1``, which gives ``2(S-1)`` pairs per block. No
+pair spans two blocks. For each pair the unit forms
+
+1. ``u = W[k]*conj(W[k-1])``, ``u1 = (sat(rnd(u.re, 5), 12), sat(rnd(u.im, 5), 12))``,
+2. ``u2 = (sat(rnd(u1.re^2 - u1.im^2, 7), 12), sat(rnd(2*u1.re*u1.im, 7), 12))``,
+3. ``u4 = (sat(rnd(u2.re^2 - u2.im^2, 7), 12), sat(rnd(2*u2.re*u2.im, 7), 12))``,
+
+each with unit modulus at 128. The term of the pair is ``u4`` when both of its
+symbols qualify and zero otherwise. The block sum ``B`` adds the terms of
+all pairs of both polarizations exactly. The fourth power removes the
+quadrant of every QPSK-like point, so the angle of ``u4`` is four times the
+phase advance per symbol. For 16-QAM and 64-QAM only the two and three rings
+whose points lie on the diagonals take part, because the middle rings would
+add self-noise that the fourth power does not remove.
+
+12.2 Windows and angle
+----------------------
+
+A coarse window adds ``B`` of ``2^WINDOW`` valid blocks exactly, in a signed
+sum ``C`` of 32 bits that cannot overflow. The window is complete in the
+clock in which its count reaches ``2^WINDOW``, with WINDOW as held in that
+clock, and the next window starts empty in the following clock. The result
+register then holds ``C`` from the next clock, called clock ``E`` of the
+window.
+
+The angle engine accepts the result of clock ``E`` when ``C`` is not zero in
+both components and it accepted no result in clocks ``E-14`` to ``E-1``.
+Otherwise the result is dropped. With WINDOW of 4 or more no result is
+dropped. An accepted result is converted as follows.
+
+1. Normalization: ``k`` is the smallest integer, from -15 up, for which both
+   ``floor(C.re/2^k)`` and ``floor(C.im/2^k)`` lie in ``[-2^15, 2^15-1]``,
+   and ``(x0, y0)`` are those two values. A negative ``k`` is an exact left
+   shift.
+2. Half turn: when ``x0 < 0`` the vector is ``(x, y) = (-x0, -y0)`` with
+   ``z = 2^15``, and otherwise ``(x, y) = (x0, y0)`` with ``z = 0``.
+3. Fourteen CORDIC iterations ``i = 0..13``, each from the ``x``, ``y`` and ``z``
+   of the previous one. When ``y >= 0``: ``x' = x + floor(y/2^i)``,
+   ``y' = y - floor(x/2^i)`` and ``z' = z + AT[i]``. Otherwise:
+   ``x' = x - floor(y/2^i)``, ``y' = y + floor(x/2^i)`` and ``z' = z - AT[i]``.
+   ``z`` is kept modulo 2^16.
+4. The angle ``A`` is the final ``z`` read as a signed 16-bit value, in units
+   of 2^-16 turn.
+
+The table is ``AT[i] = round(2^16*atan(2^-i)/(2*pi))``, which gives 8192,
+4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3 and 1. ``x`` and ``y``
+stay within 18 signed bits. The coarse step is
+
+``STEP_C = rnd(A*2^5, ACQ_SHIFT)``,
+
+because ``A`` is four phase advances per symbol and ``FW`` counts 2^24 per
+turn per half symbol, so ``A*2^5`` is the residual offset in units of ``FW``.
+
+12.3 Fine estimate
+------------------
+
+The fine path takes the carrier phase ``Phi`` (section 6.3, 7 bits in units
+of pi/64) of every valid block in the carrier output register. It keeps the
+previous phase and a flag that says whether it holds one. For a valid block,
+when the flag is set, the phase advance is
+``d = ((Phi - Phi_prev + 64) mod 128) - 64``, which lies in ``[-64, 63]``, and
+``d`` is added to the fine window sum ``D`` and counted. When the flag is
+clear the block only sets the previous phase and is not counted. Every valid
+block sets the previous phase and the flag.
+
+A fine window is complete in the clock in which its count reaches
+``2^WINDOW``. The result register holds ``D`` and that WINDOW value from the
+next clock, clock ``F``, and the next window starts empty. The fine step is
+
+``STEP_F = rnd(D*2^(16 - log2(S)), WINDOW + TRACK_SHIFT)``,
+
+with TRACK_SHIFT as held at clock ``F``. ``D`` is the carrier phase advance
+over ``2^WINDOW*S`` symbols, so ``D*2^16/(S*2^WINDOW)`` is the residual offset
+in units of ``FW``. A quadrant slip of the carrier recovery adds 32 to ``D``
+once, and the small tracking gain keeps its effect on ``FW`` small.
+
+12.4 Loop and frequency word
+----------------------------
+
+The loop register ``FW`` is the word in use. It goes to the ingress and to the
+FREQ_EST register. In a clock ``t`` the next value of ``FW`` is chosen in the
+following order.
+
+1. Reset or soft reset: ``FW = 0``.
+2. FREQ.AUTO clear: ``FW`` takes FREQ_WORD as held at clock ``t``, unchanged
+   and without limit, and SAT clears. Turning AUTO on therefore starts the
+   loop from the manual word.
+3. A step is applied when it is held at clock ``t`` from the path that
+   ``fine`` selects at clock ``t`` (coarse when low, fine when high) and
+   ``hold`` is low at clock ``t``. Then
+   ``FW = min(max(FW + STEP, -LIMIT), LIMIT)`` with ``LIMIT = 174763``,
+   which is ``round(2^23*200 MHz/9.6 GBd)``. SAT is set when ``FW + STEP``
+   lies outside ``[-LIMIT, LIMIT]`` and cleared otherwise.
+4. Otherwise ``FW`` and SAT keep their values.
+
+The new ``FW`` is held from clock ``t+1``, so blocks that enter the ingress
+from clock ``t`` on use it. A step of the other path, or one held while
+``hold`` is high, is dropped. The word never wraps. A rise of SAT is a
+FREQ_SAT event, signalled in the first clock that holds SAT set.
+
+12.5 Hold, commit and resets
+----------------------------
+
+In a clock in which ``hold`` is high, a commit lands (``cfg_commit`` high),
+or soft reset is active, both paths restart: the coarse and fine window
+counts and sums return to zero and the fine path forgets its previous phase.
+A block in that clock is neither added nor kept as the previous phase. A hold does not
+stop the angle engine, but a step that reaches the loop while ``hold`` is
+high is dropped, so ``FW`` stays at its value from before the hold. The
+control unit drives ``hold`` from fast loss and LOS.
+
+Reset and soft reset also empty the pipelines and the angle engine, so no
+step from before either reaches the loop, and they clear SAT. The estimator
+runs from the first valid block after either.
+
+12.6 Timing
+-----------
+
+The following table gives the clocks of the coarse path, counted from the
+clock in which a block is held in the butterfly output register.
+
+=============  ===================================================
+Clock          Register
+=============  ===================================================
+0              ``X`` and tag (inputs)
+1              ``V``
+3              qualification and ``G``
+5              ``W``
+7              ``u1``
+9              ``u2``
+11             pair terms
+14             block sum ``B``
+14             ``B`` added to the window in this clock
+``E``          window result ``C`` (clock 15 of the last block)
+``E + 1``      normalization shift ``k``
+``E + 2``      ``x``, ``y``, ``z`` after the half turn
+``E + 3 + i``  ``x``, ``y``, ``z`` after iteration ``i``
+``E + 17``     ``STEP_C``, with ACQ_SHIFT as held at clock ``E + 16``
+``E + 18``     ``FW`` and SAT after the step
+=============  ===================================================
+
+The restart rules of section 12.5 apply in the clock in which ``B`` is added
+(clock 14). The fine path adds the block in the clock in which it is held in
+the carrier output register, holds its result at clock ``F`` (the next
+clock), ``STEP_F`` at ``F + 1`` and ``FW`` after the step at ``F + 2``. With
+blocks back to back a coarse step is applied at most every ``2^WINDOW``
+clocks, and the angle engine is idle again before the next window ends.
+
+12.7 Pull-in
+------------
+
+Each applied coarse step removes the fraction ``2^-ACQ_SHIFT`` of the offset
+measured over one window. A block that enters the ingress at clock ``c`` is
+added to a window in clock ``c + 25``, and its step reaches ``FW`` about 18
+clocks after the window ends, so the loop sees its own steps about three
+windows late at WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and
+more, and unstable at 1 and 0.
+
+The following pull-in times, in valid blocks back to back at S = 16 and
+WINDOW = 4 from an offset of 200 MHz, were computed from the loop equation
+with noise-free estimates. They were not measured in simulation.
+
+=========  ===================  ===================  =========
+ACQ_SHIFT  Within 20 MHz        Within 2 MHz         Overshoot
+=========  ===================  ===================  =========
+2          219 (3,504 symbols)  491 (7,856 symbols)  28 %
+3          219 (3,504 symbols)  315 (5,040 symbols)  none
+=========  ===================  ===================  =========
+
+Noise adds jitter of about ``sqrt(g/(2-g))`` of one window's error, with
+``g = 2^-ACQ_SHIFT``. The acquisition runs measure the whole chain.
 
 13 Pilot unit
 =============
