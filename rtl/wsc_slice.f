@@ -30,6 +30,11 @@ rtl/carrier/wsc_bps_argmin.sv
 rtl/carrier/wsc_bps_unwrap.sv
 rtl/carrier/wsc_carrier_rotate.sv
 rtl/carrier/wsc_carrier.sv
+rtl/track/wsc_track_tables_pkg.sv
+rtl/track/wsc_dd_error.sv
+rtl/track/wsc_freq_fourth.sv
+rtl/track/wsc_freq_angle.sv
+rtl/track/wsc_freq_est.sv
 rtl/demap/wsc_demap_dim.sv
 rtl/demap/wsc_demap.sv
 rtl/ctrl/wsc_apb_regs.sv

@@ -1,0 +1,371 @@
+// =============================================================================
+// wsc_freq_est.sv: frequency-offset estimator and oscillator loop
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_freq_est
+  import wsc_pkg::*;
+  import wsc_track_tables_pkg::*;
+#(
+    parameter int unsigned S = SYMBOLS_PRODUCT
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     clear_i,
+    // Only the frequency fields of the configuration are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                                     cfg_i,
+    input  xtag_t                                    x_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     cfg_commit_i,
+    // Butterfly output
+    input  logic                                     x_valid_i,
+    input  xsym_t       [        NUM_POL-1:0][S-1:0] x_sym_i,
+    // Carrier output
+    input  logic                                     phase_valid_i,
+    input  logic        [CARRIER_PHASE_W-1:0]        phase_i,
+    // Control
+    input  logic                                     fine_i,
+    input  logic                                     hold_i,
+    // Word in use
+    output logic signed [        PHASE_W-1:0]        freq_word_o,
+    output logic                                     freq_sat_o,
+    output logic                                     ev_freq_sat_o
+);
+
+  localparam int unsigned PAIRS = NUM_POL * (S - 1);
+  localparam int unsigned TERM_W = 12;
+  localparam int unsigned BLOCK_W = TERM_W + $clog2(PAIRS);
+  localparam int unsigned WINDOW_W = 4;
+  localparam int unsigned WINDOW_MAX = (1 << WINDOW_W) - 1;
+  localparam int unsigned WINDOW_COUNT_W = WINDOW_MAX + 2;
+  localparam int unsigned COARSE_W = BLOCK_W + WINDOW_MAX;
+  localparam int unsigned FINE_W = CARRIER_PHASE_W + WINDOW_MAX;
+  localparam int unsigned SHIFT_W = FREQ_SHIFT_W + 1;
+
+  // A is four phase advances per symbol in 2^-16 turn, and the word counts
+  // 2^24 per turn per half symbol, so the residual is A * 2^5.
+  localparam int unsigned COARSE_LSHIFT = PHASE_W - 1 - 2 - FREQ_ANGLE_W;
+  // A carrier phase step of pi/64 per block is 2^16/S in word units
+  localparam int unsigned FINE_LSHIFT = PHASE_W - CARRIER_PHASE_W - 1 - $clog2(S);
+
+  localparam int unsigned COARSE_PRE_W = FREQ_ANGLE_W + COARSE_LSHIFT + 1;
+  localparam int unsigned FINE_PRE_W = FINE_W + FINE_LSHIFT + 1;
+  localparam int unsigned STEP_W = 22;
+  localparam int unsigned LOOP_W = PHASE_W + 1;
+
+  // round(2^23 * 200 MHz / 9.6 GBd)
+  localparam logic signed [LOOP_W-1:0] FREQ_LIMIT = LOOP_W'(174763);
+
+  // Coarse path
+  logic block_valid;
+  logic signed [BLOCK_W-1:0] block_re, block_im;
+  logic restart;
+  logic [WINDOW_COUNT_W-1:0] coarse_count_d, coarse_count_q;
+  logic signed [COARSE_W-1:0] coarse_re_d, coarse_re_q, coarse_im_d, coarse_im_q;
+  logic coarse_done_d, coarse_done_q;
+  logic signed [COARSE_W-1:0] coarse_res_re_d, coarse_res_re_q;
+  logic signed [COARSE_W-1:0] coarse_res_im_d, coarse_res_im_q;
+  logic angle_valid;
+  logic signed [FREQ_ANGLE_W-1:0] angle;
+
+  // Fine path
+  logic [WINDOW_COUNT_W-1:0] fine_count_d, fine_count_q;
+  logic signed [FINE_W-1:0] fine_sum_d, fine_sum_q;
+  logic [CARRIER_PHASE_W-1:0] prev_phase_d, prev_phase_q;
+  logic prev_ok_d, prev_ok_q;
+  logic fine_done_d, fine_done_q;
+  logic signed [FINE_W-1:0] fine_res_d, fine_res_q;
+  logic [WINDOW_W-1:0] fine_window_d, fine_window_q;
+
+  // Steps and loop
+  logic coarse_step_valid_q, fine_step_valid_q;
+  logic signed [STEP_W-1:0] coarse_step_d, coarse_step_q, fine_step_d, fine_step_q;
+  logic step_valid;
+  logic signed [STEP_W-1:0] step;
+  logic signed [LOOP_W-1:0] word_sum;
+  logic above, below;
+  logic signed [LOOP_W-1:0] word_d, word_q;
+  logic sat_d, sat_q, event_q;
+
+  assign restart = clear_i | hold_i | cfg_commit_i;
+
+  // ===========================================================================
+  // Coarse path: fourth power, window and angle
+  // ===========================================================================
+
+  wsc_freq_fourth #(
+      .S      (S),
+      .BLOCK_W(BLOCK_W)
+  ) u_fourth (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .x_valid_i    (x_valid_i),
+      .x_sym_i      (x_sym_i),
+      .format_i     (x_tag_i.tag.format),
+      .block_valid_o(block_valid),
+      .block_re_o   (block_re),
+      .block_im_o   (block_im)
+  );
+
+  always_comb begin
+    logic [WINDOW_COUNT_W-1:0] count;
+    logic signed [COARSE_W-1:0] sum_re, sum_im;
+    coarse_count_d  = coarse_count_q;
+    coarse_re_d     = coarse_re_q;
+    coarse_im_d     = coarse_im_q;
+    coarse_done_d   = 1'b0;
+    coarse_res_re_d = coarse_res_re_q;
+    coarse_res_im_d = coarse_res_im_q;
+    count           = coarse_count_q + WINDOW_COUNT_W'(1);
+    sum_re          = coarse_re_q + COARSE_W'(block_re);
+    sum_im          = coarse_im_q + COARSE_W'(block_im);
+    if (restart) begin
+      coarse_count_d = '0;
+      coarse_re_d    = '0;
+      coarse_im_d    = '0;
+    end else if (block_valid) begin
+      if (count == (WINDOW_COUNT_W'(1) << cfg_i.freq_window)) begin
+        coarse_done_d   = 1'b1;
+        coarse_res_re_d = sum_re;
+        coarse_res_im_d = sum_im;
+        coarse_count_d  = '0;
+        coarse_re_d     = '0;
+        coarse_im_d     = '0;
+      end else begin
+        coarse_count_d = count;
+        coarse_re_d    = sum_re;
+        coarse_im_d    = sum_im;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coarse_count_q  <= '0;
+      coarse_re_q     <= '0;
+      coarse_im_q     <= '0;
+      coarse_done_q   <= 1'b0;
+      coarse_res_re_q <= '0;
+      coarse_res_im_q <= '0;
+    end else begin
+      coarse_count_q  <= coarse_count_d;
+      coarse_re_q     <= coarse_re_d;
+      coarse_im_q     <= coarse_im_d;
+      coarse_done_q   <= coarse_done_d;
+      coarse_res_re_q <= coarse_res_re_d;
+      coarse_res_im_q <= coarse_res_im_d;
+    end
+  end
+
+  wsc_freq_angle #(
+      .SUM_W(COARSE_W)
+  ) u_angle (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (coarse_done_q),
+      .sum_re_i     (coarse_res_re_q),
+      .sum_im_i     (coarse_res_im_q),
+      .angle_valid_o(angle_valid),
+      .angle_o      (angle)
+  );
+
+  // ===========================================================================
+  // Fine path: slope of the carrier phase
+  // ===========================================================================
+
+  always_comb begin
+    logic [CARRIER_PHASE_W-1:0] advance;
+    logic [WINDOW_COUNT_W-1:0] count;
+    logic signed [FINE_W-1:0] sum;
+    fine_count_d  = fine_count_q;
+    fine_sum_d    = fine_sum_q;
+    prev_phase_d  = prev_phase_q;
+    prev_ok_d     = prev_ok_q;
+    fine_done_d   = 1'b0;
+    fine_res_d    = fine_res_q;
+    fine_window_d = fine_window_q;
+    // The 7-bit difference read as signed is the advance in [-64, 63]
+    advance       = phase_i - prev_phase_q;
+    count         = fine_count_q + WINDOW_COUNT_W'(1);
+    sum           = fine_sum_q + FINE_W'(signed'(advance));
+    if (restart) begin
+      fine_count_d = '0;
+      fine_sum_d   = '0;
+      prev_ok_d    = 1'b0;
+    end else if (phase_valid_i) begin
+      prev_phase_d = phase_i;
+      prev_ok_d    = 1'b1;
+      if (prev_ok_q) begin
+        if (count == (WINDOW_COUNT_W'(1) << cfg_i.freq_window)) begin
+          fine_done_d   = 1'b1;
+          fine_res_d    = sum;
+          fine_window_d = cfg_i.freq_window;
+          fine_count_d  = '0;
+          fine_sum_d    = '0;
+        end else begin
+          fine_count_d = count;
+          fine_sum_d   = sum;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fine_count_q  <= '0;
+      fine_sum_q    <= '0;
+      prev_phase_q  <= '0;
+      prev_ok_q     <= 1'b0;
+      fine_done_q   <= 1'b0;
+      fine_res_q    <= '0;
+      fine_window_q <= '0;
+    end else begin
+      fine_count_q  <= fine_count_d;
+      fine_sum_q    <= fine_sum_d;
+      prev_phase_q  <= prev_phase_d;
+      prev_ok_q     <= prev_ok_d;
+      fine_done_q   <= fine_done_d;
+      fine_res_q    <= fine_res_d;
+      fine_window_q <= fine_window_d;
+    end
+  end
+
+  // ===========================================================================
+  // Steps
+  // ===========================================================================
+
+  // rnd(v, k) is taken as floor((floor(v / 2^(k-1)) + 1) / 2), so the wide
+  // value is only shifted and the rounding adder stays narrow.
+  function automatic logic signed [STEP_W-1:0] round_coarse(logic signed [COARSE_PRE_W-1:0] value,
+                                                            logic [SHIFT_W-1:0] shift);
+    logic signed [COARSE_PRE_W-1:0] half;
+    if (shift == '0) begin
+      return STEP_W'(value);
+    end
+    half = value >>> (shift - SHIFT_W'(1));
+    return STEP_W'((half + COARSE_PRE_W'(1)) >>> 1);
+  endfunction
+
+  function automatic logic signed [STEP_W-1:0] round_fine(logic signed [FINE_PRE_W-1:0] value,
+                                                          logic [SHIFT_W-1:0] shift);
+    logic signed [FINE_PRE_W-1:0] half;
+    if (shift == '0) begin
+      return STEP_W'(value);
+    end
+    half = value >>> (shift - SHIFT_W'(1));
+    return STEP_W'((half + FINE_PRE_W'(1)) >>> 1);
+  endfunction
+
+  always_comb begin
+    coarse_step_d =
+        round_coarse(COARSE_PRE_W'(angle) <<< COARSE_LSHIFT, SHIFT_W'(cfg_i.freq_acq_shift));
+    fine_step_d = round_fine(
+      FINE_PRE_W'(fine_res_q) <<< FINE_LSHIFT,
+      SHIFT_W'(fine_window_q) + SHIFT_W'(cfg_i.freq_track_shift)
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coarse_step_valid_q <= 1'b0;
+      fine_step_valid_q   <= 1'b0;
+    end else begin
+      coarse_step_valid_q <= angle_valid && !clear_i;
+      fine_step_valid_q   <= fine_done_q && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    coarse_step_q <= coarse_step_d;
+    fine_step_q   <= fine_step_d;
+  end
+
+  // ===========================================================================
+  // Loop register
+  // ===========================================================================
+
+  assign step_valid = fine_i ? fine_step_valid_q : coarse_step_valid_q;
+  assign step       = fine_i ? fine_step_q : coarse_step_q;
+  assign word_sum   = word_q + LOOP_W'(step);
+
+  // The limit tests add the limit in the same adder as the step, so they run
+  // beside the sum instead of after it.
+  assign above      = (word_q + LOOP_W'(step) - (FREQ_LIMIT + LOOP_W'(1))) >= 0;
+  assign below      = (word_q + LOOP_W'(step) + FREQ_LIMIT) < 0;
+
+  always_comb begin
+    word_d = word_q;
+    sat_d  = sat_q;
+    if (!cfg_i.freq_auto) begin
+      word_d = LOOP_W'(cfg_i.freq_word);
+      sat_d  = 1'b0;
+    end else if (step_valid && !hold_i) begin
+      if (above) begin
+        word_d = FREQ_LIMIT;
+        sat_d  = 1'b1;
+      end else if (below) begin
+        word_d = -FREQ_LIMIT;
+        sat_d  = 1'b1;
+      end else begin
+        word_d = word_sum;
+        sat_d  = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q  <= '0;
+      sat_q   <= 1'b0;
+      event_q <= 1'b0;
+    end else if (clear_i) begin
+      word_q  <= '0;
+      sat_q   <= 1'b0;
+      event_q <= 1'b0;
+    end else begin
+      word_q  <= word_d;
+      sat_q   <= sat_d;
+      event_q <= sat_d && !sat_q;
+    end
+  end
+
+  assign freq_word_o   = word_q[PHASE_W-1:0];
+  assign freq_sat_o    = sat_q;
+  assign ev_freq_sat_o = event_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(s_symbols, S >= 4 && S <= 16 && (S & (S - 1)) == 0)
+  `WSC_ASSERT_STATIC(s_coarse_width, COARSE_W <= 32)
+  `WSC_ASSERT_STATIC(s_window_field, $bits(cfg_i.freq_window) == WINDOW_W)
+  `WSC_ASSERT_STATIC(s_shift_field, $bits(cfg_i.freq_acq_shift) == FREQ_SHIFT_W)
+  `WSC_ASSERT_STATIC(s_coarse_shift, COARSE_LSHIFT == 5)
+
+  `WSC_ASSERT_KNOWN(a_word_known, {freq_word_o, freq_sat_o, ev_freq_sat_o}, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_control_known, {fine_i, hold_i, cfg_commit_i, phase_valid_i}, clk_i, rst_ni)
+  `WSC_ASSERT(a_phase_known, phase_valid_i |-> !$isunknown(phase_i), clk_i, rst_ni)
+  `WSC_ASSERT(a_word_fits, word_q == LOOP_W'(freq_word_o), clk_i, rst_ni)
+  `WSC_ASSERT(a_auto_in_range, $past(cfg_i.freq_auto) && cfg_i.freq_auto && $past(step_valid)
+                               && !$past(hold_i) && !$past(clear_i)
+                               |-> (word_q <= FREQ_LIMIT && word_q >= -FREQ_LIMIT), clk_i, rst_ni)
+  `WSC_ASSERT(a_sat_at_limit, sat_q |-> (word_q == FREQ_LIMIT || word_q == -FREQ_LIMIT), clk_i,
+              rst_ni)
+  `WSC_ASSERT(a_event_on_rise, ev_freq_sat_o |-> (sat_q && !$past(sat_q)), clk_i, rst_ni)
+  `WSC_ASSERT(a_hold_keeps_word, $past(hold_i) && $past(cfg_i.freq_auto) && !$past(clear_i)
+                                 |-> $stable(word_q), clk_i, rst_ni)
+  `WSC_ASSERT(
+      a_limit_tests,
+      !(above && below) && above == (word_sum > FREQ_LIMIT) && below == (word_sum < -FREQ_LIMIT),
+      clk_i, rst_ni)
+  `WSC_ASSERT(
+      a_counts_bounded, cfg_commit_i || !$stable(cfg_i.freq_window)
+      || (coarse_count_q < (WINDOW_COUNT_W'(1) << cfg_i.freq_window) && fine_count_q < (WINDOW_COUNT_W'(1) << cfg_i.freq_window)),
+      clk_i, rst_ni)
+
+endmodule
