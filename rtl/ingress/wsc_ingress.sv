@@ -9,28 +9,29 @@ module wsc_ingress
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               clear_i,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  clear_i,
     // The whole configuration comes in, and the ingress reads its own fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                               cfg_i,
+    input  cfg_t                                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               cfg_commit_i,
-    input  logic                               agc_en_i,
-    input  logic                               in_valid_i,
-    input  sample_t  [NUM_POL-1:0][   2*S-1:0] in_sample_i,
-    input  blk_tag_t                           in_tag_i,
-    output logic                               r_valid_o,
-    output sample_t  [NUM_POL-1:0][   2*S-1:0] r_sample_o,
-    output blk_tag_t                           r_tag_o,
-    output logic                               rsat_o,
-    output logic                               fast_loss_o,
-    output logic                               los_o,
-    output logic                               ev_fast_loss_o,
-    output logic                               ev_los_set_o,
-    output logic                               ev_los_clear_o,
-    output logic     [NUM_POL-1:0][GAIN_W-1:0] agc_gain_o
+    input  logic                                  cfg_commit_i,
+    input  logic                                  agc_en_i,
+    input  logic signed [PHASE_W-1:0]             freq_word_i,
+    input  logic                                  in_valid_i,
+    input  sample_t     [NUM_POL-1:0][   2*S-1:0] in_sample_i,
+    input  blk_tag_t                              in_tag_i,
+    output logic                                  r_valid_o,
+    output sample_t     [NUM_POL-1:0][   2*S-1:0] r_sample_o,
+    output blk_tag_t                              r_tag_o,
+    output logic                                  rsat_o,
+    output logic                                  fast_loss_o,
+    output logic                                  los_o,
+    output logic                                  ev_fast_loss_o,
+    output logic                                  ev_los_set_o,
+    output logic                                  ev_los_clear_o,
+    output logic        [NUM_POL-1:0][GAIN_W-1:0] agc_gain_o
 );
 
   logic [INGRESS_LAT:1] valid_d, valid_q;
@@ -78,7 +79,7 @@ module wsc_ingress
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .valid_i    (valid_q[1]),
-      .freq_word_i(cfg_i.freq_word),
+      .freq_word_i(freq_word_i),
       .cos_o      (cos),
       .neg_sin_o  (neg_sin)
   );
