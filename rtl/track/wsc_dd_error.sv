@@ -46,7 +46,7 @@ module wsc_dd_error
 
   typedef xsym_t [NUM_POL-1:0][NUM_SELECTED-1:0] pick_t;
   typedef logic [NUM_POL-1:0][NUM_SELECTED-1:0][LEVEL_W-1:0] index_t;
-  typedef logic signed [LEVELS_MAX-1:0][DD_TABLE_W-1:0] row_t;
+  typedef logic signed [DD_TABLE_W-1:0] entry_t;
 
   // Stage n is held at clock n after the butterfly output clock
   logic    [ DD_LAT:1]              valid_q;
@@ -58,8 +58,8 @@ module wsc_dd_error
 
   index_t index_re_d, index_re_q;
   index_t index_im_d, index_im_q;
-  row_t row_cos_d, row_cos_q;
-  row_t row_sin_d, row_sin_q;
+  entry_t row_cos_d[LEVELS_MAX], row_cos_q[LEVELS_MAX];
+  entry_t row_sin_d[LEVELS_MAX], row_sin_q[LEVELS_MAX];
 
   logic signed [POINT_W-1:0] point_re_d[NUM_POL][NUM_SELECTED];
   logic signed [POINT_W-1:0] point_im_d[NUM_POL][NUM_SELECTED];

@@ -28,6 +28,8 @@ module wsc_freq_angle
   localparam int unsigned GAP = CORDIC_ITERATIONS + 1;
   localparam int unsigned GAP_W = $clog2(GAP + 1);
   localparam int unsigned SHIFT_W = $clog2(SUM_W) + 2;
+  localparam logic signed [SHIFT_W-1:0] SHIFT_MIN = -SHIFT_W'(signed'(NORM_W - 1));
+  localparam logic signed [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(signed'(SUM_W - NORM_W));
   localparam logic [FREQ_ANGLE_W-1:0] HALF_TURN = {1'b1, (FREQ_ANGLE_W - 1)'(0)};
 
   typedef logic signed [XY_W-1:0] xy_t;
@@ -191,10 +193,8 @@ module wsc_freq_angle
   `WSC_ASSERT(a_start_known, start_i |-> !$isunknown({sum_re_i, sum_im_i}), clk_i, rst_ni)
   `WSC_ASSERT(a_angle_known, angle_valid_o |-> !$isunknown(angle_o), clk_i, rst_ni)
   `WSC_ASSERT(a_no_overlap, !(norm_valid_q && run_q), clk_i, rst_ni)
-  `WSC_ASSERT(
-      a_shift_range,
-      norm_valid_q |-> (shift_q >= -SHIFT_W'(NORM_W - 1) && shift_q <= SHIFT_W'(SUM_W - NORM_W)),
-      clk_i, rst_ni)
+  `WSC_ASSERT(a_shift_range, norm_valid_q |-> (shift_q >= SHIFT_MIN && shift_q <= SHIFT_MAX),
+              clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // The normalized vector fills the width without losing its top bits
