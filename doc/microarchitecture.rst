@@ -865,14 +865,14 @@ Clock          Register
 =============  ===================================================
 0              ``X`` and tag (inputs)
 1              ``V``
-3              qualification and ``G``
-5              ``W``
-7              ``u1``
-9              ``u2``
-11             pair terms
-14             block sum ``B``
-14             ``B`` added to the window in this clock
-``E``          window result ``C`` (clock 15 of the last block)
+3              ``P``
+4              qualification and ``G``
+6              ``W``
+9              ``u1``
+12             ``u2``
+15             pair terms
+18             block sum ``B``, added to the window in this clock
+``E``          window result ``C`` (clock 19 of the last block)
 ``E + 1``      normalization shift ``k``
 ``E + 2``      ``x``, ``y``, ``z`` after the half turn
 ``E + 3 + i``  ``x``, ``y``, ``z`` after iteration ``i``
@@ -881,7 +881,7 @@ Clock          Register
 =============  ===================================================
 
 The restart rules of section 12.5 apply in the clock in which ``B`` is added
-(clock 14). The fine path adds the block in the clock in which it is held in
+(clock 18). The fine path adds the block in the clock in which it is held in
 the carrier output register, holds its result at clock ``F`` (the next
 clock), ``STEP_F`` at ``F + 1`` and ``FW`` after the step at ``F + 2``. With
 blocks back to back a coarse step is applied at most every ``2^WINDOW``
@@ -892,10 +892,10 @@ clocks, and the angle engine is idle again before the next window ends.
 
 Each applied coarse step removes the fraction ``2^-ACQ_SHIFT`` of the offset
 measured over one window. A block that enters the ingress at clock ``c`` is
-added to a window in clock ``c + 25``, and its step reaches ``FW`` about 18
-clocks after the window ends, so the loop sees its own steps about three
-windows late at WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and
-more, and unstable at 1 and 0.
+added to a window in clock ``c + 29``, and its step reaches ``FW`` 19 clocks
+after that, so the loop sees its own steps about three windows late at
+WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and more, and
+unstable at 1 and 0.
 
 The following pull-in times, in valid blocks back to back at S = 16 and
 WINDOW = 4 from an offset of 200 MHz, were computed from the loop equation
@@ -904,8 +904,8 @@ with noise-free estimates. They were not measured in simulation.
 =========  ===================  ===================  =========
 ACQ_SHIFT  Within 20 MHz        Within 2 MHz         Overshoot
 =========  ===================  ===================  =========
-2          219 (3,504 symbols)  491 (7,856 symbols)  28 %
-3          219 (3,504 symbols)  315 (5,040 symbols)  none
+2          335 (5,360 symbols)  623 (9,968 symbols)  34 %
+3          207 (3,312 symbols)  271 (4,336 symbols)  0.4 %
 =========  ===================  ===================  =========
 
 Noise adds jitter of about ``sqrt(g/(2-g))`` of one window's error, with

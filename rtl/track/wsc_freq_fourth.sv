@@ -17,7 +17,7 @@ module wsc_freq_fourth
     input  logic                             x_valid_i,
     input  xsym_t       [NUM_POL-1:0][S-1:0] x_sym_i,
     input  format_e                          format_i,
-    // Clock 14: sum of the pair terms of the block
+    // Clock 18: sum of the pair terms of the block
     output logic                             block_valid_o,
     output logic signed [BLOCK_W-1:0]        block_re_o,
     output logic signed [BLOCK_W-1:0]        block_im_o
@@ -25,7 +25,7 @@ module wsc_freq_fourth
 
   localparam int unsigned SYMBOLS = NUM_POL * S;
   localparam int unsigned PAIRS = NUM_POL * (S - 1);
-  localparam int unsigned LAT = 14;
+  localparam int unsigned LAT = 18;
 
   localparam int unsigned V_W = 8;
   localparam int unsigned V_SHIFT = 2;
@@ -35,11 +35,17 @@ module wsc_freq_fourth
   localparam int unsigned SCALED_W = V_W + RING_SCALE_W;
   localparam int unsigned W_W = 9;
   localparam int unsigned W_SHIFT = 5;
-  localparam int unsigned PAIR_W = 2 * W_W + 1;
+  localparam int unsigned PAIR_W = 2 * W_W;
+  localparam int unsigned PAIR_SUM_W = PAIR_W + 1;
   localparam int unsigned U_W = 12;
   localparam int unsigned U1_SHIFT = 5;
   localparam int unsigned POWER_SHIFT = 7;
-  localparam int unsigned PROD_W = 2 * U_W + 1;
+  localparam int unsigned PROD_W = 2 * U_W;
+  localparam int unsigned PROD_SUM_W = PROD_W + 1;
+
+  // Clocks of the pair stages
+  localparam int unsigned CLK_PAIR = 7;
+  localparam int unsigned CLK_TERM = 15;
 
   // Adder tree: groups of four terms, three levels
   localparam int unsigned GROUP = 4;
@@ -65,26 +71,32 @@ module wsc_freq_fourth
   typedef logic signed [V_W-1:0] v_t;
   typedef logic signed [W_W-1:0] w_t;
   typedef logic signed [U_W-1:0] u_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PROD_SUM_W-1:0] prod_sum_t;
 
   logic [LAT:1] valid_q;
-  format_e [2:1] format_q;
+  format_e [3:1] format_q;
 
   v_t v_re_d[SYMBOLS], v_im_d[SYMBOLS];
-  v_t v_re_q[3][SYMBOLS], v_im_q[3][SYMBOLS];
+  v_t v_re_q[4][SYMBOLS], v_im_q[4][SYMBOLS];
   logic signed [SQUARE_W-1:0] square_re_q[SYMBOLS], square_im_q[SYMBOLS];
+  logic [POWER_W-1:0] power_q[SYMBOLS];
   logic [SYMBOLS-1:0] qualify_d;
-  logic [5:3][SYMBOLS-1:0] qualify_q;
+  logic [6:4][SYMBOLS-1:0] qualify_q;
   logic signed [RING_SCALE_W-1:0] scale_d[SYMBOLS], scale_q[SYMBOLS];
   logic signed [SCALED_W-1:0] scaled_re_q[SYMBOLS], scaled_im_q[SYMBOLS];
   w_t w_re_d[SYMBOLS], w_im_d[SYMBOLS], w_re_q[SYMBOLS], w_im_q[SYMBOLS];
 
   logic [PAIRS-1:0] pair_ok_d;
-  logic [11:6][PAIRS-1:0] pair_ok_q;
+  logic [CLK_TERM-1:CLK_PAIR][PAIRS-1:0] pair_ok_q;
   logic signed [PAIR_W-1:0] rr_q[PAIRS], ii_q[PAIRS], ir_q[PAIRS], ri_q[PAIRS];
+  logic signed [PAIR_SUM_W-1:0] u_re_q[PAIRS], u_im_q[PAIRS];
   u_t u1_re_d[PAIRS], u1_im_d[PAIRS], u1_re_q[PAIRS], u1_im_q[PAIRS];
-  logic signed [PROD_W-1:0] u1_rr_q[PAIRS], u1_ii_q[PAIRS], u1_ri_q[PAIRS];
+  prod_t u1_rr_q[PAIRS], u1_ii_q[PAIRS], u1_ri_q[PAIRS];
+  prod_sum_t u1_sq_re_q[PAIRS], u1_sq_im_q[PAIRS];
   u_t u2_re_d[PAIRS], u2_im_d[PAIRS], u2_re_q[PAIRS], u2_im_q[PAIRS];
-  logic signed [PROD_W-1:0] u2_rr_q[PAIRS], u2_ii_q[PAIRS], u2_ri_q[PAIRS];
+  prod_t u2_rr_q[PAIRS], u2_ii_q[PAIRS], u2_ri_q[PAIRS];
+  prod_sum_t u2_sq_re_q[PAIRS], u2_sq_im_q[PAIRS];
   u_t term_re_d[PAIRS], term_im_d[PAIRS], term_re_q[PAIRS], term_im_q[PAIRS];
 
   logic signed [SUM_1_W-1:0] sum_1_re_d[SUMS_1], sum_1_im_d[SUMS_1];
@@ -122,14 +134,14 @@ module wsc_freq_fourth
     return rounded[W_W-1:0];
   endfunction
 
-  // sat(rnd(value, shift), U_W) of a sum of two products
-  function automatic u_t round_u(logic signed [PROD_W:0] value, int unsigned shift);
-    logic signed [PROD_W+1:0] rounded;
-    rounded = ((PROD_W + 2)'(value) + ((PROD_W + 2)'(1) <<< (shift - 1))) >>> shift;
-    if (rounded > (PROD_W + 2)'((1 << (U_W - 1)) - 1)) begin
+  // sat(rnd(value, shift), U_W)
+  function automatic u_t round_u(prod_sum_t value, int unsigned shift);
+    logic signed [PROD_SUM_W:0] rounded;
+    rounded = ((PROD_SUM_W + 1)'(value) + ((PROD_SUM_W + 1)'(1) <<< (shift - 1))) >>> shift;
+    if (rounded > (PROD_SUM_W + 1)'((1 << (U_W - 1)) - 1)) begin
       return u_t'((1 << (U_W - 1)) - 1);
     end
-    if (rounded < -(PROD_W + 2)'((1 << (U_W - 1)) - 1)) begin
+    if (rounded < -(PROD_SUM_W + 1)'((1 << (U_W - 1)) - 1)) begin
       return -u_t'((1 << (U_W - 1)) - 1);
     end
     return rounded[U_W-1:0];
@@ -148,7 +160,7 @@ module wsc_freq_fourth
   end
 
   always_ff @(posedge clk_i) begin
-    format_q <= {format_q[1], format_i};
+    format_q <= {format_q[2:1], format_i};
   end
 
   // ===========================================================================
@@ -167,55 +179,54 @@ module wsc_freq_fourth
   always_ff @(posedge clk_i) begin
     v_re_q[0] <= v_re_d;
     v_im_q[0] <= v_im_d;
-    v_re_q[1] <= v_re_q[0];
-    v_im_q[1] <= v_im_q[0];
-    v_re_q[2] <= v_re_q[1];
-    v_im_q[2] <= v_im_q[1];
+    for (int c = 1; c < 4; c++) begin
+      v_re_q[c] <= v_re_q[c-1];
+      v_im_q[c] <= v_im_q[c-1];
+    end
   end
 
   // ===========================================================================
-  // Clock 1: squares
+  // Clocks 1 and 2: power
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < SYMBOLS; n++) begin
       square_re_q[n] <= v_re_q[0][n] * v_re_q[0][n];
       square_im_q[n] <= v_im_q[0][n] * v_im_q[0][n];
+      power_q[n]     <= POWER_W'(square_re_q[n]) + POWER_W'(square_im_q[n]);
     end
   end
 
   // ===========================================================================
-  // Clock 2: ring interval and scale
+  // Clock 3: ring interval and scale
   // ===========================================================================
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
-      logic [POWER_W-1:0] power;
-      power        = POWER_W'(square_re_q[n]) + POWER_W'(square_im_q[n]);
       qualify_d[n] = 1'b0;
       scale_d[n]   = '0;
-      unique case (format_q[2])
+      unique case (format_q[3])
         FMT_QPSK: begin
           qualify_d[n] = 1'b1;
           scale_d[n]   = SCALE_QPSK;
         end
         FMT_QAM64: begin
-          if (power < QAM64_RING2_BELOW) begin
+          if (power_q[n] < QAM64_RING2_BELOW) begin
             qualify_d[n] = 1'b1;
             scale_d[n]   = SCALE_QAM64_RING2;
-          end else if (power >= QAM64_RING18_FROM && power < QAM64_RING18_BELOW) begin
+          end else if (power_q[n] >= QAM64_RING18_FROM && power_q[n] < QAM64_RING18_BELOW) begin
             qualify_d[n] = 1'b1;
             scale_d[n]   = SCALE_QAM64_RING18;
-          end else if (power >= QAM64_RING98_FROM) begin
+          end else if (power_q[n] >= QAM64_RING98_FROM) begin
             qualify_d[n] = 1'b1;
             scale_d[n]   = SCALE_QAM64_RING98;
           end
         end
         default: begin
-          if (power < QAM16_INNER_BELOW) begin
+          if (power_q[n] < QAM16_INNER_BELOW) begin
             qualify_d[n] = 1'b1;
             scale_d[n]   = SCALE_QAM16_INNER;
-          end else if (power >= QAM16_OUTER_FROM) begin
+          end else if (power_q[n] >= QAM16_OUTER_FROM) begin
             qualify_d[n] = 1'b1;
             scale_d[n]   = SCALE_QAM16_OUTER;
           end
@@ -225,26 +236,22 @@ module wsc_freq_fourth
   end
 
   always_ff @(posedge clk_i) begin
-    qualify_q[3] <= qualify_d;
-    qualify_q[4] <= qualify_q[3];
+    qualify_q[4] <= qualify_d;
     qualify_q[5] <= qualify_q[4];
+    qualify_q[6] <= qualify_q[5];
     scale_q      <= scale_d;
   end
 
   // ===========================================================================
-  // Clock 3: scale products
+  // Clocks 4 and 5: unit-modulus symbols
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < SYMBOLS; n++) begin
-      scaled_re_q[n] <= v_re_q[2][n] * scale_q[n];
-      scaled_im_q[n] <= v_im_q[2][n] * scale_q[n];
+      scaled_re_q[n] <= v_re_q[3][n] * scale_q[n];
+      scaled_im_q[n] <= v_im_q[3][n] * scale_q[n];
     end
   end
-
-  // ===========================================================================
-  // Clock 4: unit-modulus symbols
-  // ===========================================================================
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
@@ -259,13 +266,13 @@ module wsc_freq_fourth
   end
 
   // ===========================================================================
-  // Clock 5: differential products W[k]*conj(W[k-1])
+  // Clocks 6 to 8: u1 = W[k]*conj(W[k-1])
   // ===========================================================================
 
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int k = 1; k < S; k++) begin
-        pair_ok_d[p*(S-1)+k-1] = qualify_q[5][p*S+k] & qualify_q[5][p*S+k-1];
+        pair_ok_d[p*(S-1)+k-1] = qualify_q[6][p*S+k] & qualify_q[6][p*S+k-1];
       end
     end
   end
@@ -279,20 +286,23 @@ module wsc_freq_fourth
         ri_q[p*(S-1)+k-1] <= w_re_q[p*S+k] * w_im_q[p*S+k-1];
       end
     end
-    pair_ok_q[6] <= pair_ok_d;
-    for (int c = 7; c <= 11; c++) begin
+    pair_ok_q[CLK_PAIR] <= pair_ok_d;
+    for (int c = CLK_PAIR + 1; c < CLK_TERM; c++) begin
       pair_ok_q[c] <= pair_ok_q[c-1];
     end
   end
 
-  // ===========================================================================
-  // Clock 6: u1
-  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < PAIRS; n++) begin
+      u_re_q[n] <= PAIR_SUM_W'(rr_q[n]) + PAIR_SUM_W'(ii_q[n]);
+      u_im_q[n] <= PAIR_SUM_W'(ir_q[n]) - PAIR_SUM_W'(ri_q[n]);
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < PAIRS; n++) begin
-      u1_re_d[n] = round_u((PROD_W + 1)'(rr_q[n]) + (PROD_W + 1)'(ii_q[n]), U1_SHIFT);
-      u1_im_d[n] = round_u((PROD_W + 1)'(ir_q[n]) - (PROD_W + 1)'(ri_q[n]), U1_SHIFT);
+      u1_re_d[n] = round_u(PROD_SUM_W'(u_re_q[n]), U1_SHIFT);
+      u1_im_d[n] = round_u(PROD_SUM_W'(u_im_q[n]), U1_SHIFT);
     end
   end
 
@@ -302,25 +312,23 @@ module wsc_freq_fourth
   end
 
   // ===========================================================================
-  // Clock 7: products of u1
+  // Clocks 9 to 11: u2 = u1^2
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < PAIRS; n++) begin
-      u1_rr_q[n] <= u1_re_q[n] * u1_re_q[n];
-      u1_ii_q[n] <= u1_im_q[n] * u1_im_q[n];
-      u1_ri_q[n] <= u1_re_q[n] * u1_im_q[n];
+      u1_rr_q[n]    <= u1_re_q[n] * u1_re_q[n];
+      u1_ii_q[n]    <= u1_im_q[n] * u1_im_q[n];
+      u1_ri_q[n]    <= u1_re_q[n] * u1_im_q[n];
+      u1_sq_re_q[n] <= PROD_SUM_W'(u1_rr_q[n]) - PROD_SUM_W'(u1_ii_q[n]);
+      u1_sq_im_q[n] <= PROD_SUM_W'(u1_ri_q[n]) <<< 1;
     end
   end
 
-  // ===========================================================================
-  // Clock 8: u2 = u1^2
-  // ===========================================================================
-
   always_comb begin
     for (int n = 0; n < PAIRS; n++) begin
-      u2_re_d[n] = round_u((PROD_W + 1)'(u1_rr_q[n]) - (PROD_W + 1)'(u1_ii_q[n]), POWER_SHIFT);
-      u2_im_d[n] = round_u((PROD_W + 1)'(u1_ri_q[n]) <<< 1, POWER_SHIFT);
+      u2_re_d[n] = round_u(u1_sq_re_q[n], POWER_SHIFT);
+      u2_im_d[n] = round_u(u1_sq_im_q[n], POWER_SHIFT);
     end
   end
 
@@ -330,28 +338,26 @@ module wsc_freq_fourth
   end
 
   // ===========================================================================
-  // Clock 9: products of u2
+  // Clocks 12 to 14: u4 = u2^2, kept only for a qualifying pair
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < PAIRS; n++) begin
-      u2_rr_q[n] <= u2_re_q[n] * u2_re_q[n];
-      u2_ii_q[n] <= u2_im_q[n] * u2_im_q[n];
-      u2_ri_q[n] <= u2_re_q[n] * u2_im_q[n];
+      u2_rr_q[n]    <= u2_re_q[n] * u2_re_q[n];
+      u2_ii_q[n]    <= u2_im_q[n] * u2_im_q[n];
+      u2_ri_q[n]    <= u2_re_q[n] * u2_im_q[n];
+      u2_sq_re_q[n] <= PROD_SUM_W'(u2_rr_q[n]) - PROD_SUM_W'(u2_ii_q[n]);
+      u2_sq_im_q[n] <= PROD_SUM_W'(u2_ri_q[n]) <<< 1;
     end
   end
-
-  // ===========================================================================
-  // Clock 10: u4 = u2^2, kept only for a qualifying pair
-  // ===========================================================================
 
   always_comb begin
     for (int n = 0; n < PAIRS; n++) begin
       term_re_d[n] = '0;
       term_im_d[n] = '0;
-      if (pair_ok_q[10][n]) begin
-        term_re_d[n] = round_u((PROD_W + 1)'(u2_rr_q[n]) - (PROD_W + 1)'(u2_ii_q[n]), POWER_SHIFT);
-        term_im_d[n] = round_u((PROD_W + 1)'(u2_ri_q[n]) <<< 1, POWER_SHIFT);
+      if (pair_ok_q[CLK_TERM-1][n]) begin
+        term_re_d[n] = round_u(u2_sq_re_q[n], POWER_SHIFT);
+        term_im_d[n] = round_u(u2_sq_im_q[n], POWER_SHIFT);
       end
     end
   end
@@ -362,7 +368,7 @@ module wsc_freq_fourth
   end
 
   // ===========================================================================
-  // Clocks 11 to 13: block sum
+  // Clocks 15 to 17: block sum
   // ===========================================================================
 
   always_comb begin
@@ -426,6 +432,7 @@ module wsc_freq_fourth
   `WSC_ASSERT_STATIC(s_tree_depth, SUMS_2 <= GROUP)
   `WSC_ASSERT_STATIC(s_block_width, (PAIRS * ((1 << (U_W - 1)) - 1)) < (1 << (BLOCK_W - 1)))
   `WSC_ASSERT_STATIC(s_sum_widths, SUM_1_W <= SUM_2_W && SUM_2_W <= BLOCK_W)
+  `WSC_ASSERT_STATIC(s_pair_sum_fits, PAIR_SUM_W <= PROD_SUM_W)
 
   `WSC_ASSERT_KNOWN(a_valid_known, block_valid_o, clk_i, rst_ni)
   `WSC_ASSERT(a_block_known, block_valid_o |-> !$isunknown({block_re_o, block_im_o}), clk_i, rst_ni)
@@ -436,10 +443,12 @@ module wsc_freq_fourth
   for (genvar n = 0; n < PAIRS; n++) begin : g_pair_check
     `WSC_ASSERT(
         a_u1_no_wrap,
-        valid_q[7] |-> (u1_re_q[n] != u_t'(1 << (U_W - 1)) && u1_im_q[n] != u_t'(1 << (U_W - 1))),
+        valid_q[9] |-> (u1_re_q[n] != u_t'(1 << (U_W - 1)) && u1_im_q[n] != u_t'(1 << (U_W - 1))),
         clk_i, rst_ni)
     `WSC_ASSERT(a_term_masked,
-                valid_q[11] && !pair_ok_q[11][n] |-> (term_re_q[n] == '0 && term_im_q[n] == '0),
+                valid_q[CLK_TERM] && !$past(
+                    pair_ok_q[CLK_TERM-1][n]
+                ) |-> (term_re_q[n] == '0 && term_im_q[n] == '0),
                 clk_i, rst_ni)
   end
 `endif
