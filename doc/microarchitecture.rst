@@ -764,8 +764,9 @@ clock, and the next window starts empty in the following clock. The result
 register then holds ``C`` from the next clock, called clock ``E`` of the
 window.
 
-The angle engine accepts the result of clock ``E`` when ``C`` is not zero in
-both components and it accepted no result in clocks ``E-14`` to ``E-1``.
+The angle engine accepts the result of clock ``E`` when at least one
+component of ``C`` is not zero and it accepted no result in clocks ``E-14``
+to ``E-1``.
 Otherwise the result is dropped. With WINDOW of 4 or more no result is
 dropped. An accepted result is converted as follows.
 

@@ -7,7 +7,9 @@
 
 The package holds the rotated decision levels DC_f and DS_f of the
 decision-directed error unit and the arctangent table AT of the angle engine
-of the frequency estimator. round() is taken half away from zero. The level
+of the frequency estimator. round() is taken half away from zero. The
+arctangent table is padded with zeros to a power of two, so that every value
+of the iteration counter addresses an entry. The level
 tables of each format are flat, with entry n*32 + i for level index n and
 test phase i.
 """
@@ -64,8 +66,10 @@ def dd_sin(points, power):
 
 
 def arctangents():
-    return [checked_round(2 ** ANGLE_W * math.atan(2.0 ** -i) / (2 * math.pi), "AT")
-            for i in range(CORDIC_ITERATIONS)]
+    """AT[i] for every iteration, padded with zeros to a power of two."""
+    values = [checked_round(2 ** ANGLE_W * math.atan(2.0 ** -i) / (2 * math.pi), "AT")
+              for i in range(CORDIC_ITERATIONS)]
+    return values + [0] * ((1 << (CORDIC_ITERATIONS - 1).bit_length()) - CORDIC_ITERATIONS)
 
 
 def literal(value, bits, signed):
@@ -124,7 +128,7 @@ def render():
         "",
     ]
     lines += int_array("CORDIC_ATAN", ("FREQ_ANGLE_W", ANGLE_W), arctangents(), False,
-                       "round(2^16*atan(2^-i)/(2*pi)), 2^16 per turn")
+                       "round(2^16*atan(2^-i)/(2*pi)), 2^16 per turn, zero past the last iteration")
     lines += [
         "",
         "endpackage",

@@ -939,8 +939,8 @@ package wsc_track_tables_pkg;
   localparam int unsigned CORDIC_ITERATIONS = 14;
   localparam int unsigned FREQ_ANGLE_W = 16;
 
-  // round(2^16*atan(2^-i)/(2*pi)), 2^16 per turn
-  localparam logic [FREQ_ANGLE_W-1:0] CORDIC_ATAN[14] = '{
+  // round(2^16*atan(2^-i)/(2*pi)), 2^16 per turn, zero past the last iteration
+  localparam logic [FREQ_ANGLE_W-1:0] CORDIC_ATAN[16] = '{
       16'd8192,
       16'd4836,
       16'd2555,
@@ -954,7 +954,9 @@ package wsc_track_tables_pkg;
       16'd10,
       16'd5,
       16'd3,
-      16'd1
+      16'd1,
+      16'd0,
+      16'd0
   };
 
 endpackage
