@@ -766,9 +766,8 @@ window.
 
 The angle engine accepts the result of clock ``E`` when at least one
 component of ``C`` is not zero and it accepted no result in clocks ``E-14``
-to ``E-1``.
-Otherwise the result is dropped. With WINDOW of 4 or more no result is
-dropped. An accepted result is converted as follows.
+to ``E-1``. Otherwise the result is dropped. With WINDOW of 4 or more no
+result is dropped. An accepted result is converted as follows.
 
 1. Normalization: ``k`` is the smallest integer, from -15 up, for which both
    ``floor(C.re/2^k)`` and ``floor(C.im/2^k)`` lie in ``[-2^15, 2^15-1]``,
@@ -846,10 +845,10 @@ FREQ_SAT event, signalled in the first clock that holds SAT set.
 In a clock in which ``hold`` is high, a commit lands (``cfg_commit`` high),
 or soft reset is active, both paths restart: the coarse and fine window
 counts and sums return to zero and the fine path forgets its previous phase.
-A block in that clock is neither added nor kept as the previous phase. A hold does not
-stop the angle engine, but a step that reaches the loop while ``hold`` is
-high is dropped, so ``FW`` stays at its value from before the hold. The
-control unit drives ``hold`` from fast loss and LOS.
+A block in that clock is neither added nor kept as the previous phase. A
+hold does not stop the angle engine, but a step that reaches the loop while
+``hold`` is high is dropped, so ``FW`` stays at its value from before the
+hold. The control unit drives ``hold`` from fast loss and LOS.
 
 Reset and soft reset also empty the pipelines and the angle engine, so no
 step from before either reaches the loop, and they clear SAT. The estimator
