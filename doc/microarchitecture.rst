@@ -715,22 +715,29 @@ Every symbol ``X`` of both polarizations of a valid block is reduced to
 
 with unit amplitude at 32, and its power is ``P = V.re^2 + V.im^2``. The
 symbol qualifies when ``P`` falls in the interval of a ring whose points all
-lie at odd multiples of pi/4, and it is then scaled to unit modulus by that
-ring's constant ``G``. The intervals and constants, for the format in the
-block's tag, are given in the following table. ``G`` is
-``round(64/sqrt(p))`` for the ring power ``p``, and the interval bounds are
-``round(1024*b)`` for the midpoints ``b`` between ring powers.
+lie at odd multiples of pi/4, and it is then scaled by that ring's constant
+``G``. The intervals and constants, for the format in the block's tag, are
+given in the following table. The interval bounds are ``round(1024*b)`` for
+the midpoints ``b`` between neighbouring ring powers. ``G`` is
+``round(64/sqrt(p))`` for the ring power ``p``, which scales the ring to unit
+modulus, except for the inner 16-QAM ring, which is scaled to half modulus.
 
 =======  ================  ======================  =====
 Format   Ring (power)      Qualifies when          ``G``
 =======  ================  ======================  =====
 QPSK     1                 always                  64
-16-QAM   0.2               ``P < 614``             143
+16-QAM   0.2               ``P < 614``             72
 16-QAM   1.8               ``P >= 1434``           48
-64-QAM   2/42              ``P < 146``             293
-64-QAM   18/42             ``341 <= P < 536``      98
 64-QAM   98/42             ``P >= 2097``           42
 =======  ================  ======================  =====
+
+The inner rings carry two to three times the phase noise of the outer ring
+at the SNR of BER 10^-3, and the fourth power multiplies it by four. In a
+fixed-point simulation of the estimate at that SNR, which is not part of the
+test suite, giving the inner 16-QAM ring unit modulus doubled the spread of
+a window estimate, and the two inner 64-QAM rings (powers 2/42 and 18/42)
+made it worse than the outer ring alone. The weights above are therefore
+used.
 
 The scaled symbol, with unit modulus at 64, is
 
@@ -750,9 +757,9 @@ each with unit modulus at 128. The term of the pair is ``u4`` when both of its
 symbols qualify and zero otherwise. The block sum ``B`` adds the terms of
 all pairs of both polarizations exactly. The fourth power removes the
 quadrant of every QPSK-like point, so the angle of ``u4`` is four times the
-phase advance per symbol. For 16-QAM and 64-QAM only the two and three rings
-whose points lie on the diagonals take part, because the middle rings would
-add self-noise that the fourth power does not remove.
+phase advance per symbol. For 16-QAM and 64-QAM only rings whose points lie
+on the diagonals take part, because the other rings would add self-noise
+that the fourth power does not remove.
 
 12.2 Windows and angle
 ----------------------

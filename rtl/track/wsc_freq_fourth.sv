@@ -31,7 +31,7 @@ module wsc_freq_fourth
   localparam int unsigned V_SHIFT = 2;
   localparam int unsigned SQUARE_W = 2 * V_W;
   localparam int unsigned POWER_W = SQUARE_W;
-  localparam int unsigned RING_SCALE_W = 10;
+  localparam int unsigned RING_SCALE_W = 8;
   localparam int unsigned SCALED_W = V_W + RING_SCALE_W;
   localparam int unsigned W_W = 9;
   localparam int unsigned W_SHIFT = 5;
@@ -54,19 +54,16 @@ module wsc_freq_fourth
   localparam int unsigned SUM_1_W = U_W + 2;
   localparam int unsigned SUM_2_W = BLOCK_W;
 
-  // Ring intervals of P (unity 1024) and scales round(64/sqrt(p))
+  // Ring intervals of P (unity 1024) and scales round(64/sqrt(p)). The inner
+  // 16-QAM ring is scaled to half modulus, because its phase noise would
+  // dominate the sum at full weight.
   localparam logic [POWER_W-1:0] QAM16_INNER_BELOW = 16'd614;
   localparam logic [POWER_W-1:0] QAM16_OUTER_FROM = 16'd1434;
-  localparam logic [POWER_W-1:0] QAM64_RING2_BELOW = 16'd146;
-  localparam logic [POWER_W-1:0] QAM64_RING18_FROM = 16'd341;
-  localparam logic [POWER_W-1:0] QAM64_RING18_BELOW = 16'd536;
-  localparam logic [POWER_W-1:0] QAM64_RING98_FROM = 16'd2097;
-  localparam logic signed [RING_SCALE_W-1:0] SCALE_QPSK = 10'sd64;
-  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM16_INNER = 10'sd143;
-  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM16_OUTER = 10'sd48;
-  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM64_RING2 = 10'sd293;
-  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM64_RING18 = 10'sd98;
-  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM64_RING98 = 10'sd42;
+  localparam logic [POWER_W-1:0] QAM64_OUTER_FROM = 16'd2097;
+  localparam logic signed [RING_SCALE_W-1:0] SCALE_QPSK = 8'sd64;
+  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM16_INNER = 8'sd72;
+  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM16_OUTER = 8'sd48;
+  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM64_OUTER = 8'sd42;
 
   typedef logic signed [V_W-1:0] v_t;
   typedef logic signed [W_W-1:0] w_t;
@@ -211,15 +208,9 @@ module wsc_freq_fourth
           scale_d[n]   = SCALE_QPSK;
         end
         FMT_QAM64: begin
-          if (power_q[n] < QAM64_RING2_BELOW) begin
+          if (power_q[n] >= QAM64_OUTER_FROM) begin
             qualify_d[n] = 1'b1;
-            scale_d[n]   = SCALE_QAM64_RING2;
-          end else if (power_q[n] >= QAM64_RING18_FROM && power_q[n] < QAM64_RING18_BELOW) begin
-            qualify_d[n] = 1'b1;
-            scale_d[n]   = SCALE_QAM64_RING18;
-          end else if (power_q[n] >= QAM64_RING98_FROM) begin
-            qualify_d[n] = 1'b1;
-            scale_d[n]   = SCALE_QAM64_RING98;
+            scale_d[n]   = SCALE_QAM64_OUTER;
           end
         end
         default: begin
