@@ -205,6 +205,11 @@ module wsc_dd_error
   `WSC_ASSERT_STATIC(s_phases, (1 << BPS_PHASE_W) == BPS_PHASES)
   `WSC_ASSERT_STATIC(s_point_fits, POINT_W < DIFF_W)
 
+  `WSC_COVER(
+      c_err_saturated,
+      dd_valid_o && (dd_err_o[0][0].re == ERR_MAX[ERR_W-1:0] || dd_err_o[0][0].re == ERR_MIN[ERR_W-1:0]),
+      clk_i, rst_ni)
+
   `WSC_ASSERT_KNOWN(a_dd_valid_known, dd_valid_o, clk_i, rst_ni)
   `WSC_ASSERT(a_short_aligned, short_valid_i == valid_q[CLK_SHORT], clk_i, rst_ni)
   `WSC_ASSERT(a_short_known, short_valid_i |-> !$isunknown({short_phase_i, short_dec_i}), clk_i,

@@ -189,6 +189,10 @@ module wsc_freq_angle
   `WSC_ASSERT_STATIC(s_sum_width, SUM_W > NORM_W && SUM_W <= 48)
   `WSC_ASSERT_STATIC(s_iterations, CORDIC_ITERATIONS <= (1 << ITER_W) && GAP < (1 << GAP_W))
 
+  `WSC_COVER(c_result_dropped, start_i && !accept && (sum_re_i != '0 || sum_im_i != '0), clk_i,
+             rst_ni)
+  `WSC_COVER(c_half_turn, norm_valid_q && norm_re < 0, clk_i, rst_ni)
+
   `WSC_ASSERT_KNOWN(a_angle_valid_known, angle_valid_o, clk_i, rst_ni)
   `WSC_ASSERT(a_start_known, start_i |-> !$isunknown({sum_re_i, sum_im_i}), clk_i, rst_ni)
   `WSC_ASSERT(a_angle_known, angle_valid_o |-> !$isunknown(angle_o), clk_i, rst_ni)

@@ -347,6 +347,13 @@ module wsc_freq_est
   `WSC_ASSERT_STATIC(s_shift_field, $bits(cfg_i.freq_acq_shift) == FREQ_SHIFT_W)
   `WSC_ASSERT_STATIC(s_coarse_shift, COARSE_LSHIFT == 5)
 
+  `WSC_COVER(c_coarse_step_applied, cfg_i.freq_auto && !fine_i && coarse_step_valid_q && !hold_i,
+             clk_i, rst_ni)
+  `WSC_COVER(c_fine_step_applied, cfg_i.freq_auto && fine_i && fine_step_valid_q && !hold_i, clk_i,
+             rst_ni)
+  `WSC_COVER(c_step_held, cfg_i.freq_auto && step_valid && hold_i, clk_i, rst_ni)
+  `WSC_COVER(c_saturated, ev_freq_sat_o, clk_i, rst_ni)
+
   `WSC_ASSERT_KNOWN(a_word_known, {freq_word_o, freq_sat_o, ev_freq_sat_o}, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_control_known, {fine_i, hold_i, cfg_commit_i, phase_valid_i}, clk_i, rst_ni)
   `WSC_ASSERT(a_phase_known, phase_valid_i |-> !$isunknown(phase_i), clk_i, rst_ni)
