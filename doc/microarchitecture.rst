@@ -908,15 +908,21 @@ The following pull-in times, in valid blocks back to back at S = 16 and
 WINDOW = 4 from an offset of 200 MHz, were computed from the loop equation
 with noise-free estimates. They were not measured in simulation.
 
-=========  ===================  ===================  =========
-ACQ_SHIFT  Within 20 MHz        Within 2 MHz         Overshoot
-=========  ===================  ===================  =========
-2          335 (5,360 symbols)  623 (9,968 symbols)  34 %
-3          207 (3,312 symbols)  271 (4,336 symbols)  0.4 %
-=========  ===================  ===================  =========
+=========  ===================  ====================  =========
+ACQ_SHIFT  Within 20 MHz        Within 2 MHz          Overshoot
+=========  ===================  ====================  =========
+2          335 (5,360 symbols)  623 (9,968 symbols)   34 %
+3          207 (3,312 symbols)  271 (4,336 symbols)   0.4 %
+4          511 (8,176 symbols)  959 (15,344 symbols)  none
+=========  ===================  ====================  =========
 
 Noise adds jitter of about ``sqrt(g/(2-g))`` of one window's error, with
-``g = 2^-ACQ_SHIFT``. The acquisition runs measure the whole chain.
+``g = 2^-ACQ_SHIFT``. In a fixed-point noise simulation of 16-QAM at the SNR
+of BER 10^-3, which is not part of the test suite, the residual offset
+settled with a spread of about 2.5e-3, 1.1e-3 and 7.9e-4 (in units of
+``delta f*T``) at ACQ_SHIFT 2, 3 and 4 with WINDOW = 4. The reset value of
+ACQ_SHIFT is 4 for that reason. The fine estimate then removes the rest. The
+acquisition runs measure the whole chain.
 
 13 Pilot unit
 =============
