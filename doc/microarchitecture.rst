@@ -737,7 +737,10 @@ fixed-point simulation of the estimate at that SNR, which is not part of the
 test suite, giving the inner 16-QAM ring unit modulus doubled the spread of
 a window estimate, and the two inner 64-QAM rings (powers 2/42 and 18/42)
 made it worse than the outer ring alone. The weights above are therefore
-used.
+used. At half modulus an inner-inner pair reaches only about 0.5 of unity in
+``u4``, so at high SNR it adds rounding rather than signal, and the coarse
+word of noise-free 16-QAM wanders by a few MHz. The fine estimate takes over
+from there.
 
 The scaled symbol, with unit modulus at 64, is
 
