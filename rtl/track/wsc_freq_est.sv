@@ -13,7 +13,8 @@ module wsc_freq_est
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     clear_i,
-    // Only the frequency fields of the configuration are read here
+    // Only the frequency fields of the configuration and the format of the tag
+    // are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                     cfg_i,
     input  xtag_t                                    x_tag_i,
