@@ -924,7 +924,7 @@ Noise adds jitter of about ``sqrt(g/(2-g))`` of one window's error, with
 of BER 10^-3, which is not part of the test suite, the residual offset
 settled with a spread of about 2.5e-3, 1.1e-3 and 7.9e-4 (in units of
 ``delta f*T``) at ACQ_SHIFT 2, 3 and 4 with WINDOW = 4. The reset value of
-ACQ_SHIFT is 4 for that reason. The fine estimate then removes the rest. The
+ACQ_SHIFT follows from these figures. The fine estimate then removes the rest. The
 acquisition runs measure the whole chain.
 
 13 Pilot unit
