@@ -1,0 +1,447 @@
+// =============================================================================
+// wsc_freq_fourth.sv: fourth-power differential sum of one block
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_freq_fourth
+  import wsc_pkg::*;
+#(
+    parameter int unsigned S       = SYMBOLS_PRODUCT,
+    parameter int unsigned BLOCK_W = 17
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             clear_i,
+    // Clock 0: butterfly output
+    input  logic                             x_valid_i,
+    input  xsym_t       [NUM_POL-1:0][S-1:0] x_sym_i,
+    input  format_e                          format_i,
+    // Clock 18: sum of the pair terms of the block
+    output logic                             block_valid_o,
+    output logic signed [BLOCK_W-1:0]        block_re_o,
+    output logic signed [BLOCK_W-1:0]        block_im_o
+);
+
+  localparam int unsigned SYMBOLS = NUM_POL * S;
+  localparam int unsigned PAIRS = NUM_POL * (S - 1);
+  localparam int unsigned LAT = 18;
+
+  localparam int unsigned V_W = 8;
+  localparam int unsigned V_SHIFT = 2;
+  localparam int unsigned SQUARE_W = 2 * V_W;
+  localparam int unsigned POWER_W = SQUARE_W;
+  localparam int unsigned RING_SCALE_W = 8;
+  localparam int unsigned SCALED_W = V_W + RING_SCALE_W;
+  localparam int unsigned W_W = 9;
+  localparam int unsigned W_SHIFT = 5;
+  localparam int unsigned PAIR_W = 2 * W_W;
+  localparam int unsigned PAIR_SUM_W = PAIR_W + 1;
+  localparam int unsigned U_W = 12;
+  localparam int unsigned U1_SHIFT = 5;
+  localparam int unsigned POWER_SHIFT = 7;
+  localparam int unsigned PROD_W = 2 * U_W;
+  localparam int unsigned PROD_SUM_W = PROD_W + 1;
+
+  // Clocks of the pair stages
+  localparam int unsigned CLK_PAIR = 7;
+  localparam int unsigned CLK_TERM = 15;
+
+  // Adder tree: groups of four terms, three levels
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned SUMS_1 = (PAIRS + GROUP - 1) / GROUP;
+  localparam int unsigned SUMS_2 = (SUMS_1 + GROUP - 1) / GROUP;
+  localparam int unsigned SUM_1_W = U_W + 2;
+  localparam int unsigned SUM_2_W = BLOCK_W;
+
+  // Ring intervals of P (unity 1024) and scales round(64/sqrt(p)). The inner
+  // 16-QAM ring is scaled to half modulus, because its phase noise would
+  // dominate the sum at full weight.
+  localparam logic [POWER_W-1:0] QAM16_INNER_BELOW = 16'd614;
+  localparam logic [POWER_W-1:0] QAM16_OUTER_FROM = 16'd1434;
+  localparam logic [POWER_W-1:0] QAM64_OUTER_FROM = 16'd2097;
+  localparam logic signed [RING_SCALE_W-1:0] SCALE_QPSK = 8'sd64;
+  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM16_INNER = 8'sd72;
+  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM16_OUTER = 8'sd48;
+  localparam logic signed [RING_SCALE_W-1:0] SCALE_QAM64_OUTER = 8'sd42;
+
+  typedef logic signed [V_W-1:0] v_t;
+  typedef logic signed [W_W-1:0] w_t;
+  typedef logic signed [U_W-1:0] u_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PROD_SUM_W-1:0] prod_sum_t;
+
+  logic [LAT:1] valid_q;
+  format_e [3:1] format_q;
+
+  v_t v_re_d[SYMBOLS], v_im_d[SYMBOLS];
+  v_t v_re_q[4][SYMBOLS], v_im_q[4][SYMBOLS];
+  logic signed [SQUARE_W-1:0] square_re_q[SYMBOLS], square_im_q[SYMBOLS];
+  logic [POWER_W-1:0] power_q[SYMBOLS];
+  logic [SYMBOLS-1:0] qualify_d;
+  logic [6:4][SYMBOLS-1:0] qualify_q;
+  logic signed [RING_SCALE_W-1:0] scale_d[SYMBOLS], scale_q[SYMBOLS];
+  logic signed [SCALED_W-1:0] scaled_re_q[SYMBOLS], scaled_im_q[SYMBOLS];
+  w_t w_re_d[SYMBOLS], w_im_d[SYMBOLS], w_re_q[SYMBOLS], w_im_q[SYMBOLS];
+
+  logic [PAIRS-1:0] pair_ok_d;
+  logic [CLK_TERM-1:CLK_PAIR][PAIRS-1:0] pair_ok_q;
+  logic signed [PAIR_W-1:0] rr_q[PAIRS], ii_q[PAIRS], ir_q[PAIRS], ri_q[PAIRS];
+  logic signed [PAIR_SUM_W-1:0] u_re_q[PAIRS], u_im_q[PAIRS];
+  u_t u1_re_d[PAIRS], u1_im_d[PAIRS], u1_re_q[PAIRS], u1_im_q[PAIRS];
+  prod_t u1_rr_q[PAIRS], u1_ii_q[PAIRS], u1_ri_q[PAIRS];
+  prod_sum_t u1_sq_re_q[PAIRS], u1_sq_im_q[PAIRS];
+  u_t u2_re_d[PAIRS], u2_im_d[PAIRS], u2_re_q[PAIRS], u2_im_q[PAIRS];
+  prod_t u2_rr_q[PAIRS], u2_ii_q[PAIRS], u2_ri_q[PAIRS];
+  prod_sum_t u2_sq_re_q[PAIRS], u2_sq_im_q[PAIRS];
+  u_t term_re_d[PAIRS], term_im_d[PAIRS], term_re_q[PAIRS], term_im_q[PAIRS];
+
+  logic signed [SUM_1_W-1:0] sum_1_re_d[SUMS_1], sum_1_im_d[SUMS_1];
+  logic signed [SUM_1_W-1:0] sum_1_re_q[SUMS_1], sum_1_im_q[SUMS_1];
+  logic signed [SUM_2_W-1:0] sum_2_re_d[SUMS_2], sum_2_im_d[SUMS_2];
+  logic signed [SUM_2_W-1:0] sum_2_re_q[SUMS_2], sum_2_im_q[SUMS_2];
+  logic signed [BLOCK_W-1:0] block_re_d, block_im_d, block_re_q, block_im_q;
+
+  // ===========================================================================
+  // Rounding helpers
+  // ===========================================================================
+
+  function automatic v_t reduce(logic signed [X_W-1:0] x);
+    logic signed [X_W-V_SHIFT:0] rounded;
+    rounded = (X_W - V_SHIFT + 1)'(((X_W + 1)'(x) + (X_W + 1)'(1 << (V_SHIFT - 1))) >>> V_SHIFT);
+    if (rounded > (X_W - V_SHIFT + 1)'((1 << (V_W - 1)) - 1)) begin
+      return v_t'((1 << (V_W - 1)) - 1);
+    end
+    if (rounded < -(X_W - V_SHIFT + 1)'((1 << (V_W - 1)) - 1)) begin
+      return -v_t'((1 << (V_W - 1)) - 1);
+    end
+    return rounded[V_W-1:0];
+  endfunction
+
+  function automatic w_t round_w(logic signed [SCALED_W-1:0] value);
+    logic signed [SCALED_W-W_SHIFT:0] rounded;
+    rounded = (SCALED_W - W_SHIFT + 1)'(((SCALED_W + 1)'(value) +
+                                         (SCALED_W + 1)'(1 << (W_SHIFT - 1))) >>> W_SHIFT);
+    if (rounded > (SCALED_W - W_SHIFT + 1)'((1 << (W_W - 1)) - 1)) begin
+      return w_t'((1 << (W_W - 1)) - 1);
+    end
+    if (rounded < -(SCALED_W - W_SHIFT + 1)'((1 << (W_W - 1)) - 1)) begin
+      return -w_t'((1 << (W_W - 1)) - 1);
+    end
+    return rounded[W_W-1:0];
+  endfunction
+
+  // sat(rnd(value, shift), U_W)
+  function automatic u_t round_u(prod_sum_t value, int unsigned shift);
+    logic signed [PROD_SUM_W:0] rounded;
+    rounded = ((PROD_SUM_W + 1)'(value) + ((PROD_SUM_W + 1)'(1) <<< (shift - 1))) >>> shift;
+    if (rounded > (PROD_SUM_W + 1)'((1 << (U_W - 1)) - 1)) begin
+      return u_t'((1 << (U_W - 1)) - 1);
+    end
+    if (rounded < -(PROD_SUM_W + 1)'((1 << (U_W - 1)) - 1)) begin
+      return -u_t'((1 << (U_W - 1)) - 1);
+    end
+    return rounded[U_W-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Valid and format pipeline
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= clear_i ? '0 : {valid_q[LAT-1:1], x_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    format_q <= {format_q[2:1], format_i};
+  end
+
+  // ===========================================================================
+  // Clock 0: reduced symbols
+  // ===========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int k = 0; k < S; k++) begin
+        v_re_d[p*S+k] = reduce(x_sym_i[p][k].re);
+        v_im_d[p*S+k] = reduce(x_sym_i[p][k].im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    v_re_q[0] <= v_re_d;
+    v_im_q[0] <= v_im_d;
+    for (int c = 1; c < 4; c++) begin
+      v_re_q[c] <= v_re_q[c-1];
+      v_im_q[c] <= v_im_q[c-1];
+    end
+  end
+
+  // ===========================================================================
+  // Clocks 1 and 2: power
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < SYMBOLS; n++) begin
+      square_re_q[n] <= v_re_q[0][n] * v_re_q[0][n];
+      square_im_q[n] <= v_im_q[0][n] * v_im_q[0][n];
+      power_q[n]     <= POWER_W'(square_re_q[n]) + POWER_W'(square_im_q[n]);
+    end
+  end
+
+  // ===========================================================================
+  // Clock 3: ring interval and scale
+  // ===========================================================================
+
+  always_comb begin
+    for (int n = 0; n < SYMBOLS; n++) begin
+      qualify_d[n] = 1'b0;
+      scale_d[n]   = '0;
+      unique case (format_q[3])
+        FMT_QPSK: begin
+          qualify_d[n] = 1'b1;
+          scale_d[n]   = SCALE_QPSK;
+        end
+        FMT_QAM64: begin
+          if (power_q[n] >= QAM64_OUTER_FROM) begin
+            qualify_d[n] = 1'b1;
+            scale_d[n]   = SCALE_QAM64_OUTER;
+          end
+        end
+        default: begin
+          if (power_q[n] < QAM16_INNER_BELOW) begin
+            qualify_d[n] = 1'b1;
+            scale_d[n]   = SCALE_QAM16_INNER;
+          end else if (power_q[n] >= QAM16_OUTER_FROM) begin
+            qualify_d[n] = 1'b1;
+            scale_d[n]   = SCALE_QAM16_OUTER;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    qualify_q[4] <= qualify_d;
+    qualify_q[5] <= qualify_q[4];
+    qualify_q[6] <= qualify_q[5];
+    scale_q      <= scale_d;
+  end
+
+  // ===========================================================================
+  // Clocks 4 and 5: unit-modulus symbols
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < SYMBOLS; n++) begin
+      scaled_re_q[n] <= v_re_q[3][n] * scale_q[n];
+      scaled_im_q[n] <= v_im_q[3][n] * scale_q[n];
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < SYMBOLS; n++) begin
+      w_re_d[n] = round_w(scaled_re_q[n]);
+      w_im_d[n] = round_w(scaled_im_q[n]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    w_re_q <= w_re_d;
+    w_im_q <= w_im_d;
+  end
+
+  // ===========================================================================
+  // Clocks 6 to 8: u1 = W[k]*conj(W[k-1])
+  // ===========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int k = 1; k < S; k++) begin
+        pair_ok_d[p*(S-1)+k-1] = qualify_q[6][p*S+k] & qualify_q[6][p*S+k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int k = 1; k < S; k++) begin
+        rr_q[p*(S-1)+k-1] <= w_re_q[p*S+k] * w_re_q[p*S+k-1];
+        ii_q[p*(S-1)+k-1] <= w_im_q[p*S+k] * w_im_q[p*S+k-1];
+        ir_q[p*(S-1)+k-1] <= w_im_q[p*S+k] * w_re_q[p*S+k-1];
+        ri_q[p*(S-1)+k-1] <= w_re_q[p*S+k] * w_im_q[p*S+k-1];
+      end
+    end
+    pair_ok_q[CLK_PAIR] <= pair_ok_d;
+    for (int c = CLK_PAIR + 1; c < CLK_TERM; c++) begin
+      pair_ok_q[c] <= pair_ok_q[c-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < PAIRS; n++) begin
+      u_re_q[n] <= PAIR_SUM_W'(rr_q[n]) + PAIR_SUM_W'(ii_q[n]);
+      u_im_q[n] <= PAIR_SUM_W'(ir_q[n]) - PAIR_SUM_W'(ri_q[n]);
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < PAIRS; n++) begin
+      u1_re_d[n] = round_u(PROD_SUM_W'(u_re_q[n]), U1_SHIFT);
+      u1_im_d[n] = round_u(PROD_SUM_W'(u_im_q[n]), U1_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    u1_re_q <= u1_re_d;
+    u1_im_q <= u1_im_d;
+  end
+
+  // ===========================================================================
+  // Clocks 9 to 11: u2 = u1^2
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < PAIRS; n++) begin
+      u1_rr_q[n]    <= u1_re_q[n] * u1_re_q[n];
+      u1_ii_q[n]    <= u1_im_q[n] * u1_im_q[n];
+      u1_ri_q[n]    <= u1_re_q[n] * u1_im_q[n];
+      u1_sq_re_q[n] <= PROD_SUM_W'(u1_rr_q[n]) - PROD_SUM_W'(u1_ii_q[n]);
+      u1_sq_im_q[n] <= PROD_SUM_W'(u1_ri_q[n]) <<< 1;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < PAIRS; n++) begin
+      u2_re_d[n] = round_u(u1_sq_re_q[n], POWER_SHIFT);
+      u2_im_d[n] = round_u(u1_sq_im_q[n], POWER_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    u2_re_q <= u2_re_d;
+    u2_im_q <= u2_im_d;
+  end
+
+  // ===========================================================================
+  // Clocks 12 to 14: u4 = u2^2, kept only for a qualifying pair
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < PAIRS; n++) begin
+      u2_rr_q[n]    <= u2_re_q[n] * u2_re_q[n];
+      u2_ii_q[n]    <= u2_im_q[n] * u2_im_q[n];
+      u2_ri_q[n]    <= u2_re_q[n] * u2_im_q[n];
+      u2_sq_re_q[n] <= PROD_SUM_W'(u2_rr_q[n]) - PROD_SUM_W'(u2_ii_q[n]);
+      u2_sq_im_q[n] <= PROD_SUM_W'(u2_ri_q[n]) <<< 1;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < PAIRS; n++) begin
+      term_re_d[n] = '0;
+      term_im_d[n] = '0;
+      if (pair_ok_q[CLK_TERM-1][n]) begin
+        term_re_d[n] = round_u(u2_sq_re_q[n], POWER_SHIFT);
+        term_im_d[n] = round_u(u2_sq_im_q[n], POWER_SHIFT);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    term_re_q <= term_re_d;
+    term_im_q <= term_im_d;
+  end
+
+  // ===========================================================================
+  // Clocks 15 to 17: block sum
+  // ===========================================================================
+
+  always_comb begin
+    for (int g = 0; g < SUMS_1; g++) begin
+      sum_1_re_d[g] = '0;
+      sum_1_im_d[g] = '0;
+      for (int j = 0; j < GROUP; j++) begin
+        if (g * GROUP + j < PAIRS) begin
+          sum_1_re_d[g] += SUM_1_W'(term_re_q[g*GROUP+j]);
+          sum_1_im_d[g] += SUM_1_W'(term_im_q[g*GROUP+j]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_1_re_q <= sum_1_re_d;
+    sum_1_im_q <= sum_1_im_d;
+  end
+
+  always_comb begin
+    for (int g = 0; g < SUMS_2; g++) begin
+      sum_2_re_d[g] = '0;
+      sum_2_im_d[g] = '0;
+      for (int j = 0; j < GROUP; j++) begin
+        if (g * GROUP + j < SUMS_1) begin
+          sum_2_re_d[g] += SUM_2_W'(sum_1_re_q[g*GROUP+j]);
+          sum_2_im_d[g] += SUM_2_W'(sum_1_im_q[g*GROUP+j]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_2_re_q <= sum_2_re_d;
+    sum_2_im_q <= sum_2_im_d;
+  end
+
+  always_comb begin
+    block_re_d = '0;
+    block_im_d = '0;
+    for (int g = 0; g < SUMS_2; g++) begin
+      block_re_d += BLOCK_W'(sum_2_re_q[g]);
+      block_im_d += BLOCK_W'(sum_2_im_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    block_re_q <= block_re_d;
+    block_im_q <= block_im_d;
+  end
+
+  assign block_valid_o = valid_q[LAT];
+  assign block_re_o    = block_re_q;
+  assign block_im_o    = block_im_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(s_tree_depth, SUMS_2 <= GROUP)
+  `WSC_ASSERT_STATIC(s_block_width, (PAIRS * ((1 << (U_W - 1)) - 1)) < (1 << (BLOCK_W - 1)))
+  `WSC_ASSERT_STATIC(s_sum_widths, SUM_1_W <= SUM_2_W && SUM_2_W <= BLOCK_W)
+  `WSC_ASSERT_STATIC(s_pair_sum_fits, PAIR_SUM_W <= PROD_SUM_W)
+
+  `WSC_ASSERT_KNOWN(a_valid_known, block_valid_o, clk_i, rst_ni)
+  `WSC_ASSERT(a_block_known, block_valid_o |-> !$isunknown({block_re_o, block_im_o}), clk_i, rst_ni)
+  `WSC_ASSERT(a_format_legal, x_valid_i |-> (format_i inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}),
+              clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  for (genvar n = 0; n < PAIRS; n++) begin : g_pair_check
+    `WSC_ASSERT(
+        a_u1_no_wrap,
+        valid_q[9] |-> (u1_re_q[n] != u_t'(1 << (U_W - 1)) && u1_im_q[n] != u_t'(1 << (U_W - 1))),
+        clk_i, rst_ni)
+    `WSC_ASSERT(a_term_masked,
+                valid_q[CLK_TERM] && !$past(
+                    pair_ok_q[CLK_TERM-1][n]
+                ) |-> (term_re_q[n] == '0 && term_im_q[n] == '0),
+                clk_i, rst_ni)
+  end
+`endif
+
+endmodule
