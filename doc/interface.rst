@@ -73,8 +73,8 @@ microarchitecture gives the breakdown).
 ======================  ===  ========
 Build                   S    L
 ======================  ===  ========
-product                 16   28
-layout                  4    31
+product                 16   29
+layout                  4    32
 ======================  ===  ========
 
 The output of a block carries, per polarization and symbol, six bit lanes.
@@ -94,10 +94,14 @@ QPSK      I0      Q0      0       0       0       0
 ========  ======  ======  ======  ======  ======  ======
 
 ``out_frame_start_o`` marks the block that holds the first symbol of a frame
-of 2048 symbols, counted from the first block accepted after reset (section
-6). ``out_format_o`` is the format in which the block was demapped.
-``out_pilot_o`` is low in this release, because the pilot unit is not built.
-All output data is zero in clocks without ``out_valid_o``.
+of 2048 symbols. While the pilot unit holds frame lock, the frame is the
+received one, and the flag marks the block that holds pilot 0 of both
+polarizations. Without frame lock it is the frame of the control unit's
+frame counter (section 6). ``out_format_o`` is the format in which the block
+was demapped. Bit ``k`` of ``out_pilot_o[p]`` is set when symbol ``k`` of
+polarization ``p`` is a pilot of the received frame. It is set only while
+the pilot unit holds frame lock, and then for the same symbol of both
+polarizations. All output data is zero in clocks without ``out_valid_o``.
 
 3 APB4 slave
 ============
@@ -249,12 +253,12 @@ FLS_CMD         25       CANCELLED     0                         that rotation w
 PILOT_STATUS    0        LOCK          0                         frame lock
 PILOT_STATUS    1        NUMBER_VALID  0                         received frame number accepted
 PILOT_STATUS    2        SWAP          0                         outputs exchanged by the pilot unit
-PILOT_STATUS    5:4      QUAD_X        0                         quadrant correction of X
+PILOT_STATUS    5:4      QUAD_X        0                         quadrant correction of X, the output is Z * j^QUAD_X
 PILOT_STATUS    7:6      QUAD_Y        0                         quadrant correction of Y
-PILOT_STATUS    12:8     POSITION      0                         pilot position in the 32-symbol period
-PILOT_STATUS    13       WRONG_DATA    0                         wrong data over the last frame
-PILOT_STATUS    14       PHASE_OK      0                         pilot phase-error check passed
-PILOT_STATUS    31:16    FRAME_NUMBER  0                         received frame number
+PILOT_STATUS    12:8     POSITION      0                         received symbol index of the pilots modulo 32
+PILOT_STATUS    13       WRONG_DATA    0                         the last judged frame failed the error or phase check
+PILOT_STATUS    14       PHASE_OK      0                         the last judged frame passed the phase check
+PILOT_STATUS    31:16    FRAME_NUMBER  0                         number of the received frame of the last block
 FREQ_EST        23:0     WORD          0                         frequency word in use, signed
 FREQ_EST        31       SATURATED     0                         estimate held at the range limit
 SNR             7:0      SNR_X         0                         SNR of X in steps of 0.25 dB
@@ -309,12 +313,12 @@ FREQ            0        AUTO          1                         1: estimator dr
 FREQ            7:4      ACQ_SHIFT     2                         acquisition loop gain 2^-ACQ_SHIFT
 FREQ            11:8     TRACK_SHIFT   6                         tracking loop gain 2^-TRACK_SHIFT
 FREQ            15:12    WINDOW        4                         estimate over 2^WINDOW blocks
-PILOT           2:0      LOCK          3                         frames with the sync word that give lock
-PILOT           6:4      UNLOCK        3                         bad sync words that drop lock
-PILOT           10:8     SLIP          2                         consecutive pilots that confirm a slip
-PILOT           14:12    DUPLICATE     2                         frames with one sync word on both outputs
-PILOT           23:16    ERR_THRESH    16                        pilot errors per frame that raise wrong data
-PILOT           31:24    PHASE_THRESH  24                        mean pilot phase error that raises wrong data
+PILOT           2:0      LOCK          3                         consecutive frames with the sync pair that give lock
+PILOT           6:4      UNLOCK        3                         consecutive bad sync pairs that drop lock
+PILOT           10:8     SLIP          2                         pilots that resolve a quadrant or confirm a slip
+PILOT           14:12    DUPLICATE     2                         duplicate frames that raise a singularity
+PILOT           23:16    ERR_THRESH    16                        pilot errors in a frame above which wrong data is raised
+PILOT           31:24    PHASE_THRESH  24                        pilot phase-error tangent, in 2^-7, above which wrong data is raised
 SING            7:0      FRACTION      32                        threshold of the determinant test, in 1/256
 SING            11:8     CHECKS        4                         consecutive low checks that declare a singularity
 MON             3:0      SNR_WINDOW    8                         SNR over 2^SNR_WINDOW blocks

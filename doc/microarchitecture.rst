@@ -16,8 +16,8 @@ The slice is one pipeline on ``clk_i``. Every pipeline register advances in
 every clock, and a valid bit travels with each block, so an input gap is a
 bubble that moves down the pipeline and the latency is fixed. State that
 spans blocks advances only on valid blocks. The units on the data path, in
-order, are the ingress, the butterfly, the carrier recovery and the
-demapper. The blind error unit and the gradient engine close the
+order, are the ingress, the butterfly, the carrier recovery, the pilot
+unit and the demapper. The blind error unit and the gradient engine close the
 adaptation loop from the butterfly output back to its coefficients. The
 control unit holds the registers, the frame counter, the commit logic and
 the sequencer.
@@ -46,7 +46,8 @@ ingress input register     c + 1                 1       1
 ingress output (R)         c + 6                 6       6
 butterfly output (X)       c + 11                11      11
 carrier output (Z)         c + 11 + 12 + A       24      27
-slice output               c + 28 + A - 1        28      31
+pilot output               c + 12 + 12 + A       25      28
+slice output               c + 29 + A - 1        29      32
 =========================  ====================  ======  =====
 
 The measured latency is checked on every block by ``make test``.
@@ -613,7 +614,301 @@ Section owned by the frequency estimator.
 13 Pilot unit
 =============
 
-Section owned by the pilot unit.
+The pilot unit sits between the carrier output register and the demapper.
+It finds the pilot frame, exchanges the two outputs when they carry each
+other's pilot sequence, corrects the quadrant of each polarization, marks
+pilot symbols and checks over every frame that the data is not wrong. It
+adds ``PILOT_LAT = 1`` clock to the data path in every state.
+
+13.1 Pilot scheme and clocks
+----------------------------
+
+Every polarization carries one pilot in 32 symbols and 64 pilots in a frame
+of 2048 symbols. Pilot ``j`` of a frame is frame symbol ``32j`` and is the
+corner point of the active format in quadrant ``PQ_p[j]``. The quadrant of a
+point is 0 for (+,+), 1 for (-,+), 2 for (-,-) and 3 for (+,-), so adding 1
+is a rotation by ``pi/2``. ``PQ_p[j]`` is the pair of bits that a PRBS9
+(``x^9 + x^5 + 1``) gives at step ``j``, from the start state 0x1FF for X and
+0x0B5 for Y, the first bit of the pair being the high bit. Pilots 0 to 7
+carry ``PQ_p[j]``. Pilots 8 to 15 carry the 16-bit frame number
+differentially: pilot ``8 + i`` of polarization ``p`` has the quadrant of
+the pilot before plus 2 when bit ``2i + p`` of the number is 1. Pilots 16 to
+63 carry ``PQ_p[j]``. Pilots 0 to 7 and 16 to 63 are the known pilots.
+
+The sync word ``SW_p`` of a polarization is its eight differential
+quadrants ``(PQ_p[i] - PQ_p[i-1]) mod 4`` for ``i = 0..7``, with
+``PQ_p[-1] = PQ_p[63]``, the one for ``i`` in bits ``2i+1:2i``. The words
+are 0xC790 for X and 0x3020 for Y. No other window of eight consecutive
+pilots matches a sync word in both polarizations at the same pilot for any
+frame number. In Y alone, the window that ends at pilot 17 matches ``SW_Y``
+for 512 frame numbers.
+
+The quadrant of a received symbol is taken from the sign bits of ``Z``: a
+component of zero counts as positive. ``rot(z, n)`` is ``z * j^n`` and is
+formed by exchange and negation: ``rot(z, 1) = (-z.im, z.re)``,
+``rot(z, 2) = (-z.re, -z.im)``, ``rot(z, 3) = (z.im, -z.re)``.
+
+Clock ``t`` below is the clock in which a block is held in the carrier
+output register. The unit works on that block in steps, each in its own
+clock, and the following table lists them.
+
+=====  ========  ===================================================================
+Step   Clock     Work on the block
+=====  ========  ===================================================================
+P      ``t``     histories of the hunt, lane exchange, quadrant resolution, cycle
+                 slip, correction, pilot flags, frame start, frame number, frame
+                 alignment; result held in the pilot output register at ``t+1``
+H2     ``t+1``   sync-word match of the candidates updated in P
+H3     ``t+2``   tracker, frame lock, loss of lock, swap, duplicate; hunt state
+                 held from ``t+3``
+J1     ``t+1``   pilot phase terms
+J2     ``t+2``   window sums and error count
+J3     ``t+3``   threshold products
+J4     ``t+4``   frame check; status held from ``t+5``
+=====  ========  ===================================================================
+
+Step P in clock ``t`` uses the lock, alignment ``P7`` and swap held by the
+hunt in clock ``t - 1``, so a decision of H3 in clock ``t + 2`` is first
+used by the block of clock ``t + 4``. Every step works on valid blocks only,
+and a clock without a valid block moves no state except where stated.
+
+13.2 Hunt
+---------
+
+The received symbol index ``r`` counts the symbols of valid blocks that
+pass step P since reset or soft reset, modulo 2048 (11 bits). A block whose
+first symbol has index ``r`` holds the symbols ``r .. r + S - 1``, and
+symbol ``k`` of the block is a candidate of position ``c = (r + k) mod 32``.
+The block updates the candidates with ``c[4:log2 S] = r[4:log2 S]``.
+
+For every position ``c`` and raw input lane ``l`` (the carrier output
+polarization before any exchange) the hunt keeps the quadrants of the last
+nine candidates, ``h[0]`` the oldest and ``h[8]`` the newest. In step P each
+updated candidate shifts in the quadrant of symbol ``k = c mod S`` of lane
+``l``. In H2 its word ``W = sum over i = 0..7 of ((h[i+1] - h[i]) mod 4) <<
+2i`` is compared with both sync words. A lane hit ``m_w[l][c]`` is
+``W == SW_w`` for word ``w`` of X or Y. Histories reset to zero.
+
+In H3 a candidate that the block updated has a pair hit when lane 0 matches
+``SW_X`` and lane 1 matches ``SW_Y`` (kind normal) or lane 0 matches
+``SW_Y`` and lane 1 matches ``SW_X`` (kind swapped). A pair hit marks the
+candidate as pilot 7 of a frame. The alignment ``P7`` is the received
+symbol index of pilot 7 of the tracked frame, ``{r[10:5], c}`` for the hit
+of a block with index ``r``. The block holds the expected sync of the
+alignment when ``r[10:5] == P7[10:5]`` and it updates position
+``P7[4:0]``. Below, ``m(x)`` is ``x`` for ``x >= 1`` and 1 for ``x = 0``.
+
+The hunt state is the lock flag, ``P7``, the tracked kind, the swap flag,
+the frame count ``n`` (3 bits, saturating at 7) and the bad count ``b``
+(3 bits). Each valid block steps it once in H3, and the step depends on
+the lock flag held before it.
+
+Without lock:
+
+1. If ``n > 0`` and the block holds the expected sync, ``n`` becomes
+   ``min(n + 1, 7)`` when that candidate has a pair hit of the tracked
+   kind, and 0 otherwise.
+2. If ``n`` is then 0 and the block has any pair hit, the hit of the lowest
+   position starts a new alignment: ``P7 = {r[10:5], c}``, the tracked kind
+   is its kind and ``n = 1``.
+3. If ``n >= m(LOCK)``, lock is gained: the lock flag is set, the swap flag
+   takes the tracked kind (1 for swapped), ``b = 0`` and a ``lock`` event
+   is raised.
+
+With lock, a block that holds the expected sync is good when that candidate
+has a pair hit of either kind. A good block sets ``b = 0`` and sets the
+swap flag to the kind of that hit. A bad block sets ``b = b + 1``, and when
+``b + 1 >= m(UNLOCK)`` lock is lost: the lock flag, the swap flag, ``n``
+and ``b`` clear and an ``unlock`` event is raised. Pair hits at other
+candidates are ignored while locked. ``LOCK`` and ``UNLOCK`` are the PILOT
+fields held in the clock of H3.
+
+Duplicate detection runs in every state on raw lanes. A block has a lane
+word hit ``u_w[l]`` when any candidate it updated has ``m_w[l][c]``. With
+``v_w[l]`` the lane word hits of the previous valid block, the block is a
+duplicate when, for X or for Y, ``u_w[0] and (u_w[1] or v_w[1])`` or
+``u_w[1] and v_w[0]``, so two outputs one to ``S`` symbols apart are caught.
+The duplicate count ``d`` (3 bits) and the age ``a`` (valid blocks since the
+last duplicate, saturating at ``NB + 2`` with ``NB = 2048/S``) step per
+valid block. A duplicate block sets ``a = 0`` and ``d = min(d + 1, 7)``, and
+when that reaches ``m(DUPLICATE)`` it raises a ``duplicate`` event and sets
+``d = 0``. Any other block sets ``a = min(a + 1, NB + 2)`` and clears ``d``
+when ``a`` reaches ``NB + 2``.
+
+13.3 Pilot step
+---------------
+
+Step P of clock ``t`` uses ``lock_p``, ``P7_p`` and ``swap_p``, the hunt's
+lock, ``P7`` and swap held in clock ``t - 1``. The block is exchanged first:
+output polarization ``o`` takes raw lane ``o xor swap_p``. With lock, the
+block holds a pilot when ``P7_p[4:log2 S] == r[4:log2 S]``, at symbol
+``k = P7_p[log2 S - 1:0]`` of both polarizations, with pilot index
+``j = (r[10:5] - P7_p[10:5] + 7) mod 64``. It holds the received frame
+start when its pilot has ``j = 0``. ``q[o]`` is the quadrant of the pilot
+symbol of output ``o`` after the exchange and before any correction.
+
+The per-polarization state is the correction ``C[o]`` (2 bits), the
+resolved flag ``R[o]``, the resolution run (value ``rv[o]``, length
+``rl[o]``), and the common slip run (value ``sv``, length ``sl``). Lengths
+are 3 bits and saturate at 7. ``SLIP`` is the PILOT field held in clock
+``t``.
+
+In every clock in which ``lock_p`` is low, ``C``, ``R``, ``rl``, ``sl``,
+the number state of section 13.4 and ``NUMBER_VALID`` clear, and step P
+passes the block unchanged, without pilot flags or pilot work. The swap
+flag is only set with lock, so no exchange happens without it.
+
+A valid block with lock first checks for a restart. It restarts when its
+coefficient epoch differs from that of the previous valid block, or when
+``lock_p`` or ``swap_p`` differs from its value at the previous valid block
+(lock and swap count as 0 before the first block). A restart clears ``R``,
+``rl`` and ``sl``. When ``swap_p`` changed, it also exchanges ``C[0]`` and
+``C[1]`` and clears the number state, so the correction stays with the
+signal it was resolved on.
+
+Then a known pilot ``j`` is worked, with the offset
+``f[o] = (PQ_o[j] - q[o]) mod 4``, the correction that would put the pilot
+in its own quadrant.
+
+* Resolution, for each ``o`` with ``R[o] = 0``: when ``rl[o] > 0`` and
+  ``f[o] == rv[o]``, ``rl[o]`` grows by one, otherwise ``rv[o] = f[o]`` and
+  ``rl[o] = 1``. When ``rl[o]`` reaches ``m(SLIP)``, ``C[o] = f[o]``,
+  ``R[o] = 1`` and ``rl[o] = 0``.
+* Cycle slip, when ``R[0]`` and ``R[1]`` were both set before the pilot:
+  with ``e[o] = (f[o] - C[o]) mod 4``, a pilot with ``e[0] == e[1] != 0``
+  makes ``sl`` grow by one when ``sl > 0`` and ``e[0] == sv``, and otherwise
+  sets ``sv = e[0]`` and ``sl = 1``. Any other pilot sets ``sl = 0``. When
+  ``sl`` reaches ``m(SLIP)``, ``C[o] = f[o]`` for both polarizations,
+  ``sl = 0`` and a ``slip`` event is raised.
+* A pilot error is counted for each ``o`` with ``R[o]`` set before the
+  pilot and ``f[o] != C[o]`` before the pilot.
+
+Symbol ``i`` of output ``o`` leaves as ``rot(z, C_i[o])``, where ``C_i`` is
+the correction before the pilot for ``i <= k`` and after it for ``i > k``,
+so a resolution or a slip corrects from the symbol after the pilot. A
+block without a pilot uses ``C`` for every symbol. The pilot flag of symbol
+``k`` of both outputs is set for every pilot ``j`` of a locked block.
+
+The frame start of the block in the pilot output register is the received
+frame start when ``lock_p`` is set, and the frame start of the block's tag
+otherwise. The tag's frame start is replaced by it, and the tag is
+otherwise passed unchanged.
+
+13.4 Frame number and alignment
+-------------------------------
+
+The number state is ``dec_ok``, the word ``D`` being decoded, the last
+pilot quadrants ``pq[o]``, and the previous word ``D_prev`` with its flag
+``prev_ok``. At pilot 7 of a locked block, ``pq[o] = q[o]``, ``D = 0`` and
+``dec_ok = 1``. At pilot ``j = 8 + i``, while ``dec_ok`` is set, the step
+``g[o] = (q[o] - pq[o]) mod 4`` clears ``dec_ok`` when either step is odd,
+and otherwise sets bit ``2i + o`` of ``D`` to ``g[o] == 2``, and
+``pq[o] = q[o]``. At pilot 15 with ``dec_ok`` still set, the frame number
+``FN`` becomes ``D`` and ``NUMBER_VALID`` is set when ``prev_ok`` is set and
+``D == D_prev + 1 mod 2^16``. Then ``D_prev = D`` and ``prev_ok = 1``. At
+pilot 15 with ``dec_ok`` clear, ``prev_ok`` clears. ``dec_ok`` clears after
+pilot 15. Every block that holds a received frame start sets
+``FN = FN + 1 mod 2^16`` before its pilot is worked, so ``FN`` is the
+number of the received frame in which the last block started.
+
+A block that holds a received frame start while ``NUMBER_VALID`` is set
+(as held in clock ``t``) raises ``frame_align``, held for one clock at
+``t + 1`` with the block, with
+``pos_delta = (-frame_pos) mod NB`` and
+``num_delta = (FN + 1 - frame_num) mod 2^16``, where ``frame_pos`` and
+``frame_num`` are the tag's values of the block and ``FN`` is held in clock
+``t``. Moving the control unit's counter by these amounts makes the
+boundary block its position 0 and the received number its number.
+
+13.5 Frame check
+----------------
+
+Each known pilot of a locked block gives, per output ``o``, the pilot
+rotated into the first quadrant, ``(x, y) = rot(z, (C[o] - PQ_o[j]) mod 4)``
+with ``C[o]`` before the pilot, and the terms ``d = y - x`` and
+``s = x + y``, where ``z`` is the pilot symbol of output ``o`` after the
+exchange and before the correction. For a pilot at angle ``theta`` from its ideal point,
+``d / s = tan(theta)``. The window of a received frame runs from its frame
+start block up to the next one, and holds per output the sums ``DS[o]`` and
+``AS[o]`` of ``d`` and ``s`` (19 bits) and the pilot error count ``E`` of
+both outputs (7 bits, saturating).
+
+In J2 a block is processed in this order. A restart block, or a block
+processed without lock, marks the window incomplete and clears its sums and
+count. A frame start block
+then evaluates the window when it is complete, starts a new window with
+zero sums, and marks it complete only when ``R[0]`` and ``R[1]`` were both
+set before the block. Last the block's own pilot, if any, is added. The
+frame start block's pilot is pilot 0 of the new window.
+
+The evaluation takes ``ERR_THRESH`` and ``PHASE_THRESH`` held in clock
+``t + 3``, and in clock ``t + 4`` decides
+
+* ``err_bad = E > ERR_THRESH``,
+* ``phase_bad[o] = |DS[o]| * 128 > PHASE_THRESH * AS[o]``, in signed
+  arithmetic, so a negative ``AS`` fails.
+
+The phase measure is therefore the ratio of the sums, the tangent of the
+mean pilot phase error weighted by the pilot amplitude, and
+``PHASE_THRESH`` is in units of 2^-7 of that tangent (the default 24 is
+about 10.6 degrees, well below the 28 degrees of the smallest 16-QAM false
+lock). The window result is held from ``t + 5``: ``WRONG_DATA`` is
+``err_bad or phase_bad[0] or phase_bad[1]``, ``PHASE_OK`` is
+``not (phase_bad[0] or phase_bad[1])``, and a ``wrong`` event is raised
+when ``WRONG_DATA`` is set. A restart block or a block processed without
+lock clears ``WRONG_DATA`` and ``PHASE_OK`` from ``t + 5`` on.
+
+A judged window therefore holds all 56 known pilots of both polarizations
+of one received frame, all resolved, from one coefficient epoch and one
+swap. After lock, the first judged window is the first frame that starts
+with both polarizations resolved, and ``PHASE_OK`` rises two clocks after
+its end is seen in J4.
+
+13.6 Outputs
+------------
+
+The outputs and the clock at which each first holds the result of the
+block held in the carrier output register at clock ``t`` are given in the
+following table.
+
+=======================  ======  ============================================================
+Output                   Clock   Contents
+=======================  ======  ============================================================
+``zp_valid``, ``zp_sym`` ``t+1`` exchanged and corrected ``Z``, zero without valid
+``zp_tag``               ``t+1`` tag with the frame start of section 13.3
+``zp_pilot``             ``t+1`` pilot flag per output and symbol
+``frame_align``          ``t+1`` one clock, section 13.4
+``slip`` event           ``t+1`` one clock
+``QUAD_X``, ``QUAD_Y``   ``t+1`` ``C[0]``, ``C[1]``
+``NUMBER_VALID``, ``FN`` ``t+1`` section 13.4
+``lock``, ``unlock``,    ``t+3`` one clock each
+``duplicate`` events
+``LOCK``, ``SWAP``,      ``t+3`` hunt lock flag, swap flag, ``P7[4:0]``
+``POSITION``
+``wrong`` event          ``t+5`` one clock
+``WRONG_DATA``,          ``t+5`` section 13.5
+``PHASE_OK``
+=======================  ======  ============================================================
+
+``POSITION`` is the received symbol index of the pilots modulo 32, which is
+also the symbol of the pilots within a 32-symbol period counted from the
+first block after reset. The sequencer treats lock, swap and quadrant as
+resolved when ``LOCK`` and ``PHASE_OK`` are set and ``WRONG_DATA`` is
+clear, because ``PHASE_OK`` needs a judged window, which needs both
+quadrants resolved under the current swap.
+
+13.7 Reset, soft reset and epochs
+---------------------------------
+
+Reset and soft reset clear every register of the unit: the valid bits of
+its steps, ``r``, the histories, the hunt state, ``P7``, the duplicate
+count and age, the pilot-step state, the number state, ``FN``, the window
+and its sums, the status and the events. While the soft reset is held, no
+block enters step P, so the unit starts again from an empty hunt at the
+first block after it. A new coefficient epoch keeps frame lock, ``P7``,
+the swap, ``C`` and the number state, and restarts quadrant resolution,
+the slip run and the window from the first block of the new epoch, so no
+block filtered by the old coefficients is judged.
 
 14 Singularity check and monitors
 =================================
