@@ -761,7 +761,7 @@ flag is only set with lock, so no exchange happens without it.
 A valid block with lock first checks for a restart. It restarts when its
 coefficient epoch differs from that of the previous valid block, or when
 ``lock_p`` or ``swap_p`` differs from its value at the previous valid block
-(lock and swap count as 0 before the first block). A restart clears ``R``,
+(lock, swap and epoch count as 0 before the first block). A restart clears ``R``,
 ``rl`` and ``sl``. When ``swap_p`` changed, it also exchanges ``C[0]`` and
 ``C[1]`` and clears the number state, so the correction stays with the
 signal it was resolved on.
@@ -815,10 +815,11 @@ A block that holds a received frame start while ``NUMBER_VALID`` is set
 (as held in clock ``t``) raises ``frame_align``, held for one clock at
 ``t + 1`` with the block, with
 ``pos_delta = (-frame_pos) mod NB`` and
-``num_delta = (FN + 1 - frame_num) mod 2^16``, where ``frame_pos`` and
-``frame_num`` are the tag's values of the block and ``FN`` is held in clock
-``t``. Moving the control unit's counter by these amounts makes the
-boundary block its position 0 and the received number its number.
+``num_delta = (FN + 1 - frame_num - b) mod 2^16``, where ``b`` is 1 when
+``frame_pos != 0`` and 0 otherwise, ``frame_pos`` and ``frame_num`` are the
+tag's values of the block and ``FN`` is held in clock ``t``. The delta is a
+two-digit number: added to the tag's number and position with a carry from
+the position into the number, it gives position 0 and number ``FN + 1``.
 
 13.5 Frame check
 ----------------
