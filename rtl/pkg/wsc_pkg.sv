@@ -125,6 +125,7 @@ package wsc_pkg;
   localparam int unsigned FRAME_SYMBOLS   = 2048;
   localparam int unsigned FRAME_NUM_W     = 16;
   localparam int unsigned FRAME_POS_W     = 9;
+  localparam int unsigned FRAME_SYM_W     = 11;
 
   // Loss of signal
   localparam int unsigned LOS_THRESH_W    = 16;
@@ -176,7 +177,7 @@ package wsc_pkg;
   endfunction
 
   function automatic int unsigned slice_lat(int unsigned symbols);
-    return INGRESS_LAT + BUTTERFLY_LAT + carrier_lat(symbols) + DEMAP_LAT;
+    return INGRESS_LAT + BUTTERFLY_LAT + carrier_lat(symbols) + PILOT_LAT + DEMAP_LAT;
   endfunction
 
   function automatic int unsigned frame_blocks(int unsigned symbols);
