@@ -9,10 +9,8 @@ package wsc_pilot_table_pkg;
   import wsc_pkg::*;
 
   // Quadrant of fixed pilot j, two bits at 2j+1:2j, X then Y
-  localparam logic [2*FRAME_PILOTS-1:0] PILOT_QUAD_X =
-      128'h022262ea72c854e6f3ca768419b8bed0;
-  localparam logic [2*FRAME_PILOTS-1:0] PILOT_QUAD_Y =
-      128'hdd299ed4b3062aeb61db0375b568055f;
+  localparam logic [2*FRAME_PILOTS-1:0] PILOT_QUAD_X = 128'h022262ea72c854e6f3ca768419b8bed0;
+  localparam logic [2*FRAME_PILOTS-1:0] PILOT_QUAD_Y = 128'hdd299ed4b3062aeb61db0375b568055f;
 
   // Differentials from pilot 63 to pilot 7, the first in bits 1:0
   localparam logic [2*SYNC_PILOTS-1:0] SYNC_WORD_X = 16'hc790;

@@ -1,0 +1,294 @@
+// =============================================================================
+// wsc_pilot_check.sv: pilot error count and phase-error check per frame
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_pilot_check
+  import wsc_pkg::*;
+  import wsc_pilot_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_i,
+    // Only the error and phase thresholds are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                    cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    valid_i,
+    input  logic                    restart_i,
+    input  logic                    start_i,
+    input  logic                    resolved_i,
+    input  logic                    pilot_i,
+    input  xsym_t     [NUM_POL-1:0] sym_i,
+    input  quadrant_t [NUM_POL-1:0] rot_i,
+    input  logic      [        1:0] errors_i,
+    output logic                    wrong_data_o,
+    output logic                    phase_ok_o,
+    output logic                    ev_wrong_o
+);
+
+  localparam int unsigned TERM_W = X_W + 1;
+  localparam int unsigned SUM_W = TERM_W + PILOT_IDX_W;
+  localparam int unsigned ERRORS_W = PILOT_IDX_W + 1;
+  localparam int unsigned THRESH_W = 8;
+  localparam int unsigned PHASE_SHIFT = 7;
+  localparam int unsigned PRODUCT_W = SUM_W + THRESH_W + 1;
+  localparam int unsigned KNOWN_PILOTS = FRAME_PILOTS - NUMBER_PILOTS;
+  localparam logic [ERRORS_W-1:0] ERRORS_MAX = '1;
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  // ===========================================================================
+  // Phase terms of the pilot
+  // ===========================================================================
+
+  logic term_valid_q;
+  logic term_restart_q;
+  logic term_start_q;
+  logic term_resolved_q;
+  logic term_pilot_q;
+  logic [1:0] term_errors_q;
+  term_t [NUM_POL-1:0] diff_d, diff_q;
+  term_t [NUM_POL-1:0] span_d, span_q;
+
+  always_comb begin
+    for (int o = 0; o < NUM_POL; o++) begin
+      xsym_t first;
+      first     = rotate(sym_i[o], rot_i[o]);
+      diff_d[o] = TERM_W'(first.im) - TERM_W'(first.re);
+      span_d[o] = TERM_W'(first.im) + TERM_W'(first.re);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_q    <= 1'b0;
+      term_restart_q  <= 1'b0;
+      term_start_q    <= 1'b0;
+      term_resolved_q <= 1'b0;
+      term_pilot_q    <= 1'b0;
+      term_errors_q   <= '0;
+    end else if (clear_i) begin
+      term_valid_q    <= 1'b0;
+      term_restart_q  <= 1'b0;
+      term_start_q    <= 1'b0;
+      term_resolved_q <= 1'b0;
+      term_pilot_q    <= 1'b0;
+      term_errors_q   <= '0;
+    end else begin
+      term_valid_q    <= valid_i;
+      term_restart_q  <= restart_i;
+      term_start_q    <= start_i;
+      term_resolved_q <= resolved_i;
+      term_pilot_q    <= pilot_i;
+      term_errors_q   <= errors_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    diff_q <= diff_d;
+    span_q <= span_d;
+  end
+
+  // ===========================================================================
+  // Frame window
+  // ===========================================================================
+
+  logic complete_d, complete_q;
+  sum_t [NUM_POL-1:0] diff_sum_d, diff_sum_q;
+  sum_t [NUM_POL-1:0] span_sum_d, span_sum_q;
+  logic [ERRORS_W-1:0] errors_d, errors_q;
+
+  logic judge_d, judge_q;
+  logic wipe_d, wipe_q;
+  sum_t [NUM_POL-1:0] judge_diff_d, judge_diff_q;
+  sum_t [NUM_POL-1:0] judge_span_d, judge_span_q;
+  logic [ERRORS_W-1:0] judge_errors_d, judge_errors_q;
+
+  always_comb begin
+    complete_d     = complete_q;
+    diff_sum_d     = diff_sum_q;
+    span_sum_d     = span_sum_q;
+    errors_d       = errors_q;
+    judge_d        = 1'b0;
+    wipe_d         = term_valid_q && term_restart_q;
+    judge_diff_d   = diff_sum_q;
+    judge_span_d   = span_sum_q;
+    judge_errors_d = errors_q;
+
+    if (term_valid_q) begin
+      if (term_restart_q) begin
+        complete_d = 1'b0;
+        diff_sum_d = '0;
+        span_sum_d = '0;
+        errors_d   = '0;
+      end
+
+      if (term_start_q) begin
+        judge_d        = complete_d;
+        judge_diff_d   = diff_sum_d;
+        judge_span_d   = span_sum_d;
+        judge_errors_d = errors_d;
+        complete_d     = term_resolved_q;
+        diff_sum_d     = '0;
+        span_sum_d     = '0;
+        errors_d       = '0;
+      end
+
+      if (term_pilot_q) begin
+        for (int o = 0; o < NUM_POL; o++) begin
+          diff_sum_d[o] = diff_sum_d[o] + SUM_W'(diff_q[o]);
+          span_sum_d[o] = span_sum_d[o] + SUM_W'(span_q[o]);
+        end
+        if (errors_d > ERRORS_MAX - ERRORS_W'(term_errors_q)) begin
+          errors_d = ERRORS_MAX;
+        end else begin
+          errors_d = errors_d + ERRORS_W'(term_errors_q);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_q     <= 1'b0;
+      diff_sum_q     <= '0;
+      span_sum_q     <= '0;
+      errors_q       <= '0;
+      judge_q        <= 1'b0;
+      wipe_q         <= 1'b0;
+      judge_diff_q   <= '0;
+      judge_span_q   <= '0;
+      judge_errors_q <= '0;
+    end else if (clear_i) begin
+      complete_q     <= 1'b0;
+      diff_sum_q     <= '0;
+      span_sum_q     <= '0;
+      errors_q       <= '0;
+      judge_q        <= 1'b0;
+      wipe_q         <= 1'b0;
+      judge_diff_q   <= '0;
+      judge_span_q   <= '0;
+      judge_errors_q <= '0;
+    end else begin
+      complete_q     <= complete_d;
+      diff_sum_q     <= diff_sum_d;
+      span_sum_q     <= span_sum_d;
+      errors_q       <= errors_d;
+      judge_q        <= judge_d;
+      wipe_q         <= wipe_d;
+      judge_diff_q   <= judge_diff_d;
+      judge_span_q   <= judge_span_d;
+      judge_errors_q <= judge_errors_d;
+    end
+  end
+
+  // ===========================================================================
+  // Threshold products
+  // ===========================================================================
+
+  logic compare_judge_q;
+  logic compare_wipe_q;
+  logic error_bad_q;
+  product_t [NUM_POL-1:0] limit_d, limit_q;
+  product_t [NUM_POL-1:0] excess_d, excess_q;
+
+  always_comb begin
+    for (int o = 0; o < NUM_POL; o++) begin
+      sum_t magnitude;
+      magnitude   = judge_diff_q[o] < 0 ? -judge_diff_q[o] : judge_diff_q[o];
+      limit_d[o]  = $signed({1'b0, cfg_i.pilot_phase_thresh}) * judge_span_q[o];
+      excess_d[o] = PRODUCT_W'(magnitude) <<< PHASE_SHIFT;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_judge_q <= 1'b0;
+      compare_wipe_q  <= 1'b0;
+      error_bad_q     <= 1'b0;
+    end else if (clear_i) begin
+      compare_judge_q <= 1'b0;
+      compare_wipe_q  <= 1'b0;
+      error_bad_q     <= 1'b0;
+    end else begin
+      compare_judge_q <= judge_q;
+      compare_wipe_q  <= wipe_q;
+      error_bad_q     <= judge_errors_q > ERRORS_W'(cfg_i.pilot_err_thresh);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    limit_q  <= limit_d;
+    excess_q <= excess_d;
+  end
+
+  // ===========================================================================
+  // Frame result
+  // ===========================================================================
+
+  logic [NUM_POL-1:0] phase_bad;
+  logic wrong_data_d, wrong_data_q;
+  logic phase_ok_d, phase_ok_q;
+  logic ev_wrong_d, ev_wrong_q;
+
+  always_comb begin
+    for (int o = 0; o < NUM_POL; o++) begin
+      phase_bad[o] = excess_q[o] > limit_q[o];
+    end
+
+    wrong_data_d = wrong_data_q;
+    phase_ok_d   = phase_ok_q;
+    ev_wrong_d   = 1'b0;
+    if (compare_wipe_q) begin
+      wrong_data_d = 1'b0;
+      phase_ok_d   = 1'b0;
+    end else if (compare_judge_q) begin
+      wrong_data_d = error_bad_q || phase_bad != '0;
+      phase_ok_d   = phase_bad == '0;
+      ev_wrong_d   = wrong_data_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrong_data_q <= 1'b0;
+      phase_ok_q   <= 1'b0;
+      ev_wrong_q   <= 1'b0;
+    end else if (clear_i) begin
+      wrong_data_q <= 1'b0;
+      phase_ok_q   <= 1'b0;
+      ev_wrong_q   <= 1'b0;
+    end else begin
+      wrong_data_q <= wrong_data_d;
+      phase_ok_q   <= phase_ok_d;
+      ev_wrong_q   <= ev_wrong_d;
+    end
+  end
+
+  assign wrong_data_o = wrong_data_q;
+  assign phase_ok_o   = phase_ok_q;
+  assign ev_wrong_o   = ev_wrong_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // A window between two frame starts holds at most the known pilots of one frame
+  localparam sum_t SUM_LIMIT = sum_t'(KNOWN_PILOTS * 2 * (2 ** (X_W - 1) - 1));
+
+  `WSC_ASSERT_KNOWN(a_valid_known, valid_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_errors_bounded, errors_q <= ERRORS_W'(NUM_POL * KNOWN_PILOTS), clk_i, rst_ni)
+  for (genvar o = 0; o < NUM_POL; o++) begin : g_bounds
+    `WSC_ASSERT(a_diff_bounded, diff_sum_q[o] <= SUM_LIMIT && diff_sum_q[o] >= -SUM_LIMIT, clk_i,
+                rst_ni)
+    `WSC_ASSERT(a_span_bounded, span_sum_q[o] <= SUM_LIMIT && span_sum_q[o] >= -SUM_LIMIT, clk_i,
+                rst_ni)
+  end
+  `WSC_ASSERT(a_judge_or_wipe, !(judge_q && wipe_q), clk_i, rst_ni)
+  `WSC_ASSERT(a_wrong_event, ev_wrong_q |-> wrong_data_q, clk_i, rst_ni)
+
+endmodule

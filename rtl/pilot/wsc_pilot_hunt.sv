@@ -1,0 +1,360 @@
+// =============================================================================
+// wsc_pilot_hunt.sv: sync-word hunt, frame lock and duplicate detection
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_pilot_hunt
+  import wsc_pkg::*;
+  import wsc_pilot_pkg::*;
+  import wsc_pilot_table_pkg::*;
+#(
+    parameter int unsigned S = SYMBOLS_PRODUCT
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               clear_i,
+    // Only the lock, unlock and duplicate counts are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                               cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               valid_i,
+    input  logic [FRAME_SYM_W-1:0]             index_i,
+    input  logic [    NUM_POL-1:0][S-1:0][1:0] quadrant_i,
+    output logic                               lock_o,
+    output logic                               swap_o,
+    output logic [FRAME_SYM_W-1:0]             align_o,
+    output logic                               ev_lock_o,
+    output logic                               ev_unlock_o,
+    output logic                               ev_duplicate_o
+);
+
+  localparam int unsigned INDEX_W = FRAME_SYM_W;
+  localparam int unsigned PERIOD_W = INDEX_W - PILOT_POS_W;
+  localparam int unsigned SLOT_W = $clog2(S);
+  localparam int unsigned HISTORY_W = 2 * (SYNC_PILOTS + 1);
+  localparam int unsigned WORD_W = 2 * SYNC_PILOTS;
+  localparam int unsigned FRAME_BLOCKS = frame_blocks(S);
+  localparam int unsigned AGE_LIMIT = FRAME_BLOCKS + 2;
+  localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
+  localparam int unsigned WORD_X = 0;
+  localparam int unsigned WORD_Y = 1;
+
+  typedef logic [PILOT_SPACING-1:0] position_set_t;
+
+  // Candidate histories, oldest quadrant in bits 1:0
+  logic [HISTORY_W-1:0] history_q[NUM_POL][PILOT_SPACING];
+  position_set_t update;
+
+  // Match step
+  logic match_valid_q;
+  logic [PERIOD_W-1:0] match_period_q;
+  position_set_t match_update_q;
+
+  // Decision step
+  logic decide_valid_q;
+  logic [PERIOD_W-1:0] decide_period_q;
+  position_set_t decide_update_q;
+  position_set_t hit_q[2][NUM_POL];
+
+  // Hunt state
+  logic lock_d, lock_q;
+  logic swap_d, swap_q;
+  logic kind_d, kind_q;
+  logic [INDEX_W-1:0] align_d, align_q;
+  pilot_count_t frames_d, frames_q;
+  pilot_count_t bad_d, bad_q;
+  logic [1:0][NUM_POL-1:0] lane_hit, lane_hit_q;
+  pilot_count_t duplicates_d, duplicates_q;
+  logic [AGE_W-1:0] age_d, age_q;
+  logic ev_lock_d, ev_lock_q;
+  logic ev_unlock_d, ev_unlock_q;
+  logic ev_duplicate_d, ev_duplicate_q;
+
+  function automatic logic [WORD_W-1:0] diff_word(logic [HISTORY_W-1:0] history);
+    logic [WORD_W-1:0] word;
+    for (int i = 0; i < SYNC_PILOTS; i++) begin
+      word[2*i+:2] = history[2*(i+1)+:2] - history[2*i+:2];
+    end
+    return word;
+  endfunction
+
+  // ===========================================================================
+  // Candidate histories
+  // ===========================================================================
+
+  always_comb begin
+    for (int c = 0; c < PILOT_SPACING; c++) begin
+      update[c] = valid_i &&
+          PILOT_POS_W'(c / S) == PILOT_POS_W'(index_i[PILOT_POS_W-1:0] >> SLOT_W);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < NUM_POL; l++) begin
+        for (int c = 0; c < PILOT_SPACING; c++) begin
+          history_q[l][c] <= '0;
+        end
+      end
+    end else if (clear_i) begin
+      for (int l = 0; l < NUM_POL; l++) begin
+        for (int c = 0; c < PILOT_SPACING; c++) begin
+          history_q[l][c] <= '0;
+        end
+      end
+    end else begin
+      for (int l = 0; l < NUM_POL; l++) begin
+        for (int c = 0; c < PILOT_SPACING; c++) begin
+          if (update[c]) begin
+            history_q[l][c] <= {quadrant_i[l][c%S], history_q[l][c][HISTORY_W-1:2]};
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_valid_q  <= 1'b0;
+      match_period_q <= '0;
+      match_update_q <= '0;
+    end else if (clear_i) begin
+      match_valid_q  <= 1'b0;
+      match_period_q <= '0;
+      match_update_q <= '0;
+    end else begin
+      match_valid_q  <= valid_i;
+      match_period_q <= index_i[INDEX_W-1:PILOT_POS_W];
+      match_update_q <= update;
+    end
+  end
+
+  // ===========================================================================
+  // Sync-word match
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_valid_q  <= 1'b0;
+      decide_period_q <= '0;
+      decide_update_q <= '0;
+      hit_q           <= '{default: '0};
+    end else if (clear_i) begin
+      decide_valid_q  <= 1'b0;
+      decide_period_q <= '0;
+      decide_update_q <= '0;
+      hit_q           <= '{default: '0};
+    end else begin
+      decide_valid_q  <= match_valid_q;
+      decide_period_q <= match_period_q;
+      decide_update_q <= match_update_q;
+      for (int l = 0; l < NUM_POL; l++) begin
+        for (int c = 0; c < PILOT_SPACING; c++) begin
+          hit_q[WORD_X][l][c] <= match_update_q[c] && diff_word(history_q[l][c]) == SYNC_WORD_X;
+          hit_q[WORD_Y][l][c] <= match_update_q[c] && diff_word(history_q[l][c]) == SYNC_WORD_Y;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tracker, lock and swap
+  // ===========================================================================
+
+  position_set_t pair;
+  position_set_t swapped;
+  logic expected;
+  logic any_pair;
+  logic [PILOT_POS_W-1:0] first_pair;
+
+  always_comb begin
+    for (int c = 0; c < PILOT_SPACING; c++) begin
+      swapped[c] = hit_q[WORD_Y][0][c] && hit_q[WORD_X][1][c];
+      pair[c]    = (hit_q[WORD_X][0][c] && hit_q[WORD_Y][1][c]) || swapped[c];
+    end
+
+    expected = decide_update_q[align_q[PILOT_POS_W-1:0]] &&
+        decide_period_q == align_q[INDEX_W-1:PILOT_POS_W];
+
+    any_pair = |pair;
+    first_pair = '0;
+    for (int c = PILOT_SPACING - 1; c >= 0; c--) begin
+      if (pair[c]) begin
+        first_pair = PILOT_POS_W'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    lock_d      = lock_q;
+    swap_d      = swap_q;
+    kind_d      = kind_q;
+    align_d     = align_q;
+    frames_d    = frames_q;
+    bad_d       = bad_q;
+    ev_lock_d   = 1'b0;
+    ev_unlock_d = 1'b0;
+
+    if (decide_valid_q && !lock_q) begin
+      if (frames_q != '0 && expected) begin
+        if (pair[align_q[PILOT_POS_W-1:0]] && swapped[align_q[PILOT_POS_W-1:0]] == kind_q) begin
+          frames_d = count_up(frames_q);
+        end else begin
+          frames_d = '0;
+        end
+      end
+
+      if (frames_d == '0 && any_pair) begin
+        align_d  = {decide_period_q, first_pair};
+        kind_d   = swapped[first_pair];
+        frames_d = pilot_count_t'(1);
+      end
+
+      if (frames_d >= at_least_one(cfg_i.pilot_lock_frames)) begin
+        lock_d    = 1'b1;
+        swap_d    = kind_d;
+        bad_d     = '0;
+        ev_lock_d = 1'b1;
+      end
+    end else if (decide_valid_q && expected) begin
+      if (pair[align_q[PILOT_POS_W-1:0]]) begin
+        bad_d  = '0;
+        swap_d = swapped[align_q[PILOT_POS_W-1:0]];
+      end else if (count_up(bad_q) >= at_least_one(cfg_i.pilot_unlock_frames)) begin
+        lock_d      = 1'b0;
+        swap_d      = 1'b0;
+        frames_d    = '0;
+        bad_d       = '0;
+        ev_unlock_d = 1'b1;
+      end else begin
+        bad_d = count_up(bad_q);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Duplicate sync words
+  // ===========================================================================
+
+  logic duplicate;
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      for (int l = 0; l < NUM_POL; l++) begin
+        lane_hit[w][l] = |hit_q[w][l];
+      end
+    end
+
+    duplicate = 1'b0;
+    for (int w = 0; w < 2; w++) begin
+      if ((lane_hit[w][0] && (lane_hit[w][1] || lane_hit_q[w][1])) ||
+          (lane_hit[w][1] && lane_hit_q[w][0])) begin
+        duplicate = 1'b1;
+      end
+    end
+
+    duplicates_d   = duplicates_q;
+    age_d          = age_q;
+    ev_duplicate_d = 1'b0;
+    if (decide_valid_q) begin
+      if (duplicate) begin
+        age_d = '0;
+        if (count_up(duplicates_q) >= at_least_one(cfg_i.pilot_dup_frames)) begin
+          duplicates_d   = '0;
+          ev_duplicate_d = 1'b1;
+        end else begin
+          duplicates_d = count_up(duplicates_q);
+        end
+      end else begin
+        if (age_q != AGE_W'(AGE_LIMIT)) begin
+          age_d = age_q + AGE_W'(1);
+        end
+        if (age_d == AGE_W'(AGE_LIMIT)) begin
+          duplicates_d = '0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // State registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q         <= 1'b0;
+      swap_q         <= 1'b0;
+      kind_q         <= 1'b0;
+      align_q        <= '0;
+      frames_q       <= '0;
+      bad_q          <= '0;
+      lane_hit_q     <= '0;
+      duplicates_q   <= '0;
+      age_q          <= '0;
+      ev_lock_q      <= 1'b0;
+      ev_unlock_q    <= 1'b0;
+      ev_duplicate_q <= 1'b0;
+    end else if (clear_i) begin
+      lock_q         <= 1'b0;
+      swap_q         <= 1'b0;
+      kind_q         <= 1'b0;
+      align_q        <= '0;
+      frames_q       <= '0;
+      bad_q          <= '0;
+      lane_hit_q     <= '0;
+      duplicates_q   <= '0;
+      age_q          <= '0;
+      ev_lock_q      <= 1'b0;
+      ev_unlock_q    <= 1'b0;
+      ev_duplicate_q <= 1'b0;
+    end else begin
+      lock_q         <= lock_d;
+      swap_q         <= swap_d;
+      kind_q         <= kind_d;
+      align_q        <= align_d;
+      frames_q       <= frames_d;
+      bad_q          <= bad_d;
+      duplicates_q   <= duplicates_d;
+      age_q          <= age_d;
+      ev_lock_q      <= ev_lock_d;
+      ev_unlock_q    <= ev_unlock_d;
+      ev_duplicate_q <= ev_duplicate_d;
+      if (decide_valid_q) begin
+        lane_hit_q <= lane_hit;
+      end
+    end
+  end
+
+  assign lock_o         = lock_q;
+  assign swap_o         = swap_q;
+  assign align_o        = align_q;
+  assign ev_lock_o      = ev_lock_q;
+  assign ev_unlock_o    = ev_unlock_q;
+  assign ev_duplicate_o = ev_duplicate_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(s_symbols, S <= PILOT_SPACING && (PILOT_SPACING % S) == 0)
+  `WSC_ASSERT_STATIC(s_sync_words_differ, SYNC_WORD_X != SYNC_WORD_Y)
+  `WSC_ASSERT_KNOWN(a_valid_known, valid_i, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_state_known, {lock_q, swap_q, align_q, frames_q, bad_q, duplicates_q, age_q},
+                    clk_i, rst_ni)
+  `WSC_ASSERT(a_swap_needs_lock, swap_q |-> lock_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_update_one_block, $countones(update) == (valid_i ? S : 0), clk_i, rst_ni)
+  `WSC_ASSERT(
+      a_hits_in_block,
+      ((hit_q[WORD_X][0] | hit_q[WORD_X][1] | hit_q[WORD_Y][0] | hit_q[WORD_Y][1]) & ~decide_update_q) == '0,
+      clk_i, rst_ni)
+  `WSC_ASSERT(
+      a_lane_one_word,
+      (hit_q[WORD_X][0] & hit_q[WORD_Y][0]) == '0 && (hit_q[WORD_X][1] & hit_q[WORD_Y][1]) == '0,
+      clk_i, rst_ni)
+  `WSC_ASSERT(a_events_exclusive, !(ev_lock_q && ev_unlock_q), clk_i, rst_ni)
+  `WSC_ASSERT(a_lock_event, ev_lock_q |-> lock_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_unlock_event, ev_unlock_q |-> !lock_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_age_range, age_q <= AGE_W'(AGE_LIMIT), clk_i, rst_ni)
+
+endmodule
