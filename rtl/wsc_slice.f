@@ -30,6 +30,12 @@ rtl/carrier/wsc_bps_argmin.sv
 rtl/carrier/wsc_bps_unwrap.sv
 rtl/carrier/wsc_carrier_rotate.sv
 rtl/carrier/wsc_carrier.sv
+rtl/pilot/wsc_pilot_table_pkg.sv
+rtl/pilot/wsc_pilot_pkg.sv
+rtl/pilot/wsc_pilot_hunt.sv
+rtl/pilot/wsc_pilot_step.sv
+rtl/pilot/wsc_pilot_check.sv
+rtl/pilot/wsc_pilot.sv
 rtl/demap/wsc_demap_dim.sv
 rtl/demap/wsc_demap.sv
 rtl/ctrl/wsc_apb_regs.sv

@@ -213,6 +213,38 @@ module wsc_slice
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  logic                               zp_valid;
+  xsym_t         [NUM_POL-1:0][S-1:0] zp_sym;
+  xtag_t                              zp_tag;
+  logic          [NUM_POL-1:0][S-1:0] zp_pilot;
+  pilot_status_t                      pilot_status;
+  pilot_events_t                      pilot_events;
+  frame_align_t                       frame_align;
+
+  wsc_pilot #(
+      .S(S)
+  ) u_pilot (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .cfg_i         (cfg),
+      .z_valid_i     (z_valid),
+      .z_sym_i       (z_sym),
+      .z_tag_i       (z_tag),
+      .zp_valid_o    (zp_valid),
+      .zp_sym_o      (zp_sym),
+      .zp_tag_o      (zp_tag),
+      .zp_pilot_o    (zp_pilot),
+      .pilot_status_o(pilot_status),
+      .pilot_events_o(pilot_events),
+      .frame_align_o (frame_align)
+  );
+
+  // The control unit takes the pilot status, events and frame alignment once
+  // its sequencer and frame realignment are built.
+  logic unused_pilot;
+  assign unused_pilot = ^{pilot_status, pilot_events, frame_align};
+
   wsc_demap #(
       .S(S)
   ) u_demap (
@@ -220,18 +252,17 @@ module wsc_slice
       .rst_ni           (rst_ni),
       .clear_i          (clear),
       .cfg_i            (cfg),
-      .z_valid_i        (z_valid),
-      .z_sym_i          (z_sym),
-      .z_tag_i          (z_tag),
+      .z_valid_i        (zp_valid),
+      .z_sym_i          (zp_sym),
+      .z_tag_i          (zp_tag),
+      .z_pilot_i        (zp_pilot),
       .out_valid_o      (out_valid_o),
       .out_hard_o       (out_hard_o),
       .out_llr_o        (out_llr_o),
+      .out_pilot_o      (out_pilot_o),
       .out_frame_start_o(out_frame_start_o),
       .out_format_o     (out_format_o)
   );
-
-  // Pilot flags stay low until the pilot unit marks pilot symbols
-  assign out_pilot_o = '0;
 
   // ===========================================================================
   // Adaptation loop

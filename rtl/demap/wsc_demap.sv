@@ -22,9 +22,11 @@ module wsc_demap
     /* verilator lint_off UNUSEDSIGNAL */
     input  xtag_t                                                  z_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [NUM_POL-1:0][S-1:0]                           z_pilot_i,
     output logic                                                   out_valid_o,
     output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0]            out_hard_o,
     output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_o,
+    output logic    [NUM_POL-1:0][S-1:0]                           out_pilot_o,
     output logic                                                   out_frame_start_o,
     output format_e                                                out_format_o
 );
@@ -46,6 +48,7 @@ module wsc_demap
 
   logic [DEMAP_LAT-1:1] valid_d, valid_q;
   blk_tag_t [DEMAP_LAT-1:1] tag_q;
+  logic [DEMAP_LAT-1:1][NUM_POL-1:0][S-1:0] pilot_q;
   logic [NUM_POL-1:0][LLR_SCALE_W-1:0] scale_metric_q, scale_lane_q;
 
   lambda_t metric[NUM_POL][S][2][BITS_PER_DIM];
@@ -56,6 +59,7 @@ module wsc_demap
   logic out_valid_d, out_valid_q;
   logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] out_hard_d, out_hard_q;
   logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_d, out_llr_q;
+  logic [NUM_POL-1:0][S-1:0] out_pilot_d, out_pilot_q;
   logic out_frame_start_d, out_frame_start_q;
   format_e out_format_d, out_format_q;
 
@@ -74,9 +78,11 @@ module wsc_demap
     if (!rst_ni) begin
       valid_q <= '0;
       tag_q   <= '0;
+      pilot_q <= '0;
     end else begin
       valid_q <= valid_d;
       tag_q   <= {tag_q[DEMAP_LAT-2:1], z_tag_i.tag};
+      pilot_q <= {pilot_q[DEMAP_LAT-2:1], z_pilot_i};
     end
   end
 
@@ -194,10 +200,12 @@ module wsc_demap
     out_valid_d       = valid_q[STAGE_PRODUCT] && !clear_i;
     out_hard_d        = '0;
     out_llr_d         = '0;
+    out_pilot_d       = '0;
     out_frame_start_d = 1'b0;
     out_format_d      = FMT_QPSK;
     if (out_valid_d) begin
       out_hard_d        = hard_q;
+      out_pilot_d       = pilot_q[STAGE_PRODUCT];
       out_frame_start_d = tag_q[STAGE_PRODUCT].frame_start;
       out_format_d      = tag_q[STAGE_PRODUCT].format;
       for (int p = 0; p < NUM_POL; p++) begin
@@ -215,12 +223,14 @@ module wsc_demap
       out_valid_q       <= 1'b0;
       out_hard_q        <= '0;
       out_llr_q         <= '0;
+      out_pilot_q       <= '0;
       out_frame_start_q <= 1'b0;
       out_format_q      <= FMT_QPSK;
     end else begin
       out_valid_q       <= out_valid_d;
       out_hard_q        <= out_hard_d;
       out_llr_q         <= out_llr_d;
+      out_pilot_q       <= out_pilot_d;
       out_frame_start_q <= out_frame_start_d;
       out_format_q      <= out_format_d;
     end
@@ -229,6 +239,7 @@ module wsc_demap
   assign out_valid_o       = out_valid_q;
   assign out_hard_o        = out_hard_q;
   assign out_llr_o         = out_llr_q;
+  assign out_pilot_o       = out_pilot_q;
   assign out_frame_start_o = out_frame_start_q;
   assign out_format_o      = out_format_q;
 
@@ -278,12 +289,14 @@ module wsc_demap
 `endif
 
   `WSC_ASSERT_KNOWN(a_z_valid_known, z_valid_i, clk_i, rst_ni)
-  `WSC_ASSERT_KNOWN(a_out_known, {out_valid_o, out_hard_o, out_llr_o, out_frame_start_o,
-                                  out_format_o}, clk_i, rst_ni)
-  `WSC_ASSERT(a_z_known, z_valid_i |-> !$isunknown({z_sym_i, z_tag_i.tag}), clk_i, rst_ni)
-  `WSC_ASSERT(a_idle_output_zero,
-              !out_valid_o |-> {out_hard_o, out_llr_o, out_frame_start_o, out_format_o} == '0,
-              clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_out_known, {out_valid_o, out_hard_o, out_llr_o, out_pilot_o,
+                                  out_frame_start_o, out_format_o}, clk_i, rst_ni)
+  `WSC_ASSERT(a_z_known, z_valid_i |-> !$isunknown({z_sym_i, z_tag_i.tag, z_pilot_i}), clk_i,
+              rst_ni)
+  `WSC_ASSERT(
+      a_idle_output_zero,
+      !out_valid_o |-> {out_hard_o, out_llr_o, out_pilot_o, out_frame_start_o, out_format_o} == '0,
+      clk_i, rst_ni)
 
   `WSC_ASSERT_STATIC(g_stage_count, STAGE_PRODUCT == DEMAP_LAT - 1 && STAGE_LANE == 2)
   `WSC_ASSERT_STATIC(g_lanes_even, LLR_LANES == 2 * BITS_PER_DIM)
