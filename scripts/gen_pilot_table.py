@@ -94,8 +94,7 @@ def render(fixed, words):
         value = 0
         for j, quad in enumerate(fixed[pol]):
             value |= quad << (2 * j)
-        lines.append(f"  localparam logic [2*FRAME_PILOTS-1:0] PILOT_QUAD_{name} =")
-        lines.append(f"      128'h{value:032x};")
+        lines.append(f"  localparam logic [2*FRAME_PILOTS-1:0] PILOT_QUAD_{name} = 128'h{value:032x};")
     lines.append("")
     lines.append("  // Differentials from pilot 63 to pilot 7, the first in bits 1:0")
     for pol, name in enumerate(("X", "Y")):
