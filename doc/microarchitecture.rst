@@ -720,8 +720,9 @@ has a pair hit of either kind. A good block sets ``b = 0`` and sets the
 swap flag to the kind of that hit. A bad block sets ``b = b + 1``, and when
 ``b + 1 >= m(UNLOCK)`` lock is lost: the lock flag, the swap flag, ``n``
 and ``b`` clear and an ``unlock`` event is raised. Pair hits at other
-candidates are ignored while locked. ``LOCK`` and ``UNLOCK`` are the PILOT
-fields held in the clock of H3.
+candidates are ignored while locked. ``LOCK``, ``UNLOCK`` and ``DUPLICATE`` are
+the PILOT fields held in the clock of H3. Lane 0 cannot match both sync
+words, so a candidate has at most one pair hit kind.
 
 Duplicate detection runs in every state on raw lanes. A block has a lane
 word hit ``u_w[l]`` when any candidate it updated has ``m_w[l][c]``. With
@@ -763,8 +764,9 @@ coefficient epoch differs from that of the previous valid block, or when
 ``lock_p`` or ``swap_p`` differs from its value at the previous valid block
 (lock, swap and epoch count as 0 before the first block). A restart clears ``R``,
 ``rl`` and ``sl``. When ``swap_p`` changed, it also exchanges ``C[0]`` and
-``C[1]`` and clears the number state, so the correction stays with the
-signal it was resolved on.
+``C[1]`` and clears the number state (``dec_ok``, ``D``, ``pq``, ``D_prev``
+and ``prev_ok``, not ``FN`` or ``NUMBER_VALID``), so the correction stays
+with the signal it was resolved on.
 
 Then a known pilot ``j`` is worked, with the offset
 ``f[o] = (PQ_o[j] - q[o]) mod 4``, the correction that would put the pilot
@@ -805,8 +807,9 @@ pilot quadrants ``pq[o]``, and the previous word ``D_prev`` with its flag
 and otherwise sets bit ``2i + o`` of ``D`` to ``g[o] == 2``, and
 ``pq[o] = q[o]``. At pilot 15 with ``dec_ok`` still set, the frame number
 ``FN`` becomes ``D`` and ``NUMBER_VALID`` is set when ``prev_ok`` is set and
-``D == D_prev + 1 mod 2^16``. Then ``D_prev = D`` and ``prev_ok = 1``. At
-pilot 15 with ``dec_ok`` clear, ``prev_ok`` clears. ``dec_ok`` clears after
+``D == D_prev + 1 mod 2^16``. Then ``D_prev = D`` and ``prev_ok = 1``. A decoded word that fails this test leaves
+``FN`` and ``NUMBER_VALID`` as they were. At pilot 15 with ``dec_ok``
+clear, ``prev_ok`` clears. ``dec_ok`` clears after
 pilot 15. Every block that holds a received frame start sets
 ``FN = FN + 1 mod 2^16`` before its pilot is worked, so ``FN`` is the
 number of the received frame in which the last block started.
@@ -839,7 +842,8 @@ processed without lock, marks the window incomplete and clears its sums and
 count. A frame start block
 then evaluates the window when it is complete, starts a new window with
 zero sums, and marks it complete only when ``R[0]`` and ``R[1]`` were both
-set before the block. Last the block's own pilot, if any, is added. The
+set before the block's pilot, after any restart of the block. A frame start
+block that restarts therefore starts an incomplete window. Last the block's own pilot, if any, is added. The
 frame start block's pilot is pilot 0 of the new window.
 
 The evaluation takes ``ERR_THRESH`` and ``PHASE_THRESH`` held in clock
