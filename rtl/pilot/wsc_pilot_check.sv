@@ -217,7 +217,7 @@ module wsc_pilot_check
     end else begin
       compare_judge_q <= judge_q;
       compare_wipe_q  <= wipe_q;
-      error_bad_q     <= judge_errors_q > ERRORS_W'(cfg_i.pilot_err_thresh);
+      error_bad_q     <= THRESH_W'(judge_errors_q) > cfg_i.pilot_err_thresh;
     end
   end
 
@@ -280,6 +280,7 @@ module wsc_pilot_check
   // A window between two frame starts holds at most the known pilots of one frame
   localparam sum_t SUM_LIMIT = sum_t'(KNOWN_PILOTS * 2 * (2 ** (X_W - 1) - 1));
 
+  `WSC_ASSERT_STATIC(s_errors_width, ERRORS_W <= THRESH_W)
   `WSC_ASSERT_KNOWN(a_valid_known, valid_i, clk_i, rst_ni)
   `WSC_ASSERT(a_errors_bounded, errors_q <= ERRORS_W'(NUM_POL * KNOWN_PILOTS), clk_i, rst_ni)
   for (genvar o = 0; o < NUM_POL; o++) begin : g_bounds
