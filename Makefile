@@ -80,6 +80,7 @@ VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 TB_F         := dv/tb/tb.f
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
 CARRIER_F    := dv/unit/carrier/tb_carrier.f
+PILOT_F      := dv/unit/pilot/tb_pilot.f
 
 # Top-level testbench, one binary per build
 $(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(DPI_OBJ)
@@ -98,8 +99,14 @@ $(BUILD)/vl/carrier-%/Vtb_carrier: $(RTL_SRC) $(wildcard dv/unit/carrier/*) $(DP
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(CARRIER_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_carrier -GS=$(S_$*) -Mdir $(dir $@) -o Vtb_carrier
 
+$(BUILD)/vl/pilot-%/Vtb_pilot: $(RTL_SRC) $(wildcard dv/unit/pilot/*) $(DPI_OBJ)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(PILOT_F) $(abspath $(DPI_OBJ)) \
+	  --top-module tb_pilot -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_pilot
+
 VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
-             $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier)
+             $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
+             $(BUILD)/vl/pilot-$(b)/Vtb_pilot)
 
 # =============================================================================
 # Tests

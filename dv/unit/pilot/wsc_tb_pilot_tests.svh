@@ -1,0 +1,436 @@
+// =============================================================================
+// wsc_tb_pilot_tests.svh: tests of the pilot unit bench
+// =============================================================================
+
+// ===========================================================================
+// Helpers
+// ===========================================================================
+
+task automatic set_gaps();
+  @(posedge clk);
+  case (rng.range(0, 4))
+    0: begin
+      burst_on = 0;
+      valid_num = 1;
+      valid_den = 1;
+    end
+    1: begin
+      burst_on = 0;
+      valid_num = rng.range(1, 7);
+      valid_den = 8;
+    end
+    2: begin
+      burst_on = 0;
+      valid_num = 1;
+      valid_den = 3;
+    end
+    default: begin
+      burst_on = rng.range(1, 6);
+      burst_off = rng.range(1, 12);
+      burst_count = 0;
+      burst_phase = 1'b1;
+    end
+  endcase
+endtask
+
+// A channel with aligned lanes, the given swap and random quarter turns
+task automatic set_channel(input bit swapped);
+  @(posedge clk);
+  source[0] = swapped ? 1 : 0;
+  source[1] = swapped ? 0 : 1;
+  delay[0] = 0;
+  delay[1] = 0;
+  for (int l = 0; l < NUM_POL; l++) begin
+    turns[l] = rng.range(0, 3);
+    angle[l] = 0.04 * (rng.uniform() - 0.5);
+  end
+endtask
+
+task automatic slip_both(input int quarter);
+  @(posedge clk);
+  turns[0] = turns[0] + quarter;
+  turns[1] = turns[1] + quarter;
+endtask
+
+function automatic bit swapped_channel();
+  return source[0] == 1;
+endfunction
+
+// Status after the given frames, against the channel, with the input idle
+// long enough for every step of the unit to finish
+task automatic expect_acquired(input string what);
+  bit swapped = swapped_channel();
+  idle(8);
+  check(status.lock === 1'b1, $sformatf("%s: frame lock %0b", what, status.lock));
+  check(status.swap === swapped, $sformatf("%s: swap %0b, channel %0b", what, status.swap,
+                                           swapped));
+  for (int o = 0; o < NUM_POL; o++) begin
+    int lane = o ^ int'(swapped);
+    int expected = (4 - (turns[lane] % 4)) % 4;
+    check(int'(status.quadrant[o]) == expected,
+          $sformatf("%s: quadrant correction of output %0d is %0d, channel needs %0d", what, o,
+                    status.quadrant[o], expected));
+  end
+  check(status.number_valid === 1'b1,
+        $sformatf("%s: frame number valid %0b", what, status.number_valid));
+  check(int'(status.frame_num) == int'(last_number),
+        $sformatf("%s: frame number %0d, transmitter %0d", what, status.frame_num, last_number));
+  check(status.phase_ok === 1'b1 && status.wrong_data === 1'b0,
+        $sformatf("%s: phase ok %0b, wrong data %0b", what, status.phase_ok, status.wrong_data));
+endtask
+
+// Acquisition from a soft reset, at a new channel
+task automatic acquire_once(input bit swapped, input string what);
+  soft_reset(rng.range(1, 3));
+  set_channel(swapped);
+  set_gaps();
+  truth_check = 1'b1;
+  run_frames(real'(lock_frames) + 5.5);
+  expect_acquired(what);
+endtask
+
+// ===========================================================================
+// Acquisition in every format, with and without swap
+// ===========================================================================
+
+task automatic test_acquire();
+  int formats = 3;
+
+  start_test();
+  first_number = 16'hFFFC;
+  noise = 4.0;
+  for (int f = 0; f < formats; f++) begin
+    for (int swapped = 0; swapped < 2; swapped++) begin
+      format = f;
+      lock_frames = rng.range(1, 4);
+      acquire_once(1'(swapped), $sformatf("format %0d swap %0d", f, swapped));
+    end
+  end
+  check(event_count[0] >= 6, $sformatf("%0d lock events in 6 acquisitions", event_count[0]));
+  check(event_count[3] == 0, $sformatf("%0d wrong-data events on clean channels", event_count[3]));
+  check(align_count > 0, "no frame alignment was raised");
+endtask
+
+// ===========================================================================
+// Common cycle slips, and a quarter turn of one polarization
+// ===========================================================================
+
+task automatic test_slips();
+  int          slips = 6;
+  int unsigned slip_events;
+
+  start_test();
+  format = 1;
+  noise = 3.0;
+  slip_pilots = 2;
+  acquire_once(1'b0, "before slips");
+  for (int n = 0; n < slips; n++) begin
+    slip_events = event_count[2];
+    set_gaps();
+    run_frames(0.3 + 0.5 * rng.uniform());
+    slip_both(rng.chance(1, 2) ? 1 : 3);
+    run_frames(2.5);
+    check(event_count[2] == slip_events + 1,
+          $sformatf("slip %0d: %0d slip events, expected one", n, event_count[2] - slip_events));
+    expect_acquired($sformatf("after slip %0d", n));
+  end
+  check(event_count[3] == 0, $sformatf("%0d wrong-data events after common slips",
+                                       event_count[3]));
+
+  // One polarization turned alone is no slip, and every pilot of it is wrong
+  @(posedge clk);
+  turns[1] = turns[1] + 1;
+  run_frames(3.0);
+  idle(8);
+  check(event_count[3] >= 1, "no wrong-data event with one polarization a quarter turn off");
+  check(status.wrong_data === 1'b1, "wrong data not held with one polarization off");
+
+  // A new epoch resolves it again
+  @(posedge clk);
+  epoch = (epoch + 1) % 16;
+  run_frames(3.0);
+  expect_acquired("after the epoch that follows the quarter turn");
+
+  // Slips of single pilots are no slip with a slip count of three
+  slip_pilots = 3;
+  slip_events = event_count[2];
+  slip_both(1);
+  run_frames(2.5);
+  check(event_count[2] == slip_events + 1, "slip with a count of three not reported once");
+  expect_acquired("after a slip confirmed by three pilots");
+endtask
+
+// ===========================================================================
+// Pilot phase error and pilot error count
+// ===========================================================================
+
+task automatic test_phase();
+  start_test();
+  format = 1;
+  noise = 3.0;
+  phase_thresh = 24;
+  err_thresh = 16;
+  acquire_once(1'b0, "before the phase steps");
+
+  // The false lock of 16-QAM leaves one output 28 degrees off
+  @(posedge clk);
+  angle[1] = 28.0 * PI / 180.0;
+  run_frames(2.5);
+  idle(8);
+  check(status.wrong_data === 1'b1 && status.phase_ok === 1'b0,
+        $sformatf("28 degrees: wrong data %0b, phase ok %0b", status.wrong_data,
+                  status.phase_ok));
+  check(status.lock === 1'b1, "28 degrees: frame lock lost");
+
+  // A few degrees pass
+  @(posedge clk);
+  angle[1] = 5.0 * PI / 180.0;
+  angle[0] = -4.0 * PI / 180.0;
+  run_frames(2.5);
+  expect_acquired("5 degrees");
+
+  // The threshold is in steps of 2^-7 of the tangent: 10 degrees fail at 16
+  // and pass at 32
+  @(posedge clk);
+  angle[0] = 10.0 * PI / 180.0;
+  phase_thresh = 16;
+  run_frames(2.5);
+  idle(8);
+  check(status.phase_ok === 1'b0, "10 degrees passed a threshold of 16");
+  phase_thresh = 32;
+  run_frames(2.5);
+  expect_acquired("10 degrees at a threshold of 32");
+
+  // Pilot errors of a noisy QPSK channel against a small threshold
+  @(posedge clk);
+  angle[0] = 0.0;
+  angle[1] = 0.0;
+  format = 0;
+  noise = 40.0;
+  err_thresh = 0;
+  unlock_frames = 7;
+  run_frames(4.0);
+  idle(8);
+  check(event_count[3] >= 3, $sformatf("%0d wrong-data events in total", event_count[3]));
+  check(status.lock === 1'b1, "noisy QPSK: frame lock lost");
+  err_thresh = 255;
+  phase_thresh = 255;
+  run_frames(3.0);
+  idle(8);
+  check(status.wrong_data === 1'b0, "wrong data with both thresholds at their maximum");
+endtask
+
+// ===========================================================================
+// Coefficient epochs and a swap while locked
+// ===========================================================================
+
+task automatic test_epochs();
+  int          rounds = 6;
+  int unsigned unlocks;
+
+  start_test();
+  format = 2;
+  noise = 2.0;
+  acquire_once(1'b1, "before the epochs");
+  unlocks = event_count[1];
+  for (int n = 0; n < rounds; n++) begin
+    set_gaps();
+    run_frames(0.2 + 0.6 * rng.uniform());
+    case (rng.range(0, 2))
+      0: begin
+        @(posedge clk);
+        epoch = (epoch + 1) % 16;
+      end
+      1: begin
+        // A run of epochs in consecutive clocks
+        for (int e = 0; e < 6; e++) begin
+          @(posedge clk);
+          epoch = (epoch + rng.range(1, 15)) % 16;
+        end
+      end
+      default: begin
+        // An epoch with a new quadrant in both outputs
+        @(posedge clk);
+        epoch = (epoch + 1) % 16;
+        turns[0] = rng.range(0, 3);
+        turns[1] = rng.range(0, 3);
+      end
+    endcase
+    run_frames(3.5);
+    expect_acquired($sformatf("epoch round %0d", n));
+  end
+  check(event_count[1] == unlocks, "frame lock lost across epochs");
+
+  // The outputs change places while locked, with a new epoch as after a
+  // re-initialization
+  truth_check = 1'b1;
+  @(posedge clk);
+  source[0] = 0;
+  source[1] = 1;
+  epoch = (epoch + 1) % 16;
+  run_frames(4.0);
+  expect_acquired("after the swap ends");
+  @(posedge clk);
+  source[0] = 1;
+  source[1] = 0;
+  run_frames(4.0);
+  expect_acquired("after the swap returns without an epoch");
+  check(event_count[1] == unlocks, "frame lock lost across swaps");
+endtask
+
+// ===========================================================================
+// One polarization on both outputs
+// ===========================================================================
+
+task automatic test_duplicate();
+  int offsets[4];
+  int unsigned duplicates;
+
+  offsets[0] = 0;
+  offsets[1] = 1;
+  offsets[2] = S / 2;
+  offsets[3] = S;
+
+  start_test();
+  format = 1;
+  noise = 3.0;
+  dup_frames = 2;
+  truth_check = 1'b0;
+  for (int n = 0; n < 4; n++) begin
+    soft_reset(2);
+    duplicates = event_count[4];
+    @(posedge clk);
+    source[0] = n % 2;
+    source[1] = n % 2;
+    delay[0] = 0;
+    delay[1] = offsets[n];
+    turns[0] = rng.range(0, 3);
+    turns[1] = rng.range(0, 3);
+    set_gaps();
+    run_frames(5.0);
+    idle(8);
+    check(event_count[4] >= duplicates + 1,
+          $sformatf("offset %0d: %0d duplicate events in five frames", offsets[n],
+                    event_count[4] - duplicates));
+    check(status.lock === 1'b0, $sformatf("offset %0d: frame lock on one polarization",
+                                          offsets[n]));
+  end
+
+  // Back to two polarizations: no more duplicates
+  @(posedge clk);
+  delay[1] = 0;
+  acquire_once(1'b0, "after the duplicates");
+  duplicates = event_count[4];
+  run_frames(4.0);
+  check(event_count[4] == duplicates, "duplicate events with two polarizations");
+endtask
+
+// ===========================================================================
+// Loss of frame lock and a new hunt
+// ===========================================================================
+
+task automatic test_unlock();
+  int rounds = 3;
+
+  start_test();
+  format = 0;
+  noise = 4.0;
+  unlock_frames = 2;
+  acquire_once(1'b0, "before the shifts");
+  for (int n = 0; n < rounds; n++) begin
+    int unsigned unlocks = event_count[1];
+    truth_check = 1'b0;
+    @(posedge clk);
+    delay[0] = delay[0] + rng.range(1, 40);
+    delay[1] = delay[0];
+    run_frames(real'(unlock_frames + lock_frames) + 6.0);
+    check(event_count[1] == unlocks + 1,
+          $sformatf("shift %0d: %0d unlock events", n, event_count[1] - unlocks));
+    truth_check = 1'b1;
+    run_frames(1.0);
+    expect_acquired($sformatf("after shift %0d", n));
+    unlock_frames = rng.range(0, 4);
+  end
+
+  // Pilots switched off drop the lock
+  @(posedge clk);
+  truth_check = 1'b0;
+  pilots_on = 1'b0;
+  run_frames(6.0);
+  idle(8);
+  check(status.lock === 1'b0, "frame lock held without pilots");
+  pilots_on = 1'b1;
+  run_frames(real'(lock_frames) + 4.5);
+  truth_check = 1'b1;
+  run_frames(1.0);
+  expect_acquired("pilots back");
+endtask
+
+// ===========================================================================
+// Hard and soft resets in mid-traffic
+// ===========================================================================
+
+task automatic test_resets();
+  int rounds = 6;
+
+  start_test();
+  format = 1;
+  noise = 3.0;
+  for (int n = 0; n < rounds; n++) begin
+    set_channel(rng.chance(1, 2));
+    set_gaps();
+    run_frames(1.0 + 4.0 * rng.uniform());
+    if (rng.chance(1, 2)) begin
+      hard_reset(rng.range(1, 4));
+    end else begin
+      soft_reset(rng.range(1, 5));
+    end
+    // Blocks from the first clock after the reset
+    valid_num = 1;
+    valid_den = 1;
+    burst_on = 0;
+    truth_check = 1'b1;
+    run_frames(real'(lock_frames) + 5.5);
+    expect_acquired($sformatf("after reset %0d", n));
+  end
+endtask
+
+// ===========================================================================
+// Everything at random
+// ===========================================================================
+
+task automatic test_random();
+  int rounds = 24;
+
+  start_test();
+  first_number = rng.range(0, 65535);
+  for (int n = 0; n < rounds; n++) begin
+    @(posedge clk);
+    format = rng.range(0, 2);
+    noise = rng.chance(1, 4) ? 20.0 + 30.0 * rng.uniform() : 5.0 * rng.uniform();
+    lock_frames = rng.range(0, 7);
+    unlock_frames = rng.range(0, 7);
+    slip_pilots = rng.range(0, 7);
+    dup_frames = rng.range(0, 7);
+    err_thresh = rng.chance(1, 3) ? rng.range(0, 255) : rng.range(0, 12);
+    phase_thresh = rng.range(0, 255);
+    truth_check = 1'b0;
+    case (rng.range(0, 7))
+      0: set_channel(rng.chance(1, 2));
+      1: slip_both(rng.range(1, 3));
+      2: epoch = (epoch + rng.range(1, 15)) % 16;
+      3: begin
+        source[0] = rng.range(0, 1);
+        source[1] = rng.range(0, 1);
+        delay[1] = rng.chance(1, 2) ? 0 : rng.range(0, S + 2);
+      end
+      4: angle[rng.range(0, 1)] = 0.6 * (rng.uniform() - 0.5);
+      5: soft_reset(rng.range(1, 3));
+      6: counter_offset = rng.range(0, 4 * FRAME_BLOCKS);
+      default: hard_reset(rng.range(1, 3));
+    endcase
+    set_gaps();
+    run_frames(0.5 + 3.0 * rng.uniform());
+  end
+  check(event_count[0] > 0, "no lock in the random test");
+endtask
