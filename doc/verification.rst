@@ -42,11 +42,17 @@ of the model, requires ``out_valid_o`` to equal the accepted input valid of
 ``L`` clocks earlier. A cycle watchdog ends a hung test. Tests start from a
 random initial state of the slice.
 
-Two units have benches of their own, because their state is hard to reach
-from the ports: the adaptation loop (``dv/unit/adapt``, the blind error unit
-and the gradient engine wired as in the slice) and the carrier recovery
-(``dv/unit/carrier``). Each compares every output of its unit in every clock
-with the stage model.
+Three units have benches of their own, because their state is hard to
+reach from the ports: the adaptation loop (``dv/unit/adapt``, the blind
+error unit and the gradient engine wired as in the slice), the carrier
+recovery (``dv/unit/carrier``) and the pilot unit (``dv/unit/pilot``). Each
+compares every output of its unit in every clock with the stage model. The
+pilot bench sends frames of the pilot scheme from the channel emulator's
+quadrant sequences through a channel of its own (lane swap, quarter turns,
+static angles, delays, noise) and also checks, without the model, the
+latency, the pilot flags and frame starts against the transmitted pilots,
+and the lock, swap, quadrant corrections, frame number and frame check
+after each acquisition.
 
 Every test runs in both simulators. Every test ends with a pass line only
 when it compared data, and fails on any mismatch, any assertion and the
@@ -119,6 +125,26 @@ carrier static_phase  constellations at static phases, estimate within one step
 carrier phase_noise   Wiener phase noise at 2e-4 and 1e-3 and frequency offset
 carrier gaps          gaps at every position relative to the look-ahead
 carrier resets        hard and soft resets in mid-stream
+pilot acquire         acquisition in every format, with and without swap, at
+                      random quarter turns and gaps, frame numbers across the
+                      wrap, no wrong-data event
+pilot slips           common cycle slips of one and three quarter turns, each
+                      reported once, one polarization turned alone reported
+                      as wrong data and resolved again by a new epoch
+pilot phase           a static 28 degree error on one output raises wrong data,
+                      5 degrees pass, 10 degrees fail at a threshold of 16 and
+                      pass at 32, pilot errors against the error threshold
+pilot epochs          single epochs, epochs in consecutive clocks, new
+                      quadrants at an epoch and a swap while locked, without
+                      loss of lock
+pilot duplicate       one polarization on both outputs 0, 1, S/2 and S symbols
+                      apart raises duplicate events and never locks
+pilot unlock          shifted pilots drop the lock and lock again, pilots
+                      switched off drop the lock
+pilot resets          hard and soft resets in mid-traffic, a block in the first
+                      clock after each, acquisition after each
+pilot random          random thresholds (zero included), noise, channels,
+                      slips, epochs, counter offsets and resets
 ====================  =========================================================
 
 2.3 Cases for units to come
@@ -131,7 +157,10 @@ level, a swapped channel that acquires with no wrong-data event, a
 false-lock rotation while frame-locked, a DPC false lock of about 28 degrees
 that the pilot phase error must reveal, two rows converged on one
 polarization one symbol apart, and a format change at a frame number chosen
-by the transmitter.
+by the transmitter. The pilot unit's own part of the cases of swap,
+epochs, the 28 degree error and the duplicate rows is covered by the pilot
+unit bench, and the top-level cases still wait for the sequencer and the
+acquisition units.
 
 3 Mutants
 =========
