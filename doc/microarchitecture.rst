@@ -725,16 +725,21 @@ the PILOT fields held in the clock of H3. Lane 0 cannot match both sync
 words, so a candidate has at most one pair hit kind.
 
 Duplicate detection runs in every state on raw lanes. A block has a lane
-word hit ``u_w[l]`` when any candidate it updated has ``m_w[l][c]``. With
-``v_w[l]`` the lane word hits of the previous valid block, the block is a
-duplicate when, for X or for Y, ``u_w[0] and (u_w[1] or v_w[1])`` or
-``u_w[1] and v_w[0]``, so two outputs one to ``S`` symbols apart are caught.
-The duplicate count ``d`` (3 bits) and the age ``a`` (valid blocks since the
-last duplicate, saturating at ``NB + 2`` with ``NB = 2048/S``) step per
-valid block. A duplicate block sets ``a = 0`` and ``d = min(d + 1, 7)``, and
-when that reaches ``m(DUPLICATE)`` it raises a ``duplicate`` event and sets
-``d = 0``. Any other block sets ``a = min(a + 1, NB + 2)`` and clears ``d``
-when ``a`` reaches ``NB + 2``.
+word hit ``u_w[l]`` when any candidate it updated has ``m_w[l][c]``. The
+age ``g_w[l]`` counts the valid blocks after the last block with
+``u_w[l]``, saturating at ``NB = 2048/S``, which is also its reset value. A
+block is a duplicate when, for X or for Y, ``u_w[0]`` and ``u_w[1]`` are
+both set, or ``u_w[1]`` is set and ``g_w[0] < NB/2``, or ``u_w[0]`` is set
+and ``g_w[1] < NB/2 - 1``, with the ages held before the block. Two outputs
+that carry the same sync word at any offset therefore give one duplicate
+block per frame. Each block then sets ``g_w[l] = 0`` where ``u_w[l]`` is set
+and ``g_w[l] = min(g_w[l] + 1, NB)`` elsewhere. The duplicate count ``d``
+(3 bits) and the age ``a`` (valid blocks since the last duplicate,
+saturating at ``NB + 2``) step per valid block. A duplicate block sets
+``a = 0`` and ``d = min(d + 1, 7)``, and when that reaches ``m(DUPLICATE)``
+it raises a ``duplicate`` event and sets ``d = 0``. Any other block sets
+``a = min(a + 1, NB + 2)`` and clears ``d`` when ``a`` reaches ``NB + 2``.
+The age ``a`` resets to 0.
 
 13.3 Pilot step
 ---------------

@@ -37,6 +37,9 @@ module wsc_pilot_hunt
   localparam int unsigned FRAME_BLOCKS = frame_blocks(S);
   localparam int unsigned AGE_LIMIT = FRAME_BLOCKS + 2;
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
+  localparam int unsigned SINCE_W = $clog2(FRAME_BLOCKS + 1);
+  localparam logic [SINCE_W-1:0] SINCE_NONE = SINCE_W'(FRAME_BLOCKS);
+  localparam logic [SINCE_W-1:0] SINCE_HALF = SINCE_W'(FRAME_BLOCKS / 2);
   localparam int unsigned WORD_X = 0;
   localparam int unsigned WORD_Y = 1;
 
@@ -64,7 +67,8 @@ module wsc_pilot_hunt
   logic [INDEX_W-1:0] align_d, align_q;
   pilot_count_t frames_d, frames_q;
   pilot_count_t bad_d, bad_q;
-  logic [1:0][NUM_POL-1:0] lane_hit, lane_hit_q;
+  logic [1:0][NUM_POL-1:0] lane_hit;
+  logic [1:0][NUM_POL-1:0][SINCE_W-1:0] since_d, since_q;
   pilot_count_t duplicates_d, duplicates_q;
   logic [AGE_W-1:0] age_d, age_q;
   logic ev_lock_d, ev_lock_q;
@@ -246,11 +250,23 @@ module wsc_pilot_hunt
       end
     end
 
+    // One detection per frame at any offset: a lane 1 hit pairs with a lane
+    // 0 hit up to half a frame back, a lane 0 hit with a lane 1 hit less
+    // than half a frame back
     duplicate = 1'b0;
+    since_d   = since_q;
     for (int w = 0; w < 2; w++) begin
-      if ((lane_hit[w][0] && (lane_hit[w][1] || lane_hit_q[w][1])) ||
-          (lane_hit[w][1] && lane_hit_q[w][0])) begin
+      if ((lane_hit[w][0] && lane_hit[w][1]) ||
+          (lane_hit[w][1] && since_q[w][0] < SINCE_HALF) ||
+          (lane_hit[w][0] && since_q[w][1] < SINCE_HALF - SINCE_W'(1))) begin
         duplicate = 1'b1;
+      end
+      for (int l = 0; l < NUM_POL; l++) begin
+        if (lane_hit[w][l]) begin
+          since_d[w][l] = '0;
+        end else if (since_q[w][l] != SINCE_NONE) begin
+          since_d[w][l] = since_q[w][l] + SINCE_W'(1);
+        end
       end
     end
 
@@ -289,7 +305,7 @@ module wsc_pilot_hunt
       align_q        <= '0;
       frames_q       <= '0;
       bad_q          <= '0;
-      lane_hit_q     <= '0;
+      since_q        <= {2 * NUM_POL{SINCE_NONE}};
       duplicates_q   <= '0;
       age_q          <= '0;
       ev_lock_q      <= 1'b0;
@@ -302,7 +318,7 @@ module wsc_pilot_hunt
       align_q        <= '0;
       frames_q       <= '0;
       bad_q          <= '0;
-      lane_hit_q     <= '0;
+      since_q        <= {2 * NUM_POL{SINCE_NONE}};
       duplicates_q   <= '0;
       age_q          <= '0;
       ev_lock_q      <= 1'b0;
@@ -321,7 +337,7 @@ module wsc_pilot_hunt
       ev_unlock_q    <= ev_unlock_d;
       ev_duplicate_q <= ev_duplicate_d;
       if (decide_valid_q) begin
-        lane_hit_q <= lane_hit;
+        since_q <= since_d;
       end
     end
   end

@@ -13,7 +13,7 @@ module tb_pilot
 );
 
   localparam int unsigned FRAME_BLOCKS = FRAME_SYMBOLS / S;
-  localparam int unsigned TX_DEPTH     = 256;
+  localparam int unsigned TX_DEPTH     = 2048;
   localparam int unsigned LINE_DEPTH   = 2;
 
   typedef xsym_t [NUM_POL-1:0][S-1:0] z_block_t;

@@ -283,20 +283,22 @@ endtask
 // ===========================================================================
 
 task automatic test_duplicate();
-  int offsets[4];
+  int offsets[6];
   int unsigned duplicates;
 
   offsets[0] = 0;
   offsets[1] = 1;
-  offsets[2] = S / 2;
-  offsets[3] = S;
+  offsets[2] = S + S / 2;
+  offsets[3] = 7 * S + 3;
+  offsets[4] = FRAME_SYMBOLS / 2;
+  offsets[5] = FRAME_SYMBOLS / 2 + 300;
 
   start_test();
   format = 1;
   noise = 3.0;
   dup_frames = 2;
   truth_check = 1'b0;
-  for (int n = 0; n < 4; n++) begin
+  for (int n = 0; n < 6; n++) begin
     soft_reset(2);
     duplicates = event_count[4];
     @(posedge clk);
@@ -307,10 +309,10 @@ task automatic test_duplicate();
     turns[0] = rng.range(0, 3);
     turns[1] = rng.range(0, 3);
     set_gaps();
-    run_frames(5.0);
+    run_frames(7.0);
     idle(8);
-    check(event_count[4] >= duplicates + 1,
-          $sformatf("offset %0d: %0d duplicate events in five frames", offsets[n],
+    check(event_count[4] >= duplicates + 2,
+          $sformatf("offset %0d: %0d duplicate events in seven frames", offsets[n],
                     event_count[4] - duplicates));
     check(status.lock === 1'b0, $sformatf("offset %0d: frame lock on one polarization",
                                           offsets[n]));
