@@ -43,7 +43,10 @@ exist yet says so.
      - medium
      - The pilot unit exchanges its own lanes and state, and restarts
        quadrant resolution and error counting on a new epoch.
-     - None yet, the pilot unit is not built.
+     - Unit tests ``pilot acquire`` (swapped channels acquire with no
+       wrong-data event) and ``pilot epochs`` (epochs and a swap while
+       locked, without loss of lock). The top-level tests need the
+       sequencer and the false-lock search.
    * - A 30 dB drop of input power is hidden by the AGC, which raises its
        gain while the decision-directed loop walks the taps on noise.
      - high
@@ -104,16 +107,19 @@ exist yet says so.
        about 28 degrees, so tracking holds a state in which most symbols
        are wrong.
      - high
-     - The pilot unit will average the pilot phase error of each
-       polarization after quadrant correction and raise wrong-data above
-       a threshold well below the smallest false-lock angle, and the
-       sequencer will require this check before tracking.
-     - None yet, the pilot unit is not built.
+     - The pilot unit averages the pilot phase error of each
+       polarization after quadrant correction and raises wrong-data above
+       a threshold well below the smallest false-lock angle (10.6 degrees
+       by default), and the sequencer requires this check before tracking.
+     - Unit test ``pilot phase`` (28 degrees on one output raise
+       wrong-data). The top-level test needs the sequencer and DPC.
    * - Both rows converge on one polarization with different delays, so
        the centre-tap determinant looks orthogonal and no
        re-initialization follows.
      - high
      - When both outputs show the same sync word repeatedly, at any pair
-       of positions, the pilot unit will report a singularity, which
-       requests the re-initialization.
-     - None yet, the pilot unit and the singularity check are not built.
+       of positions, the pilot unit reports a singularity, which requests
+       the re-initialization.
+     - Unit test ``pilot duplicate`` (one polarization on both outputs at
+       six offsets up to more than half a frame). The top-level test needs
+       the singularity request of the control unit.
