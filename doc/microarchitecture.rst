@@ -734,12 +734,15 @@ and ``g_w[1] < NB/2 - 1``, with the ages held before the block. Two outputs
 that carry the same sync word at any offset therefore give one duplicate
 block per frame. Each block then sets ``g_w[l] = 0`` where ``u_w[l]`` is set
 and ``g_w[l] = min(g_w[l] + 1, NB)`` elsewhere. The duplicate count ``d``
-(3 bits) and the age ``a`` (valid blocks since the last duplicate,
-saturating at ``NB + 2``) step per valid block. A duplicate block sets
-``a = 0`` and ``d = min(d + 1, 7)``, and when that reaches ``m(DUPLICATE)``
-it raises a ``duplicate`` event and sets ``d = 0``. Any other block sets
-``a = min(a + 1, NB + 2)`` and clears ``d`` when ``a`` reaches ``NB + 2``.
-The age ``a`` resets to 0.
+(3 bits) and the age ``a`` (valid blocks after the last duplicate block,
+saturating at ``NB + 2``, which is also its reset value) step per valid
+block. A duplicate block sets ``d = min(d + 1, 7)`` when ``a`` is
+``NB - 2``, ``NB - 1`` or ``NB``, so that the last duplicate block came one
+frame earlier give or take a block, and ``d = 1`` otherwise. When ``d`` then
+reaches ``m(DUPLICATE)`` the block raises a ``duplicate`` event and sets
+``d = 0``. A duplicate block sets ``a = 0``, and any other block sets
+``a = min(a + 1, NB + 2)``. A true duplicate repeats every ``NB`` blocks,
+while a stray match of one lane, which noise can produce, does not chain.
 
 13.3 Pilot step
 ---------------

@@ -270,25 +270,25 @@ module wsc_pilot_hunt
       end
     end
 
+    // A duplicate one frame after the last one, give or take a block,
+    // continues the run, so stray single-lane matches do not chain
     duplicates_d   = duplicates_q;
     age_d          = age_q;
     ev_duplicate_d = 1'b0;
     if (decide_valid_q) begin
       if (duplicate) begin
         age_d = '0;
-        if (count_up(duplicates_q) >= at_least_one(cfg_i.pilot_dup_frames)) begin
+        if (age_q >= AGE_W'(FRAME_BLOCKS - 2) && age_q <= AGE_W'(FRAME_BLOCKS)) begin
+          duplicates_d = count_up(duplicates_q);
+        end else begin
+          duplicates_d = pilot_count_t'(1);
+        end
+        if (duplicates_d >= at_least_one(cfg_i.pilot_dup_frames)) begin
           duplicates_d   = '0;
           ev_duplicate_d = 1'b1;
-        end else begin
-          duplicates_d = count_up(duplicates_q);
         end
-      end else begin
-        if (age_q != AGE_W'(AGE_LIMIT)) begin
-          age_d = age_q + AGE_W'(1);
-        end
-        if (age_d == AGE_W'(AGE_LIMIT)) begin
-          duplicates_d = '0;
-        end
+      end else if (age_q != AGE_W'(AGE_LIMIT)) begin
+        age_d = age_q + AGE_W'(1);
       end
     end
   end
@@ -307,7 +307,7 @@ module wsc_pilot_hunt
       bad_q          <= '0;
       since_q        <= {2 * NUM_POL{SINCE_NONE}};
       duplicates_q   <= '0;
-      age_q          <= '0;
+      age_q          <= AGE_W'(AGE_LIMIT);
       ev_lock_q      <= 1'b0;
       ev_unlock_q    <= 1'b0;
       ev_duplicate_q <= 1'b0;
@@ -320,7 +320,7 @@ module wsc_pilot_hunt
       bad_q          <= '0;
       since_q        <= {2 * NUM_POL{SINCE_NONE}};
       duplicates_q   <= '0;
-      age_q          <= '0;
+      age_q          <= AGE_W'(AGE_LIMIT);
       ev_lock_q      <= 1'b0;
       ev_unlock_q    <= 1'b0;
       ev_duplicate_q <= 1'b0;

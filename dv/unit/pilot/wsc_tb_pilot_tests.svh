@@ -108,6 +108,8 @@ task automatic test_acquire();
   end
   check(event_count[0] >= 6, $sformatf("%0d lock events in 6 acquisitions", event_count[0]));
   check(event_count[3] == 0, $sformatf("%0d wrong-data events on clean channels", event_count[3]));
+  check(event_count[4] == 0, $sformatf("%0d duplicate events with two polarizations",
+                                       event_count[4]));
   check(align_count > 0, "no frame alignment was raised");
 endtask
 
@@ -276,6 +278,7 @@ task automatic test_epochs();
   run_frames(4.0);
   expect_acquired("after the swap returns without an epoch");
   check(event_count[1] == unlocks, "frame lock lost across swaps");
+  check(event_count[4] == 0, "duplicate events across epochs and swaps");
 endtask
 
 // ===========================================================================
