@@ -60,6 +60,9 @@ module wsc_pilot_step
   // Pilot position of the next block
   // ===========================================================================
 
+  // Worked out one clock ahead from the hunt state, so that the pilot step
+  // itself only selects, compares and rotates.
+
   logic lock_q;
   logic swap_q;
   logic here_q;
@@ -129,10 +132,10 @@ module wsc_pilot_step
   // Restart, quadrant resolution, cycle slip and frame number
   // ===========================================================================
 
-  quadrant_t [NUM_POL-1:0] corr_d, corr_q;
+  quadrant_t [NUM_POL-1:0] correction_d, correction_q;
   logic [NUM_POL-1:0] resolved_d, resolved_q;
-  quadrant_t [NUM_POL-1:0] res_value_d, res_value_q;
-  pilot_count_t [NUM_POL-1:0] res_length_d, res_length_q;
+  quadrant_t [NUM_POL-1:0] run_value_d, run_value_q;
+  pilot_count_t [NUM_POL-1:0] run_length_d, run_length_q;
   quadrant_t slip_value_d, slip_value_q;
   pilot_count_t slip_length_d, slip_length_q;
   logic [EPOCH_W-1:0] last_epoch_d, last_epoch_q;
@@ -146,7 +149,7 @@ module wsc_pilot_step
   number_t frame_num_d, frame_num_q;
   logic number_valid_d, number_valid_q;
 
-  quadrant_t [NUM_POL-1:0] corr_before;
+  quadrant_t [NUM_POL-1:0] correction_before;
   logic [NUM_POL-1:0] resolved_before;
   quadrant_t [NUM_POL-1:0] offset;
   quadrant_t [NUM_POL-1:0] delta;
@@ -158,10 +161,10 @@ module wsc_pilot_step
   logic [1:0] errors;
 
   always_comb begin
-    corr_d         = corr_q;
+    correction_d   = correction_q;
     resolved_d     = resolved_q;
-    res_value_d    = res_value_q;
-    res_length_d   = res_length_q;
+    run_value_d    = run_value_q;
+    run_length_d   = run_length_q;
     slip_value_d   = slip_value_q;
     slip_length_d  = slip_length_q;
     last_epoch_d   = last_epoch_q;
@@ -185,9 +188,9 @@ module wsc_pilot_step
     number_step    = '0;
 
     if (!lock_q) begin
-      corr_d         = '0;
+      correction_d   = '0;
       resolved_d     = '0;
-      res_length_d   = '0;
+      run_length_d   = '0;
       slip_length_d  = '0;
       decoding_d     = 1'b0;
       word_d         = '0;
@@ -200,16 +203,16 @@ module wsc_pilot_step
       swap_change = swap_q != last_swap_q;
       restart     = tag_i.epoch != last_epoch_q || !last_lock_q || swap_change;
       if (swap_change) begin
-        corr_d      = {corr_q[0], corr_q[1]};
-        decoding_d  = 1'b0;
-        word_d      = '0;
-        last_quad_d = '0;
-        prev_word_d = '0;
-        prev_ok_d   = 1'b0;
+        correction_d = {correction_q[0], correction_q[1]};
+        decoding_d   = 1'b0;
+        word_d       = '0;
+        last_quad_d  = '0;
+        prev_word_d  = '0;
+        prev_ok_d    = 1'b0;
       end
       if (restart) begin
         resolved_d    = '0;
-        res_length_d  = '0;
+        run_length_d  = '0;
         slip_length_d = '0;
       end
 
@@ -221,7 +224,7 @@ module wsc_pilot_step
       if (here_q && known_q) begin
         for (int o = 0; o < NUM_POL; o++) begin
           offset[o] = expect_q[o] - pilot_quadrant[o];
-          delta[o]  = offset[o] - corr_d[o];
+          delta[o]  = offset[o] - correction_d[o];
           if (resolved_d[o] && delta[o] != '0) begin
             errors = errors + 2'd1;
           end
@@ -229,8 +232,8 @@ module wsc_pilot_step
       end
     end
 
-    corr_before     = corr_d;
-    resolved_before = resolved_d;
+    correction_before = correction_d;
+    resolved_before   = resolved_d;
 
     if (lock_q && valid_i && here_q && known_q) begin
       // Common cycle slip
@@ -243,7 +246,7 @@ module wsc_pilot_step
             slip_length_d = pilot_count_t'(1);
           end
           if (slip_length_d >= at_least_one(cfg_i.pilot_slip_pilots)) begin
-            corr_d        = offset;
+            correction_d  = offset;
             slip_length_d = '0;
             ev_slip       = 1'b1;
           end
@@ -255,16 +258,16 @@ module wsc_pilot_step
       // Quadrant resolution per polarization
       for (int o = 0; o < NUM_POL; o++) begin
         if (!resolved_before[o]) begin
-          if (res_length_d[o] != '0 && offset[o] == res_value_q[o]) begin
-            res_length_d[o] = count_up(res_length_d[o]);
+          if (run_length_d[o] != '0 && offset[o] == run_value_q[o]) begin
+            run_length_d[o] = count_up(run_length_d[o]);
           end else begin
-            res_value_d[o]  = offset[o];
-            res_length_d[o] = pilot_count_t'(1);
+            run_value_d[o]  = offset[o];
+            run_length_d[o] = pilot_count_t'(1);
           end
-          if (res_length_d[o] >= at_least_one(cfg_i.pilot_slip_pilots)) begin
-            corr_d[o]       = offset[o];
+          if (run_length_d[o] >= at_least_one(cfg_i.pilot_slip_pilots)) begin
+            correction_d[o] = offset[o];
             resolved_d[o]   = 1'b1;
-            res_length_d[o] = '0;
+            run_length_d[o] = '0;
           end
         end
       end
@@ -314,10 +317,10 @@ module wsc_pilot_step
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corr_q         <= '0;
+      correction_q   <= '0;
       resolved_q     <= '0;
-      res_value_q    <= '0;
-      res_length_q   <= '0;
+      run_value_q    <= '0;
+      run_length_q   <= '0;
       slip_value_q   <= '0;
       slip_length_q  <= '0;
       last_epoch_q   <= '0;
@@ -331,10 +334,10 @@ module wsc_pilot_step
       frame_num_q    <= '0;
       number_valid_q <= 1'b0;
     end else if (clear_i) begin
-      corr_q         <= '0;
+      correction_q   <= '0;
       resolved_q     <= '0;
-      res_value_q    <= '0;
-      res_length_q   <= '0;
+      run_value_q    <= '0;
+      run_length_q   <= '0;
       slip_value_q   <= '0;
       slip_length_q  <= '0;
       last_epoch_q   <= '0;
@@ -348,10 +351,10 @@ module wsc_pilot_step
       frame_num_q    <= '0;
       number_valid_q <= 1'b0;
     end else begin
-      corr_q         <= corr_d;
+      correction_q   <= correction_d;
       resolved_q     <= resolved_d;
-      res_value_q    <= res_value_d;
-      res_length_q   <= res_length_d;
+      run_value_q    <= run_value_d;
+      run_length_q   <= run_length_d;
       slip_value_q   <= slip_value_d;
       slip_length_q  <= slip_length_d;
       last_epoch_q   <= last_epoch_d;
@@ -391,9 +394,9 @@ module wsc_pilot_step
         for (int o = 0; o < NUM_POL; o++) begin
           for (int i = 0; i < S; i++) begin
             if (here_q && i > int'(slot_q)) begin
-              zp_sym_d[o][i] = rotate(lane[o][i], corr_d[o]);
+              zp_sym_d[o][i] = rotate(lane[o][i], correction_d[o]);
             end else begin
-              zp_sym_d[o][i] = rotate(lane[o][i], corr_before[o]);
+              zp_sym_d[o][i] = rotate(lane[o][i], correction_before[o]);
             end
           end
           if (here_q) begin
@@ -444,7 +447,7 @@ module wsc_pilot_step
   assign zp_pilot_o     = zp_pilot_q;
   assign frame_align_o  = frame_align_q;
   assign ev_slip_o      = ev_slip_q;
-  assign quadrant_o     = corr_q;
+  assign quadrant_o     = correction_q;
   assign number_valid_o = number_valid_q;
   assign frame_num_o    = frame_num_q;
 
@@ -485,7 +488,7 @@ module wsc_pilot_step
       check_resolved_q <= resolved_before == '1;
       check_pilot_q    <= valid_i && lock_q && here_q && known_q;
       for (int o = 0; o < NUM_POL; o++) begin
-        check_rot_q[o] <= corr_before[o] - expect_q[o];
+        check_rot_q[o] <= correction_before[o] - expect_q[o];
       end
       check_errors_q <= errors;
     end
