@@ -724,10 +724,20 @@ candidates are ignored while locked. ``LOCK``, ``UNLOCK`` and ``DUPLICATE`` are
 the PILOT fields held in the clock of H3. Lane 0 cannot match both sync
 words, so a candidate has at most one pair hit kind.
 
-Duplicate detection runs in every state on raw lanes. A block has a lane
-word hit ``u_w[l]`` when any candidate it updated has ``m_w[l][c]``. The
-age ``g_w[l]`` counts the valid blocks after the last block with
-``u_w[l]``, saturating at ``NB = 2048/S``, which is also its reset value. A
+Duplicate detection runs in every state on raw lanes. Random data matches
+a sync word in one lane about once in eight frames, so a lane match counts
+only where it repeats. For each word ``w`` and lane ``l`` the hunt keeps the
+index ``e_w[l]`` of its last match, ``{r[10:5], c}`` for the lowest
+candidate ``c`` with ``m_w[l][c]`` in the last block that had one, and a
+flag that ``e_w[l]`` is set (clear at reset). A block has a lane word hit
+``u_w[l]`` when it has a match of ``w`` in lane ``l`` whose index equals
+``e_w[l]`` as held before the block, so the same lane saw the same word at
+the same received symbol index a whole number of frames before. A block with
+a match of ``w`` in lane ``l`` then sets ``e_w[l]`` to its index, unless
+``g_w[l] < NB`` as held before the block, so that a repeating hit keeps its
+index against stray matches. The age ``g_w[l]`` counts the valid blocks
+after the last block with ``u_w[l]``, saturating at ``NB = 2048/S``, which
+is also its reset value. A
 block is a duplicate when, for X or for Y, ``u_w[0]`` and ``u_w[1]`` are
 both set, or ``u_w[1]`` is set and ``g_w[0] < NB/2``, or ``u_w[0]`` is set
 and ``g_w[1] < NB/2 - 1``, with the ages held before the block. Two outputs

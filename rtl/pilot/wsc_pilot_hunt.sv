@@ -67,7 +67,13 @@ module wsc_pilot_hunt
   logic [INDEX_W-1:0] align_d, align_q;
   pilot_count_t frames_d, frames_q;
   pilot_count_t bad_d, bad_q;
+  typedef struct packed {
+    logic               valid;
+    logic [INDEX_W-1:0] index;
+  } seen_t;
+
   logic [1:0][NUM_POL-1:0] lane_hit;
+  seen_t [1:0][NUM_POL-1:0] seen_d, seen_q;
   logic [1:0][NUM_POL-1:0][SINCE_W-1:0] since_d, since_q;
   pilot_count_t duplicates_d, duplicates_q;
   logic [AGE_W-1:0] age_d, age_q;
@@ -243,10 +249,27 @@ module wsc_pilot_hunt
 
   logic duplicate;
 
+  // Random data matches a sync word in one lane about once in eight frames,
+  // so a lane hit counts only where the same lane saw the same word at the
+  // same received symbol index one or more frames before. A repeating hit
+  // holds its index against stray matches for a frame.
   always_comb begin
+    seen_d = seen_q;
     for (int w = 0; w < 2; w++) begin
       for (int l = 0; l < NUM_POL; l++) begin
-        lane_hit[w][l] = |hit_q[w][l];
+        logic [PILOT_POS_W-1:0] first;
+        first = '0;
+        for (int c = PILOT_SPACING - 1; c >= 0; c--) begin
+          if (hit_q[w][l][c]) begin
+            first = PILOT_POS_W'(c);
+          end
+        end
+        lane_hit[w][l] = |hit_q[w][l] && seen_q[w][l].valid &&
+            seen_q[w][l].index == {decide_period_q, first};
+        if (|hit_q[w][l] && since_q[w][l] == SINCE_NONE) begin
+          seen_d[w][l].valid = 1'b1;
+          seen_d[w][l].index = {decide_period_q, first};
+        end
       end
     end
 
@@ -306,6 +329,7 @@ module wsc_pilot_hunt
       frames_q       <= '0;
       bad_q          <= '0;
       since_q        <= {2 * NUM_POL{SINCE_NONE}};
+      seen_q         <= '0;
       duplicates_q   <= '0;
       age_q          <= AGE_W'(AGE_LIMIT);
       ev_lock_q      <= 1'b0;
@@ -319,6 +343,7 @@ module wsc_pilot_hunt
       frames_q       <= '0;
       bad_q          <= '0;
       since_q        <= {2 * NUM_POL{SINCE_NONE}};
+      seen_q         <= '0;
       duplicates_q   <= '0;
       age_q          <= AGE_W'(AGE_LIMIT);
       ev_lock_q      <= 1'b0;
@@ -338,6 +363,7 @@ module wsc_pilot_hunt
       ev_duplicate_q <= ev_duplicate_d;
       if (decide_valid_q) begin
         since_q <= since_d;
+        seen_q  <= seen_d;
       end
     end
   end
