@@ -853,7 +853,7 @@ exchange and before the correction. For a pilot at angle ``theta`` from its idea
 ``d / s = tan(theta)``. The window of a received frame runs from its frame
 start block up to the next one, and holds per output the sums ``DS[o]`` and
 ``AS[o]`` of ``d`` and ``s`` (19 bits) and the pilot error count ``E`` of
-both outputs (7 bits, saturating).
+both outputs (7 bits, which hold the at most 112 errors of a window).
 
 In J2 a block is processed in this order. A restart block, or a block
 processed without lock, marks the window incomplete and clears its sums and

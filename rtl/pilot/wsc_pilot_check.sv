@@ -35,7 +35,6 @@ module wsc_pilot_check
   localparam int unsigned PHASE_SHIFT = 7;
   localparam int unsigned PRODUCT_W = SUM_W + THRESH_W + 1;
   localparam int unsigned KNOWN_PILOTS = FRAME_PILOTS - NUMBER_PILOTS;
-  localparam logic [ERRORS_W-1:0] ERRORS_MAX = '1;
 
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -143,11 +142,7 @@ module wsc_pilot_check
           diff_sum_d[o] = diff_sum_d[o] + SUM_W'(diff_q[o]);
           span_sum_d[o] = span_sum_d[o] + SUM_W'(span_q[o]);
         end
-        if (errors_d > ERRORS_MAX - ERRORS_W'(term_errors_q)) begin
-          errors_d = ERRORS_MAX;
-        end else begin
-          errors_d = errors_d + ERRORS_W'(term_errors_q);
-        end
+        errors_d = errors_d + ERRORS_W'(term_errors_q);
       end
     end
   end

@@ -341,7 +341,24 @@ task automatic test_unlock();
   format = 0;
   noise = 4.0;
   unlock_frames = 2;
-  acquire_once(1'b0, "before the shifts");
+
+  // A hunt whose tracked sync moves before the lock
+  lock_frames = 4;
+  soft_reset(2);
+  set_channel(1'b0);
+  truth_check = 1'b0;
+  run_frames(2.5);
+  check(status.lock === 1'b0, "locked before four frames");
+  @(posedge clk);
+  delay[0] = 9;
+  delay[1] = 9;
+  run_frames(2.0);
+  check(status.lock === 1'b0, "locked on a sync that moved");
+  lock_frames = 3;
+  run_frames(5.0);
+  truth_check = 1'b1;
+  run_frames(1.0);
+  expect_acquired("after the moved hunt");
   for (int n = 0; n < rounds; n++) begin
     int unsigned unlocks = event_count[1];
     truth_check = 1'b0;
