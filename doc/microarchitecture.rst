@@ -716,43 +716,45 @@ Without lock:
    is raised.
 
 With lock, a block that holds the expected sync is good when that candidate
-has a pair hit of either kind. A good block sets ``b = 0`` and sets the
-swap flag to the kind of that hit. A bad block sets ``b = b + 1``, and when
-``b + 1 >= m(UNLOCK)`` lock is lost: the lock flag, the swap flag, ``n``
-and ``b`` clear and an ``unlock`` event is raised. Pair hits at other
-candidates are ignored while locked. ``LOCK``, ``UNLOCK`` and ``DUPLICATE`` are
-the PILOT fields held in the clock of H3. Lane 0 cannot match both sync
-words, so a candidate has at most one pair hit kind.
+has a pair hit of either kind. A good block sets ``b = 0`` and sets the swap
+flag to the kind of that hit. A bad block sets ``b = b + 1``, and when ``b +
+1 >= m(UNLOCK)`` lock is lost: the lock flag, the swap flag, ``n`` and ``b``
+clear and an ``unlock`` event is raised. Pair hits at other candidates are
+ignored while locked. ``LOCK``, ``UNLOCK`` and ``DUPLICATE`` are the PILOT
+fields held in the clock of H3. Lane 0 cannot match both sync words, so a
+candidate has at most one pair hit kind.
 
-Duplicate detection runs in every state on raw lanes. Random data matches
-a sync word in one lane about once in eight frames, so a lane match counts
+Duplicate detection runs in every state on raw lanes. Random data matches a
+sync word in one lane about once in eight frames, so a lane match counts
 only where it repeats. For each word ``w`` and lane ``l`` the hunt keeps the
 index ``e_w[l]`` of its last match, ``{r[10:5], c}`` for the lowest
-candidate ``c`` with ``m_w[l][c]`` in the last block that had one, and a
-flag that ``e_w[l]`` is set (clear at reset). A block has a lane word hit
+candidate ``c`` with ``m_w[l][c]`` in the last block that had one, a flag
+that ``e_w[l]`` is set (clear at reset), and the age ``g_w[l]``, which
+counts the valid blocks after the last block with a lane word hit and
+saturates at ``NB = 2048/S``, its reset value. A block has a lane word hit
 ``u_w[l]`` when it has a match of ``w`` in lane ``l`` whose index equals
 ``e_w[l]`` as held before the block, so the same lane saw the same word at
-the same received symbol index a whole number of frames before. A block with
-a match of ``w`` in lane ``l`` then sets ``e_w[l]`` to its index, unless
-``g_w[l] < NB`` as held before the block, so that a repeating hit keeps its
-index against stray matches. The age ``g_w[l]`` counts the valid blocks
-after the last block with ``u_w[l]``, saturating at ``NB = 2048/S``, which
-is also its reset value. A
-block is a duplicate when, for X or for Y, ``u_w[0]`` and ``u_w[1]`` are
+the same received symbol index a whole number of frames before.
+
+A block is a duplicate when, for X or for Y, ``u_w[0]`` and ``u_w[1]`` are
 both set, or ``u_w[1]`` is set and ``g_w[0] < NB/2``, or ``u_w[0]`` is set
 and ``g_w[1] < NB/2 - 1``, with the ages held before the block. Two outputs
 that carry the same sync word at any offset therefore give one duplicate
-block per frame. Each block then sets ``g_w[l] = 0`` where ``u_w[l]`` is set
-and ``g_w[l] = min(g_w[l] + 1, NB)`` elsewhere. The duplicate count ``d``
-(3 bits) and the age ``a`` (valid blocks after the last duplicate block,
-saturating at ``NB + 2``, which is also its reset value) step per valid
-block. A duplicate block sets ``d = min(d + 1, 7)`` when ``a`` is
-``NB - 2``, ``NB - 1`` or ``NB``, so that the last duplicate block came one
-frame earlier give or take a block, and ``d = 1`` otherwise. When ``d`` then
-reaches ``m(DUPLICATE)`` the block raises a ``duplicate`` event and sets
-``d = 0``. A duplicate block sets ``a = 0``, and any other block sets
-``a = min(a + 1, NB + 2)``. A true duplicate repeats every ``NB`` blocks,
-while a stray match of one lane, which noise can produce, does not chain.
+block per frame. Each valid block then updates, for every word and lane,
+``g_w[l] = 0`` where ``u_w[l]`` is set and ``g_w[l] = min(g_w[l] + 1, NB)``
+elsewhere, and ``e_w[l]`` to the index of its match where it has one and the
+held ``g_w[l]`` is ``NB``, so that a repeating hit keeps its index against
+stray matches.
+
+The duplicate count ``d`` (3 bits) and the age ``a`` (valid blocks after the
+last duplicate block, saturating at ``NB + 2``, its reset value) step per
+valid block. A duplicate block sets ``d = min(d + 1, 7)`` when ``a`` is ``NB
+- 2``, ``NB - 1`` or ``NB``, so that the last duplicate block came one frame
+earlier give or take a block, and ``d = 1`` otherwise. When ``d`` then
+reaches ``m(DUPLICATE)`` the block raises a ``duplicate`` event and sets ``d
+= 0``. A duplicate block sets ``a = 0``, and any other valid block sets ``a
+= min(a + 1, NB + 2)``. A true duplicate repeats every ``NB`` blocks, while
+a stray match of one lane does not chain.
 
 13.3 Pilot step
 ---------------
@@ -780,11 +782,11 @@ flag is only set with lock, so no exchange happens without it.
 A valid block with lock first checks for a restart. It restarts when its
 coefficient epoch differs from that of the previous valid block, or when
 ``lock_p`` or ``swap_p`` differs from its value at the previous valid block
-(lock, swap and epoch count as 0 before the first block). A restart clears ``R``,
-``rl`` and ``sl``. When ``swap_p`` changed, it also exchanges ``C[0]`` and
-``C[1]`` and clears the number state (``dec_ok``, ``D``, ``pq``, ``D_prev``
-and ``prev_ok``, not ``FN`` or ``NUMBER_VALID``), so the correction stays
-with the signal it was resolved on.
+(lock, swap and epoch count as 0 before the first block). A restart clears
+``R``, ``rl`` and ``sl``. When ``swap_p`` changed, it also exchanges
+``C[0]`` and ``C[1]`` and clears the number state (``dec_ok``, ``D``,
+``pq``, ``D_prev`` and ``prev_ok``, not ``FN`` or ``NUMBER_VALID``), so the
+correction stays with the signal it was resolved on.
 
 Then a known pilot ``j`` is worked, with the offset
 ``f[o] = (PQ_o[j] - q[o]) mod 4``, the correction that would put the pilot
@@ -817,20 +819,20 @@ otherwise passed unchanged.
 13.4 Frame number and alignment
 -------------------------------
 
-The number state is ``dec_ok``, the word ``D`` being decoded, the last
-pilot quadrants ``pq[o]``, and the previous word ``D_prev`` with its flag
+The number state is ``dec_ok``, the word ``D`` being decoded, the last pilot
+quadrants ``pq[o]``, and the previous word ``D_prev`` with its flag
 ``prev_ok``. At pilot 7 of a locked block, ``pq[o] = q[o]``, ``D = 0`` and
 ``dec_ok = 1``. At pilot ``j = 8 + i``, while ``dec_ok`` is set, the step
 ``g[o] = (q[o] - pq[o]) mod 4`` clears ``dec_ok`` when either step is odd,
-and otherwise sets bit ``2i + o`` of ``D`` to ``g[o] == 2``, and
-``pq[o] = q[o]``. At pilot 15 with ``dec_ok`` still set, the frame number
-``FN`` becomes ``D`` and ``NUMBER_VALID`` is set when ``prev_ok`` is set and
-``D == D_prev + 1 mod 2^16``. Then ``D_prev = D`` and ``prev_ok = 1``. A decoded word that fails this test leaves
-``FN`` and ``NUMBER_VALID`` as they were. At pilot 15 with ``dec_ok``
-clear, ``prev_ok`` clears. ``dec_ok`` clears after
-pilot 15. Every block that holds a received frame start sets
-``FN = FN + 1 mod 2^16`` before its pilot is worked, so ``FN`` is the
-number of the received frame in which the last block started.
+and otherwise sets bit ``2i + o`` of ``D`` to ``g[o] == 2``, and ``pq[o] =
+q[o]``. At pilot 15 with ``dec_ok`` still set, ``FN`` becomes ``D`` and
+``NUMBER_VALID`` is set, both only when ``prev_ok`` is set and ``D == D_prev
++ 1 mod 2^16``, and then ``D_prev = D`` and ``prev_ok = 1``. A decoded word
+that fails the test leaves ``FN`` and ``NUMBER_VALID`` as they were. At
+pilot 15 with ``dec_ok`` clear, ``prev_ok`` clears, and ``dec_ok`` clears
+after pilot 15. Every block that holds a received frame start sets ``FN = FN
++ 1 mod 2^16`` before its pilot is worked, so ``FN`` is the number of the
+received frame in which the last block started.
 
 A block that holds a received frame start while ``NUMBER_VALID`` is set
 (as held in clock ``t``) raises ``frame_align``, held for one clock at
@@ -847,9 +849,9 @@ the position into the number, it gives position 0 and number ``FN + 1``.
 
 Each known pilot of a locked block gives, per output ``o``, the pilot
 rotated into the first quadrant, ``(x, y) = rot(z, (C[o] - PQ_o[j]) mod 4)``
-with ``C[o]`` before the pilot, and the terms ``d = y - x`` and
-``s = x + y``, where ``z`` is the pilot symbol of output ``o`` after the
-exchange and before the correction. For a pilot at angle ``theta`` from its ideal point,
+with ``C[o]`` before the pilot, where ``z`` is the pilot symbol of output
+``o`` after the exchange and before the correction, and the terms ``d = y -
+x`` and ``s = x + y``. For a pilot at angle ``theta`` from its ideal point,
 ``d / s = tan(theta)``. The window of a received frame runs from its frame
 start block up to the next one, and holds per output the sums ``DS[o]`` and
 ``AS[o]`` of ``d`` and ``s`` (19 bits) and the pilot error count ``E`` of
@@ -857,12 +859,12 @@ both outputs (7 bits, which hold the at most 112 errors of a window).
 
 In J2 a block is processed in this order. A restart block, or a block
 processed without lock, marks the window incomplete and clears its sums and
-count. A frame start block
-then evaluates the window when it is complete, starts a new window with
-zero sums, and marks it complete only when ``R[0]`` and ``R[1]`` were both
-set before the block's pilot, after any restart of the block. A frame start
-block that restarts therefore starts an incomplete window. Last the block's own pilot, if any, is added. The
-frame start block's pilot is pilot 0 of the new window.
+count. A frame start block then evaluates the window when it is complete,
+starts a new window with zero sums, and marks it complete only when ``R[0]``
+and ``R[1]`` were both set before the block's pilot, after any restart of
+the block, so a frame start block that restarts starts an incomplete window.
+Last the block's own pilot, if any, is added. The frame start block's pilot
+is pilot 0 of the new window.
 
 The evaluation takes ``ERR_THRESH`` and ``PHASE_THRESH`` held in clock
 ``t + 3``, and in clock ``t + 4`` decides
@@ -884,8 +886,8 @@ lock clears ``WRONG_DATA`` and ``PHASE_OK`` from ``t + 5`` on.
 A judged window therefore holds all 56 known pilots of both polarizations
 of one received frame, all resolved, from one coefficient epoch and one
 swap. After lock, the first judged window is the first frame that starts
-with both polarizations resolved, and ``PHASE_OK`` rises two clocks after
-its end is seen in J4.
+with both polarizations resolved, and its result is held from clock
+``t + 5`` of the frame start block that ends it.
 
 13.6 Outputs
 ------------
@@ -921,10 +923,12 @@ quadrants resolved under the current swap.
 13.7 Reset, soft reset and epochs
 ---------------------------------
 
-Reset and soft reset clear every register of the unit: the valid bits of
-its steps, ``r``, the histories, the hunt state, ``P7``, the duplicate
-count and age, the pilot-step state, the number state, ``FN``, the window
-and its sums, the status and the events. While the soft reset is held, no
+Reset and soft reset return every register of the unit to its reset
+value: the valid bits of its steps, ``r``, the histories, the hunt state,
+``P7``, the lane indices, the ages ``g`` and ``a`` (to ``NB`` and
+``NB + 2``), the duplicate count, the pilot-step state, the number state,
+``FN``, the window and its sums, the status and the events, all zero
+unless stated. While the soft reset is held, no
 block enters step P, so the unit starts again from an empty hunt at the
 first block after it. A new coefficient epoch keeps frame lock, ``P7``,
 the swap, ``C`` and the number state, and restarts quadrant resolution,
