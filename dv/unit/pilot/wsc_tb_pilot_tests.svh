@@ -167,6 +167,8 @@ endtask
 // ===========================================================================
 
 task automatic test_phase();
+  int unsigned wrong_events;
+
   start_test();
   format = 1;
   noise = 3.0;
@@ -205,6 +207,7 @@ task automatic test_phase();
 
   // Pilot errors of a noisy QPSK channel against a small threshold
   @(posedge clk);
+  wrong_events = event_count[3];
   angle[0] = 0.0;
   angle[1] = 0.0;
   format = 0;
@@ -213,7 +216,8 @@ task automatic test_phase();
   unlock_frames = 7;
   run_frames(4.0);
   idle(8);
-  check(event_count[3] >= 3, $sformatf("%0d wrong-data events in total", event_count[3]));
+  check(event_count[3] >= wrong_events + 2,
+        $sformatf("%0d wrong-data events in four noisy frames", event_count[3] - wrong_events));
   check(status.lock === 1'b1, "noisy QPSK: frame lock lost");
   err_thresh = 255;
   phase_thresh = 255;
