@@ -224,6 +224,16 @@ task automatic test_phase();
   run_frames(3.0);
   idle(8);
   check(status.wrong_data === 1'b0, "wrong data with both thresholds at their maximum");
+
+  // A clean channel has no phase error at all, which passes thresholds of zero
+  @(posedge clk);
+  format = 1;
+  noise = 0.0;
+  err_thresh = 0;
+  phase_thresh = 0;
+  unlock_frames = 3;
+  run_frames(3.0);
+  expect_acquired("no noise, thresholds of zero");
 endtask
 
 // ===========================================================================
