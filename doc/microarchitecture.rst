@@ -427,7 +427,7 @@ with b = 0 of (y - l)^2) / (4*A_f)``,
 
 which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
-polarization held when the block is in the carrier output register, and
+polarization held when the block is in the pilot output register, and
 the hard decision is 1 when ``Lambda_b < 0``. The format of a block comes
 from its tag.
 
