@@ -429,7 +429,8 @@ which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
 polarization held when the block is in the pilot output register, and
 the hard decision is 1 when ``Lambda_b < 0``. The format of a block comes
-from its tag.
+from its tag. The pilot flags of the block and the frame start of its tag
+pass through the demapper unchanged.
 
 The metric is a piecewise-linear function of ``y`` and ``u = |y|``. The
 following table gives it for every bit, with ``A = A_f`` and ``sgn(y)``
