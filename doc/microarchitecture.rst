@@ -693,7 +693,10 @@ updated candidate shifts in the quadrant of symbol ``k = c mod S`` of lane
 In H3 a candidate that the block updated has a pair hit when lane 0 matches
 ``SW_X`` and lane 1 matches ``SW_Y`` (kind normal) or lane 0 matches
 ``SW_Y`` and lane 1 matches ``SW_X`` (kind swapped). A pair hit marks the
-candidate as pilot 7 of a frame. The alignment ``P7`` is the received
+candidate as pilot 7 of a frame. Both outputs must therefore carry their
+pilots in the same symbol, and outputs that converged one or more symbols
+apart never lock, which leaves that case to the hunt timeout of the
+sequencer. The alignment ``P7`` is the received
 symbol index of pilot 7 of the tracked frame, ``{r[10:5], c}`` for the hit
 of a block with index ``r``. The block holds the expected sync of the
 alignment when ``r[10:5] == P7[10:5]`` and it updates position
