@@ -304,7 +304,7 @@ ACQ_HUNT        15:0     HUNT          8192/S                    blocks of pilot
 ACQ_HUNT        19:16    RETRIES       2                         retries before a restart
 ACQ_HUNT        23:20    CONFIRM       4                         frames for the pilots to confirm lock after LOS
 FLS             15:0     PAIRS         128                       pairs K summed by the false-lock search
-FLS             31:16    MARGIN        256                       margin by which the best offset must win
+FLS             31:16    MARGIN        256                       win over offset 0, in 1024 squared binary angles
 FREQ            0        AUTO          1                         1: estimator drives the oscillator, 0: FREQ_WORD
 FREQ            7:4      ACQ_SHIFT     2                         acquisition loop gain 2^-ACQ_SHIFT
 FREQ            11:8     TRACK_SHIFT   6                         tracking loop gain 2^-TRACK_SHIFT

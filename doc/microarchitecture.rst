@@ -222,18 +222,39 @@ clock, so a block held in the butterfly output register in that clock still
 uses the old slots. Reset loads the slots from the reset value of PATTERN,
 and a soft reset loads them from the active PATTERN, which it keeps.
 
-5.2 Blind error (CMA-QAM)
--------------------------
+5.2 Blind error (CMA and CMA-QAM)
+---------------------------------
 
-For each selected symbol ``X`` of polarization ``p``, with the block's format
-and the ring powers ``Phat_h`` of that format held at the block's butterfly
-output clock:
+The blind error unit gives one error per selected symbol. Plain CMA drives
+every symbol toward one modulus, which acquisition uses first, and CMA-QAM
+drives it toward the nearest ring power of the format. The error mode
+(``err_mode``), the format of the block (from its tag), the ring powers
+``Phat_h`` of that format and DPC_WEIGHT are taken as held at the block's
+butterfly output clock. In ERR_DD the blind errors are computed as in
+ERR_CMA_QAM but are not used.
+
+For each selected symbol ``X`` of polarization ``p``:
 
 1. ``P = X.re^2 + X.im^2``.
-2. ``d_h = Phat_h - P`` for every ring ``h`` of the format; ``h*`` is the ring
-   with the smallest ``|d_h|``, the lowest ``h`` on a tie.
-3. ``dP = sat(rnd(d_h*, 4), 12)``, with unity at 1024.
-4. ``e = (sat(rnd(dP*X.re, 10), 12), sat(rnd(dP*X.im, 10), 12))``.
+2. ``d_h = Phat_h - P`` for every ring ``h`` of the format, and ``h*`` is the
+   ring (the ring class of the symbol) with the smallest ``|d_h|``, the
+   lowest ``h`` on a tie. The class is found in every error mode.
+3. In ERR_CMA, ``d = Rcma_f - P`` with the modulus ``Rcma_f`` of the
+   format, and in every other mode ``d = d_h*``.
+4. ``dP = sat(rnd(d, 4), 12)``, with unity at 1024.
+5. ``e = (sat(rnd(dP*X.re, 10), 12), sat(rnd(dP*X.im, 10), 12))``.
+
+The modulus is ``E|a|^4 / E|a|^2`` of the constellation scaled to unit mean
+power, as a constant with unity at 2^14. Its values are given in the
+following table.
+
+======  ===================  =========
+Format  ``E|a|^4/E|a|^2``    ``Rcma``
+======  ===================  =========
+QPSK    1                    16384
+16-QAM  1.32                 21627
+64-QAM  1.380952             22626
+======  ===================  =========
 
 The 64-QAM rings group the nine radii of the square constellation into six
 classes, {2}, {10, 18}, {26, 34}, {50, 58}, {74} and {98} in units where the
@@ -241,7 +262,8 @@ levels are odd integers, and each class power is the mean power of its
 points divided by 42.
 
 The errors of the block held in the butterfly output register at clock 0 are
-held in the blind error output register at clock 7, with the block's epoch.
+held in the blind error output register at clock 7, with the block's epoch,
+in every error mode.
 
 5.3 Gradient and update
 -----------------------
@@ -520,7 +542,8 @@ Signal                 From             To               Contents
                                         gradient
 ``dpc_*``              blind error      gradient         phase difference of the block, epoch
 ``pair``               blind error      false-lock       phase difference and ring classes of one selected
-                                                         pair (``pair_t``), epoch
+                                                         pair (``pair_t``), format, epoch
+``acc_epoch``          gradient         false-lock       epoch of the accumulators
 ``fls_*``              control          false-lock       start; busy, done, best offset
 ``rot_req``            false-lock       control          rotation request with its angle
 ``short_*``            carrier          DD error         short estimate and tentative decisions
@@ -593,12 +616,313 @@ A counter at 2^32 - 1 stays there until it is written.
 9 Differential phase compensation
 =================================
 
-Section owned by the blind error unit.
+With DPC enabled, the blind error unit measures the phase of row 0 against
+row 1 on the four selected symbol pairs of every block and gives one sum per
+block, which the gradient engine turns into the DPC row term. Each pair
+``i`` is ``X1 = X_0[k_i]`` and ``X2 = X_1[k_i]``, the two polarizations of
+the same selected slot. Angles are binary angles with 4096 units per turn
+(DPC_ANGLE_W = 12), so a value modulo a quarter turn is its low 10 bits.
+The operator ``wrap(v) = ((v + 512) mod 1024) - 512`` maps an angle into
+``[-512, 511]``, which is ``[-pi/4, pi/4)``.
+
+9.1 Phase difference
+--------------------
+
+The angle of ``X1*conj(X2)`` is found by a vectoring CORDIC.
+
+1. ``u = X1.re*X2.re + X1.im*X2.im`` and ``w = X1.im*X2.re - X1.re*X2.im``,
+   exact.
+2. Range: ``s`` is 0 when ``u`` and ``w`` both lie in ``[-2^15, 2^15)``,
+   otherwise 4 when both lie in ``[-2^19, 2^19)``, otherwise 8.
+   ``u' = floor(u / 2^s)`` and ``w' = floor(w / 2^s)``.
+3. Quarter-turn start: if ``w' >= 0``, ``x_0 = w'``, ``y_0 = -u' - 1`` and
+   ``z_0 = 16392``, otherwise ``x_0 = -w' - 1``, ``y_0 = u'`` and
+   ``z_0 = 49160``.
+4. Steps ``i = 0..7``: with ``d_i = (y_i >= 0)``,
+
+   * ``x_(i+1) = x_i + (y_i >> i)`` if ``d_i``, else ``x_i - (y_i >> i)``,
+   * ``y_(i+1) = y_i - (x_i >> i)`` if ``d_i``, else ``y_i + (x_i >> i)``,
+   * ``z_(i+1) = (z_i + AT_i) mod 2^16`` if ``d_i``, else
+     ``(z_i - AT_i) mod 2^16``,
+
+   where ``>>`` is the arithmetic shift (floor).
+5. ``z_9 = (z_8 + AT_8) mod 2^16`` if ``y_8 >= 0``, else
+   ``(z_8 - AT_8) mod 2^16``. The phase difference is
+   ``A = floor(z_9 / 16)``, a 12-bit binary angle.
+
+``AT_i = round(2^16*atan(2^-i)/(2*pi))`` are 8192, 4836, 2555, 1297, 651,
+326, 163, 81 and 41 for ``i = 0..8``. The offset of 8 in ``z_0`` rounds
+``z_9`` to 12 bits. Every ``x_i`` and ``y_i`` lies in ``[-2^17, 2^17)``, so
+the steps are exact in 18 bits. The step gain (about 1.647) does not enter
+``A``. ``A`` is within 4 units of ``atan2(w, u)`` whenever
+``|X1*conj(X2)| >= 3000``, about 0.18 of the unit power 16384 of ``X``. For
+``u = w = 0``, ``A`` is whatever the steps give.
+
+9.2 Test phases
+---------------
+
+Each pair ``(h1, h2)`` of ring classes, ``h1`` of ``X1`` and ``h2`` of
+``X2`` as found in section 5.2, has a set of test phases. It holds
+``wrap(round(4096*(theta_1 - theta_2)/(2*pi)))`` for every angle
+``theta_1`` of a first-quadrant constellation point of class ``h1`` and every
+``theta_2`` of class ``h2``, each value once. The points are those with odd
+levels ``a, b > 0`` and ``a^2 + b^2`` in the class, and
+``theta = atan2(b, a)``. QPSK has the single set {0}. The sets of 16-QAM are
+listed in the following table. They are the values 0, ±0.46 rad and
+±0.64 rad of Electronic Polarization Control Algorithms for Coherent Optical
+Transmission, section II.C.
+
+==============================  ====================
+Classes ``(h1, h2)``            Test phases
+==============================  ====================
+(0, 0), (0, 2), (2, 0), (2, 2)  0
+(0, 1), (1, 0), (1, 2), (2, 1)  -302, 302
+(1, 1)                          -419, 0, 419
+==============================  ====================
+
+The sets of 64-QAM are listed in the following table. Every set is symmetric
+about zero and the set of ``(h2, h1)`` equals that of ``(h1, h2)``, so only
+the positive phases of ``h1 <= h2`` are listed, and a set holds zero where
+the column says so.
+
+===========  ====  ====  =====================================================
+Classes      n     Zero  Positive test phases
+===========  ====  ====  =====================================================
+(0, 0)       1     yes
+(0, 1)       3     yes   302
+(0, 2)       4     no    160, 383
+(0, 3)       5     yes   248, 419
+(0, 4)       2     no    108
+(0, 5)       1     yes
+(1, 1)       5     yes   302, 419
+(1, 2)       12    no    81, 143, 160, 338, 383, 462
+(1, 3)       13    yes   54, 117, 248, 302, 419, 474
+(1, 4)       6     no    108, 195, 410
+(1, 5)       3     yes   302
+(2, 2)       9     yes   224, 257, 319, 481
+(2, 3)       20    no    36, 88, 135, 160, 221, 260, 383, 393, 408, 445
+(2, 4)       8     no    52, 267, 276, 491
+(2, 5)       4     no    160, 383
+(3, 3)       13    yes   171, 185, 248, 356, 419, 496
+(3, 4)       10    no    108, 140, 312, 356, 497
+(3, 5)       5     yes   248, 419
+(4, 4)       3     yes   215
+(4, 5)       2     no    108
+(5, 5)       1     yes
+===========  ====  ====  =====================================================
+
+The tables are generated by ``scripts/gen_dpc_tables.py`` into
+``rtl/adapt/wsc_dpc_tables_pkg.sv``, together with the CORDIC angles and the
+moduli of section 5.2.
+
+9.3 Selection, weight and sum
+-----------------------------
+
+For pair ``i`` with angle ``A_i`` and the test phases ``T_c`` of its classes,
+``v_c = wrap(A_i - T_c)``. The difference ``dphi_i`` is the ``v_c`` of
+smallest ``|v_c|``, and the positive one when two are equally small (two
+distinct test phases can tie only as ``+D`` and ``-D``).
+
+The weight is ``w_i = 64`` when DPC_WEIGHT is clear. When it is set,
+``w_i = min(rnd(Phat_h1*Phat_h2, 22), 255)``, with the ring powers of the
+two classes, so unity is 64 and a product above 3.98 is clamped, which only
+the two outer classes of 64-QAM reach. The block's phase difference is
+
+``dpc_phase = sum over i of floor(dphi_i * w_i / 64)``,
+
+which lies in ``[-8160, 8144]`` and needs no saturation in its 14 bits
+(DPC_SUM_W). Without the weight it is the plain sum of the four
+``dphi_i``. A positive value means that row 0 leads row 1. It is a sum, so
+the mean phase difference in radians is ``dpc_phase*2*pi/16384``.
+
+9.4 Pair for the false-lock search
+----------------------------------
+
+Every block also exports selected pair 0 (slot ``k_0``) to the false-lock
+search as ``pair_t``: the angle ``A_0``, which is ``arg X1 - arg X2`` modulo
+a full turn and before any test phase, and the ring classes of ``X1``
+(``ring[0]``) and ``X2`` (``ring[1]``). The block's format and epoch go with
+it. The pair is exported in every error mode and whether DPC is enabled or
+not.
+
+9.5 Ports and timing
+--------------------
+
+The outputs of the DPC path of a block held in the butterfly output register
+at clock 0 are listed in the following table. Every output is registered.
+
+=================  ====================  =====  ==============================================
+Port               Type                  Clock  Contents
+=================  ====================  =====  ==============================================
+``pair_valid_o``   logic                 7      the block was valid
+``pair_o``         ``pair_t``            7      angle and classes of selected pair 0
+``pair_format_o``  ``format_e``          7      format of the block
+``pair_epoch_o``   ``[EPOCH_W-1:0]``     7      epoch of the block
+``dpc_valid_o``    logic                 9      the block was valid and ``dpc_en`` was high
+``dpc_phase_o``    signed ``[13:0]``     9      ``dpc_phase`` of the block
+``dpc_epoch_o``    ``[EPOCH_W-1:0]``     9      epoch of the block
+=================  ====================  =====  ==============================================
+
+``dpc_en`` is taken at the block's butterfly output clock, like the error
+mode. The contents of ``pair_o``, ``dpc_phase_o`` and the epochs have no
+meaning while their valid is low. The internal registers of a block are
+given in the following table, for information.
+
+=====  ==============================================================
+Clock  Register
+=====  ==============================================================
+1      the four real products of ``X1*conj(X2)`` of each pair
+2      ``x_0``, ``y_0`` and the start quadrant
+3      state after CORDIC steps 0 and 1
+4      state after steps 2 and 3, ring classes
+5      state after steps 4 and 5, ring powers of the classes
+6      ``A``, ``Phat_h1*Phat_h2``
+7      ``dphi_i``, ``w_i``, exported pair
+8      ``dphi_i*w_i``
+9      ``dpc_phase``
+=====  ==============================================================
+
+Reset and soft reset clear every valid bit of the pipeline, so no pair and no
+phase difference leaves the unit for a block that entered before them. The
+soft reset acts in every clock in which ``clear`` is high, and a block held
+in the butterfly output register in such a clock is dropped.
 
 10 False-lock search
 ====================
 
-Section owned by the false-lock search.
+The false-lock search looks for a differential phase offset that fits the
+test phases better than the present one, as in Electronic Polarization
+Control Algorithms for Coherent Optical Transmission, section II.C. It
+takes the pair that the blind error unit exports for every block (section
+9.4), evaluates all ``F = 8*sqrt(M)`` offsets of the format in parallel
+(16, 32 and 64 for QPSK, 16-QAM and 64-QAM), sums the squared phase errors
+of ``K`` pairs per offset and picks the offset with the smallest sum. When
+that sum beats the sum of offset 0 by more than the margin, it requests a
+rotation of the coefficients by the offset.
+
+10.1 Offset sums
+----------------
+
+Offset ``f`` of a format with ``F`` offsets is ``phi_f = f*1024/F`` binary
+angles, that is ``(f/F)*(pi/2)``. For a pair with angle ``A`` and the test
+phases ``T_c`` of its classes in its own format (section 9.2),
+
+``m_f = min over c of |wrap(A - T_c + phi_f)|``,
+
+``q_f = m_f^2``, which is at most 262144. The offsets of all three formats
+lie on the grid of 64 points spaced 16 binary angles apart, so the search
+evaluates the grid once and offset ``f`` takes grid point ``f*64/F``. Each
+counted pair adds to the sums
+
+``W_f = min(W_f + q_f, 2^32 - 1)``, for every ``f < F``.
+
+The sums saturate and never wrap.
+
+10.2 Search control
+-------------------
+
+The search is idle until ``fls_start_i`` is high, which the control unit
+raises for the sequencer, for FLS_CMD.START and for a wrong-data report of
+the pilot unit. A start in clock ``t`` sets, at the end of clock ``t``, every
+``W_f`` and the pair count ``n`` to zero and latches the search epoch from
+``acc_epoch_i``, the search format from the active FORMAT, ``K`` from
+FLS.PAIRS and the margin from FLS.MARGIN, all as held in clock ``t``. A
+start during a search starts it again in the same way. The search is busy
+from clock ``t + 1`` on.
+
+A pair is counted in the clock in which its squares are held, four clocks
+after the pair is held at the output of the blind error unit, when all of
+the following hold in that clock:
+
+* the search is collecting (not idle and not picking),
+* the pair was valid, its epoch equals the search epoch and its format
+  equals the search format,
+* ``n < K``,
+* ``hold_i`` (fast loss or loss of signal) is low,
+* no start and no restart happens in the clock.
+
+A counted pair is added to the sums at the end of that clock and ``n``
+advances by one.
+
+The sums restart whenever ``acc_epoch_i``, the epoch of the gradient
+engine's accumulators, differs from the search epoch in a clock in which the
+search is collecting or picking. At the end of that clock the sums and
+``n`` are cleared, the search epoch takes ``acc_epoch_i`` and a search that
+was picking returns to collecting. Pairs of blocks filtered with the old
+coefficients still arrive after a restart and are not counted, because
+their epoch differs, so the sums never mix two coefficient sets.
+
+10.3 Best offset and rotation
+-----------------------------
+
+In the first clock ``t`` in which the search is collecting with ``n = K``
+and neither a start nor a restart happens, it starts picking, and the sums
+no longer change. The smallest sum is found by a tree of six levels of
+pairwise comparisons over the 64 sums, one level per clock, in which an offset ``f >= F`` enters as ``2^32 - 1``, and a pair
+of sums keeps the lower offset unless the higher one is strictly smaller.
+The best offset ``b`` is therefore the lowest offset with the smallest sum.
+A rotation is requested when ``W_0 - W_b > MARGIN*1024``, so the margin
+is in units of 1024 squared binary angles (about 2.4e-3 rad^2). With
+``K = 0`` the search picks at once from sums of zero and ends with
+``b = 0`` and no rotation.
+
+The results are held from clock ``t + 7``: ``fls_done_o`` is high for that
+one clock, ``fls_best_o`` holds ``b`` and ``fls_rotated_o`` whether a
+rotation was requested, until the end of the next search. ``fls_busy_o`` is
+low from clock ``t + 7``. A restart during the picking clocks abandons the
+result. When a rotation is requested, ``rot_req_valid_o`` is high in clock
+``t + 7`` with ``rot_req_angle_o = b*128/F`` and ``rot_req_epoch_o`` the
+search epoch. The angle is in the rotation units of section 5.4, where row
+0 is multiplied by ``e^(j*2*pi*a/1024)`` and row 1 by its conjugate, which
+turns ``arg X1 - arg X2`` by ``phi_b``. The control unit holds the request
+pending for the gradient engine and cancels it there if the epoch moves.
+
+10.4 Ports and timing
+---------------------
+
+The ports of ``wsc_false_lock`` are listed in the following table.
+
+=====================  =====  ========================  ==============================================
+Port                   Dir    Type                      Contents
+=====================  =====  ========================  ==============================================
+``clk_i``, ``rst_ni``  in     logic                     clock, asynchronous reset
+``clear_i``            in     logic                     soft reset
+``cfg_i``              in     ``cfg_t``                 FORMAT, FLS.PAIRS, FLS.MARGIN
+``acc_epoch_i``        in     ``[EPOCH_W-1:0]``         epoch of the accumulators
+``hold_i``             in     logic                     fast loss or loss of signal
+``pair_valid_i``       in     logic                     pair of a valid block (section 9.5)
+``pair_i``             in     ``pair_t``                angle and ring classes
+``pair_format_i``      in     ``format_e``              format of the block
+``pair_epoch_i``       in     ``[EPOCH_W-1:0]``         epoch of the block
+``fls_start_i``        in     logic                     start a search
+``fls_busy_o``         out    logic                     search collecting or picking
+``fls_done_o``         out    logic                     one clock at the end of a search
+``fls_best_o``         out    ``[FLS_OFFSET_W-1:0]``    best offset of the last search
+``fls_rotated_o``      out    logic                     the last search requested a rotation
+``rot_req_valid_o``    out    logic                     one-clock rotation request
+``rot_req_angle_o``    out    ``[ROT_ANGLE_W-1:0]``     angle ``a`` of the rotation
+``rot_req_epoch_o``    out    ``[EPOCH_W-1:0]``         epoch the request was computed on
+=====================  =====  ========================  ==============================================
+
+The pair held at the blind error output at clock ``p`` passes the following
+registers. The pair count and the sums are those written at the end of
+clock ``p + 4``.
+
+=====  ==============================================================
+Clock  Register
+=====  ==============================================================
+p + 1  pair, valid, format and epoch
+p + 2  ``wrap(A - T_c)`` for every test phase of the pair's classes
+p + 3  ``m`` at the 64 grid points
+p + 4  ``q = m^2`` at the 64 grid points
+p + 5  ``W_f`` and ``n`` after the pair is counted
+=====  ==============================================================
+
+Reset and soft reset make the search idle, clear the sums, ``n``, the best
+offset, the rotated flag and every valid bit, and drop a start in the same
+clock. A search is not resumed after a soft reset. Because the input
+registers are cleared as well, no pair that entered before a reset is
+counted after it.
 
 11 Decision-directed error
 ==========================
