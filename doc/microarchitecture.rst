@@ -918,9 +918,9 @@ p + 4  ``q = m^2`` at the 64 grid points
 p + 5  ``W_f`` and ``n`` after the pair is counted
 =====  ==============================================================
 
-Reset and soft reset make the search idle, clear the sums, ``n``, the best
-offset, the rotated flag and every valid bit, and drop a start in the same
-clock. A search is not resumed after a soft reset. Because the input
+Reset and soft reset make the search idle, clear ``n``, the best offset,
+the rotated flag and every valid bit, and drop a start in the same clock.
+The sums are cleared by the next start. A search is not resumed after a soft reset. Because the input
 registers are cleared as well, no pair that entered before a reset is
 counted after it.
 

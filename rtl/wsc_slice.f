@@ -12,13 +12,20 @@ rtl/butterfly/wsc_bf_product.sv
 rtl/butterfly/wsc_bf_adder_tree.sv
 rtl/butterfly/wsc_butterfly.sv
 rtl/adapt/wsc_adapt_pkg.sv
+rtl/adapt/wsc_dpc_pkg.sv
+rtl/adapt/wsc_dpc_tables_pkg.sv
 rtl/adapt/wsc_rotation_rom.sv
 rtl/adapt/wsc_grad_delay.sv
 rtl/adapt/wsc_grad_product.sv
 rtl/adapt/wsc_grad_rotate.sv
 rtl/adapt/wsc_grad_accum.sv
 rtl/adapt/wsc_gradient.sv
+rtl/adapt/wsc_dpc_cordic.sv
+rtl/adapt/wsc_dpc_select.sv
 rtl/adapt/wsc_blind_error.sv
+rtl/acq/wsc_fls_grid.sv
+rtl/acq/wsc_fls_argmin.sv
+rtl/acq/wsc_false_lock.sv
 rtl/carrier/wsc_carrier_tables_pkg.sv
 rtl/carrier/wsc_bps_select.sv
 rtl/carrier/wsc_bps_rotate.sv

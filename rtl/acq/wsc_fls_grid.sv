@@ -1,0 +1,131 @@
+// =============================================================================
+// wsc_fls_grid.sv: squared phase error of one pair at every offset
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_fls_grid
+  import wsc_pkg::*;
+  import wsc_dpc_pkg::*;
+  import wsc_dpc_tables_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // Held at clock p + 1
+    input  logic                                     valid_i,
+    input  pair_t                                    pair_i,
+    input  format_e                                  format_i,
+    // Held at clock p + 4
+    output logic [FLS_GRID-1:0][FLS_SQUARE_W-1:0]    square_o
+);
+
+  typedef logic signed [DPC_DIFF_W-1:0] diff_t;
+
+  dpc_test_set_t set;
+  logic [DPC_TEST_MAX-1:0] used_q;
+  logic [DPC_TEST_MAX-1:0][DPC_ARC_W-1:0] lower_q, upper_q;
+  diff_t base_d[DPC_TEST_MAX];
+  diff_t base_q[DPC_TEST_MAX];
+
+  logic [FLS_GRID-1:0][DPC_MAG_W-1:0] mag_d, mag_q;
+  logic [FLS_GRID-1:0][FLS_SQUARE_W-1:0] square_q;
+  logic [FLS_GRID-1:0][DPC_TEST_MAX-1:0] win;
+
+  // ===========================================================================
+  // Clock p + 1: test phases of the pair and the difference to each
+  // ===========================================================================
+
+  always_comb begin
+    set = DPC_TEST_SET[0][0][0];
+    if (int'(format_i) < DPC_FORMATS && int'(pair_i.ring[0]) < DPC_CLASS_MAX &&
+        int'(pair_i.ring[1]) < DPC_CLASS_MAX) begin
+      set = DPC_TEST_SET[format_i][pair_i.ring[0]][pair_i.ring[1]];
+    end
+    for (int c = 0; c < DPC_TEST_MAX; c++) begin
+      base_d[c] = diff_t'(pair_i.angle[DPC_DIFF_W-1:0] - set.phase[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    base_q  <= base_d;
+    used_q  <= set.used;
+    lower_q <= set.lower;
+    upper_q <= set.upper;
+  end
+
+  // ===========================================================================
+  // Clock p + 2: distance to the nearest test phase at every grid point
+  // ===========================================================================
+
+  // Grid point g adds g*16 to the difference, which moves only its upper six
+  // bits. The nearest test phase is picked by the arc rule of wsc_dpc_select.
+  always_comb begin
+    for (int g = 0; g < FLS_GRID; g++) begin
+      mag_d[g] = '0;
+      for (int c = 0; c < DPC_TEST_MAX; c++) begin
+        diff_t value;
+        logic [DPC_ARC_W-1:0] twice;
+        logic [DPC_MAG_W-1:0] magnitude;
+        value = {
+          base_q[c][DPC_DIFF_W-1:FLS_GRID_STEP_W] + FLS_GRID_W'(g),
+          base_q[c][FLS_GRID_STEP_W-1:0]
+        };
+        twice = {value, 1'b0};
+        magnitude = value[DPC_DIFF_W-1] ? DPC_MAG_W'(-value) : DPC_MAG_W'(value);
+        if (!value[DPC_DIFF_W-1]) begin
+          win[g][c] = used_q[c] && (twice <= upper_q[c]);
+        end else begin
+          win[g][c] = used_q[c] && (DPC_ARC_W'(-twice) < lower_q[c]);
+        end
+        mag_d[g] |= win[g][c] ? magnitude : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mag_q <= mag_d;
+  end
+
+  // ===========================================================================
+  // Clock p + 3: squares
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < FLS_GRID; g++) begin
+      square_q[g] <= FLS_SQUARE_W'(mag_q[g] * mag_q[g]);
+    end
+  end
+
+  assign square_o = square_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(g_grid, FLS_GRID == 1 << FLS_GRID_W &&
+                     FLS_GRID_W + FLS_GRID_STEP_W == DPC_DIFF_W)
+
+`ifndef SYNTHESIS
+  logic [2:1] valid_q;
+  logic [FLS_GRID-1:0][DPC_TEST_MAX-1:0] win_q;
+  localparam logic [DPC_MAG_W-1:0] MAG_MAX = DPC_MAG_W'(1 << (DPC_DIFF_W - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    win_q <= win;
+  end
+
+  for (genvar g = 0; g < FLS_GRID; g++) begin : g_grid_check
+    `WSC_ASSERT(a_one_test_phase, valid_q[2] |-> $onehot(win_q[g]), clk_i, rst_ni)
+    `WSC_ASSERT(a_mag_range, valid_q[2] |-> mag_q[g] <= MAG_MAX, clk_i, rst_ni)
+  end
+`endif
+
+endmodule

@@ -1,0 +1,233 @@
+// =============================================================================
+// wsc_dpc_cordic.sv: angle of X1*conj(X2) by a vectoring CORDIC
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_dpc_cordic
+  import wsc_pkg::*;
+  import wsc_dpc_pkg::*;
+  import wsc_dpc_tables_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Block valid at clock 0, for the range checks only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   valid_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Selected symbols in the clock of the butterfly output register
+    input  xsym_t                  x1_i,
+    input  xsym_t                  x2_i,
+    // Held at clock 6
+    output logic [DPC_ANGLE_W-1:0] angle_o
+);
+
+  typedef logic signed [CORDIC_W-1:0] state_t;
+  typedef logic [CORDIC_ANGLE_W-1:0] zangle_t;
+
+  localparam zangle_t Z_START_POS = zangle_t'((1 << (CORDIC_ANGLE_W - 2)) + CORDIC_ROUND);
+  localparam zangle_t Z_START_NEG = zangle_t'((3 << (CORDIC_ANGLE_W - 2)) + CORDIC_ROUND);
+  localparam logic signed [DPC_DOT_W-1:0] IN_MAX = DPC_DOT_W'((1 << (CORDIC_IN_W - 1)) - 1);
+  localparam logic signed [DPC_DOT_W-1:0] IN_MIN = -IN_MAX - 1'b1;
+  localparam logic signed [DPC_DOT_W-1:0] MID_MAX =
+      DPC_DOT_W'((1 << (CORDIC_IN_W + CORDIC_SHIFT_1 - 1)) - 1);
+  localparam logic signed [DPC_DOT_W-1:0] MID_MIN = -MID_MAX - 1'b1;
+
+  logic signed [DPC_PROD_W-1:0] prod_rr_q, prod_ii_q, prod_ir_q, prod_ri_q;
+
+  logic signed [DPC_DOT_W-1:0] dot_re, dot_im;
+  logic signed [CORDIC_IN_W-1:0] in_re, in_im;
+  state_t x0_d, y0_d, x0_q, y0_q;
+  logic upper_d, upper_q;
+
+  state_t x2_q, y2_q, x4_q, y4_q, x6_q, y6_q;
+  zangle_t z2_q, z4_q, z6_q;
+  state_t x2_d, y2_d, x4_d, y4_d, x6_d, y6_d;
+  zangle_t z2_d, z4_d, z6_d;
+  // The fraction bits of the last angle are dropped, the rounding being in z_0
+  /* verilator lint_off UNUSEDSIGNAL */
+  zangle_t z9;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DPC_ANGLE_W-1:0] angle_q;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // One vectoring step: rotate toward y = 0
+  function automatic void step(input state_t x, input state_t y, input int unsigned i,
+                               output state_t x_next, output state_t y_next, output logic up);
+    up = !y[CORDIC_W-1];
+    if (up) begin
+      x_next = x + (y >>> i);
+      y_next = y - (x >>> i);
+    end else begin
+      x_next = x - (y >>> i);
+      y_next = y + (x >>> i);
+    end
+  endfunction
+
+  // Sum of +-AT_i over the steps first..first+count-1, by direction bits
+  function automatic zangle_t turn(input int unsigned first, input int unsigned count,
+                                   input logic [2:0] dirs);
+    zangle_t total;
+    total = '0;
+    for (int unsigned k = 0; k < count; k++) begin
+      total = dirs[k] ? total + CORDIC_ATAN[first+k] : total - CORDIC_ATAN[first+k];
+    end
+    return total;
+  endfunction
+
+  // The angle path adds one of the constant turns of a clock to the angle,
+  // with every candidate formed in parallel with the x/y steps.
+  function automatic zangle_t advance(input zangle_t z, input int unsigned first,
+                                      input int unsigned count, input logic [2:0] dirs);
+    zangle_t candidate[8];
+    for (int unsigned c = 0; c < 8; c++) begin
+      candidate[c] = z + turn(first, count, 3'(c));
+    end
+    return candidate[dirs];
+  endfunction
+
+  // ===========================================================================
+  // Clock 0: products
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    prod_rr_q <= x1_i.re * x2_i.re;
+    prod_ii_q <= x1_i.im * x2_i.im;
+    prod_ir_q <= x1_i.im * x2_i.re;
+    prod_ri_q <= x1_i.re * x2_i.im;
+  end
+
+  // ===========================================================================
+  // Clock 1: sums, range shift and quarter-turn start
+  // ===========================================================================
+
+  always_comb begin
+    dot_re = DPC_DOT_W'(prod_rr_q) + DPC_DOT_W'(prod_ii_q);
+    dot_im = DPC_DOT_W'(prod_ir_q) - DPC_DOT_W'(prod_ri_q);
+
+    if (dot_re >= IN_MIN && dot_re <= IN_MAX && dot_im >= IN_MIN && dot_im <= IN_MAX) begin
+      in_re = dot_re[CORDIC_IN_W-1:0];
+      in_im = dot_im[CORDIC_IN_W-1:0];
+    end else if (dot_re >= MID_MIN && dot_re <= MID_MAX && dot_im >= MID_MIN && dot_im <= MID_MAX)
+    begin
+      in_re = dot_re[CORDIC_IN_W+CORDIC_SHIFT_1-1:CORDIC_SHIFT_1];
+      in_im = dot_im[CORDIC_IN_W+CORDIC_SHIFT_1-1:CORDIC_SHIFT_1];
+    end else begin
+      in_re = dot_re[CORDIC_IN_W+CORDIC_SHIFT_2-1:CORDIC_SHIFT_2];
+      in_im = dot_im[CORDIC_IN_W+CORDIC_SHIFT_2-1:CORDIC_SHIFT_2];
+    end
+
+    // Quarter turn by inversion, which is -v - 1 and needs no adder
+    upper_d = !in_im[CORDIC_IN_W-1];
+    if (upper_d) begin
+      x0_d = CORDIC_W'(in_im);
+      y0_d = ~CORDIC_W'(in_re);
+    end else begin
+      x0_d = ~CORDIC_W'(in_im);
+      y0_d = CORDIC_W'(in_re);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    x0_q    <= x0_d;
+    y0_q    <= y0_d;
+    upper_q <= upper_d;
+  end
+
+  // ===========================================================================
+  // Clocks 2 to 4: two steps a clock
+  // ===========================================================================
+
+  always_comb begin
+    state_t x_mid, y_mid;
+    logic [2:0] dirs;
+    zangle_t z0;
+
+    z0   = upper_q ? Z_START_POS : Z_START_NEG;
+    dirs = '0;
+    step(x0_q, y0_q, 0, x_mid, y_mid, dirs[0]);
+    step(x_mid, y_mid, 1, x2_d, y2_d, dirs[1]);
+    z2_d = advance(z0, 0, 2, dirs);
+
+    dirs = '0;
+    step(x2_q, y2_q, 2, x_mid, y_mid, dirs[0]);
+    step(x_mid, y_mid, 3, x4_d, y4_d, dirs[1]);
+    z4_d = advance(z2_q, 2, 2, dirs);
+
+    dirs = '0;
+    step(x4_q, y4_q, 4, x_mid, y_mid, dirs[0]);
+    step(x_mid, y_mid, 5, x6_d, y6_d, dirs[1]);
+    z6_d = advance(z4_q, 4, 2, dirs);
+  end
+
+  always_ff @(posedge clk_i) begin
+    x2_q <= x2_d;
+    y2_q <= y2_d;
+    z2_q <= z2_d;
+    x4_q <= x4_d;
+    y4_q <= y4_d;
+    z4_q <= z4_d;
+    x6_q <= x6_d;
+    y6_q <= y6_d;
+    z6_q <= z6_d;
+  end
+
+  // ===========================================================================
+  // Clock 5: steps 6 and 7, last direction and the 12-bit angle
+  // ===========================================================================
+
+  always_comb begin
+    state_t x_mid, y_mid, y_last;
+    logic [2:0] dirs;
+
+    // Only the sign of the last y is needed
+    dirs = '0;
+    step(x6_q, y6_q, 6, x_mid, y_mid, dirs[0]);
+    dirs[1] = !y_mid[CORDIC_W-1];
+    y_last  = dirs[1] ? y_mid - (x_mid >>> 7) : y_mid + (x_mid >>> 7);
+    dirs[2] = !y_last[CORDIC_W-1];
+    z9 = advance(z6_q, 6, 3, dirs);
+  end
+
+  always_ff @(posedge clk_i) begin
+    angle_q <= z9[CORDIC_ANGLE_W-1:CORDIC_FRAC];
+  end
+
+  assign angle_o = angle_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(g_angle_bits, CORDIC_ANGLE_W - CORDIC_FRAC == DPC_ANGLE_W)
+  `WSC_ASSERT_STATIC(g_steps, CORDIC_STEPS == 9)
+
+`ifndef SYNTHESIS
+  // The 18-bit state never wraps: |x|, |y| stay below 2^17 by the step gain
+  localparam state_t STATE_LIMIT = state_t'(1 << (CORDIC_W - 2));
+
+  function automatic logic in_range(state_t value);
+    return value < STATE_LIMIT && value >= -STATE_LIMIT;
+  endfunction
+
+  logic [DPC_ANGLE_CLK-1:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[DPC_ANGLE_CLK-2:1], valid_i};
+    end
+  end
+
+  `WSC_ASSERT(a_x0_positive, valid_q[2] |-> !x0_q[CORDIC_W-1], clk_i, rst_ni)
+  `WSC_ASSERT(a_state_range,
+              (!valid_q[3] || (in_range(x2_q) && in_range(y2_q))) &&
+              (!valid_q[4] || (in_range(x4_q) && in_range(y4_q))) &&
+              (!valid_q[5] || (in_range(x6_q) && in_range(y6_q))), clk_i, rst_ni)
+`endif
+
+endmodule
