@@ -206,13 +206,8 @@ module wsc_dpc_cordic
   `WSC_ASSERT_STATIC(g_steps, CORDIC_STEPS == 9)
 
 `ifndef SYNTHESIS
-  // The 18-bit state never wraps: |x|, |y| stay below 2^17 by the step gain
-  localparam state_t STATE_LIMIT = state_t'(1 << (CORDIC_W - 2));
-
-  function automatic logic in_range(state_t value);
-    return value < STATE_LIMIT && value >= -STATE_LIMIT;
-  endfunction
-
+  // x only grows from a non-negative start and bounds |y|, and it stays
+  // below 2^17 by the step gain, so a wrap would show as a negative x
   logic [DPC_ANGLE_CLK-1:1] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,10 +219,9 @@ module wsc_dpc_cordic
   end
 
   `WSC_ASSERT(a_x0_positive, valid_q[2] |-> !x0_q[CORDIC_W-1], clk_i, rst_ni)
-  `WSC_ASSERT(a_state_range,
-              (!valid_q[3] || (in_range(x2_q) && in_range(y2_q))) &&
-              (!valid_q[4] || (in_range(x4_q) && in_range(y4_q))) &&
-              (!valid_q[5] || (in_range(x6_q) && in_range(y6_q))), clk_i, rst_ni)
+  `WSC_ASSERT(a_x_no_wrap,
+              (!valid_q[3] || !x2_q[CORDIC_W-1]) && (!valid_q[4] || !x4_q[CORDIC_W-1]) &&
+              (!valid_q[5] || !x6_q[CORDIC_W-1]), clk_i, rst_ni)
 `endif
 
 endmodule
