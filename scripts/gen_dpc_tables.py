@@ -30,6 +30,10 @@ CORDIC_STEPS = 9
 RING_FRAC = 14
 RING_MAX = 6
 NO_NEIGHBOUR = 2047
+# The table is indexed by the whole format and class codes; codes that no
+# format uses hold the single test phase 0
+FORMAT_SLOTS = 4
+CLASS_SLOTS = 8
 
 # Ring classes by squared radius, levels odd integers, lowest power first
 FORMATS = (
@@ -122,9 +126,9 @@ def build_tables():
     tables = []
     for name, points, classes in FORMATS:
         rows = []
-        for first in range(RING_MAX):
+        for first in range(CLASS_SLOTS):
             row = []
-            for second in range(RING_MAX):
+            for second in range(CLASS_SLOTS):
                 if first < len(classes) and second < len(classes):
                     phases = test_phases(points, classes, first, second)
                 else:
@@ -133,6 +137,10 @@ def build_tables():
             rows.append(row)
         tables.append((name, points, classes, rows))
     return tables
+
+
+def padded_rows():
+    return [[[0] for _ in range(CLASS_SLOTS)] for _ in range(CLASS_SLOTS)]
 
 
 def select_difference(angle, phases):
@@ -202,6 +210,8 @@ def emit(tables, path):
     put(f"  localparam int unsigned DPC_TEST_MAX   = {count};")
     put(f"  localparam int unsigned DPC_CLASS_MAX  = {RING_MAX};")
     put(f"  localparam int unsigned DPC_FORMATS    = {len(tables)};")
+    put(f"  localparam int unsigned DPC_FORMAT_SLOTS = {FORMAT_SLOTS};")
+    put(f"  localparam int unsigned DPC_CLASS_SLOTS  = {CLASS_SLOTS};")
     put(f"  localparam int unsigned DPC_TEST_W     = {ANGLE_BITS - 2};")
     put(f"  localparam int unsigned DPC_ARC_W      = {ANGLE_BITS - 1};")
     put(f"  localparam int unsigned CORDIC_ANGLE_W = {CORDIC_BITS};")
@@ -243,9 +253,11 @@ def emit(tables, path):
     put("    logic [DPC_TEST_MAX-1:0][DPC_ARC_W-1:0]        upper;")
     put("  } dpc_test_set_t;")
     put("")
-    put("  localparam dpc_test_set_t DPC_TEST_SET[DPC_FORMATS][DPC_CLASS_MAX][DPC_CLASS_MAX] = '{")
+    put("  localparam dpc_test_set_t DPC_TEST_SET[DPC_FORMAT_SLOTS][DPC_CLASS_SLOTS][DPC_CLASS_SLOTS] = '{")
     format_items = []
-    for name, _, _, rows in tables:
+    slots = [(name, rows) for name, _, _, rows in tables]
+    slots += [("unused", padded_rows())] * (FORMAT_SLOTS - len(tables))
+    for name, rows in slots:
         row_items = []
         for first, row in enumerate(rows):
             col_items = []

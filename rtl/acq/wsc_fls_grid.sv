@@ -36,11 +36,7 @@ module wsc_fls_grid
   // ===========================================================================
 
   always_comb begin
-    set = DPC_TEST_SET[0][0][0];
-    if (int'(format_i) < DPC_FORMATS && int'(pair_i.ring[0]) < DPC_CLASS_MAX &&
-        int'(pair_i.ring[1]) < DPC_CLASS_MAX) begin
-      set = DPC_TEST_SET[format_i][pair_i.ring[0]][pair_i.ring[1]];
-    end
+    set = DPC_TEST_SET[format_i][pair_i.ring[0]][pair_i.ring[1]];
     for (int c = 0; c < DPC_TEST_MAX; c++) begin
       base_d[c] = diff_t'(pair_i.angle[DPC_DIFF_W-1:0] - set.phase[c]);
     end

@@ -34,11 +34,7 @@ module wsc_dpc_select
   // ===========================================================================
 
   always_comb begin
-    set_d = DPC_TEST_SET[0][0][0];
-    if (int'(format_i) < DPC_FORMATS && int'(class_1_i) < DPC_CLASS_MAX &&
-        int'(class_2_i) < DPC_CLASS_MAX) begin
-      set_d = DPC_TEST_SET[format_i][class_1_i][class_2_i];
-    end
+    set_d = DPC_TEST_SET[format_i][class_1_i][class_2_i];
   end
 
   always_ff @(posedge clk_i) begin
