@@ -654,9 +654,12 @@ The angle of ``X1*conj(X2)`` is found by a vectoring CORDIC.
 326, 163, 81 and 41 for ``i = 0..8``. The offset of 8 in ``z_0`` rounds
 ``z_9`` to 12 bits. Every ``x_i`` and ``y_i`` lies in ``[-2^17, 2^17)``, so
 the steps are exact in 18 bits. The step gain (about 1.647) does not enter
-``A``. ``A`` is within 4 units of ``atan2(w, u)`` whenever
-``|X1*conj(X2)| >= 3000``, about 0.18 of the unit power 16384 of ``X``. For
-``u = w = 0``, ``A`` is whatever the steps give.
+``A``. On circles of ``|X1*conj(X2)|`` from 3000 (about 0.18 of the unit
+power 16384 of ``X``) up to full scale, the largest error of ``A`` against
+``atan2(w, u)`` is 3.4 units, as measured by
+``scripts/gen_dpc_tables.py --accuracy``. This is a measured figure, not a
+bound, and the error grows for smaller products. For ``u = w = 0``, ``A``
+is whatever the steps give.
 
 9.2 Test phases
 ---------------

@@ -11,7 +11,9 @@ neighbouring test phase that the selection uses. Angles are binary angles,
 2^12 per turn for the test phases and 2^16 per turn inside the CORDIC.
 round() is taken half away from zero.
 
-With --check the script also confirms, for every table and every angle, that
+With --accuracy it prints the largest error of the CORDIC angle of the
+specification on circles of magnitude 3000 and more. With --check it also
+confirms, for every table and every angle, that
 the neighbour rule of the hardware picks the same difference as the
 definition (smallest magnitude, the positive one on a tie), and with --list
 it prints the tables in degrees and binary angles for the specification.
@@ -141,6 +143,44 @@ def build_tables():
 
 def padded_rows():
     return [[[0] for _ in range(CLASS_SLOTS)] for _ in range(CLASS_SLOTS)]
+
+
+def cordic_angle(u, w):
+    """Phase difference of the specification from u + jw = X1*conj(X2)."""
+    angles = cordic_angles()
+    if all(-(1 << 15) <= v < (1 << 15) for v in (u, w)):
+        shift = 0
+    elif all(-(1 << 19) <= v < (1 << 19) for v in (u, w)):
+        shift = 4
+    else:
+        shift = 8
+    u >>= shift
+    w >>= shift
+    if w >= 0:
+        x, y, z = w, -u - 1, (1 << 14) + 8
+    else:
+        x, y, z = -w - 1, u, (3 << 14) + 8
+    for step in range(CORDIC_STEPS - 1):
+        if y >= 0:
+            x, y, z = x + (y >> step), y - (x >> step), z + angles[step]
+        else:
+            x, y, z = x - (y >> step), y + (x >> step), z - angles[step]
+    z += angles[-1] if y >= 0 else -angles[-1]
+    return (z % (1 << CORDIC_BITS)) >> (CORDIC_BITS - ANGLE_BITS)
+
+
+def accuracy():
+    """Largest error of the CORDIC angle on circles of the given magnitudes."""
+    worst = 0.0
+    for magnitude in (3000, 5000, 16384, 60000, 1 << 19, 1 << 22, 8000000):
+        for index in range(TURN * 4):
+            theta = 2 * math.pi * index / (TURN * 4)
+            u = round_away(magnitude * math.cos(theta))
+            w = round_away(magnitude * math.sin(theta))
+            exact = math.atan2(w, u) * TURN / (2 * math.pi)
+            error = (cordic_angle(u, w) - exact + TURN / 2) % TURN - TURN / 2
+            worst = max(worst, abs(error))
+    return worst
 
 
 def select_difference(angle, phases):
@@ -313,8 +353,12 @@ def main():
     parser.add_argument("--output", type=pathlib.Path, default=OUTPUT)
     parser.add_argument("--check", action="store_true", help="check the neighbour rule")
     parser.add_argument("--list", action="store_true", help="print the tables")
+    parser.add_argument("--accuracy", action="store_true", help="print the CORDIC error")
     arguments = parser.parse_args()
     tables = build_tables()
+    if arguments.accuracy:
+        print(f"largest CORDIC error: {accuracy():.3f} binary angles")
+        return
     if arguments.check:
         check(tables)
     if arguments.list:
