@@ -231,7 +231,8 @@ drives it toward the nearest ring power of the format. The error mode
 (``err_mode``), the format of the block (from its tag), the ring powers
 ``Phat_h`` of that format and DPC_WEIGHT are taken as held at the block's
 butterfly output clock. In ERR_DD the blind errors are computed as in
-ERR_CMA_QAM but are not used.
+ERR_CMA_QAM but are not used. The control unit never drives the code 3,
+which an assertion flags, and the unit then computes as in ERR_CMA_QAM.
 
 For each selected symbol ``X`` of polarization ``p``:
 

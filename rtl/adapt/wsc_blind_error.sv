@@ -58,13 +58,13 @@ module wsc_blind_error
   typedef logic [NUM_POL-1:0][NUM_SELECTED-1:0][RING_IDX_W-1:0] classes_t;
 
   // Stage n is held at clock n after the butterfly output clock
-  logic [DPC_LAT:1] valid_q;
-  logic [DPC_LAT:1][EPOCH_W-1:0] epoch_q;
+  logic [BLIND_DPC_LAT:1] valid_q;
+  logic [BLIND_DPC_LAT:1][EPOCH_W-1:0] epoch_q;
   logic [3:1][RING_MAX-1:0] ring_en_q;
   logic [4:1] cma_q;
-  logic [DPC_LAT:1] dpc_en_q;
+  logic [BLIND_DPC_LAT:1] dpc_en_q;
   logic [6:1] weight_en_q;
-  format_e format_q[PAIR_LAT:1];
+  format_e format_q[BLIND_PAIR_LAT:1];
 
   pick_t pick;
   rings_t rings;
@@ -121,8 +121,8 @@ module wsc_blind_error
       epoch_q   <= '0;
       ring_en_q <= '0;
     end else begin
-      valid_q   <= clear_i ? '0 : {valid_q[DPC_LAT-1:1], x_valid_i};
-      epoch_q   <= {epoch_q[DPC_LAT-1:1], x_tag_i.epoch};
+      valid_q   <= clear_i ? '0 : {valid_q[BLIND_DPC_LAT-1:1], x_valid_i};
+      epoch_q   <= {epoch_q[BLIND_DPC_LAT-1:1], x_tag_i.epoch};
       ring_en_q <= {ring_en_q[2:1], ring_en};
     end
   end
@@ -133,15 +133,15 @@ module wsc_blind_error
       cma_q       <= '0;
       dpc_en_q    <= '0;
       weight_en_q <= '0;
-      for (int n = 1; n <= PAIR_LAT; n++) begin
+      for (int n = 1; n <= BLIND_PAIR_LAT; n++) begin
         format_q[n] <= FMT_QPSK;
       end
     end else begin
       cma_q       <= {cma_q[3:1], err_mode_i == ERR_CMA};
-      dpc_en_q    <= {dpc_en_q[DPC_LAT-1:1], dpc_en_i};
+      dpc_en_q    <= {dpc_en_q[BLIND_DPC_LAT-1:1], dpc_en_i};
       weight_en_q <= {weight_en_q[5:1], cfg_i.dpc_weight};
       format_q[1] <= x_tag_i.tag.format;
-      for (int n = 2; n <= PAIR_LAT; n++) begin
+      for (int n = 2; n <= BLIND_PAIR_LAT; n++) begin
         format_q[n] <= format_q[n-1];
       end
     end
@@ -449,9 +449,9 @@ module wsc_blind_error
     dpc_sum_q <= dpc_sum_d;
   end
 
-  assign dpc_valid_o = valid_q[DPC_LAT] && dpc_en_q[DPC_LAT];
+  assign dpc_valid_o = valid_q[BLIND_DPC_LAT] && dpc_en_q[BLIND_DPC_LAT];
   assign dpc_phase_o = dpc_sum_q;
-  assign dpc_epoch_o = epoch_q[DPC_LAT];
+  assign dpc_epoch_o = epoch_q[BLIND_DPC_LAT];
 
   // ===========================================================================
   // Pair export, clock 6
@@ -463,30 +463,30 @@ module wsc_blind_error
     pair_q.ring[1] <= class_6_q[1][0];
   end
 
-  assign pair_valid_o  = valid_q[PAIR_LAT];
+  assign pair_valid_o  = valid_q[BLIND_PAIR_LAT];
   assign pair_o        = pair_q;
-  assign pair_format_o = format_q[PAIR_LAT];
-  assign pair_epoch_o  = epoch_q[PAIR_LAT];
+  assign pair_format_o = format_q[BLIND_PAIR_LAT];
+  assign pair_epoch_o  = epoch_q[BLIND_PAIR_LAT];
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(g_symbols_pow2, S >= NUM_SELECTED && S <= 16 && (1 << SLOT_W) == S)
-  `WSC_ASSERT_STATIC(g_pair_lat, PAIR_LAT == BLIND_LAT)
+  `WSC_ASSERT_STATIC(g_pair_lat, BLIND_PAIR_LAT == BLIND_LAT)
   `WSC_ASSERT_STATIC(g_sum_width, DPC_SUM_W >= TERM_SUM_W - 1)
 
 `ifndef SYNTHESIS
-  logic [DPC_LAT:1] clear_seen_q;
-  logic [DPC_LAT:1] x_valid_seen_q;
+  logic [BLIND_DPC_LAT:1] clear_seen_q;
+  logic [BLIND_DPC_LAT:1] x_valid_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_seen_q   <= '1;
       x_valid_seen_q <= '0;
     end else begin
-      clear_seen_q   <= {clear_seen_q[DPC_LAT-1:1], clear_i};
-      x_valid_seen_q <= {x_valid_seen_q[DPC_LAT-1:1], x_valid_i};
+      clear_seen_q   <= {clear_seen_q[BLIND_DPC_LAT-1:1], clear_i};
+      x_valid_seen_q <= {x_valid_seen_q[BLIND_DPC_LAT-1:1], x_valid_i};
     end
   end
 
@@ -499,9 +499,9 @@ module wsc_blind_error
               clk_i, rst_ni)
   `WSC_ASSERT(a_e_valid_origin, e_valid_o |-> x_valid_seen_q[BLIND_LAT], clk_i, rst_ni)
   `WSC_ASSERT(a_dpc_valid_latency,
-              (clear_seen_q == '0 && dpc_en_q[DPC_LAT]) |->
-              (dpc_valid_o == x_valid_seen_q[DPC_LAT]), clk_i, rst_ni)
-  `WSC_ASSERT(a_dpc_valid_origin, dpc_valid_o |-> x_valid_seen_q[DPC_LAT], clk_i, rst_ni)
+              (clear_seen_q == '0 && dpc_en_q[BLIND_DPC_LAT]) |->
+              (dpc_valid_o == x_valid_seen_q[BLIND_DPC_LAT]), clk_i, rst_ni)
+  `WSC_ASSERT(a_dpc_valid_origin, dpc_valid_o |-> x_valid_seen_q[BLIND_DPC_LAT], clk_i, rst_ni)
   `WSC_ASSERT(a_pair_with_errors, pair_valid_o == e_valid_o, clk_i, rst_ni)
   `WSC_ASSERT(a_dpc_no_wrap,
               dpc_valid_o |-> (int'(dpc_phase_o) <= DPC_BOUND && int'(dpc_phase_o) >= -DPC_BOUND),

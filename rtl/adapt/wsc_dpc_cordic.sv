@@ -27,15 +27,15 @@ module wsc_dpc_cordic
 
   localparam zangle_t Z_START_POS = zangle_t'((1 << (CORDIC_ANGLE_W - 2)) + CORDIC_ROUND);
   localparam zangle_t Z_START_NEG = zangle_t'((3 << (CORDIC_ANGLE_W - 2)) + CORDIC_ROUND);
-  localparam logic signed [DPC_DOT_W-1:0] IN_MAX = DPC_DOT_W'((1 << (CORDIC_IN_W - 1)) - 1);
-  localparam logic signed [DPC_DOT_W-1:0] IN_MIN = -IN_MAX - 1'b1;
-  localparam logic signed [DPC_DOT_W-1:0] MID_MAX =
-      DPC_DOT_W'((1 << (CORDIC_IN_W + CORDIC_SHIFT_1 - 1)) - 1);
-  localparam logic signed [DPC_DOT_W-1:0] MID_MIN = -MID_MAX - 1'b1;
+  localparam logic signed [CORDIC_DOT_W-1:0] IN_MAX = CORDIC_DOT_W'((1 << (CORDIC_IN_W - 1)) - 1);
+  localparam logic signed [CORDIC_DOT_W-1:0] IN_MIN = -IN_MAX - 1'b1;
+  localparam logic signed [CORDIC_DOT_W-1:0] MID_MAX =
+      CORDIC_DOT_W'((1 << (CORDIC_IN_W + CORDIC_SHIFT_1 - 1)) - 1);
+  localparam logic signed [CORDIC_DOT_W-1:0] MID_MIN = -MID_MAX - 1'b1;
 
-  logic signed [DPC_PROD_W-1:0] prod_rr_q, prod_ii_q, prod_ir_q, prod_ri_q;
+  logic signed [CORDIC_PROD_W-1:0] prod_rr_q, prod_ii_q, prod_ir_q, prod_ri_q;
 
-  logic signed [DPC_DOT_W-1:0] dot_re, dot_im;
+  logic signed [CORDIC_DOT_W-1:0] dot_re, dot_im;
   logic signed [CORDIC_IN_W-1:0] in_re, in_im;
   state_t x0_d, y0_d, x0_q, y0_q;
   logic upper_d, upper_q;
@@ -105,8 +105,8 @@ module wsc_dpc_cordic
   // ===========================================================================
 
   always_comb begin
-    dot_re = DPC_DOT_W'(prod_rr_q) + DPC_DOT_W'(prod_ii_q);
-    dot_im = DPC_DOT_W'(prod_ir_q) - DPC_DOT_W'(prod_ri_q);
+    dot_re = CORDIC_DOT_W'(prod_rr_q) + CORDIC_DOT_W'(prod_ii_q);
+    dot_im = CORDIC_DOT_W'(prod_ir_q) - CORDIC_DOT_W'(prod_ri_q);
 
     if (dot_re >= IN_MIN && dot_re <= IN_MAX && dot_im >= IN_MIN && dot_im <= IN_MAX) begin
       in_re = dot_re[CORDIC_IN_W-1:0];
@@ -208,13 +208,13 @@ module wsc_dpc_cordic
 `ifndef SYNTHESIS
   // x only grows from a non-negative start and bounds |y|, and it stays
   // below 2^17 by the step gain, so a wrap would show as a negative x
-  logic [DPC_ANGLE_CLK-1:1] valid_q;
+  logic [BLIND_ANGLE_CLK-1:1] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[DPC_ANGLE_CLK-2:1], valid_i};
+      valid_q <= {valid_q[BLIND_ANGLE_CLK-2:1], valid_i};
     end
   end
 

@@ -12,17 +12,17 @@ package wsc_dpc_pkg;
   // Timing, in clocks after the butterfly output clock of a block
   // ===========================================================================
 
-  localparam int unsigned DPC_ANGLE_CLK  = 6;
-  localparam int unsigned PAIR_LAT       = 7;
-  localparam int unsigned DPC_LAT        = 9;
+  localparam int unsigned BLIND_ANGLE_CLK = 6;
+  localparam int unsigned BLIND_PAIR_LAT  = 7;
+  localparam int unsigned BLIND_DPC_LAT   = 9;
 
   // ===========================================================================
   // Phase difference
   // ===========================================================================
 
   // X1*conj(X2): exact products and sums
-  localparam int unsigned DPC_PROD_W     = 2 * X_W - 1;
-  localparam int unsigned DPC_DOT_W      = DPC_PROD_W + 1;
+  localparam int unsigned CORDIC_PROD_W  = 2 * X_W - 1;
+  localparam int unsigned CORDIC_DOT_W   = CORDIC_PROD_W + 1;
 
   // CORDIC: 16-bit input after the range shift, 18-bit state
   localparam int unsigned CORDIC_IN_W    = 16;
