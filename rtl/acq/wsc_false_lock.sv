@@ -8,30 +8,30 @@ module wsc_false_lock
   import wsc_pkg::*;
   import wsc_dpc_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     clear_i,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
     // Only FORMAT, FLS.PAIRS and FLS.MARGIN are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                     cfg_i,
+    input  cfg_t                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [EPOCH_W-1:0]       acc_epoch_i,
-    input  logic                     hold_i,
+    input  logic    [     EPOCH_W-1:0] acc_epoch_i,
+    input  logic                       hold_i,
     // Pair of the blind error unit, held there at clock p
-    input  logic                     pair_valid_i,
-    input  pair_t                    pair_i,
-    input  format_e                  pair_format_i,
-    input  logic [EPOCH_W-1:0]       pair_epoch_i,
+    input  logic                       pair_valid_i,
+    input  pair_t                      pair_i,
+    input  format_e                    pair_format_i,
+    input  logic    [     EPOCH_W-1:0] pair_epoch_i,
     // Search command and results
-    input  logic                     fls_start_i,
-    output logic                     fls_busy_o,
-    output logic                     fls_done_o,
-    output logic [FLS_OFFSET_W-1:0]  fls_best_o,
-    output logic                     fls_rotated_o,
+    input  logic                       fls_start_i,
+    output logic                       fls_busy_o,
+    output logic                       fls_done_o,
+    output logic    [FLS_OFFSET_W-1:0] fls_best_o,
+    output logic                       fls_rotated_o,
     // Rotation request to the control unit
-    output logic                     rot_req_valid_o,
-    output logic [ ROT_ANGLE_W-1:0]  rot_req_angle_o,
-    output logic [     EPOCH_W-1:0]  rot_req_epoch_o
+    output logic                       rot_req_valid_o,
+    output logic    [ ROT_ANGLE_W-1:0] rot_req_angle_o,
+    output logic    [     EPOCH_W-1:0] rot_req_epoch_o
 );
 
   typedef enum logic [1:0] {
@@ -63,7 +63,7 @@ module wsc_false_lock
 
   logic [FLS_GRID-1:0][FLS_SUM_W-1:0] sum_q, tree_in;
   logic [FLS_GRID_W-1:0] best;
-  logic [FLS_SUM_W-1:0] best_sum;
+  logic [ FLS_SUM_W-1:0] best_sum;
 
   logic start, restart, count_en, to_pick, decide, rotate;
   logic [FLS_SUM_W-1:0] win;
@@ -113,7 +113,7 @@ module wsc_false_lock
   // ===========================================================================
 
   always_comb begin
-    start   = fls_start_i && !clear_i;
+    start = fls_start_i && !clear_i;
     restart = !start && state_q != FLS_IDLE && acc_epoch_i != search_epoch_q;
 
     count_en = state_q == FLS_COLLECT && !start && !restart && valid_q[FLS_COUNT_CLK] &&
@@ -123,7 +123,7 @@ module wsc_false_lock
     decide = state_q == FLS_PICK && !start && !restart && pick_q == PICK_LAST;
 
     state_d = state_q;
-    pick_d  = pick_q;
+    pick_d = pick_q;
     if (start || restart) begin
       state_d = FLS_COLLECT;
     end else if (to_pick) begin
@@ -219,7 +219,7 @@ module wsc_false_lock
   end
 
   function automatic logic [ROT_ANGLE_W-1:0] rotation_angle(logic [FLS_GRID_W-1:0] offset,
-                                                             format_e format);
+                                                            format_e format);
     unique case (format)
       FMT_QAM16: return ROT_ANGLE_W'(offset) << FLS_ROT_SHIFT_QAM16;
       FMT_QAM64: return ROT_ANGLE_W'(offset) << FLS_ROT_SHIFT_QAM64;
@@ -293,9 +293,10 @@ module wsc_false_lock
 
   // Sums never wrap: a saturated sum stays saturated until the next start
   for (genvar f = 0; f < FLS_GRID; f++) begin : g_sum_check
-    `WSC_ASSERT(a_sum_no_wrap,
-                $past(count_en, 1) && !$past(start || restart, 1) |->
-                sum_q[f] >= $past(sum_q[f], 1), clk_i, rst_ni)
+    `WSC_ASSERT(
+        a_sum_no_wrap,
+        $past(count_en, 1) && !$past(start || restart, 1) |-> sum_q[f] >= $past(sum_q[f], 1), clk_i,
+        rst_ni)
   end
 `endif
 

@@ -11,9 +11,9 @@ module wsc_fls_argmin
     input  logic                                 rst_ni,
     // Levels load while enabled; the result trails the sums by FLS_LEVELS
     input  logic                                 enable_i,
-    input  logic [FLS_GRID-1:0][FLS_SUM_W-1:0]   sum_i,
+    input  logic [  FLS_GRID-1:0][FLS_SUM_W-1:0] sum_i,
     output logic [FLS_GRID_W-1:0]                best_o,
-    output logic [FLS_SUM_W-1:0]                 best_sum_o
+    output logic [ FLS_SUM_W-1:0]                best_sum_o
 );
 
   localparam int unsigned HALF = FLS_GRID / 2;
@@ -21,7 +21,7 @@ module wsc_fls_argmin
   // Level l holds FLS_GRID >> l candidates in its lowest entries, so the
   // upper entries of the later levels are never read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [FLS_LEVELS:1][HALF-1:0][FLS_SUM_W-1:0] sum_q;
+  logic [FLS_LEVELS:1][HALF-1:0][ FLS_SUM_W-1:0] sum_q;
   logic [FLS_LEVELS:1][HALF-1:0][FLS_GRID_W-1:0] index_q;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -16,7 +16,7 @@ module wsc_fls_grid
     input  pair_t                                    pair_i,
     input  format_e                                  format_i,
     // Held at clock p + 4
-    output logic [FLS_GRID-1:0][FLS_SQUARE_W-1:0]    square_o
+    output logic    [FLS_GRID-1:0][FLS_SQUARE_W-1:0] square_o
 );
 
   typedef logic signed [DPC_DIFF_W-1:0] diff_t;
@@ -63,8 +63,7 @@ module wsc_fls_grid
         logic [DPC_ARC_W-1:0] twice;
         logic [DPC_MAG_W-1:0] magnitude;
         value = {
-          base_q[c][DPC_DIFF_W-1:FLS_GRID_STEP_W] + FLS_GRID_W'(g),
-          base_q[c][FLS_GRID_STEP_W-1:0]
+          base_q[c][DPC_DIFF_W-1:FLS_GRID_STEP_W] + FLS_GRID_W'(g), base_q[c][FLS_GRID_STEP_W-1:0]
         };
         twice = {value, 1'b0};
         magnitude = value[DPC_DIFF_W-1] ? DPC_MAG_W'(-value) : DPC_MAG_W'(value);
@@ -98,8 +97,8 @@ module wsc_fls_grid
   // Assertions
   // ===========================================================================
 
-  `WSC_ASSERT_STATIC(g_grid, FLS_GRID == 1 << FLS_GRID_W &&
-                     FLS_GRID_W + FLS_GRID_STEP_W == DPC_DIFF_W)
+  `WSC_ASSERT_STATIC(g_grid,
+                     FLS_GRID == 1 << FLS_GRID_W && FLS_GRID_W + FLS_GRID_STEP_W == DPC_DIFF_W)
 
 `ifndef SYNTHESIS
   logic [2:1] valid_q;

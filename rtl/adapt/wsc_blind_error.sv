@@ -12,32 +12,32 @@ module wsc_blind_error
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       clear_i,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
     // Only the ring powers and DPC_WEIGHT are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                                       cfg_i,
+    input  cfg_t                                             cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  err_mode_e                                  err_mode_i,
-    input  logic                                       dpc_en_i,
-    input  logic                                       x_valid_i,
-    input  xsym_t [     NUM_POL-1:0][           S-1:0] x_sym_i,
-    input  xtag_t                                      x_tag_i,
-    input  logic  [NUM_SELECTED-1:0][             3:0] sel_slot_i,
+    input  err_mode_e                                        err_mode_i,
+    input  logic                                             dpc_en_i,
+    input  logic                                             x_valid_i,
+    input  xsym_t       [     NUM_POL-1:0][           S-1:0] x_sym_i,
+    input  xtag_t                                            x_tag_i,
+    input  logic        [NUM_SELECTED-1:0][             3:0] sel_slot_i,
     // Errors, held at clock 7
-    output logic                                       e_valid_o,
-    output err_t  [     NUM_POL-1:0][NUM_SELECTED-1:0] e_o,
-    output logic  [     EPOCH_W-1:0]                   e_epoch_o,
+    output logic                                             e_valid_o,
+    output err_t        [     NUM_POL-1:0][NUM_SELECTED-1:0] e_o,
+    output logic        [     EPOCH_W-1:0]                   e_epoch_o,
     // Selected pair 0 for the false-lock search, held at clock 7
-    output logic                                       pair_valid_o,
-    output pair_t                                      pair_o,
-    output format_e                                    pair_format_o,
-    output logic  [     EPOCH_W-1:0]                   pair_epoch_o,
+    output logic                                             pair_valid_o,
+    output pair_t                                            pair_o,
+    output format_e                                          pair_format_o,
+    output logic        [     EPOCH_W-1:0]                   pair_epoch_o,
     // Phase difference of the block, held at clock 9
-    output logic                                       dpc_valid_o,
-    output logic signed [DPC_SUM_W-1:0]                dpc_phase_o,
-    output logic  [     EPOCH_W-1:0]                   dpc_epoch_o
+    output logic                                             dpc_valid_o,
+    output logic signed [   DPC_SUM_W-1:0]                   dpc_phase_o,
+    output logic        [     EPOCH_W-1:0]                   dpc_epoch_o
 );
 
   localparam int unsigned SLOT_W = $clog2(S);
@@ -396,8 +396,7 @@ module wsc_blind_error
   // DPC: weights, clocks 5 and 6
   // ===========================================================================
 
-  function automatic logic [DPC_WEIGHT_W-1:0] round_weight(
-      logic [DPC_POWER_PROD_W-1:0] product);
+  function automatic logic [DPC_WEIGHT_W-1:0] round_weight(logic [DPC_POWER_PROD_W-1:0] product);
     logic [WEIGHT_RND_W-1:0] rounded;
     rounded = WEIGHT_RND_W'(((DPC_POWER_PROD_W + 1)'(product) +
                              (DPC_POWER_PROD_W + 1)'(1 << (DPC_WEIGHT_SHIFT - 1))) >>
@@ -498,9 +497,10 @@ module wsc_blind_error
               (clear_seen_q[BLIND_LAT:1] == '0) |-> (e_valid_o == x_valid_seen_q[BLIND_LAT]),
               clk_i, rst_ni)
   `WSC_ASSERT(a_e_valid_origin, e_valid_o |-> x_valid_seen_q[BLIND_LAT], clk_i, rst_ni)
-  `WSC_ASSERT(a_dpc_valid_latency,
-              (clear_seen_q == '0 && dpc_en_q[BLIND_DPC_LAT]) |->
-              (dpc_valid_o == x_valid_seen_q[BLIND_DPC_LAT]), clk_i, rst_ni)
+  `WSC_ASSERT(
+      a_dpc_valid_latency,
+      (clear_seen_q == '0 && dpc_en_q[BLIND_DPC_LAT]) |-> (dpc_valid_o == x_valid_seen_q[BLIND_DPC_LAT]),
+      clk_i, rst_ni)
   `WSC_ASSERT(a_dpc_valid_origin, dpc_valid_o |-> x_valid_seen_q[BLIND_DPC_LAT], clk_i, rst_ni)
   `WSC_ASSERT(a_pair_with_errors, pair_valid_o == e_valid_o, clk_i, rst_ni)
   `WSC_ASSERT(a_dpc_no_wrap,
@@ -513,8 +513,8 @@ module wsc_blind_error
   `WSC_ASSERT(a_format_legal,
               x_valid_i |-> (x_tag_i.tag.format inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}), clk_i,
               rst_ni)
-  `WSC_ASSERT(a_err_mode_legal,
-              x_valid_i |-> (err_mode_i inside {ERR_CMA, ERR_CMA_QAM, ERR_DD}), clk_i, rst_ni)
+  `WSC_ASSERT(a_err_mode_legal, x_valid_i |-> (err_mode_i inside {ERR_CMA, ERR_CMA_QAM, ERR_DD}),
+              clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_e_valid_known, e_valid_o, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_pair_valid_known, pair_valid_o, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_dpc_valid_known, dpc_valid_o, clk_i, rst_ni)

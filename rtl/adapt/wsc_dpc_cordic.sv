@@ -9,17 +9,17 @@ module wsc_dpc_cordic
   import wsc_dpc_pkg::*;
   import wsc_dpc_tables_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // Block valid at clock 0, for the range checks only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                   valid_i,
+    input  logic                    valid_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Selected symbols in the clock of the butterfly output register
-    input  xsym_t                  x1_i,
-    input  xsym_t                  x2_i,
+    input  xsym_t                   x1_i,
+    input  xsym_t                   x2_i,
     // Held at clock 6
-    output logic [DPC_ANGLE_W-1:0] angle_o
+    output logic  [DPC_ANGLE_W-1:0] angle_o
 );
 
   typedef logic signed [CORDIC_W-1:0] state_t;
@@ -187,7 +187,7 @@ module wsc_dpc_cordic
     dirs = '0;
     step(x6_q, y6_q, 6, x_mid, y_mid, dirs[0]);
     dirs[1] = !y_mid[CORDIC_W-1];
-    y_last  = dirs[1] ? y_mid - (x_mid >>> 7) : y_mid + (x_mid >>> 7);
+    y_last = dirs[1] ? y_mid - (x_mid >>> 7) : y_mid + (x_mid >>> 7);
     dirs[2] = !y_last[CORDIC_W-1];
     z9 = advance(z6_q, 6, 3, dirs);
   end
@@ -219,9 +219,10 @@ module wsc_dpc_cordic
   end
 
   `WSC_ASSERT(a_x0_positive, valid_q[2] |-> !x0_q[CORDIC_W-1], clk_i, rst_ni)
-  `WSC_ASSERT(a_x_no_wrap,
-              (!valid_q[3] || !x2_q[CORDIC_W-1]) && (!valid_q[4] || !x4_q[CORDIC_W-1]) &&
-              (!valid_q[5] || !x6_q[CORDIC_W-1]), clk_i, rst_ni)
+  `WSC_ASSERT(
+      a_x_no_wrap,
+      (!valid_q[3] || !x2_q[CORDIC_W-1]) && (!valid_q[4] || !x4_q[CORDIC_W-1]) && (!valid_q[5] || !x6_q[CORDIC_W-1]),
+      clk_i, rst_ni)
 `endif
 
 endmodule

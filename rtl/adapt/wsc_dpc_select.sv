@@ -9,17 +9,17 @@ module wsc_dpc_select
   import wsc_dpc_pkg::*;
   import wsc_dpc_tables_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Held at clock 5
-    input  logic                                valid_i,
-    input  format_e                             format_i,
-    input  logic        [RING_IDX_W-1:0]        class_1_i,
-    input  logic        [RING_IDX_W-1:0]        class_2_i,
+    input  logic                         valid_i,
+    input  format_e                      format_i,
+    input  logic        [RING_IDX_W-1:0] class_1_i,
+    input  logic        [RING_IDX_W-1:0] class_2_i,
     // Angle modulo a quarter turn, held at clock 6
-    input  logic        [ DPC_DIFF_W-1:0]       angle_i,
+    input  logic        [DPC_DIFF_W-1:0] angle_i,
     // Held at clock 7
-    output logic signed [ DPC_DIFF_W-1:0]       diff_o
+    output logic signed [DPC_DIFF_W-1:0] diff_o
 );
 
   dpc_test_set_t set_d, set_q;
