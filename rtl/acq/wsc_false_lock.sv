@@ -298,6 +298,15 @@ module wsc_false_lock
         $past(count_en, 1) && !$past(start || restart, 1) |-> sum_q[f] >= $past(sum_q[f], 1), clk_i,
         rst_ni)
   end
+
+  `WSC_COVER(rotation_c, rot_valid_q, clk_i, rst_ni)
+  `WSC_COVER(no_rotation_c, done_q && !rotated_q, clk_i, rst_ni)
+  `WSC_COVER(restart_collect_c, restart && state_q == FLS_COLLECT, clk_i, rst_ni)
+  `WSC_COVER(restart_pick_c, restart && state_q == FLS_PICK, clk_i, rst_ni)
+  `WSC_COVER(start_busy_c, start && state_q != FLS_IDLE, clk_i, rst_ni)
+  `WSC_COVER(held_pair_c, hold_i && state_q == FLS_COLLECT && valid_q[FLS_COUNT_CLK], clk_i, rst_ni)
+  `WSC_COVER(saturated_c, state_q == FLS_PICK && sum_q[0] == SUM_MAX, clk_i, rst_ni)
+  `WSC_COVER(empty_search_c, to_pick && pairs_q == '0, clk_i, rst_ni)
 `endif
 
 endmodule

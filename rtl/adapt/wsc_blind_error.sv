@@ -532,6 +532,10 @@ module wsc_blind_error
                   rst_ni)
     end
   end
+  `WSC_COVER(cma_block_c, valid_q[4] && cma_q[4], clk_i, rst_ni)
+  `WSC_COVER(dpc_weighted_c, valid_q[6] && dpc_en_q[6] && weight_en_q[6], clk_i, rst_ni)
+  `WSC_COVER(dpc_extreme_c, dpc_valid_o && (dpc_phase_o > 6000 || dpc_phase_o < -6000), clk_i,
+             rst_ni)
 `endif
 
 endmodule
