@@ -2,12 +2,16 @@
  * test_model.c: self-test of the slice model
  * ============================================================================= */
 
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #include "wsc_model.h"
 #include "wsc_model_adapt.h"
+#include "wsc_model_blind.h"
+#include "wsc_model_dd.h"
+#include "wsc_model_fls.h"
 #include "wsc_model_arith.h"
 #include "wsc_model_carrier.h"
 #include "wsc_model_ctrl.h"
@@ -285,8 +289,8 @@ static void test_gradient(void)
     return;
   }
 
-  /* R at clock 0, X of the same block at clock 5, update at the end of 14 */
-  for (clock = 0; clock < 20; clock++) {
+  /* R at clock 0, X of the same block at clock 5, update at the end of 16 */
+  for (clock = 0; clock < 22; clock++) {
     adapt_idle_inputs(&in, 16);
     if (clock == 0) {
       in.r_valid     = 1;
@@ -307,29 +311,29 @@ static void test_gradient(void)
       CHECK_EQ("slot stepped", out.sel_slot[1], 5);
     }
     acc = wsc_adapt_acc(stage, 0, 0, 0);
-    if (clock == 13) {
+    if (clock == 15) {
       CHECK_EQ("acc before update", acc.re, 0);
     }
-    if (clock == 14) {
+    if (clock == 16) {
       CHECK_EQ("acc after update", acc.re, 1920);
       CHECK_EQ("acc im after update", acc.im, 0);
       CHECK_EQ("no saturation", out.acc_sat, 0);
     }
-    if (clock == 15) {
+    if (clock == 17) {
       CHECK_EQ("coef_load one clock early", out.coef_load, 0);
     }
-    if (clock == 16) {
+    if (clock == 18) {
       CHECK_EQ("coef_load at u+2", out.coef_load, 1);
       CHECK_EQ("coef centre", out.coef[0][0][5].re, 1024);
       CHECK_EQ("coef tap 0", out.coef[0][0][0].re, 0);
     }
-    if (clock == 17) {
+    if (clock == 19) {
       CHECK_EQ("coef_load single", out.coef_load, 0);
     }
   }
 
   /* Stale epoch is discarded */
-  for (clock = 0; clock < 16; clock++) {
+  for (clock = 0; clock < 18; clock++) {
     adapt_idle_inputs(&in, 16);
     if (clock == 0) {
       in.r_valid    = 1;
@@ -453,7 +457,7 @@ static void rotation_block(wsc_adapt_in_t *in, int clock, int r_at, int epoch)
 
 static void test_rotation_timing(void)
 {
-  const int u    = 5;
+  const int u    = 8;
   const int taps = 11;
   wsc_adapt_t *stage;
   wsc_adapt_in_t in;
@@ -469,7 +473,7 @@ static void test_rotation_timing(void)
   }
   for (clock = 5; clock <= u + taps + 7; clock++) {
     adapt_idle_inputs(&in, 16);
-    rotation_block(&in, clock, u + taps + 3 - 9 - 5, 2);
+    rotation_block(&in, clock, u + taps + 3 - WSC_GRAD_WRITE_BLIND - 5, 2);
     if (clock == u) {
       in.op_rotate = 1;
       in.rot_angle = 256;
@@ -543,7 +547,7 @@ static void test_rotation_timing(void)
   }
   for (clock = 5; clock <= u + taps + 4; clock++) {
     adapt_idle_inputs(&in, 16);
-    rotation_block(&in, clock, u + taps + 4 - 9 - 5, 2);
+    rotation_block(&in, clock, u + taps + 4 - WSC_GRAD_WRITE_BLIND - 5, 2);
     if (clock == u) {
       in.op_rotate = 1;
       in.rot_angle = 256;
@@ -1201,6 +1205,531 @@ static void test_dpi(void)
   }
 }
 
+/* =============================================================================
+ * Blind error unit with DPC, false-lock search and DD error unit
+ * ============================================================================= */
+
+static void test_blind_modes(void)
+{
+  int rings[WSC_RINGS_TOTAL] = {16384, 3277, 16384, 29491, 780, 4941, 11703, 20753, 28867, 38229};
+  wsc_cplx_t x;
+  wsc_cplx_t e;
+  int ring;
+
+  CHECK_EQ("cma modulus qpsk", wsc_cma_modulus(WSC_FMT_QPSK), 16384);
+  CHECK_EQ("cma modulus 16-QAM", wsc_cma_modulus(WSC_FMT_QAM16), 21627);
+  CHECK_EQ("cma modulus 64-QAM", wsc_cma_modulus(WSC_FMT_QAM64), 22626);
+
+  /* Plain CMA: dP = rnd(16384 - 4096, 4) = 768, e = rnd(768*64, 10) */
+  x.re = 64;
+  x.im = 0;
+  e = wsc_blind_symbol(WSC_FMT_QPSK, WSC_ADAPT_ERR_CMA, rings, x, &ring);
+  CHECK_EQ("plain cma qpsk", e.re, 48);
+
+  /* 16-QAM on the middle ring: CMA-QAM gives zero, plain CMA pulls out */
+  x.re = 128;
+  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_CMA_QAM, rings, x, &ring);
+  CHECK_EQ("cma-qam middle ring", e.re, 0);
+  CHECK_EQ("middle ring class", ring, 1);
+  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_CMA, rings, x, &ring);
+  CHECK_EQ("plain cma 16-QAM", e.re, 41);
+  CHECK_EQ("class found in plain cma", ring, 1);
+  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_DD, rings, x, &ring);
+  CHECK_EQ("dd mode gives cma-qam", e.re, 0);
+  e = wsc_blind_symbol(WSC_FMT_QAM16, 3, rings, x, &ring);
+  CHECK_EQ("mode 3 gives cma-qam", e.re, 0);
+
+  /* 64-QAM outer class */
+  x.re = 170;
+  x.im = 100;
+  wsc_blind_symbol(WSC_FMT_QAM64, WSC_ADAPT_ERR_CMA_QAM, rings, x, &ring);
+  CHECK_EQ("64-QAM class of power 38900", ring, 5);
+}
+
+static void test_dpc_cordic(void)
+{
+  wsc_cplx_t a;
+  wsc_cplx_t b;
+  int n;
+  int worst = 0;
+  unsigned seed = 12345;
+  static const int steps[9] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41};
+
+  for (n = 0; n < 9; n++) {
+    CHECK_EQ("cordic step angle", wsc_dpc_cordic_step(n),
+             (int)floor(65536.0 * atan(ldexp(1.0, -n)) / (2.0 * 3.141592653589793) + 0.5));
+    CHECK_EQ("cordic step table", wsc_dpc_cordic_step(n), steps[n]);
+  }
+
+  /* Known vectors. The steps leave a residue of up to 4 units, so the zero
+   * vector difference gives 2, traced by hand through the nine steps
+   * (z: 16392, 8200, 3364, 809, 65048, 163, 65373, 0, 81, 40). */
+  a.re = 128; a.im = 0; b.re = 128; b.im = 0;
+  CHECK_EQ("cordic 0", wsc_dpc_cordic(a, b), 2);
+  a.re = 0; a.im = 128;
+  CHECK_EQ("cordic +90", abs(wsc_dpc_cordic(a, b) - 1024) <= 4, 1);
+  a.re = -128; a.im = 0;
+  CHECK_EQ("cordic 180", abs(wsc_dpc_cordic(a, b) - 2048) <= 4, 1);
+  a.re = 0; a.im = -128;
+  CHECK_EQ("cordic -90", abs(wsc_dpc_cordic(a, b) - 3072) <= 4, 1);
+  a.re = 128; a.im = 128;
+  CHECK_EQ("cordic +45", abs(wsc_dpc_cordic(a, b) - 512) <= 4, 1);
+  a.re = 128; a.im = 0; b.re = 128; b.im = 128;
+  CHECK_EQ("cordic -45", abs(wsc_dpc_cordic(a, b) - 3584) <= 4, 1);
+  a.re = 2047; a.im = 2047; b.re = -2047; b.im = 2047;
+  CHECK_EQ("cordic full scale -90", abs(wsc_dpc_cordic(a, b) - 3072) <= 4, 1);
+  /* (3 + j) against (1 + j): -0.4636 rad = -302.2 units */
+  a.re = 121; a.im = 40; b.re = 40; b.im = 40;
+  n = wsc_dpc_cordic(a, b);
+  CHECK_EQ("cordic 16-QAM -0.46 rad within 4", abs(n - (4096 - 302)) <= 4, 1);
+
+  /* Within 4 units of atan2 when |X1 X2*| >= 3000 */
+  for (n = 0; n < 20000; n++) {
+    double exact;
+    double u;
+    double w;
+    int got;
+    int diff;
+    seed = seed * 1103515245u + 12345u;
+    a.re = (int)((seed >> 8) % 4095) - 2047;
+    seed = seed * 1103515245u + 12345u;
+    a.im = (int)((seed >> 8) % 4095) - 2047;
+    seed = seed * 1103515245u + 12345u;
+    b.re = (int)((seed >> 8) % 4095) - 2047;
+    seed = seed * 1103515245u + 12345u;
+    b.im = (int)((seed >> 8) % 4095) - 2047;
+    if ((n & 3) == 0) {
+      a.re /= 16; a.im /= 16; b.re /= 16; b.im /= 16;
+    }
+    u = (double)a.re * b.re + (double)a.im * b.im;
+    w = (double)a.im * b.re - (double)a.re * b.im;
+    if (sqrt(u * u + w * w) < 3000.0) {
+      continue;
+    }
+    exact = atan2(w, u) * 4096.0 / (2.0 * 3.141592653589793);
+    got = wsc_dpc_cordic(a, b);
+    diff = (int)floor(got - exact + 0.5);
+    diff = ((diff % 4096) + 4096 + 2048) % 4096 - 2048;
+    if (abs(diff) > worst) {
+      worst = abs(diff);
+    }
+  }
+  CHECK_EQ("cordic within 4 units of atan2", worst <= 4, 1);
+}
+
+/* Sets of the tables of the specification, positive phases of h1 <= h2 */
+static void check_phase_set(int format, int h1, int h2, int count, int zero, const int *positive,
+                            int n_positive)
+{
+  int got[WSC_DPC_MAX_PHASES];
+  int rev[WSC_DPC_MAX_PHASES];
+  int n = wsc_dpc_test_phases(format, h1, h2, got);
+  int m = wsc_dpc_test_phases(format, h2, h1, rev);
+  int i;
+  int k = 0;
+
+  CHECK_EQ("test phase count", n, count);
+  CHECK_EQ("test phase count of swapped classes", m, count);
+  for (i = 0; i < n && i < m; i++) {
+    CHECK_EQ("swapped classes give the same set", rev[i], got[i]);
+  }
+  for (i = 0; i < n; i++) {
+    CHECK_EQ("set symmetric about zero", got[i], -got[n - 1 - i]);
+    if (got[i] == 0) {
+      CHECK_EQ("zero in set", zero, 1);
+    }
+    if (got[i] > 0) {
+      CHECK_EQ("positive phase", k < n_positive ? positive[k] : -1, got[i]);
+      k++;
+    }
+  }
+  CHECK_EQ("positive phases listed", k, n_positive);
+}
+
+static void test_dpc_tables(void)
+{
+  static const struct {
+    int h1;
+    int h2;
+    int n;
+    int zero;
+    int count;
+    int pos[10];
+  } q64[] = {
+    {0, 0, 1, 1, 0, {0}},
+    {0, 1, 3, 1, 1, {302}},
+    {0, 2, 4, 0, 2, {160, 383}},
+    {0, 3, 5, 1, 2, {248, 419}},
+    {0, 4, 2, 0, 1, {108}},
+    {0, 5, 1, 1, 0, {0}},
+    {1, 1, 5, 1, 2, {302, 419}},
+    {1, 2, 12, 0, 6, {81, 143, 160, 338, 383, 462}},
+    {1, 3, 13, 1, 6, {54, 117, 248, 302, 419, 474}},
+    {1, 4, 6, 0, 3, {108, 195, 410}},
+    {1, 5, 3, 1, 1, {302}},
+    {2, 2, 9, 1, 4, {224, 257, 319, 481}},
+    {2, 3, 20, 0, 10, {36, 88, 135, 160, 221, 260, 383, 393, 408, 445}},
+    {2, 4, 8, 0, 4, {52, 267, 276, 491}},
+    {2, 5, 4, 0, 2, {160, 383}},
+    {3, 3, 13, 1, 6, {171, 185, 248, 356, 419, 496}},
+    {3, 4, 10, 0, 5, {108, 140, 312, 356, 497}},
+    {3, 5, 5, 1, 2, {248, 419}},
+    {4, 4, 3, 1, 1, {215}},
+    {4, 5, 2, 0, 1, {108}},
+    {5, 5, 1, 1, 0, {0}},
+  };
+  static const int p302[1] = {302};
+  static const int p419[1] = {419};
+  int rings[WSC_RINGS_TOTAL] = {16384, 3277, 16384, 29491, 780, 4941, 11703, 20753, 28867, 38229};
+  unsigned i;
+
+  /* QPSK and 16-QAM */
+  check_phase_set(WSC_FMT_QPSK, 0, 0, 1, 1, NULL, 0);
+  check_phase_set(WSC_FMT_QAM16, 0, 0, 1, 1, NULL, 0);
+  check_phase_set(WSC_FMT_QAM16, 0, 2, 1, 1, NULL, 0);
+  check_phase_set(WSC_FMT_QAM16, 2, 2, 1, 1, NULL, 0);
+  check_phase_set(WSC_FMT_QAM16, 0, 1, 2, 0, p302, 1);
+  check_phase_set(WSC_FMT_QAM16, 1, 2, 2, 0, p302, 1);
+  check_phase_set(WSC_FMT_QAM16, 1, 1, 3, 1, p419, 1);
+
+  /* 64-QAM */
+  for (i = 0; i < sizeof(q64) / sizeof(q64[0]); i++) {
+    check_phase_set(WSC_FMT_QAM64, q64[i].h1, q64[i].h2, q64[i].n, q64[i].zero, q64[i].pos,
+                    q64[i].count);
+  }
+
+  /* Selection: smallest wrapped difference, the positive one on a tie */
+  CHECK_EQ("wrap 512", wsc_dpc_wrap(512), -512);
+  CHECK_EQ("wrap -513", wsc_dpc_wrap(-513), 511);
+  CHECK_EQ("wrap 4095", wsc_dpc_wrap(4095), -1);
+  CHECK_EQ("select 209 on (1, 1)", wsc_dpc_select(WSC_FMT_QAM16, 1, 1, 209), 209);
+  CHECK_EQ("select 210 on (1, 1)", wsc_dpc_select(WSC_FMT_QAM16, 1, 1, 210), -209);
+  CHECK_EQ("select tie on (0, 1)", wsc_dpc_select(WSC_FMT_QAM16, 0, 1, 0), 302);
+  CHECK_EQ("select tie at 512 on (0, 0)", wsc_dpc_select(WSC_FMT_QAM16, 0, 0, 512), -512);
+  CHECK_EQ("select quarter turn on qpsk", wsc_dpc_select(WSC_FMT_QPSK, 0, 0, 1024 + 30), 30);
+  CHECK_EQ("select 0.46 rad pair", wsc_dpc_select(WSC_FMT_QAM16, 1, 0, 302 + 5), 5);
+
+  /* Weights */
+  CHECK_EQ("weight off", wsc_dpc_weight(0, rings[3], rings[3]), 64);
+  CHECK_EQ("weight outer 16-QAM", wsc_dpc_weight(1, rings[3], rings[3]), 207);
+  CHECK_EQ("weight inner 16-QAM", wsc_dpc_weight(1, rings[1], rings[1]), 3);
+  CHECK_EQ("weight unity", wsc_dpc_weight(1, 16384, 16384), 64);
+  CHECK_EQ("weight clamped", wsc_dpc_weight(1, rings[9], rings[9]), 255);
+}
+
+/* One block through the blind error unit: DPC sum of four equal pairs */
+static void test_blind_stage(void)
+{
+  wsc_blind_t *stage = wsc_blind_new(16);
+  wsc_blind_in_t in;
+  wsc_blind_out_t out;
+  int clock;
+  int k;
+
+  if (stage == NULL) {
+    CHECK_EQ("blind stage", 0, 1);
+    return;
+  }
+  for (clock = 0; clock < 12; clock++) {
+    memset(&in, 0, sizeof(in));
+    in.rst_n = 1;
+    wsc_cfg_reset(&in.cfg, 16);
+    in.err_mode = WSC_ADAPT_ERR_CMA_QAM;
+    in.sel_slot[0] = 0;
+    in.sel_slot[1] = 4;
+    in.sel_slot[2] = 8;
+    in.sel_slot[3] = 12;
+    if (clock == 0) {
+      in.x_valid = 1;
+      in.dpc_en = 1;
+      in.x_tag.format = WSC_FMT_QAM16;
+      in.x_tag.epoch = 5;
+      /* (3 + j) against (1 + 3j) rotated: 0.4636 - 1.249 rad, class (1, 1) */
+      for (k = 0; k < 16; k++) {
+        in.x[0][k].re = 121;
+        in.x[0][k].im = 40;
+        in.x[1][k].re = 40;
+        in.x[1][k].im = 121;
+      }
+    }
+    wsc_blind_step(stage, &in, &out);
+    if (clock == 6) {
+      CHECK_EQ("no pair before clock 7", out.pair_valid, 0);
+    }
+    if (clock == 7) {
+      CHECK_EQ("error valid at 7", out.e_valid, 1);
+      CHECK_EQ("error epoch", out.e_epoch, 5);
+      CHECK_EQ("pair valid at 7", out.pair_valid, 1);
+      CHECK_EQ("pair classes", out.pair_ring[0] * 8 + out.pair_ring[1], 9);
+      /* 18.296 - 71.704 degrees = -607.7 units */
+      CHECK_EQ("pair angle near -0.93 rad", abs(out.pair_angle - 3488) <= 4, 1);
+      CHECK_EQ("pair format", out.pair_format, WSC_FMT_QAM16);
+      CHECK_EQ("dpc not yet", out.dpc_valid, 0);
+    }
+    if (clock == 9) {
+      CHECK_EQ("dpc valid at 9", out.dpc_valid, 1);
+      CHECK_EQ("dpc epoch", out.dpc_epoch, 5);
+      /* -607.7 is 416.3 modulo a quarter turn, against the test phase 419 */
+      CHECK_EQ("dpc sum of four pairs", abs(out.dpc_phase - 4 * (416 - 419)) <= 16, 1);
+      CHECK_EQ("dpc sum of four equal pairs", out.dpc_phase % 4, 0);
+    }
+    if (clock == 10) {
+      CHECK_EQ("dpc one clock", out.dpc_valid, 0);
+    }
+  }
+  wsc_blind_free(stage);
+}
+
+static void fls_inputs(wsc_fls_in_t *in, int format, int pairs, int margin)
+{
+  memset(in, 0, sizeof(*in));
+  in->rst_n = 1;
+  wsc_cfg_reset(&in->cfg, 16);
+  in->cfg.format = format;
+  in->cfg.fls_pairs = pairs;
+  in->cfg.fls_margin = margin;
+}
+
+static void test_fls(void)
+{
+  wsc_fls_t *stage = wsc_fls_new();
+  wsc_fls_in_t in;
+  wsc_fls_out_t out;
+  int clock;
+  int done_at = -1;
+
+  if (stage == NULL) {
+    CHECK_EQ("fls stage", 0, 1);
+    return;
+  }
+  CHECK_EQ("offsets qpsk", wsc_fls_offsets(WSC_FMT_QPSK), 16);
+  CHECK_EQ("offsets 64-QAM", wsc_fls_offsets(WSC_FMT_QAM64), 64);
+  CHECK_EQ("square at grid 0", wsc_fls_square(WSC_FMT_QPSK, 0, 0, 100, 0), 10000);
+  CHECK_EQ("square at grid 58", wsc_fls_square(WSC_FMT_QPSK, 0, 0, 100, 58), 16);
+  CHECK_EQ("square at the quarter edge", wsc_fls_square(WSC_FMT_QPSK, 0, 0, 512, 0), 262144);
+
+  /* QPSK pairs at a static 100 units: start at clock 0, 8 pairs from clock
+   * 2, counted at 6..13, picking from clock 15, result at 21 */
+  for (clock = 0; clock < 30; clock++) {
+    fls_inputs(&in, WSC_FMT_QPSK, 8, 1);
+    in.acc_epoch = 3;
+    in.fls_start = clock == 0;
+    if (clock >= 2 && clock < 12) {
+      in.pair_valid  = 1;
+      in.pair_angle  = 100;
+      in.pair_format = WSC_FMT_QPSK;
+      in.pair_epoch  = 3;
+    }
+    wsc_fls_step(stage, &in, &out);
+    if (clock == 0) {
+      CHECK_EQ("idle before start", out.fls_busy, 0);
+    }
+    if (clock == 1) {
+      CHECK_EQ("busy after start", out.fls_busy, 1);
+    }
+    if (clock == 6) {
+      CHECK_EQ("no pair counted before clock 6", wsc_fls_count(stage), 1);
+    }
+    if (clock == 13) {
+      CHECK_EQ("eight pairs", wsc_fls_count(stage), 8);
+      CHECK_EQ("sum of offset 0", wsc_fls_sum(stage, 0), 80000);
+    }
+    if (out.fls_done) {
+      done_at = clock;
+      CHECK_EQ("best offset", out.fls_best, 14);
+      CHECK_EQ("rotated", out.fls_rotated, 1);
+      CHECK_EQ("rotation request", out.rot_req_valid, 1);
+      CHECK_EQ("rotation angle", out.rot_req_angle, 112);
+      CHECK_EQ("rotation epoch", out.rot_req_epoch, 3);
+      CHECK_EQ("not busy at done", out.fls_busy, 0);
+    }
+    if (clock == done_at + 1 && done_at >= 0) {
+      CHECK_EQ("done one clock", out.fls_done, 0);
+      CHECK_EQ("best held", out.fls_best, 14);
+    }
+  }
+  CHECK_EQ("done at t + 7 after the 8th pair", done_at, 21);
+
+  /* A new accumulator epoch restarts the sums */
+  for (clock = 0; clock < 12; clock++) {
+    fls_inputs(&in, WSC_FMT_QPSK, 100, 1);
+    in.acc_epoch = clock < 8 ? 3 : 4;
+    in.fls_start = clock == 0;
+    in.pair_valid  = 1;
+    in.pair_angle  = 100;
+    in.pair_format = WSC_FMT_QPSK;
+    in.pair_epoch  = 3;
+    wsc_fls_step(stage, &in, &out);
+  }
+  CHECK_EQ("restart clears the count", wsc_fls_count(stage), 0);
+  CHECK_EQ("restart keeps the result", out.fls_best, 14);
+
+  /* K = 0 picks at once with no rotation */
+  for (clock = 0; clock < 10; clock++) {
+    fls_inputs(&in, WSC_FMT_QAM16, 0, 0);
+    in.fls_start = clock == 0;
+    wsc_fls_step(stage, &in, &out);
+    if (clock == 8) {
+      CHECK_EQ("K = 0 done at start + 8", out.fls_done, 1);
+      CHECK_EQ("K = 0 best", out.fls_best, 0);
+      CHECK_EQ("K = 0 no rotation", out.rot_req_valid, 0);
+    }
+  }
+  wsc_fls_free(stage);
+}
+
+static void test_dd(void)
+{
+  wsc_dd_t *stage = wsc_dd_new(16);
+  wsc_dd_in_t in;
+  wsc_dd_out_t out;
+  wsc_cplx_t x;
+  wsc_cplx_t e;
+  int clock;
+
+  CHECK_EQ("qpsk level 1", wsc_dd_decision(WSC_FMT_QPSK, 1, 16).re, 91);
+  CHECK_EQ("qpsk level 0", wsc_dd_decision(WSC_FMT_QPSK, 0, 16).re, -91);
+  CHECK_EQ("16-QAM level 3", wsc_dd_decision(WSC_FMT_QAM16, 3, 16).re, 121);
+  CHECK_EQ("16-QAM level 2", wsc_dd_decision(WSC_FMT_QAM16, 2, 16).re, 40);
+  CHECK_EQ("64-QAM level 7", wsc_dd_decision(WSC_FMT_QAM64, 7, 16).re, 138);
+  CHECK_EQ("sine at phase 16", wsc_dd_decision(WSC_FMT_QAM64, 7, 16).im, 0);
+  /* 128*3/sqrt(10)*sin(-pi/4) = -85.86 */
+  CHECK_EQ("16-QAM sine at -pi/4", wsc_dd_decision(WSC_FMT_QAM16, 3, 0).im, -86);
+  x.re = 100;
+  x.im = -80;
+  e = wsc_dd_symbol(WSC_FMT_QPSK, 1, 0, 16, x);
+  CHECK_EQ("dd error re", e.re, -9);
+  CHECK_EQ("dd error im", e.im, -11);
+  x.re = -2047;
+  x.im = 2047;
+  e = wsc_dd_symbol(WSC_FMT_QAM64, 7, 0, 16, x);
+  CHECK_EQ("dd error saturates", e.re, 2047);
+  CHECK_EQ("dd error saturates im", e.im, -2047);
+
+  if (stage == NULL) {
+    CHECK_EQ("dd stage", 0, 1);
+    return;
+  }
+  for (clock = 0; clock < 12; clock++) {
+    memset(&in, 0, sizeof(in));
+    in.rst_n = 1;
+    in.sel_slot[0] = 3;
+    if (clock == 0) {
+      in.x_valid = 1;
+      in.x_tag.format = WSC_FMT_QPSK;
+      in.x_tag.epoch = 7;
+      in.x[0][3].re = 100;
+      in.x[0][3].im = -80;
+    }
+    if (clock == 6) {
+      in.short_valid = 1;
+      in.short_phase = 16;
+      in.short_dec[16][0][0] = 1;
+      in.short_dec[5][0][0] = 3 << 3;
+    }
+    wsc_dd_step(stage, &in, &out);
+    if (clock == 8) {
+      CHECK_EQ("dd not before 9", out.dd_valid, 0);
+    }
+    if (clock == 9) {
+      CHECK_EQ("dd valid at 9", out.dd_valid, 1);
+      CHECK_EQ("dd epoch", out.dd_epoch, 7);
+      CHECK_EQ("dd slot 0 re", out.dd_err[0][0].re, -9);
+      CHECK_EQ("dd slot 0 im", out.dd_err[0][0].im, -11);
+    }
+  }
+  wsc_dd_free(stage);
+}
+
+/* DPC row term and the error source switch in the gradient engine */
+static void grad_idle_inputs(wsc_grad_in_t *in, int symbols)
+{
+  memset(in, 0, sizeof(*in));
+  in->rst_n = 1;
+  wsc_cfg_reset(&in->cfg, symbols);
+  in->cfg.mu_dpc = 6;
+  in->cfg.mu_dd = 8;
+  in->adapt = 1;
+  in->err_mode = WSC_ADAPT_ERR_CMA_QAM;
+}
+
+static void test_grad_dpc_and_source(void)
+{
+  wsc_grad_t *stage = wsc_grad_new(16, 11);
+  wsc_grad_in_t in;
+  wsc_grad_out_t out;
+  wsc_cplx_t acc;
+  int clock;
+
+  if (stage == NULL) {
+    CHECK_EQ("grad stage", 0, 1);
+    return;
+  }
+  CHECK_EQ("dpc term", wsc_dpc_row_term(100, 1 << 24, 6), 25600);
+  CHECK_EQ("dpc term floor of a", wsc_dpc_row_term(1, -1, 0), -1);
+  CHECK_EQ("dpc term saturates", wsc_dpc_row_term(-8160, -(1 << 25) + 1, 0), (1 << 25) - 1);
+
+  /* dphi = 100 held at clock 9, written at the end of 12 */
+  for (clock = 0; clock < 16; clock++) {
+    grad_idle_inputs(&in, 16);
+    in.dpc_en = 1;
+    if (clock == 9) {
+      in.dpc_valid = 1;
+      in.dpc_phase = 100;
+    }
+    wsc_grad_step(stage, &in, &out);
+    acc = wsc_grad_acc(stage, 0, 0, 5);
+    if (clock == 11) {
+      CHECK_EQ("dpc not before 12", acc.im, 0);
+    }
+    if (clock == 12) {
+      CHECK_EQ("dpc row 0 turns by -j", acc.im, -25600);
+      CHECK_EQ("dpc row 0 re", acc.re, 1 << 24);
+      CHECK_EQ("dpc row 1 turns by +j", wsc_grad_acc(stage, 1, 1, 5).im, 25600);
+      CHECK_EQ("dpc off-centre tap", wsc_grad_acc(stage, 0, 0, 4).im, 0);
+    }
+  }
+
+  /* dpc_en low drops the value */
+  for (clock = 0; clock < 6; clock++) {
+    grad_idle_inputs(&in, 16);
+    in.dpc_valid = clock == 0;
+    in.dpc_phase = 100;
+    wsc_grad_step(stage, &in, &out);
+  }
+  CHECK_EQ("dpc_en low", wsc_grad_acc(stage, 0, 0, 5).im, -25600);
+
+  /* A block with R at clock 0 is at the butterfly output at 5, its blind
+   * errors are held at 12 and its DD errors at 14. After a switch to ERR_DD
+   * selected in clock 11, the DD products of clocks 12 and 13 are dropped,
+   * and the blind errors of clock 12 come from a source not chosen. */
+  for (clock = 0; clock < 22; clock++) {
+    grad_idle_inputs(&in, 16);
+    in.err_mode = clock >= 11 ? WSC_ADAPT_ERR_DD : WSC_ADAPT_ERR_CMA_QAM;
+    if (clock == 0) {
+      in.r_valid = 1;
+      in.r[0][1].re = 10;
+    }
+    if (clock >= 12 && clock <= 14) {
+      in.dd_valid = 1;
+      in.dd_err[0][0].re = 64;
+    }
+    if (clock == 12) {
+      in.e_valid = 1;
+      in.e[0][0].re = 64;
+    }
+    wsc_grad_step(stage, &in, &out);
+    if (clock == 17) {
+      CHECK_EQ("dd not written before 18", wsc_grad_acc(stage, 0, 0, 0).re, 0);
+    }
+  }
+  acc = wsc_grad_acc(stage, 0, 0, 0);
+  /* Only the DD errors of clock 14 count, with MU_DD 8: 64*10*2^4 */
+  CHECK_EQ("dd after switch, R of the block", acc.re, 10240);
+  CHECK_EQ("two updates dropped", wsc_grad_updates(stage), 2);
+  wsc_grad_free(stage);
+}
+
 int main(void)
 {
   test_arithmetic();
@@ -1209,6 +1738,13 @@ int main(void)
   test_blind_error();
   test_gradient();
   test_rotation_timing();
+  test_blind_modes();
+  test_dpc_cordic();
+  test_dpc_tables();
+  test_blind_stage();
+  test_fls();
+  test_dd();
+  test_grad_dpc_and_source();
   test_butterfly();
   test_carrier();
   test_latency_and_zero_block(16, 11, 28);

@@ -1,5 +1,5 @@
 /* =============================================================================
- * wsc_model_adapt.c: blind error and gradient engine stage model
+ * wsc_model_adapt.c: gradient engine stage model
  * ============================================================================= */
 
 #include <stdlib.h>
@@ -13,47 +13,77 @@
 #define HIST_OFFSET WSC_MAX_TAPS
 #define HIST_LEN    (WSC_MAX_TAPS + WSC_MAX_SAMPLES)
 
-/* Clocks from the butterfly output register to the update clock */
-#define UPDATE_DEPTH WSC_UPDATE_CLK
+/* At clock n, line entry j holds the value of clock n - 1 - j. A block in
+ * the butterfly output register at clock b was in the ingress output
+ * register at b - WSC_BUTTERFLY_LAT, and its errors are held at b + 7
+ * (blind) or b + 9 (DD). */
+#define SLOT_DEPTH  WSC_GRAD_DD_ERR_CLK
+#define R_DEPTH     (WSC_GRAD_DD_ERR_CLK + WSC_BUTTERFLY_LAT)
 
 /* Clocks from the operation clock of a rotation to the clock that writes
  * its first tap; the last tap is written T - 1 clocks later */
 #define ROT_FIRST_TAP_CLK 4
+
+enum {
+  SOURCE_BLIND = 0,
+  SOURCE_DD    = 1
+};
 
 typedef struct {
   int        valid;
   wsc_cplx_t r[WSC_NUM_POL][HIST_LEN];
 } r_record_t;
 
+/* One term on its way to the accumulators, one value per accumulator
+ * component */
 typedef struct {
   int        valid;
   int        epoch;
-  int64_t    grad_re[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
-  int64_t    grad_im[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
-} update_record_t;
+  int        source;
+  int        dphi;
+  int64_t    re[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+  int64_t    im[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+} term_t;
 
-struct wsc_adapt {
+struct wsc_grad {
   int             symbols;
   int             taps;
 
   /* Accumulators and epoch */
   wsc_cplx_t      acc[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int             acc_epoch;
+  uint32_t        updates;
   uint32_t        sat_updates;
 
   /* Rotation in progress: clocks since its operation clock, 0 when idle */
   int             rot_clock;
   wsc_cplx_t      rot_set[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
 
-  /* Slots */
+  /* Slots and their history */
   int             slot[WSC_NUM_SELECTED];
+  int             slot_line[SLOT_DEPTH][WSC_NUM_SELECTED];
 
-  /* R history and delay line matched to the butterfly */
+  /* R history and delay line */
   wsc_cplx_t      tail[WSC_NUM_POL][HIST_OFFSET];
-  r_record_t      r_line[WSC_BUTTERFLY_LAT];
+  r_record_t      r_line[R_DEPTH];
 
-  /* Increments on their way to the update clock */
-  update_record_t update_line[UPDATE_DEPTH];
+  /* Error source selected in the previous clock, and the sources of the
+   * previous two clocks */
+  int             err_mode_q;
+  int             source_q[2];
+
+  /* Gradient term: Gr held at c + 1 and c + 2, G at c + 3 */
+  term_t          gr1_q;
+  term_t          gr2_q;
+  term_t          g_q;
+
+  /* DPC term: a = floor(A3 / 2^10) held at c + 1, d at c + 2 */
+  term_t          a_q;
+  term_t          d_q;
+
+  /* Increment register: both terms, each with its valid and epoch */
+  term_t          inc_g_q;
+  term_t          inc_d_q;
 
   /* Coefficient output register */
   int             written_q;
@@ -105,11 +135,27 @@ wsc_cplx_t wsc_acc_to_coef(wsc_cplx_t acc)
   return c;
 }
 
+int64_t wsc_dpc_row_term(int dphi, int64_t acc, int mu_dpc)
+{
+  return wsc_sat(wsc_rnd((int64_t)dphi * wsc_floor_pow2(acc, 10), mu_dpc), 26);
+}
+
+static int64_t leak_of(int64_t a, int l)
+{
+  int64_t step;
+
+  if (l <= 0 || l >= 40) {
+    return 0;
+  }
+  step = (int64_t)1 << l;
+  return a / step;
+}
+
 /* =============================================================================
  * State
  * ============================================================================= */
 
-static void reset_slots(wsc_adapt_t *s)
+static void reset_slots(wsc_grad_t *s)
 {
   wsc_cfg_t cfg;
   int i;
@@ -120,7 +166,7 @@ static void reset_slots(wsc_adapt_t *s)
   }
 }
 
-static void reset_accumulators(wsc_adapt_t *s)
+static void reset_accumulators(wsc_grad_t *s)
 {
   int centre = (s->taps - 1) / 2;
 
@@ -132,7 +178,7 @@ static void reset_accumulators(wsc_adapt_t *s)
   memset(s->rot_set, 0, sizeof(s->rot_set));
 }
 
-static void reset_coef_register(wsc_adapt_t *s)
+static void reset_coef_register(wsc_grad_t *s)
 {
   int p;
   int q;
@@ -151,46 +197,68 @@ static void reset_coef_register(wsc_adapt_t *s)
   }
 }
 
+/* Terms in flight are discarded, and the clocks before count as blind */
+static void reset_terms(wsc_grad_t *s)
+{
+  memset(&s->gr1_q, 0, sizeof(term_t));
+  memset(&s->gr2_q, 0, sizeof(term_t));
+  memset(&s->g_q, 0, sizeof(term_t));
+  memset(&s->a_q, 0, sizeof(term_t));
+  memset(&s->d_q, 0, sizeof(term_t));
+  memset(&s->inc_g_q, 0, sizeof(term_t));
+  memset(&s->inc_d_q, 0, sizeof(term_t));
+  s->source_q[0] = SOURCE_BLIND;
+  s->source_q[1] = SOURCE_BLIND;
+}
+
 /* Hard reset, and the soft reset at the end of a clock with clear high */
-static void adapt_reset(wsc_adapt_t *s)
+static void grad_reset(wsc_grad_t *s)
 {
   reset_accumulators(s);
   reset_slots(s);
+  memset(s->slot_line, 0, sizeof(s->slot_line));
   memset(s->tail, 0, sizeof(s->tail));
   memset(s->r_line, 0, sizeof(s->r_line));
-  memset(s->update_line, 0, sizeof(s->update_line));
+  reset_terms(s);
   reset_coef_register(s);
 }
 
-wsc_adapt_t *wsc_adapt_new(int symbols, int taps)
+wsc_grad_t *wsc_grad_new(int symbols, int taps)
 {
-  wsc_adapt_t *s;
+  wsc_grad_t *s;
 
   if ((symbols != 16 && symbols != 4) || (taps != 11 && taps != 7)) {
     return NULL;
   }
-  s = (wsc_adapt_t *)calloc(1, sizeof(*s));
+  s = (wsc_grad_t *)calloc(1, sizeof(*s));
   if (s == NULL) {
     return NULL;
   }
   s->symbols = symbols;
   s->taps    = taps;
-  adapt_reset(s);
+  grad_reset(s);
+  s->err_mode_q  = WSC_ADAPT_ERR_CMA;
+  s->updates     = 0;
   s->sat_updates = 0;
   return s;
 }
 
-void wsc_adapt_free(wsc_adapt_t *stage)
+void wsc_grad_free(wsc_grad_t *stage)
 {
   free(stage);
 }
 
-wsc_cplx_t wsc_adapt_acc(const wsc_adapt_t *stage, int p, int q, int t)
+wsc_cplx_t wsc_grad_acc(const wsc_grad_t *stage, int p, int q, int t)
 {
   return stage->acc[p & 1][q & 1][(t < 0 || t >= WSC_MAX_TAPS) ? 0 : t];
 }
 
-uint32_t wsc_adapt_sat_updates(const wsc_adapt_t *stage)
+uint32_t wsc_grad_updates(const wsc_grad_t *stage)
+{
+  return stage->updates;
+}
+
+uint32_t wsc_grad_sat_updates(const wsc_grad_t *stage)
 {
   return stage->sat_updates;
 }
@@ -199,7 +267,7 @@ uint32_t wsc_adapt_sat_updates(const wsc_adapt_t *stage)
  * Coefficient operations
  * ============================================================================= */
 
-static void apply_load(wsc_adapt_t *s, const wsc_adapt_in_t *in)
+static void apply_load(wsc_grad_t *s, const wsc_grad_in_t *in)
 {
   int p;
   int q;
@@ -215,7 +283,7 @@ static void apply_load(wsc_adapt_t *s, const wsc_adapt_in_t *in)
   }
 }
 
-static void apply_reinit(wsc_adapt_t *s)
+static void apply_reinit(wsc_grad_t *s)
 {
   wsc_cplx_t row0[WSC_NUM_POL][WSC_MAX_TAPS];
   int T = s->taps;
@@ -223,15 +291,15 @@ static void apply_reinit(wsc_adapt_t *s)
 
   memcpy(row0, s->acc[0], sizeof(row0));
   for (t = 0; t < T; t++) {
-    s->acc[1][0][t].re = -row0[1][T - 1 - t].re;
+    s->acc[1][0][t].re = (int)wsc_sat(-(int64_t)row0[1][T - 1 - t].re, 26);
     s->acc[1][0][t].im = row0[1][T - 1 - t].im;
     s->acc[1][1][t].re = row0[0][T - 1 - t].re;
-    s->acc[1][1][t].im = -row0[0][T - 1 - t].im;
+    s->acc[1][1][t].im = (int)wsc_sat(-(int64_t)row0[0][T - 1 - t].im, 26);
   }
 }
 
 /* Rotated set of the accumulators held in the operation clock */
-static void start_rotation(wsc_adapt_t *s, int angle)
+static void start_rotation(wsc_grad_t *s, int angle)
 {
   wsc_cplx_t w = wsc_rotation_phasor(angle);
   int p;
@@ -256,7 +324,7 @@ static void start_rotation(wsc_adapt_t *s, int angle)
 /* One clock of a rotation in progress. Tap t of every row and column is
  * written at the end of clock u + 4 + t. Returns whether the last tap was
  * written, which completes the set. */
-static int step_rotation(wsc_adapt_t *s)
+static int step_rotation(wsc_grad_t *s)
 {
   int tap = s->rot_clock - ROT_FIRST_TAP_CLK;
   int p;
@@ -278,76 +346,51 @@ static int step_rotation(wsc_adapt_t *s)
 }
 
 /* =============================================================================
- * Update
+ * Terms
  * ============================================================================= */
 
-static int64_t leak_of(int64_t a, int l)
+/* Source of the products of a clock for the err_mode selected before it */
+static int source_of(int err_mode)
 {
-  int64_t step;
-
-  if (l <= 0) {
-    return 0;
-  }
-  if (l >= 40) {
-    return 0;
-  }
-  step = (int64_t)1 << l;
-  return a / step;
+  return (err_mode == WSC_ADAPT_ERR_DD) ? SOURCE_DD : SOURCE_BLIND;
 }
 
-static int64_t scale_gradient(int64_t g, int mu)
+/* Gradient of the block whose errors are held in this clock */
+static void block_gradient(const wsc_grad_t *s, const wsc_grad_in_t *in, int source, term_t *g)
 {
-  if (mu <= 12) {
-    return g * ((int64_t)1 << (12 - mu));
-  }
-  return wsc_floor_pow2(g, mu - 12);
-}
-
-/* Returns whether any component saturated */
-static int apply_update(wsc_adapt_t *s, const update_record_t *u, int mu, int leak)
-{
-  int saturated = 0;
-  int p;
-  int q;
-  int t;
-
-  for (p = 0; p < WSC_NUM_POL; p++) {
-    for (q = 0; q < WSC_NUM_POL; q++) {
-      for (t = 0; t < s->taps; t++) {
-        int64_t a_re = s->acc[p][q][t].re;
-        int64_t a_im = s->acc[p][q][t].im;
-        int64_t n_re = a_re - leak_of(a_re, leak) + scale_gradient(u->grad_re[p][q][t], mu);
-        int64_t n_im = a_im - leak_of(a_im, leak) + scale_gradient(u->grad_im[p][q][t], mu);
-        saturated |= wsc_sat_clamps(n_re, 26) | wsc_sat_clamps(n_im, 26);
-        s->acc[p][q][t].re = (int)wsc_sat(n_re, 26);
-        s->acc[p][q][t].im = (int)wsc_sat(n_im, 26);
-      }
-    }
-  }
-  return saturated;
-}
-
-/* Gradient of the block held in the butterfly output register */
-static void block_gradient(const wsc_adapt_t *s, const wsc_adapt_in_t *in,
-                           const r_record_t *r, update_record_t *u)
-{
-  wsc_cplx_t e[WSC_NUM_POL][WSC_NUM_SELECTED];
+  const wsc_cplx_t (*e)[WSC_NUM_SELECTED];
+  const int *slot;
+  const r_record_t *r;
+  int valid;
+  int epoch;
   int k[WSC_NUM_SELECTED];
   int i;
   int p;
   int q;
   int t;
 
-  memset(u, 0, sizeof(*u));
-  u->valid = 1;
-  u->epoch = in->x_tag.epoch & (WSC_EPOCH_MODULO - 1);
-
-  /* Blind error of the selected symbols */
+  memset(g, 0, sizeof(*g));
+  if (source == SOURCE_DD) {
+    e     = (const wsc_cplx_t (*)[WSC_NUM_SELECTED])in->dd_err;
+    slot  = s->slot_line[WSC_GRAD_DD_ERR_CLK - 1];
+    r     = &s->r_line[WSC_GRAD_DD_ERR_CLK + WSC_BUTTERFLY_LAT - 1];
+    valid = in->dd_valid;
+    epoch = in->dd_epoch;
+  } else {
+    e     = (const wsc_cplx_t (*)[WSC_NUM_SELECTED])in->e;
+    slot  = s->slot_line[WSC_GRAD_BLIND_ERR_CLK - 1];
+    r     = &s->r_line[WSC_GRAD_BLIND_ERR_CLK + WSC_BUTTERFLY_LAT - 1];
+    valid = in->e_valid;
+    epoch = in->e_epoch;
+  }
+  if (!valid) {
+    return;
+  }
+  g->valid  = 1;
+  g->epoch  = epoch & (WSC_EPOCH_MODULO - 1);
+  g->source = source;
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
-    k[i] = s->slot[i] % s->symbols;
-    for (p = 0; p < WSC_NUM_POL; p++) {
-      e[p][i] = wsc_blind_error(in->x_tag.format, in->cfg.ring_power, in->x[p][k[i]]);
-    }
+    k[i] = slot[i] % s->symbols;
   }
 
   /* Error times conjugate input */
@@ -361,18 +404,123 @@ static void block_gradient(const wsc_adapt_t *s, const wsc_adapt_in_t *in,
           g_re += (int64_t)e[p][i].re * x->re + (int64_t)e[p][i].im * x->im;
           g_im += (int64_t)e[p][i].im * x->re - (int64_t)e[p][i].re * x->im;
         }
-        u->grad_re[p][q][t] = g_re;
-        u->grad_im[p][q][t] = g_im;
+        g->re[p][q][t] = g_re;
+        g->im[p][q][t] = g_im;
       }
     }
   }
+}
+
+/* G = Gr * 2^(12 - m) - leak(A2), with A2 the accumulators held now */
+static void scale_gradient(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *gr, term_t *g)
+{
+  int m = (gr->source == SOURCE_DD) ? cfg->mu_dd : cfg->mu_cma;
+  int p;
+  int q;
+  int t;
+
+  *g = *gr;
+  if (!gr->valid) {
+    return;
+  }
+  if (m > 12) {
+    m = 12;
+  }
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      for (t = 0; t < s->taps; t++) {
+        g->re[p][q][t] = gr->re[p][q][t] * ((int64_t)1 << (12 - m)) -
+                         leak_of(s->acc[p][q][t].re, cfg->leak);
+        g->im[p][q][t] = gr->im[p][q][t] * ((int64_t)1 << (12 - m)) -
+                         leak_of(s->acc[p][q][t].im, cfg->leak);
+      }
+    }
+  }
+}
+
+/* a = floor(A3 / 2^10) of the accumulators held now, with dphi */
+static void dpc_capture(const wsc_grad_t *s, const wsc_grad_in_t *in, term_t *a)
+{
+  int p;
+  int q;
+  int t;
+
+  memset(a, 0, sizeof(*a));
+  if (!(in->dpc_valid && in->dpc_en)) {
+    return;
+  }
+  a->valid = 1;
+  a->epoch = in->dpc_epoch & (WSC_EPOCH_MODULO - 1);
+  a->dphi  = (int)wsc_sign_extend((uint32_t)in->dpc_phase, 14);
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      for (t = 0; t < s->taps; t++) {
+        a->re[p][q][t] = wsc_floor_pow2(s->acc[p][q][t].re, 10);
+        a->im[p][q][t] = wsc_floor_pow2(s->acc[p][q][t].im, 10);
+      }
+    }
+  }
+}
+
+/* Row term: row 0 turns by -j*g*dphi/2, row 1 by +j*g*dphi/2 */
+static void dpc_round(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *a, term_t *d)
+{
+  int p;
+  int q;
+  int t;
+
+  *d = *a;
+  if (!a->valid) {
+    return;
+  }
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    int64_t sign = (p == 0) ? 1 : -1;
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      for (t = 0; t < s->taps; t++) {
+        int64_t d_re = wsc_sat(wsc_rnd((int64_t)a->dphi * a->re[p][q][t], cfg->mu_dpc), 26);
+        int64_t d_im = wsc_sat(wsc_rnd((int64_t)a->dphi * a->im[p][q][t], cfg->mu_dpc), 26);
+        d->re[p][q][t] = sign * d_im;
+        d->im[p][q][t] = -sign * d_re;
+      }
+    }
+  }
+}
+
+static int term_counts(const wsc_grad_t *s, const term_t *term)
+{
+  return term->valid && term->epoch == s->acc_epoch;
+}
+
+/* acc = sat(acc + sat(G + D, 27), 26) with the terms that count. Returns
+ * whether any component saturated. */
+static int apply_update(wsc_grad_t *s, int use_g, int use_d)
+{
+  int saturated = 0;
+  int p;
+  int q;
+  int t;
+
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      for (t = 0; t < s->taps; t++) {
+        int64_t i_re = (use_g ? s->inc_g_q.re[p][q][t] : 0) + (use_d ? s->inc_d_q.re[p][q][t] : 0);
+        int64_t i_im = (use_g ? s->inc_g_q.im[p][q][t] : 0) + (use_d ? s->inc_d_q.im[p][q][t] : 0);
+        int64_t n_re = s->acc[p][q][t].re + wsc_sat(i_re, 27);
+        int64_t n_im = s->acc[p][q][t].im + wsc_sat(i_im, 27);
+        saturated |= wsc_sat_clamps(n_re, 26) | wsc_sat_clamps(n_im, 26);
+        s->acc[p][q][t].re = (int)wsc_sat(n_re, 26);
+        s->acc[p][q][t].im = (int)wsc_sat(n_im, 26);
+      }
+    }
+  }
+  return saturated;
 }
 
 /* =============================================================================
  * Clock
  * ============================================================================= */
 
-void wsc_adapt_held(const wsc_adapt_t *s, wsc_adapt_out_t *out)
+void wsc_grad_held(const wsc_grad_t *s, wsc_grad_out_t *out)
 {
   int i;
 
@@ -387,19 +535,23 @@ void wsc_adapt_held(const wsc_adapt_t *s, wsc_adapt_out_t *out)
   out->acc_epoch  = s->acc_epoch;
 }
 
-void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_t *out)
+void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *out)
 {
-  wsc_adapt_t *s = stage;
-  const update_record_t *due = &s->update_line[UPDATE_DEPTH - 1];
-  update_record_t fresh;
+  wsc_grad_t *s = stage;
+  term_t gr_new;
+  term_t g_new;
+  term_t a_new;
+  term_t d_new;
   r_record_t r_new;
+  int source;
   int op = WSC_OP_NONE;
   int cancel = 0;
+  int use_g;
+  int use_d;
   int updated = 0;
   int saturated = 0;
   int rotating = s->rot_clock > 0;
   int rotated = 0;
-  int written;
   int p;
   int q;
   int t;
@@ -407,13 +559,15 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
 
   /* Hard reset */
   if (!in->rst_n) {
-    adapt_reset(s);
+    grad_reset(s);
+    s->err_mode_q  = WSC_ADAPT_ERR_CMA;
+    s->updates     = 0;
     s->sat_updates = 0;
-    wsc_adapt_held(s, out);
+    wsc_grad_held(s, out);
     return;
   }
 
-  wsc_adapt_held(s, out);
+  wsc_grad_held(s, out);
 
   /* Operation of this clock. While a rotation writes its taps, a
    * re-initialization or rotation request stays pending. */
@@ -431,17 +585,23 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
     }
   }
 
-  /* Increment of the block at the butterfly output UPDATE_DEPTH clocks ago */
-  if (!in->clear && op == WSC_OP_NONE && !rotating && due->valid &&
-      due->epoch == s->acc_epoch && in->adapt && !in->freeze) {
+  /* Update of this clock from the increment register */
+  use_g = term_counts(s, &s->inc_g_q);
+  use_d = term_counts(s, &s->inc_d_q);
+  if (!in->clear && op == WSC_OP_NONE && !rotating && (use_g || use_d) && in->adapt &&
+      !in->freeze) {
     updated = 1;
   }
 
-  /* Gradient of the block at the butterfly output now */
-  fresh.valid = 0;
-  if (in->x_valid) {
-    block_gradient(s, in, &s->r_line[WSC_BUTTERFLY_LAT - 1], &fresh);
+  /* Terms of the next clock, from the state held in this one */
+  source = source_of(s->err_mode_q);
+  block_gradient(s, in, source, &gr_new);
+  if (source == SOURCE_DD && (s->source_q[0] == SOURCE_BLIND || s->source_q[1] == SOURCE_BLIND)) {
+    gr_new.valid = 0;
   }
+  scale_gradient(s, &in->cfg, &s->gr2_q, &g_new);
+  dpc_capture(s, in, &a_new);
+  dpc_round(s, &in->cfg, &s->a_q, &d_new);
 
   /* Coefficient register, from the set held in this clock. It keeps the
    * set from before a rotation until the rotated set is complete, also in
@@ -471,13 +631,15 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
   } else if (rotating) {
     rotated = step_rotation(s);
   } else if (updated) {
-    saturated = apply_update(s, due, in->cfg.mu_cma, in->cfg.leak);
+    saturated = apply_update(s, use_g, use_d);
   }
   if (op != WSC_OP_NONE) {
     s->acc_epoch = (s->acc_epoch + 1) & (WSC_EPOCH_MODULO - 1);
   }
-  written      = op == WSC_OP_LOAD || op == WSC_OP_REINIT || rotated || updated;
-  s->written_q = written;
+  s->written_q = op == WSC_OP_LOAD || op == WSC_OP_REINIT || rotated || updated;
+  if (updated && s->updates != 0xFFFFFFFFu) {
+    s->updates++;
+  }
   if (saturated && s->sat_updates != 0xFFFFFFFFu) {
     s->sat_updates++;
   }
@@ -486,15 +648,23 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
   out->op_cancel = cancel;
   s->acc_sat_q   = saturated;
 
-  /* Increment line */
-  memmove(&s->update_line[1], &s->update_line[0], sizeof(update_record_t) * (UPDATE_DEPTH - 1));
-  if (fresh.valid) {
-    s->update_line[0] = fresh;
-  } else {
-    memset(&s->update_line[0], 0, sizeof(update_record_t));
-  }
+  /* Term pipeline */
+  s->inc_g_q = s->g_q;
+  s->inc_d_q = s->d_q;
+  s->g_q     = g_new;
+  s->gr2_q   = s->gr1_q;
+  s->gr1_q   = gr_new;
+  s->d_q     = d_new;
+  s->a_q     = a_new;
+  s->source_q[1] = s->source_q[0];
+  s->source_q[0] = source;
+  s->err_mode_q  = in->err_mode & 3;
 
-  /* Slots */
+  /* Slot history and slots */
+  memmove(&s->slot_line[1], &s->slot_line[0], sizeof(s->slot_line[0]) * (SLOT_DEPTH - 1));
+  for (i = 0; i < WSC_NUM_SELECTED; i++) {
+    s->slot_line[0][i] = s->slot[i];
+  }
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
     if (in->cfg_commit) {
       s->slot[i] = in->cfg.slot[i] & 15;
@@ -520,16 +690,118 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
       }
     }
   }
-  memmove(&s->r_line[1], &s->r_line[0], sizeof(r_record_t) * (WSC_BUTTERFLY_LAT - 1));
+  memmove(&s->r_line[1], &s->r_line[0], sizeof(r_record_t) * (R_DEPTH - 1));
   s->r_line[0] = r_new;
 
   /* Soft reset */
   if (in->clear) {
-    uint32_t kept = s->sat_updates;
-    adapt_reset(s);
-    s->sat_updates = kept;
+    grad_reset(s);
     for (i = 0; i < WSC_NUM_SELECTED; i++) {
       s->slot[i] = in->cfg.slot[i] & 15;
     }
   }
+}
+
+/* =============================================================================
+ * Blind error and gradient engine together
+ * ============================================================================= */
+
+typedef struct {
+  int        valid;
+  int        epoch;
+  wsc_cplx_t e[WSC_NUM_POL][WSC_NUM_SELECTED];
+} e_record_t;
+
+struct wsc_adapt {
+  wsc_grad_t *grad;
+  e_record_t  e_line[WSC_GRAD_BLIND_ERR_CLK];
+};
+
+wsc_adapt_t *wsc_adapt_new(int symbols, int taps)
+{
+  wsc_adapt_t *a = (wsc_adapt_t *)calloc(1, sizeof(*a));
+
+  if (a == NULL) {
+    return NULL;
+  }
+  a->grad = wsc_grad_new(symbols, taps);
+  if (a->grad == NULL) {
+    free(a);
+    return NULL;
+  }
+  return a;
+}
+
+void wsc_adapt_free(wsc_adapt_t *stage)
+{
+  if (stage != NULL) {
+    wsc_grad_free(stage->grad);
+    free(stage);
+  }
+}
+
+void wsc_adapt_held(const wsc_adapt_t *stage, wsc_adapt_out_t *out)
+{
+  wsc_grad_held(stage->grad, out);
+}
+
+wsc_cplx_t wsc_adapt_acc(const wsc_adapt_t *stage, int p, int q, int t)
+{
+  return wsc_grad_acc(stage->grad, p, q, t);
+}
+
+uint32_t wsc_adapt_sat_updates(const wsc_adapt_t *stage)
+{
+  return wsc_grad_sat_updates(stage->grad);
+}
+
+void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_t *out)
+{
+  wsc_grad_in_t g;
+  wsc_grad_out_t held;
+  const e_record_t *due = &stage->e_line[WSC_GRAD_BLIND_ERR_CLK - 1];
+  e_record_t fresh;
+  int p;
+  int i;
+
+  memset(&fresh, 0, sizeof(fresh));
+  wsc_grad_held(stage->grad, &held);
+  if (in->rst_n && !in->clear && in->x_valid) {
+    fresh.valid = 1;
+    fresh.epoch = in->x_tag.epoch & (WSC_EPOCH_MODULO - 1);
+    for (p = 0; p < WSC_NUM_POL; p++) {
+      for (i = 0; i < WSC_NUM_SELECTED; i++) {
+        fresh.e[p][i] = wsc_blind_error(in->x_tag.format, in->cfg.ring_power,
+                                        in->x[p][held.sel_slot[i]]);
+      }
+    }
+  }
+
+  memset(&g, 0, sizeof(g));
+  g.rst_n      = in->rst_n;
+  g.clear      = in->clear;
+  g.cfg        = in->cfg;
+  g.cfg_commit = in->cfg_commit;
+  g.adapt      = in->adapt;
+  g.err_mode   = WSC_ADAPT_ERR_CMA_QAM;
+  g.freeze     = in->freeze;
+  g.r_valid    = in->r_valid;
+  memcpy(g.r, in->r, sizeof(g.r));
+  g.x_valid    = in->x_valid;
+  g.e_valid    = due->valid;
+  memcpy(g.e, due->e, sizeof(g.e));
+  g.e_epoch    = due->epoch;
+  g.op_load    = in->op_load;
+  memcpy(g.stage, in->stage, sizeof(g.stage));
+  g.op_reinit  = in->op_reinit;
+  g.op_rotate  = in->op_rotate;
+  g.rot_angle  = in->rot_angle;
+  wsc_grad_step(stage->grad, &g, out);
+
+  if (!in->rst_n || in->clear) {
+    memset(stage->e_line, 0, sizeof(stage->e_line));
+    return;
+  }
+  memmove(&stage->e_line[1], &stage->e_line[0], sizeof(e_record_t) * (WSC_GRAD_BLIND_ERR_CLK - 1));
+  stage->e_line[0] = fresh;
 }

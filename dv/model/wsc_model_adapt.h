@@ -1,5 +1,5 @@
 /* =============================================================================
- * wsc_model_adapt.h: blind error and gradient engine stage model
+ * wsc_model_adapt.h: gradient engine stage model
  * ============================================================================= */
 
 #ifndef WSC_MODEL_ADAPT_H
@@ -11,31 +11,56 @@
 extern "C" {
 #endif
 
+/* Error source values of err_mode (err_mode_e); 3 selects the blind unit */
+#define WSC_ADAPT_ERR_CMA     0
+#define WSC_ADAPT_ERR_CMA_QAM 1
+#define WSC_ADAPT_ERR_DD      2
+
+/* Clocks from the butterfly output register to the write of each term */
+#define WSC_GRAD_WRITE_BLIND  11
+#define WSC_GRAD_WRITE_DD     13
+#define WSC_GRAD_WRITE_DPC    12
+
+/* Clocks from the butterfly output register to each error input */
+#define WSC_GRAD_BLIND_ERR_CLK 7
+#define WSC_GRAD_DD_ERR_CLK    9
+#define WSC_GRAD_DPC_CLK       9
+
 /* =============================================================================
- * Stage pins
+ * Gradient engine pins
  * ============================================================================= */
 
-/* One clock of wsc_blind_error and wsc_gradient together, as driven during
- * the clock. Arrays are indexed as the ports: r[q][sample], x[p][symbol],
- * stage[p][q][t]. Only S symbols, 2S samples and T taps are used. */
+/* One clock of wsc_gradient, as driven during the clock. Arrays are indexed
+ * as the ports: r[q][sample], e[p][slot], stage[p][q][t]. Only 2S samples
+ * and T taps are used. The configuration fields read are mu_cma, mu_dd,
+ * mu_dpc, leak, slot and slot_step. */
 typedef struct {
   int        rst_n;
   int        clear;
   wsc_cfg_t  cfg;
   int        cfg_commit;
   int        adapt;
+  int        err_mode;
+  int        dpc_en;
   int        freeze;
   int        r_valid;
   wsc_cplx_t r[WSC_NUM_POL][WSC_MAX_SAMPLES];
   int        x_valid;
-  wsc_cplx_t x[WSC_NUM_POL][WSC_MAX_SYMBOLS];
-  wsc_xtag_t x_tag;
+  int        e_valid;
+  wsc_cplx_t e[WSC_NUM_POL][WSC_NUM_SELECTED];
+  int        e_epoch;
+  int        dd_valid;
+  wsc_cplx_t dd_err[WSC_NUM_POL][WSC_NUM_SELECTED];
+  int        dd_epoch;
+  int        dpc_valid;
+  int        dpc_phase;
+  int        dpc_epoch;
   int        op_load;
   wsc_cplx_t stage[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        op_reinit;
   int        op_rotate;
   int        rot_angle;
-} wsc_adapt_in_t;
+} wsc_grad_in_t;
 
 /* Outputs seen during the clock. sel_slot is already reduced modulo S.
  * op_ack and op_cancel are combinational in the clock of the operation.
@@ -55,39 +80,78 @@ typedef struct {
   int        coef_epoch;
   int        coef_load;
   int        acc_epoch;
-} wsc_adapt_out_t;
+} wsc_grad_out_t;
 
-typedef struct wsc_adapt wsc_adapt_t;
+typedef struct wsc_grad wsc_grad_t;
 
 /* =============================================================================
- * Stage API
+ * Gradient engine API
  * ============================================================================= */
 
 /* A new stage starts in hard reset state. */
-wsc_adapt_t *wsc_adapt_new(int symbols, int taps);
-void         wsc_adapt_free(wsc_adapt_t *stage);
+wsc_grad_t *wsc_grad_new(int symbols, int taps);
+void        wsc_grad_free(wsc_grad_t *stage);
 
 /* One clock: the outputs seen during the clock for these inputs, then the
  * state after the rising edge that ends it. rst_n low resets the stage
  * asynchronously and gives reset outputs; clear high resets it at the end
  * of the clock. */
-void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_t *out);
+void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *out);
 
 /* Registered outputs held in the current clock, without stepping; the
  * combinational fields are zero */
-void wsc_adapt_held(const wsc_adapt_t *stage, wsc_adapt_out_t *out);
+void wsc_grad_held(const wsc_grad_t *stage, wsc_grad_out_t *out);
 
 /* Accumulator acc_pq[t] as held in the current clock (26-bit, unity 2^24) */
-wsc_cplx_t wsc_adapt_acc(const wsc_adapt_t *stage, int p, int q, int t);
+wsc_cplx_t wsc_grad_acc(const wsc_grad_t *stage, int p, int q, int t);
 
-/* Number of updates with a saturated accumulator since hard reset */
-uint32_t wsc_adapt_sat_updates(const wsc_adapt_t *stage);
+/* Number of updates written since hard reset, and of those that saturated */
+uint32_t wsc_grad_updates(const wsc_grad_t *stage);
+uint32_t wsc_grad_sat_updates(const wsc_grad_t *stage);
+
+/* =============================================================================
+ * Blind error and gradient engine together
+ * ============================================================================= */
+
+/* The CMA-QAM blind error unit and the gradient engine of the first build,
+ * as one stage with the blind error computed inside (err_mode CMA-QAM, no
+ * DPC). Kept for the model of the slice until it wires the units one by
+ * one. */
+typedef struct {
+  int        rst_n;
+  int        clear;
+  wsc_cfg_t  cfg;
+  int        cfg_commit;
+  int        adapt;
+  int        freeze;
+  int        r_valid;
+  wsc_cplx_t r[WSC_NUM_POL][WSC_MAX_SAMPLES];
+  int        x_valid;
+  wsc_cplx_t x[WSC_NUM_POL][WSC_MAX_SYMBOLS];
+  wsc_xtag_t x_tag;
+  int        op_load;
+  wsc_cplx_t stage[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+  int        op_reinit;
+  int        op_rotate;
+  int        rot_angle;
+} wsc_adapt_in_t;
+
+typedef wsc_grad_out_t wsc_adapt_out_t;
+
+typedef struct wsc_adapt wsc_adapt_t;
+
+wsc_adapt_t *wsc_adapt_new(int symbols, int taps);
+void         wsc_adapt_free(wsc_adapt_t *stage);
+void         wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_t *out);
+void         wsc_adapt_held(const wsc_adapt_t *stage, wsc_adapt_out_t *out);
+wsc_cplx_t   wsc_adapt_acc(const wsc_adapt_t *stage, int p, int q, int t);
+uint32_t     wsc_adapt_sat_updates(const wsc_adapt_t *stage);
 
 /* =============================================================================
  * Arithmetic of the stage, for direct checks
  * ============================================================================= */
 
-/* Blind error of one symbol x for a format and the ten ring powers */
+/* CMA-QAM error of one symbol x for a format and the ten ring powers */
 wsc_cplx_t wsc_blind_error(int format, const int *ring_power, wsc_cplx_t x);
 
 /* Coefficient of an accumulator: sat(rnd(acc, 14), 12) per component */
@@ -95,6 +159,9 @@ wsc_cplx_t wsc_acc_to_coef(wsc_cplx_t acc);
 
 /* Rotation phasor of a 10-bit angle: (rc[a], rs[a]) */
 wsc_cplx_t wsc_rotation_phasor(int angle);
+
+/* DPC row term component d(a) = sat(rnd(dphi * floor(acc / 2^10), mu), 26) */
+int64_t wsc_dpc_row_term(int dphi, int64_t acc, int mu_dpc);
 
 #ifdef __cplusplus
 }
