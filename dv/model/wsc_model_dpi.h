@@ -73,6 +73,61 @@ int   wsc_dpi_adapt_acc_re(void *stage, int idx);
 int   wsc_dpi_adapt_acc_im(void *stage, int idx);
 
 /* =============================================================================
+ * Adaptation units one by one
+ * ============================================================================= */
+
+/* Error arrays are p*4 + slot. The configuration fields outside the cfg
+ * words (mu_dd, mu_dpc, dpc_weight, fls_pairs, fls_margin) are separate
+ * arguments. short_dec is (i*2 + p)*4 + s, as the carrier stage gives it. */
+void *wsc_dpi_grad_new(int symbols, int taps);
+void  wsc_dpi_grad_free(void *stage);
+void  wsc_dpi_grad_step(void *stage,
+                        int rst_n, int clear, const int *cfg, int mu_dd, int mu_dpc,
+                        int cfg_commit, int adapt, int err_mode, int dpc_en, int freeze,
+                        int r_valid, const int *r_re, const int *r_im, int x_valid,
+                        int e_valid, const int *e_re, const int *e_im, int e_epoch,
+                        int dd_valid, const int *dd_re, const int *dd_im, int dd_epoch,
+                        int dpc_valid, int dpc_phase, int dpc_epoch,
+                        int op_load, const int *stage_re, const int *stage_im,
+                        int op_reinit, int op_rotate, int rot_angle,
+                        int *sel_slot, int *op_ack, int *op_cancel, int *acc_sat,
+                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_load,
+                        int *acc_epoch);
+int   wsc_dpi_grad_acc_re(void *stage, int idx);
+int   wsc_dpi_grad_acc_im(void *stage, int idx);
+int   wsc_dpi_grad_updates(void *stage);
+
+void *wsc_dpi_blind_new(int symbols);
+void  wsc_dpi_blind_free(void *stage);
+void  wsc_dpi_blind_step(void *stage,
+                         int rst_n, int clear, const int *cfg, int dpc_weight,
+                         int err_mode, int dpc_en,
+                         int x_valid, const int *x_re, const int *x_im,
+                         int x_format, int x_epoch, const int *sel_slot,
+                         int *e_valid, int *e_re, int *e_im, int *e_epoch,
+                         int *pair_valid, int *pair_angle, int *pair_ring0, int *pair_ring1,
+                         int *pair_format, int *pair_epoch,
+                         int *dpc_valid, int *dpc_phase, int *dpc_epoch);
+
+void *wsc_dpi_fls_new(void);
+void  wsc_dpi_fls_free(void *stage);
+void  wsc_dpi_fls_step(void *stage,
+                       int rst_n, int clear, int format, int fls_pairs, int fls_margin,
+                       int acc_epoch, int hold,
+                       int pair_valid, int pair_angle, int pair_ring0, int pair_ring1,
+                       int pair_format, int pair_epoch, int fls_start,
+                       int *fls_busy, int *fls_done, int *fls_best, int *fls_rotated,
+                       int *rot_req_valid, int *rot_req_angle, int *rot_req_epoch);
+
+void *wsc_dpi_dd_new(int symbols);
+void  wsc_dpi_dd_free(void *stage);
+void  wsc_dpi_dd_step(void *stage,
+                      int rst_n, int clear, int x_valid, const int *x_re, const int *x_im,
+                      int x_format, int x_epoch, const int *sel_slot,
+                      int short_valid, int short_phase, const int *short_dec,
+                      int *dd_valid, int *dd_re, int *dd_im, int *dd_epoch);
+
+/* =============================================================================
  * Carrier recovery stage
  * ============================================================================= */
 
