@@ -95,6 +95,8 @@ void  wsc_dpi_grad_step(void *stage,
                         int *acc_epoch);
 int   wsc_dpi_grad_acc_re(void *stage, int idx);
 int   wsc_dpi_grad_acc_im(void *stage, int idx);
+/* Accumulator epoch held in the current clock, and updates since reset */
+int   wsc_dpi_grad_acc_epoch(void *stage);
 int   wsc_dpi_grad_updates(void *stage);
 
 void *wsc_dpi_blind_new(int symbols);

@@ -330,6 +330,14 @@ int wsc_dpi_grad_acc_im(void *stage, int idx)
   return grad_acc_word(stage, idx).im;
 }
 
+int wsc_dpi_grad_acc_epoch(void *stage)
+{
+  wsc_grad_out_t held;
+
+  wsc_grad_held(((grad_handle_t *)stage)->stage, &held);
+  return held.acc_epoch;
+}
+
 int wsc_dpi_grad_updates(void *stage)
 {
   return (int)wsc_grad_updates(((grad_handle_t *)stage)->stage);

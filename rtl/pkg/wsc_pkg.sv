@@ -159,13 +159,17 @@ package wsc_pkg;
   // A gain computed from a window whose last block entered at clock c is
   // used by blocks that enter at clock c + AGC_LAT and later
   localparam int unsigned AGC_LAT         = 10;
-  // Increment of the block in the butterfly output register at clock 0 is
-  // written into the accumulators at the end of clock UPDATE_CLK_CMA
-  localparam int unsigned UPDATE_CLK_CMA  = 9;
+  // Terms of the block in the butterfly output register at clock 0 are
+  // written into the accumulators at the end of these clocks
+  localparam int unsigned UPDATE_CLK_CMA  = 11;
+  localparam int unsigned UPDATE_CLK_DD   = 13;
+  localparam int unsigned UPDATE_CLK_DPC  = 12;
   // Accumulators written at the end of clock u filter the block that sits
   // in the ingress output register at clock u + ACC_TO_USE
   localparam int unsigned ACC_TO_USE      = 3;
   localparam int unsigned LOOP_LAT_CMA    = UPDATE_CLK_CMA + ACC_TO_USE;
+  localparam int unsigned LOOP_LAT_DD     = UPDATE_CLK_DD + ACC_TO_USE;
+  localparam int unsigned LOOP_LAT_DPC    = UPDATE_CLK_DPC + ACC_TO_USE;
 
   function automatic int unsigned lookahead_blocks(int unsigned symbols);
     return (BPS_HALF_MAX * BPS_GROUP + symbols - 1) / symbols;

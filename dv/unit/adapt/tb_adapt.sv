@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_adapt.sv: blind error and gradient engine against the stage model
+// tb_adapt.sv: adaptation loop units against their stage models
 // =============================================================================
 
 module tb_adapt
@@ -15,7 +15,7 @@ module tb_adapt
   localparam int unsigned CENTRE    = (T - 1) / 2;
   localparam int unsigned PORT_TO_R = INGRESS_LAT;
   localparam int unsigned R_TO_X    = BUTTERFLY_LAT;
-  localparam int unsigned E_LINE    = 16;
+  localparam int unsigned E_SEARCH  = 16;
 
   // Clocks from the butterfly output register to the blind error output
   localparam int unsigned E_LAT     = 7;
@@ -62,11 +62,7 @@ module tb_adapt
     xtag_t      tag;
   } x_rec_t;
 
-  typedef struct {
-    bit         valid;
-    err_set_t   e;
-    logic [EPOCH_W-1:0] epoch;
-  } e_rec_t;
+  typedef logic [BPS_PHASES-1:0][NUM_POL-1:0][NUM_SELECTED-1:0][5:0] short_dec_t;
 
   // ===========================================================================
   // Clock and reset
@@ -101,6 +97,8 @@ module tb_adapt
   cfg_t                               cfg;
   logic                               cfg_commit;
   logic                               adapt;
+  err_mode_e                          err_mode;
+  logic                               dpc_en;
   logic                               freeze;
   logic                               r_valid;
   r_block_t                           r_sample;
@@ -111,6 +109,28 @@ module tb_adapt
   logic                               e_valid;
   err_set_t                           e_err;
   logic [EPOCH_W-1:0]                 e_epoch;
+  logic                               pair_valid;
+  pair_t                              pair;
+  format_e                            pair_format;
+  logic [EPOCH_W-1:0]                 pair_epoch;
+  logic                               dpc_valid;
+  logic signed [DPC_SUM_W-1:0]        dpc_phase;
+  logic [EPOCH_W-1:0]                 dpc_epoch;
+  logic                               short_valid;
+  logic [BPS_PHASE_W-1:0]             short_phase;
+  short_dec_t                         short_dec;
+  logic                               dd_valid;
+  err_set_t                           dd_err;
+  logic [EPOCH_W-1:0]                 dd_epoch;
+  logic [EPOCH_W-1:0]                 fls_acc_epoch;
+  logic                               fls_start;
+  logic                               fls_busy;
+  logic                               fls_done;
+  logic [FLS_OFFSET_W-1:0]            fls_best;
+  logic                               fls_rotated;
+  logic                               rot_req_valid;
+  logic [ROT_ANGLE_W-1:0]             rot_req_angle;
+  logic [EPOCH_W-1:0]                 rot_req_epoch;
   logic                               op_load;
   coef_set_t                          stage;
   logic                               op_reinit;
@@ -126,17 +146,65 @@ module tb_adapt
   wsc_blind_error #(
     .S(S)
   ) u_blind_error (
-    .clk_i     (clk),
-    .rst_ni    (rst_ni),
-    .clear_i   (clear),
-    .cfg_i     (cfg),
-    .x_valid_i (x_valid),
-    .x_sym_i   (x_sym),
-    .x_tag_i   (x_tag),
-    .sel_slot_i(sel_slot),
-    .e_valid_o (e_valid),
-    .e_o       (e_err),
-    .e_epoch_o (e_epoch)
+    .clk_i        (clk),
+    .rst_ni       (rst_ni),
+    .clear_i      (clear),
+    .cfg_i        (cfg),
+    .err_mode_i   (err_mode),
+    .dpc_en_i     (dpc_en),
+    .x_valid_i    (x_valid),
+    .x_sym_i      (x_sym),
+    .x_tag_i      (x_tag),
+    .sel_slot_i   (sel_slot),
+    .e_valid_o    (e_valid),
+    .e_o          (e_err),
+    .e_epoch_o    (e_epoch),
+    .pair_valid_o (pair_valid),
+    .pair_o       (pair),
+    .pair_format_o(pair_format),
+    .pair_epoch_o (pair_epoch),
+    .dpc_valid_o  (dpc_valid),
+    .dpc_phase_o  (dpc_phase),
+    .dpc_epoch_o  (dpc_epoch)
+  );
+
+  wsc_dd_error #(
+    .S(S)
+  ) u_dd_error (
+    .clk_i        (clk),
+    .rst_ni       (rst_ni),
+    .clear_i      (clear),
+    .x_valid_i    (x_valid),
+    .x_sym_i      (x_sym),
+    .x_tag_i      (x_tag),
+    .sel_slot_i   (sel_slot),
+    .short_valid_i(short_valid),
+    .short_phase_i(short_phase),
+    .short_dec_i  (short_dec),
+    .dd_valid_o   (dd_valid),
+    .dd_err_o     (dd_err),
+    .dd_epoch_o   (dd_epoch)
+  );
+
+  wsc_false_lock u_false_lock (
+    .clk_i          (clk),
+    .rst_ni         (rst_ni),
+    .clear_i        (clear),
+    .cfg_i          (cfg),
+    .acc_epoch_i    (fls_acc_epoch),
+    .hold_i         (freeze),
+    .pair_valid_i   (pair_valid),
+    .pair_i         (pair),
+    .pair_format_i  (pair_format),
+    .pair_epoch_i   (pair_epoch),
+    .fls_start_i    (fls_start),
+    .fls_busy_o     (fls_busy),
+    .fls_done_o     (fls_done),
+    .fls_best_o     (fls_best),
+    .fls_rotated_o  (fls_rotated),
+    .rot_req_valid_o(rot_req_valid),
+    .rot_req_angle_o(rot_req_angle),
+    .rot_req_epoch_o(rot_req_epoch)
   );
 
   wsc_gradient #(
@@ -149,6 +217,8 @@ module tb_adapt
     .cfg_i       (cfg),
     .cfg_commit_i(cfg_commit),
     .adapt_i     (adapt),
+    .err_mode_i  (err_mode),
+    .dpc_en_i    (dpc_en),
     .freeze_i    (freeze),
     .r_valid_i   (r_valid),
     .r_sample_i  (r_sample),
@@ -157,6 +227,12 @@ module tb_adapt
     .e_valid_i   (e_valid),
     .e_i         (e_err),
     .e_epoch_i   (e_epoch),
+    .dd_valid_i  (dd_valid),
+    .dd_err_i    (dd_err),
+    .dd_epoch_i  (dd_epoch),
+    .dpc_valid_i (dpc_valid),
+    .dpc_phase_i (dpc_phase),
+    .dpc_epoch_i (dpc_epoch),
     .op_load_i   (op_load),
     .stage_i     (stage),
     .op_reinit_i (op_reinit),
@@ -185,10 +261,12 @@ module tb_adapt
   int unsigned sample_words = SAMPLE_WORDS;
   int unsigned symbol_words = SYMBOL_WORDS;
   int unsigned coef_words = COEF_WORDS;
-  int unsigned e_depth = E_LINE;
+  int unsigned err_words = ERR_WORDS;
+  int unsigned short_words = SHORT_WORDS;
   int unsigned port_depth = PORT_TO_R;
   int unsigned x_depth = R_TO_X;
   int unsigned rings = RINGS_TOTAL;
+  int unsigned phases = BPS_PHASES;
   int          mu_min = MU_SHIFT_MIN;
   int          mu_max = MU_SHIFT_MAX;
 
@@ -205,10 +283,18 @@ module tb_adapt
   sample_t     r_const = '0;
   bit          r_const_flip = 1'b0;
   xsym_t       x_const = '0;
+  bit          x_flip = 1'b0;
+  bit          flip_state = 1'b0;
   real         r_noise = 1.0;
   real         x_noise = 4.0;
   real         mix_angle = 0.3;
   real         mix_phase = 0.7;
+  // Symbols on the even samples, so that the centre tap takes them, and a
+  // differential phase between the polarizations before the mixing
+  bit          r_even = 1'b0;
+  real         diff_phase = 0.0;
+  real         common_phase = 0.0;
+  real         r_amplitude = 32.0;
 
   // Commits at accepted blocks, and the ranges of the committed fields
   int unsigned commit_num = 0;
@@ -224,6 +310,21 @@ module tb_adapt
   int unsigned freeze_toggle = 0;
   bit          adapt_q = 1'b1;
   bit          freeze_q = 1'b0;
+
+  // Error mode and DPC enable, changed with probability rate/1000 per clock
+  int unsigned mode_rate = 0;
+  int unsigned dpc_toggle = 0;
+  err_mode_e   err_mode_q = ERR_CMA_QAM;
+  bit          dpc_en_q = 1'b0;
+
+  // False-lock search starts per 1000 clocks, and whether its rotation
+  // requests go to the gradient engine
+  int unsigned fls_rate = 0;
+  bit          fls_rotates = 1'b1;
+  bit          req_fls = 1'b0;
+
+  // Short estimate from the carrier recovery stage, or random
+  bit          short_random = 1'b0;
 
   // Coefficient requests per 1000 clocks, and staging writes
   int unsigned load_rate = 0;
@@ -252,7 +353,11 @@ module tb_adapt
   // Bench state
   // ===========================================================================
 
-  chandle      model = null;
+  chandle      grad_model = null;
+  chandle      blind_model = null;
+  chandle      fls_model = null;
+  chandle      dd_model = null;
+  chandle      carrier_model = null;
 
   port_rec_t   port_line[PORT_TO_R];
   x_rec_t      x_line[R_TO_X];
@@ -268,6 +373,7 @@ module tb_adapt
   bit          commit_q;
   int unsigned burst_count = 0;
   bit          burst_phase = 1'b1;
+  int          model_acc_epoch = 0;
 
   // Values of the clock, from drive() to evaluate()
   port_rec_t   port_now;
@@ -275,8 +381,7 @@ module tb_adapt
   cfg_t        cfg_after;
   x_rec_t      x_new;
 
-  // Blind error outputs expected at a fixed latency
-  e_rec_t      e_line[E_LINE];
+  // Latency of e_valid_o, measured on an isolated block
   int          e_lat = 0;
 
   // Clocks left in which a rotation writes its taps
@@ -287,9 +392,15 @@ module tb_adapt
   longint unsigned blocks_compared = 0;
   longint unsigned loads_compared = 0;
   longint unsigned errors_compared = 0;
+  longint unsigned dd_compared = 0;
+  longint unsigned dpc_compared = 0;
+  longint unsigned pairs_compared = 0;
+  longint unsigned searches_done = 0;
+  longint unsigned rotations_requested = 0;
   longint unsigned sat_seen = 0;
   longint unsigned ops_seen[4];
   longint unsigned cancels_seen = 0;
+  longint unsigned mode_clocks[4];
   int unsigned     mismatch_clocks = 0;
 
   // ===========================================================================
@@ -305,21 +416,93 @@ module tb_adapt
   // Every source of these pins is a register of the slice that the hard
   // reset clears at once
   function automatic void drive_reset();
-    clear      = 1'b0;
-    cfg        = cfg_reset(S);
-    cfg_commit = 1'b0;
-    adapt      = 1'b0;
-    freeze     = 1'b0;
-    r_valid    = 1'b0;
-    r_sample   = '0;
-    x_valid    = 1'b0;
-    x_sym      = '0;
-    x_tag      = '0;
-    op_load    = 1'b0;
-    stage      = '0;
-    op_reinit  = 1'b0;
-    op_rotate  = 1'b0;
-    rot_angle  = '0;
+    clear         = 1'b0;
+    cfg           = cfg_reset(S);
+    cfg_commit    = 1'b0;
+    adapt         = 1'b0;
+    err_mode      = ERR_CMA;
+    dpc_en        = 1'b0;
+    freeze        = 1'b0;
+    r_valid       = 1'b0;
+    r_sample      = '0;
+    x_valid       = 1'b0;
+    x_sym         = '0;
+    x_tag         = '0;
+    op_load       = 1'b0;
+    stage         = '0;
+    op_reinit     = 1'b0;
+    op_rotate     = 1'b0;
+    rot_angle     = '0;
+    fls_start     = 1'b0;
+    fls_acc_epoch = '0;
+    short_valid   = 1'b0;
+    short_phase   = '0;
+    short_dec     = '0;
+  endfunction
+
+  int c_x_re[SYMBOL_WORDS];
+  int c_x_im[SYMBOL_WORDS];
+  int c_sel[NUM_SELECTED];
+  int c_z_re[SYMBOL_WORDS];
+  int c_z_im[SYMBOL_WORDS];
+  int c_z_valid;
+  int c_z_format;
+  int c_z_frame_start;
+  int c_z_epoch;
+  int c_phase;
+  int c_short_valid;
+  int c_short_phase;
+  int c_short_dec[SHORT_WORDS];
+
+  // Short estimate of this clock from the carrier recovery stage, which
+  // sees the butterfly output and slots of this clock
+  function automatic void drive_short();
+    for (int i = 0; i < symbol_words; i++) begin
+      c_x_re[i] = 0;
+      c_x_im[i] = 0;
+    end
+    for (int p = 0; p < pols; p++) begin
+      for (int k = 0; k < symbols; k++) begin
+        c_x_re[p*SYMBOL_STRIDE+k] = int'(x_sym[p][k].re);
+        c_x_im[p*SYMBOL_STRIDE+k] = int'(x_sym[p][k].im);
+      end
+    end
+    for (int i = 0; i < selected; i++) c_sel[i] = int'(sel_slot[i]);
+    wsc_dpi_carrier_step(carrier_model, int'(rst_ni), int'(clear), int'(cfg.bps_half),
+                         int'(x_valid), c_x_re, c_x_im, int'(x_tag.tag.format), 0,
+                         int'(x_tag.epoch), c_sel, c_z_valid, c_z_re, c_z_im, c_z_format,
+                         c_z_frame_start, c_z_epoch, c_phase, c_short_valid, c_short_phase,
+                         c_short_dec);
+    short_valid = (c_short_valid != 0);
+    short_phase = BPS_PHASE_W'(c_short_phase);
+    for (int i = 0; i < phases; i++) begin
+      for (int p = 0; p < pols; p++) begin
+        for (int n = 0; n < selected; n++) begin
+          short_dec[i][p][n] = 6'(c_short_dec[(i*2+p)*4+n]);
+        end
+      end
+    end
+    // Random level indices below the format's count, in clocks without a
+    // block as well
+    if (short_random) begin
+      short_phase = BPS_PHASE_W'(rng.range(0, BPS_PHASES - 1));
+      for (int i = 0; i < phases; i++) begin
+        for (int p = 0; p < pols; p++) begin
+          for (int n = 0; n < selected; n++) begin
+            int lv = levels((c_short_valid != 0) ? dd_format_at_short() : 2);
+            short_dec[i][p][n] = {3'(rng.range(0, lv - 1)), 3'(rng.range(0, lv - 1))};
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Format of the block whose short estimate is presented now, from the
+  // butterfly output six clocks earlier
+  format_e fmt_line[8];
+
+  function automatic int dd_format_at_short();
+    return int'(fmt_line[5]);
   endfunction
 
   task automatic drive();
@@ -332,6 +515,7 @@ module tb_adapt
 
     if (!rst_ni) begin
       drive_reset();
+      drive_short();
       return;
     end
 
@@ -387,19 +571,25 @@ module tb_adapt
       end
     end
 
-    cfg        = cfg_q;
-    cfg_commit = commit_q;
-    adapt      = adapt_q;
-    freeze     = freeze_q;
-    op_load    = pend_load;
-    op_reinit  = pend_reinit;
-    op_rotate  = pend_rotate;
-    rot_angle  = ROT_ANGLE_W'(pend_angle);
-    stage      = stage_q;
+    cfg           = cfg_q;
+    cfg_commit    = commit_q;
+    adapt         = adapt_q;
+    err_mode      = err_mode_q;
+    dpc_en        = dpc_en_q;
+    freeze        = freeze_q;
+    op_load       = pend_load;
+    op_reinit     = pend_reinit;
+    op_rotate     = pend_rotate;
+    rot_angle     = ROT_ANGLE_W'(pend_angle);
+    stage         = stage_q;
+    fls_start     = req_fls;
+    fls_acc_epoch = EPOCH_W'(model_acc_epoch);
+    req_fls       = 1'b0;
+    drive_short();
   endtask
 
   // ===========================================================================
-  // Model step, comparison and the edge that ends the clock
+  // Model steps, comparison and the edge that ends the clock
   // ===========================================================================
 
   int m_cfg[CFG_WORDS];
@@ -409,6 +599,14 @@ module tb_adapt
   int m_x_im[SYMBOL_WORDS];
   int m_stage_re[COEF_WORDS];
   int m_stage_im[COEF_WORDS];
+  int m_sel_in[NUM_SELECTED];
+  int m_e_in_re[ERR_WORDS];
+  int m_e_in_im[ERR_WORDS];
+  int m_dd_in_re[ERR_WORDS];
+  int m_dd_in_im[ERR_WORDS];
+  int m_short_in[SHORT_WORDS];
+
+  // Gradient engine
   int m_sel_slot[NUM_SELECTED];
   int m_op_ack;
   int m_op_cancel;
@@ -418,6 +616,36 @@ module tb_adapt
   int m_coef_epoch;
   int m_coef_load;
   int m_acc_epoch;
+
+  // Blind error unit
+  int m_e_valid;
+  int m_e_re[ERR_WORDS];
+  int m_e_im[ERR_WORDS];
+  int m_e_epoch;
+  int m_pair_valid;
+  int m_pair_angle;
+  int m_pair_ring0;
+  int m_pair_ring1;
+  int m_pair_format;
+  int m_pair_epoch;
+  int m_dpc_valid;
+  int m_dpc_phase;
+  int m_dpc_epoch;
+
+  // DD error unit
+  int m_dd_valid;
+  int m_dd_re[ERR_WORDS];
+  int m_dd_im[ERR_WORDS];
+  int m_dd_epoch;
+
+  // False-lock search
+  int m_fls_busy;
+  int m_fls_done;
+  int m_fls_best;
+  int m_fls_rotated;
+  int m_rot_valid;
+  int m_rot_angle;
+  int m_rot_epoch;
 
   // Mismatches of one clock are listed field by field up to a limit, and
   // count as one failure with a summary line
@@ -440,7 +668,7 @@ module tb_adapt
     end
   endfunction
 
-  function automatic void model_step();
+  function automatic void model_inputs();
     cfg_to_words(cfg, m_cfg);
     for (int i = 0; i < sample_words; i++) begin
       m_r_re[i] = 0;
@@ -468,12 +696,49 @@ module tb_adapt
       m_stage_re[w] = int'(stage[w/(2*T)][(w/T)%2][w%T].re);
       m_stage_im[w] = int'(stage[w/(2*T)][(w/T)%2][w%T].im);
     end
-    wsc_dpi_adapt_step(model, int'(rst_ni), int'(clear), m_cfg, int'(cfg_commit), int'(adapt),
-                       int'(freeze), int'(r_valid), m_r_re, m_r_im, int'(x_valid), m_x_re,
-                       m_x_im, int'(x_tag.tag.format), int'(x_tag.tag.frame_start),
-                       int'(x_tag.epoch), int'(op_load), m_stage_re, m_stage_im, int'(op_reinit),
-                       int'(op_rotate), int'(rot_angle), m_sel_slot, m_op_ack, m_op_cancel,
-                       m_acc_sat, m_coef_re, m_coef_im, m_coef_epoch, m_coef_load, m_acc_epoch);
+    for (int i = 0; i < selected; i++) m_sel_in[i] = int'(sel_slot[i]);
+    for (int p = 0; p < pols; p++) begin
+      for (int i = 0; i < selected; i++) begin
+        m_e_in_re[p*NUM_SELECTED+i] = int'(e_err[p][i].re);
+        m_e_in_im[p*NUM_SELECTED+i] = int'(e_err[p][i].im);
+        m_dd_in_re[p*NUM_SELECTED+i] = int'(dd_err[p][i].re);
+        m_dd_in_im[p*NUM_SELECTED+i] = int'(dd_err[p][i].im);
+      end
+    end
+    for (int i = 0; i < phases; i++) begin
+      for (int p = 0; p < pols; p++) begin
+        for (int n = 0; n < selected; n++) m_short_in[(i*2+p)*4+n] = int'(short_dec[i][p][n]);
+      end
+    end
+  endfunction
+
+  // Every unit model takes the pins of its unit as driven in the slice, so
+  // the errors that feed the gradient model are those of the RTL units,
+  // which are compared with their own models in the same clock
+  function automatic void model_step();
+    model_inputs();
+    wsc_dpi_blind_step(blind_model, int'(rst_ni), int'(clear), m_cfg, int'(cfg.dpc_weight),
+                       int'(err_mode), int'(dpc_en), int'(x_valid), m_x_re, m_x_im,
+                       int'(x_tag.tag.format), int'(x_tag.epoch), m_sel_in, m_e_valid, m_e_re,
+                       m_e_im, m_e_epoch, m_pair_valid, m_pair_angle, m_pair_ring0, m_pair_ring1,
+                       m_pair_format, m_pair_epoch, m_dpc_valid, m_dpc_phase, m_dpc_epoch);
+    wsc_dpi_dd_step(dd_model, int'(rst_ni), int'(clear), int'(x_valid), m_x_re, m_x_im,
+                    int'(x_tag.tag.format), int'(x_tag.epoch), m_sel_in, int'(short_valid),
+                    int'(short_phase), m_short_in, m_dd_valid, m_dd_re, m_dd_im, m_dd_epoch);
+    wsc_dpi_fls_step(fls_model, int'(rst_ni), int'(clear), int'(cfg.format), int'(cfg.fls_pairs),
+                     int'(cfg.fls_margin), int'(fls_acc_epoch), int'(freeze), int'(pair_valid),
+                     int'(pair.angle), int'(pair.ring[0]), int'(pair.ring[1]), int'(pair_format),
+                     int'(pair_epoch), int'(fls_start), m_fls_busy, m_fls_done, m_fls_best,
+                     m_fls_rotated, m_rot_valid, m_rot_angle, m_rot_epoch);
+    wsc_dpi_grad_step(grad_model, int'(rst_ni), int'(clear), m_cfg, int'(cfg.mu_dd),
+                      int'(cfg.mu_dpc), int'(cfg_commit), int'(adapt), int'(err_mode),
+                      int'(dpc_en), int'(freeze), int'(r_valid), m_r_re, m_r_im, int'(x_valid),
+                      int'(e_valid), m_e_in_re, m_e_in_im, int'(e_epoch), int'(dd_valid),
+                      m_dd_in_re, m_dd_in_im, int'(dd_epoch), int'(dpc_valid), int'(dpc_phase),
+                      int'(dpc_epoch), int'(op_load), m_stage_re, m_stage_im, int'(op_reinit),
+                      int'(op_rotate), int'(rot_angle), m_sel_slot, m_op_ack, m_op_cancel,
+                      m_acc_sat, m_coef_re, m_coef_im, m_coef_epoch, m_coef_load, m_acc_epoch);
+    model_acc_epoch = wsc_dpi_grad_acc_epoch(grad_model);
   endfunction
 
   // One line per clock of pins and outputs, from +TRACE_FROM to +TRACE_TO
@@ -484,20 +749,36 @@ module tb_adapt
   function automatic void trace_clock();
     string pins;
     string outs;
-    pins = $sformatf("TRACE %0d rst %0b clr %0b cmt %0b pat %h+%0d mu %0d lk %0d ad %0b fz %0b r %0b x %0b ep %0d",
+    pins = $sformatf("TRACE %0d rst %0b clr %0b cmt %0b pat %h+%0d mu %0d/%0d/%0d lk %0d ad %0b fz %0b md %0d dpc %0b r %0b x %0b ep %0d",
                      cycle, rst_ni, clear, cfg_commit, cfg.slot, cfg.slot_step, cfg.mu_cma,
-                     cfg.leak, adapt, freeze, r_valid, x_valid, x_tag.epoch);
+                     cfg.mu_dd, cfg.mu_dpc, cfg.leak, adapt, freeze, err_mode, dpc_en, r_valid,
+                     x_valid, x_tag.epoch);
     outs = $sformatf(" ld %0b ri %0b ro %0b | sel %h ack %0d/%0d can %0b/%0b sat %0b/%0b", op_load,
                      op_reinit, op_rotate, sel_slot, op_ack, m_op_ack, op_cancel, m_op_cancel,
                      acc_sat, m_acc_sat);
-    $display("%s%s cl %0b/%0b cep %0d/%0d aep %0d e %0b ep %0d", pins, outs, coef_load,
-             m_coef_load, coef_epoch, m_coef_epoch, m_acc_epoch, e_valid, e_epoch);
+    $display("%s%s cl %0b/%0b cep %0d/%0d aep %0d e %0b/%0b dd %0b/%0b dpc %0b/%0b %0d/%0d fls %0b%0b/%0b%0b",
+             pins, outs, coef_load, m_coef_load, coef_epoch, m_coef_epoch, m_acc_epoch, e_valid,
+             m_e_valid, dd_valid, m_dd_valid, dpc_valid, m_dpc_valid, dpc_phase, m_dpc_phase,
+             fls_busy, fls_done, m_fls_busy, m_fls_done);
+  endfunction
+
+  function automatic void compare_errors(string name, err_set_t got, int want_re[ERR_WORDS],
+                                         int want_im[ERR_WORDS]);
+    for (int p = 0; p < pols; p++) begin
+      for (int i = 0; i < selected; i++) begin
+        int w = p * NUM_SELECTED + i;
+        if (got[p][i].re !== ERR_W'(want_re[w])) mismatch({name, ".re"}, w, want_re[w], got[p][i].re);
+        if (got[p][i].im !== ERR_W'(want_im[w])) mismatch({name, ".im"}, w, want_im[w], got[p][i].im);
+      end
+    end
   endfunction
 
   function automatic void compare_model();
     coef_t c;
     clock_fields = "";
     clock_words = 0;
+
+    // Gradient engine
     for (int i = 0; i < selected; i++) begin
       if (sel_slot[i] !== 4'(m_sel_slot[i])) mismatch("sel_slot", i, m_sel_slot[i], sel_slot[i]);
     end
@@ -514,6 +795,51 @@ module tb_adapt
       if (c.im !== COEF_W'(m_coef_im[w])) mismatch("coef.im", w, m_coef_im[w], c.im);
     end
     if (coef_load === 1'b1 || m_coef_load != 0) loads_compared++;
+
+    // Blind error unit; data fields have a meaning only with their valid
+    if (e_valid !== 1'(m_e_valid)) mismatch("e_valid", 0, m_e_valid, e_valid);
+    if (m_e_valid != 0) begin
+      compare_errors("e", e_err, m_e_re, m_e_im);
+      if (e_epoch !== EPOCH_W'(m_e_epoch)) mismatch("e_epoch", 0, m_e_epoch, e_epoch);
+      errors_compared++;
+    end
+    if (pair_valid !== 1'(m_pair_valid)) mismatch("pair_valid", 0, m_pair_valid, pair_valid);
+    if (m_pair_valid != 0) begin
+      if (pair.angle !== DPC_ANGLE_W'(m_pair_angle)) mismatch("pair.angle", 0, m_pair_angle, pair.angle);
+      if (pair.ring[0] !== RING_IDX_W'(m_pair_ring0)) mismatch("pair.ring", 0, m_pair_ring0, pair.ring[0]);
+      if (pair.ring[1] !== RING_IDX_W'(m_pair_ring1)) mismatch("pair.ring", 1, m_pair_ring1, pair.ring[1]);
+      if (pair_format !== format_e'(m_pair_format)) mismatch("pair_format", 0, m_pair_format, pair_format);
+      if (pair_epoch !== EPOCH_W'(m_pair_epoch)) mismatch("pair_epoch", 0, m_pair_epoch, pair_epoch);
+      pairs_compared++;
+    end
+    if (dpc_valid !== 1'(m_dpc_valid)) mismatch("dpc_valid", 0, m_dpc_valid, dpc_valid);
+    if (m_dpc_valid != 0) begin
+      if (dpc_phase !== DPC_SUM_W'(m_dpc_phase)) mismatch("dpc_phase", 0, m_dpc_phase, dpc_phase);
+      if (dpc_epoch !== EPOCH_W'(m_dpc_epoch)) mismatch("dpc_epoch", 0, m_dpc_epoch, dpc_epoch);
+      dpc_compared++;
+    end
+
+    // DD error unit
+    if (dd_valid !== 1'(m_dd_valid)) mismatch("dd_valid", 0, m_dd_valid, dd_valid);
+    if (m_dd_valid != 0) begin
+      compare_errors("dd_err", dd_err, m_dd_re, m_dd_im);
+      if (dd_epoch !== EPOCH_W'(m_dd_epoch)) mismatch("dd_epoch", 0, m_dd_epoch, dd_epoch);
+      dd_compared++;
+    end
+
+    // False-lock search
+    if (fls_busy !== 1'(m_fls_busy)) mismatch("fls_busy", 0, m_fls_busy, fls_busy);
+    if (fls_done !== 1'(m_fls_done)) mismatch("fls_done", 0, m_fls_done, fls_done);
+    if (fls_best !== FLS_OFFSET_W'(m_fls_best)) mismatch("fls_best", 0, m_fls_best, fls_best);
+    if (fls_rotated !== 1'(m_fls_rotated)) mismatch("fls_rotated", 0, m_fls_rotated, fls_rotated);
+    if (rot_req_valid !== 1'(m_rot_valid)) mismatch("rot_req_valid", 0, m_rot_valid, rot_req_valid);
+    if (m_rot_valid != 0) begin
+      if (rot_req_angle !== ROT_ANGLE_W'(m_rot_angle)) mismatch("rot_req_angle", 0, m_rot_angle, rot_req_angle);
+      if (rot_req_epoch !== EPOCH_W'(m_rot_epoch)) mismatch("rot_req_epoch", 0, m_rot_epoch, rot_req_epoch);
+    end
+    if (m_fls_done != 0) searches_done++;
+    if (m_rot_valid != 0) rotations_requested++;
+
     check_count++;
     if (clock_fields != "" || clock_words != 0) begin
       mismatch_clocks++;
@@ -523,12 +849,11 @@ module tb_adapt
   endfunction
 
   // Rules that need no model: operation priority and cancellation, the
-  // coefficient range, and the blind error at its fixed latency
+  // coefficient range and the slot range
   function automatic void check_rules();
     coef_t    c;
     coef_op_e expected_op = OP_NONE;
     bit       expected_cancel;
-    e_rec_t   due;
 
     if (rst_ni && !clear) begin
       if (op_load) expected_op = OP_LOAD;
@@ -561,32 +886,11 @@ module tb_adapt
       check(sel_slot[i] < S, $sformatf("clock %0d: sel_slot[%0d] = %0d not below S", cycle, i,
                                        sel_slot[i]));
     end
-
-    if (e_lat != 0) begin
-      due = e_line[e_lat-1];
-      check(e_valid === due.valid,
-            $sformatf("clock %0d: e_valid %0b, blocks %0d clocks earlier give %0b", cycle, e_valid,
-                      e_lat, due.valid));
-      if (due.valid && e_valid === 1'b1) begin
-        check(e_epoch === due.epoch, $sformatf("clock %0d: e_epoch %0d expected %0d", cycle,
-                                               e_epoch, due.epoch));
-        for (int p = 0; p < pols; p++) begin
-          for (int i = 0; i < selected; i++) begin
-            check(e_err[p][i] === due.e[p][i],
-                  $sformatf("clock %0d: e[%0d][%0d] = (%0d, %0d) expected (%0d, %0d)", cycle, p,
-                            i, int'(e_err[p][i].re), int'(e_err[p][i].im),
-                            int'(due.e[p][i].re), int'(due.e[p][i].im)));
-          end
-        end
-        errors_compared++;
-      end
-    end
   endfunction
 
   function automatic void reset_bench();
     for (int i = 0; i < port_depth; i++) port_line[i] = '{valid: 1'b0, format: FMT_QPSK, frame_start: 1'b0};
     for (int i = 0; i < x_depth; i++) x_line[i] = '{valid: 1'b0, x: '0, tag: '0};
-    for (int i = 0; i < e_depth; i++) e_line[i] = '{valid: 1'b0, e: '0, epoch: '0};
     r_prev = '0;
     bank = identity_set();
     bank_epoch = '0;
@@ -630,12 +934,20 @@ module tb_adapt
         stage_q[w/(2*T)][(w/T)%2][w%T].im = COEF_W'(rng.range(-2048, 2047));
       end
     end
+    if (rng.chance(fls_rate, 1000)) req_fls = 1'b1;
+    if (rng.chance(mode_rate, 1000)) err_mode_q = err_mode_e'(rng.range(0, 2));
+    if (rng.chance(dpc_toggle, 1000)) dpc_en_q = !dpc_en_q;
   endfunction
 
   task automatic evaluate();
-    e_rec_t e_now;
-
-    if (!rst_ni) reset_bench();
+    if (!rst_ni) begin
+      reset_bench();
+      // The reset may have come after drive() stepped the carrier stage in
+      // this clock, and it clears the stage at once
+      wsc_dpi_carrier_step(carrier_model, 0, 0, 0, 0, c_x_re, c_x_im, 0, 0, 0, c_sel, c_z_valid,
+                           c_z_re, c_z_im, c_z_format, c_z_frame_start, c_z_epoch, c_phase,
+                           c_short_valid, c_short_phase, c_short_dec);
+    end
     model_step();
     if (trace && cycle >= trace_from && cycle <= trace_to) trace_clock();
     if (comparing) begin
@@ -645,7 +957,11 @@ module tb_adapt
       if (acc_sat === 1'b1) sat_seen++;
       if (op_ack !== OP_NONE) ops_seen[int'(op_ack)]++;
       if (op_cancel === 1'b1) cancels_seen++;
+      mode_clocks[int'(err_mode)]++;
     end
+
+    for (int i = 7; i > 0; i--) fmt_line[i] = fmt_line[i-1];
+    fmt_line[0] = x_tag.tag.format;
 
     if (!rst_ni) begin
       reset_bench();
@@ -658,6 +974,7 @@ module tb_adapt
       req_reinit = 1'b0;
       req_rotate = 1'b0;
       req_commit = 1'b0;
+      req_fls = 1'b0;
       clear_left = 0;
       inject = 1'b0;
       comparing = 1'b1;
@@ -672,6 +989,13 @@ module tb_adapt
       pend_rotate = 1'b0;
     end
     request_ops();
+
+    // A rotation requested by the false-lock search becomes pending like a
+    // software request
+    if (rot_req_valid === 1'b1 && fls_rotates) begin
+      req_rotate = 1'b1;
+      req_angle = int'(rot_req_angle);
+    end
     if (req_load) pend_load = 1'b1;
     if (req_reinit) pend_reinit = 1'b1;
     if (req_rotate) begin
@@ -681,20 +1005,6 @@ module tb_adapt
     req_load = 1'b0;
     req_reinit = 1'b0;
     req_rotate = 1'b0;
-
-    // Blind error of this block, expected e_lat clocks later
-    e_now = '{valid: 1'b0, e: '0, epoch: '0};
-    if (x_valid && !clear) begin
-      e_now.valid = 1'b1;
-      e_now.epoch = x_tag.epoch;
-      for (int p = 0; p < pols; p++) begin
-        for (int i = 0; i < selected; i++) begin
-          e_now.e[p][i] = blind_error(int'(x_tag.tag.format), cfg, x_sym[p][sel_slot[i]]);
-        end
-      end
-    end
-    for (int i = e_depth - 1; i > 0; i--) e_line[i] = e_line[i-1];
-    e_line[0] = e_now;
 
     // Butterfly bank and the block lines
     if (coef_load === 1'b1) begin
@@ -785,7 +1095,7 @@ module tb_adapt
     x_clock = cycle + R_TO_X;
     e_lat = 0;
     wait_until_clock(x_clock);
-    for (int d = 0; d < e_depth; d++) begin
+    for (int d = 0; d < E_SEARCH; d++) begin
       @(negedge clk);
       if (e_valid === 1'b1) begin
         if (seen == 0) e_lat = d;
@@ -796,7 +1106,6 @@ module tb_adapt
     check(seen == 1, $sformatf("one block gave %0d clocks with e_valid_o", seen));
     check(e_lat == int'(E_LAT), $sformatf("e_valid_o %0d clocks after x_valid_i, expected %0d",
                                           e_lat, E_LAT));
-    e_lat = E_LAT;
     note($sformatf("e_valid_o follows x_valid_i by %0d clocks", e_lat));
     wait_clocks(20);
     valid_num = saved_num;
@@ -808,13 +1117,31 @@ module tb_adapt
     measure_e_latency();
   endtask
 
+  // Tests set this when they need more than the model comparison
+  longint unsigned min_dd = 0;
+  longint unsigned min_dpc = 0;
+  longint unsigned min_pairs = 0;
+  longint unsigned min_searches = 0;
+
   task automatic finish_test();
     idle(40);
     test_done = 1'b1;
     check(blocks_compared > 0, "no block was compared");
     check(errors_compared > 0, "no blind error was compared");
+    check(dd_compared >= min_dd, $sformatf("%0d DD errors compared, at least %0d expected",
+                                           dd_compared, min_dd));
+    check(dpc_compared >= min_dpc, $sformatf("%0d phase differences compared, at least %0d expected",
+                                             dpc_compared, min_dpc));
+    check(pairs_compared >= min_pairs, $sformatf("%0d pairs compared, at least %0d expected",
+                                                 pairs_compared, min_pairs));
+    check(searches_done >= min_searches, $sformatf("%0d searches done, at least %0d expected",
+                                                   searches_done, min_searches));
     $display("blocks compared: %0d, coefficient sets compared: %0d, blind errors compared: %0d",
              blocks_compared, loads_compared, errors_compared);
+    $display("DD errors compared: %0d, phase differences: %0d, pairs: %0d, searches: %0d, rotations requested: %0d",
+             dd_compared, dpc_compared, pairs_compared, searches_done, rotations_requested);
+    $display("clocks in ERR_CMA %0d, ERR_CMA_QAM %0d, ERR_DD %0d, mode 3 %0d", mode_clocks[0],
+             mode_clocks[1], mode_clocks[2], mode_clocks[3]);
     $display("operations load %0d reinit %0d rotate %0d, cancels %0d, saturated updates %0d",
              ops_seen[OP_LOAD], ops_seen[OP_REINIT], ops_seen[OP_ROTATE], cancels_seen, sat_seen);
     $display("tb_adapt %s seed %0d S=%0d T=%0d: %0d checks, %0d clocks, %0d clocks with mismatches",
@@ -833,6 +1160,7 @@ module tb_adapt
 
   `include "wsc_tb_adapt_tests.svh"
   `include "wsc_tb_adapt_timing.svh"
+  `include "wsc_tb_adapt_acq.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -840,16 +1168,25 @@ module tb_adapt
       $fatal(1, "no test");
     end
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 60000;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
     if ($value$plusargs("TRACE_FROM=%d", trace_from)) trace = 1'b1;
     if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = trace_from + 100;
     rng = new(seed, 1);
-    model = wsc_dpi_adapt_new(S, T);
-    if (model == null) begin
-      $display("TEST FAILED: the stage model refused S=%0d T=%0d", S, T);
+    grad_model = wsc_dpi_grad_new(S, T);
+    blind_model = wsc_dpi_blind_new(S);
+    fls_model = wsc_dpi_fls_new();
+    dd_model = wsc_dpi_dd_new(S);
+    carrier_model = wsc_dpi_carrier_new(S);
+    if (grad_model == null || blind_model == null || fls_model == null || dd_model == null ||
+        carrier_model == null) begin
+      $display("TEST FAILED: a stage model refused S=%0d T=%0d", S, T);
       $fatal(1, "no model");
     end
-    for (int i = 0; i < 4; i++) ops_seen[i] = 0;
+    for (int i = 0; i < 4; i++) begin
+      ops_seen[i] = 0;
+      mode_clocks[i] = 0;
+    end
+    for (int i = 0; i < 8; i++) fmt_line[i] = FMT_QPSK;
     drive_reset();
     reset_bench();
     cfg_q = cfg_reset(S);
@@ -868,6 +1205,11 @@ module tb_adapt
       "full_scale":  test_full_scale();
       "loop_timing": test_loop_timing();
       "resets":      test_resets();
+      "cma_start":   test_cma_start();
+      "dpc":         test_dpc();
+      "false_lock":  test_false_lock();
+      "dd_error":    test_dd_error();
+      "mode_switch": test_mode_switch();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

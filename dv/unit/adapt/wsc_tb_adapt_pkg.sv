@@ -11,35 +11,46 @@ package wsc_tb_adapt_pkg;
   // Stage model
   // ===========================================================================
 
-  localparam int unsigned CFG_WORDS     = 32;
+  localparam int unsigned CFG_WORDS     = 64;
   localparam int unsigned SAMPLE_STRIDE = 32;
   localparam int unsigned SYMBOL_STRIDE = 16;
   localparam int unsigned SAMPLE_WORDS  = 64;
   localparam int unsigned SYMBOL_WORDS  = 32;
   localparam int unsigned COEF_WORDS    = 44;
+  localparam int unsigned ERR_WORDS     = NUM_POL * NUM_SELECTED;
+  localparam int unsigned SHORT_WORDS   = BPS_PHASES * NUM_POL * NUM_SELECTED;
 
-  import "DPI-C" function chandle wsc_dpi_adapt_new(
+  import "DPI-C" function chandle wsc_dpi_grad_new(
     input int symbols,
     input int taps
   );
-  import "DPI-C" function void wsc_dpi_adapt_free(input chandle stage);
-  import "DPI-C" function void wsc_dpi_adapt_step(
+  import "DPI-C" function void wsc_dpi_grad_step(
     input  chandle stage,
     input  int     rst_n,
     input  int     clear,
     input  int     cfg        [CFG_WORDS],
+    input  int     mu_dd,
+    input  int     mu_dpc,
     input  int     cfg_commit,
     input  int     adapt,
+    input  int     err_mode,
+    input  int     dpc_en,
     input  int     freeze,
     input  int     r_valid,
     input  int     r_re       [SAMPLE_WORDS],
     input  int     r_im       [SAMPLE_WORDS],
     input  int     x_valid,
-    input  int     x_re       [SYMBOL_WORDS],
-    input  int     x_im       [SYMBOL_WORDS],
-    input  int     x_format,
-    input  int     x_frame_start,
-    input  int     x_epoch,
+    input  int     e_valid,
+    input  int     e_re       [ERR_WORDS],
+    input  int     e_im       [ERR_WORDS],
+    input  int     e_epoch,
+    input  int     dd_valid,
+    input  int     dd_re      [ERR_WORDS],
+    input  int     dd_im      [ERR_WORDS],
+    input  int     dd_epoch,
+    input  int     dpc_valid,
+    input  int     dpc_phase,
+    input  int     dpc_epoch,
     input  int     op_load,
     input  int     stage_re   [COEF_WORDS],
     input  int     stage_im   [COEF_WORDS],
@@ -56,6 +67,114 @@ package wsc_tb_adapt_pkg;
     output int     coef_load,
     output int     acc_epoch
   );
+  import "DPI-C" function int wsc_dpi_grad_updates(input chandle stage);
+  import "DPI-C" function int wsc_dpi_grad_acc_epoch(input chandle stage);
+  import "DPI-C" function int wsc_dpi_grad_acc_re(input chandle stage, input int idx);
+  import "DPI-C" function int wsc_dpi_grad_acc_im(input chandle stage, input int idx);
+
+  import "DPI-C" function chandle wsc_dpi_blind_new(input int symbols);
+  import "DPI-C" function void wsc_dpi_blind_step(
+    input  chandle stage,
+    input  int     rst_n,
+    input  int     clear,
+    input  int     cfg        [CFG_WORDS],
+    input  int     dpc_weight,
+    input  int     err_mode,
+    input  int     dpc_en,
+    input  int     x_valid,
+    input  int     x_re       [SYMBOL_WORDS],
+    input  int     x_im       [SYMBOL_WORDS],
+    input  int     x_format,
+    input  int     x_epoch,
+    input  int     sel_slot   [NUM_SELECTED],
+    output int     e_valid,
+    output int     e_re       [ERR_WORDS],
+    output int     e_im       [ERR_WORDS],
+    output int     e_epoch,
+    output int     pair_valid,
+    output int     pair_angle,
+    output int     pair_ring0,
+    output int     pair_ring1,
+    output int     pair_format,
+    output int     pair_epoch,
+    output int     dpc_valid,
+    output int     dpc_phase,
+    output int     dpc_epoch
+  );
+
+  import "DPI-C" function chandle wsc_dpi_fls_new();
+  import "DPI-C" function void wsc_dpi_fls_step(
+    input  chandle stage,
+    input  int     rst_n,
+    input  int     clear,
+    input  int     format,
+    input  int     fls_pairs,
+    input  int     fls_margin,
+    input  int     acc_epoch,
+    input  int     hold,
+    input  int     pair_valid,
+    input  int     pair_angle,
+    input  int     pair_ring0,
+    input  int     pair_ring1,
+    input  int     pair_format,
+    input  int     pair_epoch,
+    input  int     fls_start,
+    output int     fls_busy,
+    output int     fls_done,
+    output int     fls_best,
+    output int     fls_rotated,
+    output int     rot_req_valid,
+    output int     rot_req_angle,
+    output int     rot_req_epoch
+  );
+
+  import "DPI-C" function chandle wsc_dpi_dd_new(input int symbols);
+  import "DPI-C" function void wsc_dpi_dd_step(
+    input  chandle stage,
+    input  int     rst_n,
+    input  int     clear,
+    input  int     x_valid,
+    input  int     x_re       [SYMBOL_WORDS],
+    input  int     x_im       [SYMBOL_WORDS],
+    input  int     x_format,
+    input  int     x_epoch,
+    input  int     sel_slot   [NUM_SELECTED],
+    input  int     short_valid,
+    input  int     short_phase,
+    input  int     short_dec  [SHORT_WORDS],
+    output int     dd_valid,
+    output int     dd_re      [ERR_WORDS],
+    output int     dd_im      [ERR_WORDS],
+    output int     dd_epoch
+  );
+
+  // The carrier recovery stage gives the short estimate that drives the DD
+  // error unit
+  import "DPI-C" function chandle wsc_dpi_carrier_new(input int symbols);
+  import "DPI-C" function void wsc_dpi_carrier_step(
+    input  chandle stage,
+    input  int     rst_n,
+    input  int     clear,
+    input  int     bps_half,
+    input  int     x_valid,
+    input  int     x_re       [SYMBOL_WORDS],
+    input  int     x_im       [SYMBOL_WORDS],
+    input  int     x_format,
+    input  int     x_frame_start,
+    input  int     x_epoch,
+    input  int     sel_slot   [NUM_SELECTED],
+    output int     z_valid,
+    output int     z_re       [SYMBOL_WORDS],
+    output int     z_im       [SYMBOL_WORDS],
+    output int     z_format,
+    output int     z_frame_start,
+    output int     z_epoch,
+    output int     phase,
+    output int     short_valid,
+    output int     short_phase,
+    output int     short_dec  [SHORT_WORDS]
+  );
+
   // ===========================================================================
   // Arithmetic
   // ===========================================================================
@@ -164,6 +283,11 @@ package wsc_tb_adapt_pkg;
     cfg.los_debounce = 16'd256;
     cfg.resume_blocks = 16'd64;
     cfg.freq_word = '0;
+    cfg.mu_dd = MU_SHIFT_W'(8);
+    cfg.mu_dpc = MU_SHIFT_W'(6);
+    cfg.dpc_weight = 1'b0;
+    cfg.fls_pairs = 16'd128;
+    cfg.fls_margin = 16'd256;
     return cfg;
   endfunction
 
@@ -188,6 +312,11 @@ package wsc_tb_adapt_pkg;
     words[27] = int'(cfg.los_debounce);
     words[28] = int'(cfg.resume_blocks);
     words[29] = int'(cfg.freq_word);
+    words[32] = int'(cfg.mu_dd);
+    words[33] = int'(cfg.mu_dpc);
+    words[34] = int'(cfg.dpc_weight);
+    words[42] = int'(cfg.fls_pairs);
+    words[43] = int'(cfg.fls_margin);
   endfunction
 
 endpackage

@@ -66,6 +66,11 @@ function automatic cfg_t random_cfg();
     c.ring_power = cfg_reset(S).ring_power;
   end
   c.bps_half = BPS_HALF_W'(rng.range(0, 4));
+  c.mu_dd = MU_SHIFT_W'(rng.range(mu_lo, mu_hi));
+  c.mu_dpc = MU_SHIFT_W'(rng.range(mu_lo, mu_hi));
+  c.dpc_weight = rng.chance(1, 2);
+  c.fls_pairs = 16'(rng.chance(1, 8) ? rng.range(0, 3) : rng.range(4, 200));
+  c.fls_margin = 16'(rng.chance(1, 4) ? 0 : rng.range(0, 400));
   return c;
 endfunction
 
@@ -98,12 +103,16 @@ function automatic r_block_t make_r(format_e format);
       end
     end
     default: begin
-      // Symbols at the AGC target amplitude, mixed by a unitary matrix,
-      // with the odd sample on the symbol and the even one between symbols
+      // Symbols at the AGC target amplitude, turned by the differential
+      // phase and mixed by a unitary matrix, with the symbol on the odd
+      // sample and the even one between symbols, or the other way round
       for (int p = 0; p < pols; p++) begin
+        real ph = common_phase + ((p == 0) ? 0.5 : -0.5) * diff_phase;
         for (int k = 0; k < symbols; k++) begin
-          sym_re[p][k] = 32.0 * level(format, rng.range(0, levels(format) - 1));
-          sym_im[p][k] = 32.0 * level(format, rng.range(0, levels(format) - 1));
+          real a = r_amplitude * level(format, rng.range(0, levels(format) - 1));
+          real b = r_amplitude * level(format, rng.range(0, levels(format) - 1));
+          sym_re[p][k] = a * $cos(ph) - b * $sin(ph);
+          sym_im[p][k] = a * $sin(ph) + b * $cos(ph);
         end
       end
       for (int k = 0; k < symbols; k++) begin
@@ -111,17 +120,25 @@ function automatic r_block_t make_r(format_e format);
         real a_im = c * sym_im[0][k] - s * (pc * sym_im[1][k] + ps * sym_re[1][k]);
         real b_re = s * (pc * sym_re[0][k] + ps * sym_im[0][k]) + c * sym_re[1][k];
         real b_im = s * (pc * sym_im[0][k] - ps * sym_re[0][k]) + c * sym_im[1][k];
-        r[0][2*k+1].re = SAMPLE_W'(clip(int'($rtoi(a_re + r_noise * rng.gauss() + 1000.5) - 1000), 127));
-        r[0][2*k+1].im = SAMPLE_W'(clip(int'($rtoi(a_im + r_noise * rng.gauss() + 1000.5) - 1000), 127));
-        r[1][2*k+1].re = SAMPLE_W'(clip(int'($rtoi(b_re + r_noise * rng.gauss() + 1000.5) - 1000), 127));
-        r[1][2*k+1].im = SAMPLE_W'(clip(int'($rtoi(b_im + r_noise * rng.gauss() + 1000.5) - 1000), 127));
+        int  n = r_even ? 2 * k : 2 * k + 1;
+        r[0][n].re = SAMPLE_W'(clip(int'($rtoi(a_re + r_noise * rng.gauss() + 1000.5) - 1000), 127));
+        r[0][n].im = SAMPLE_W'(clip(int'($rtoi(a_im + r_noise * rng.gauss() + 1000.5) - 1000), 127));
+        r[1][n].re = SAMPLE_W'(clip(int'($rtoi(b_re + r_noise * rng.gauss() + 1000.5) - 1000), 127));
+        r[1][n].im = SAMPLE_W'(clip(int'($rtoi(b_im + r_noise * rng.gauss() + 1000.5) - 1000), 127));
       end
       for (int q = 0; q < pols; q++) begin
         for (int k = 0; k < symbols; k++) begin
-          int prev_re = (k == 0) ? 0 : int'(r[q][2*k-1].re);
-          int prev_im = (k == 0) ? 0 : int'(r[q][2*k-1].im);
-          r[q][2*k].re = SAMPLE_W'((prev_re + int'(r[q][2*k+1].re)) / 2);
-          r[q][2*k].im = SAMPLE_W'((prev_im + int'(r[q][2*k+1].im)) / 2);
+          if (r_even) begin
+            int next_re = (k == symbols - 1) ? int'(r[q][2*k].re) : int'(r[q][2*k+2].re);
+            int next_im = (k == symbols - 1) ? int'(r[q][2*k].im) : int'(r[q][2*k+2].im);
+            r[q][2*k+1].re = SAMPLE_W'((int'(r[q][2*k].re) + next_re) / 2);
+            r[q][2*k+1].im = SAMPLE_W'((int'(r[q][2*k].im) + next_im) / 2);
+          end else begin
+            int prev_re = (k == 0) ? 0 : int'(r[q][2*k-1].re);
+            int prev_im = (k == 0) ? 0 : int'(r[q][2*k-1].im);
+            r[q][2*k].re = SAMPLE_W'((prev_re + int'(r[q][2*k+1].re)) / 2);
+            r[q][2*k].im = SAMPLE_W'((prev_im + int'(r[q][2*k+1].im)) / 2);
+          end
         end
       end
     end
@@ -156,8 +173,16 @@ function automatic x_block_t make_x(r_block_t r, r_block_t history);
   case (x_mode)
     X_FILTERED: x = filter(r, history, bank);
     X_CONST: begin
+      // With x_flip the sign alternates from block to block, so constant
+      // gradients of alternating sign keep the coefficients bounded
+      xsym_t v = x_const;
+      if (x_flip && flip_state) begin
+        v.re = -x_const.re;
+        v.im = -x_const.im;
+      end
+      flip_state = !flip_state;
       for (int p = 0; p < pols; p++) begin
-        for (int k = 0; k < symbols; k++) x[p][k] = x_const;
+        for (int k = 0; k < symbols; k++) x[p][k] = v;
       end
     end
     X_RING: begin

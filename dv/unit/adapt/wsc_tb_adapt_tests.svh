@@ -66,6 +66,12 @@ task automatic test_random();
   freeze_toggle = 4;
   load_rate = 2;
   stage_rate = 4;
+  mode_rate = 4;
+  dpc_toggle = 4;
+  fls_rate = 3;
+  min_dd = 100;
+  min_dpc = 100;
+  min_searches = 1;
   for (int m = mu_min; m <= mu_max; m++) begin
     cfg_t c = cfg_q;
     mu_lo = m;
@@ -100,6 +106,9 @@ task automatic test_coef_ops();
   adapt_toggle = 2;
   freeze_toggle = 2;
   stage_rate = 30;
+  mode_rate = 3;
+  dpc_toggle = 3;
+  fls_rate = 4;
   for (int phase = 0; phase < phases; phase++) begin
     set_modes(phase);
     set_gaps();
@@ -241,6 +250,9 @@ task automatic test_resets();
   rotate_rate = 3;
   meet_rate = 2;
   stage_rate = 10;
+  mode_rate = 3;
+  dpc_toggle = 3;
+  fls_rate = 4;
   for (int n = 0; n < rounds; n++) begin
     set_modes(n);
     set_gaps();
