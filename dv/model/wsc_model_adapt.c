@@ -197,7 +197,9 @@ static void reset_coef_register(wsc_grad_t *s)
   }
 }
 
-/* Terms in flight are discarded, and the clocks before count as blind */
+/* Terms in flight are discarded, and err_mode counts as selecting the
+ * blind unit in the clocks of a reset, for the source of the next clock and
+ * for the discard history */
 static void reset_terms(wsc_grad_t *s)
 {
   memset(&s->gr1_q, 0, sizeof(term_t));
@@ -209,6 +211,7 @@ static void reset_terms(wsc_grad_t *s)
   memset(&s->inc_d_q, 0, sizeof(term_t));
   s->source_q[0] = SOURCE_BLIND;
   s->source_q[1] = SOURCE_BLIND;
+  s->err_mode_q  = WSC_ADAPT_ERR_CMA;
 }
 
 /* Hard reset, and the soft reset at the end of a clock with clear high */
@@ -237,7 +240,6 @@ wsc_grad_t *wsc_grad_new(int symbols, int taps)
   s->symbols = symbols;
   s->taps    = taps;
   grad_reset(s);
-  s->err_mode_q  = WSC_ADAPT_ERR_CMA;
   s->updates     = 0;
   s->sat_updates = 0;
   return s;
@@ -560,7 +562,6 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   /* Hard reset */
   if (!in->rst_n) {
     grad_reset(s);
-    s->err_mode_q  = WSC_ADAPT_ERR_CMA;
     s->updates     = 0;
     s->sat_updates = 0;
     wsc_grad_held(s, out);

@@ -243,7 +243,8 @@ module tb_adapt
     .acc_sat_o   (acc_sat),
     .coef_o      (coef),
     .coef_epoch_o(coef_epoch),
-    .coef_load_o (coef_load)
+    .coef_load_o (coef_load),
+    .acc_epoch_o (fls_acc_epoch)
   );
 
   // ===========================================================================
@@ -373,7 +374,6 @@ module tb_adapt
   bit          commit_q;
   int unsigned burst_count = 0;
   bit          burst_phase = 1'b1;
-  int          model_acc_epoch = 0;
 
   // Values of the clock, from drive() to evaluate()
   port_rec_t   port_now;
@@ -434,7 +434,6 @@ module tb_adapt
     op_rotate     = 1'b0;
     rot_angle     = '0;
     fls_start     = 1'b0;
-    fls_acc_epoch = '0;
     short_valid   = 1'b0;
     short_phase   = '0;
     short_dec     = '0;
@@ -583,7 +582,6 @@ module tb_adapt
     rot_angle     = ROT_ANGLE_W'(pend_angle);
     stage         = stage_q;
     fls_start     = req_fls;
-    fls_acc_epoch = EPOCH_W'(model_acc_epoch);
     req_fls       = 1'b0;
     drive_short();
   endtask
@@ -738,7 +736,6 @@ module tb_adapt
                       int'(dpc_epoch), int'(op_load), m_stage_re, m_stage_im, int'(op_reinit),
                       int'(op_rotate), int'(rot_angle), m_sel_slot, m_op_ack, m_op_cancel,
                       m_acc_sat, m_coef_re, m_coef_im, m_coef_epoch, m_coef_load, m_acc_epoch);
-    model_acc_epoch = wsc_dpi_grad_acc_epoch(grad_model);
   endfunction
 
   // One line per clock of pins and outputs, from +TRACE_FROM to +TRACE_TO
@@ -787,6 +784,7 @@ module tb_adapt
     if (acc_sat !== 1'(m_acc_sat)) mismatch("acc_sat", 0, m_acc_sat, acc_sat);
     if (coef_load !== 1'(m_coef_load)) mismatch("coef_load", 0, m_coef_load, coef_load);
     if (coef_epoch !== EPOCH_W'(m_coef_epoch)) mismatch("coef_epoch", 0, m_coef_epoch, coef_epoch);
+    if (fls_acc_epoch !== EPOCH_W'(m_acc_epoch)) mismatch("acc_epoch", 0, m_acc_epoch, fls_acc_epoch);
     // The registered set always matches the bank, so it is compared in
     // every clock and not only with the load strobe
     for (int w = 0; w < words; w++) begin

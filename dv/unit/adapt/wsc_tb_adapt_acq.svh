@@ -264,6 +264,7 @@ task automatic test_dpc();
   bit        rotated;
   real       residual;
   real       dpc_only;
+  real       initial_diff;
 
   start_test();
   adapt_q = 1'b1;
@@ -307,6 +308,16 @@ task automatic test_dpc();
       commit(c);
       channel(format_e'(f), 0.0, 0.0, phis[n], 0.4);
       restart_loop();
+
+      // The channel's differential phase is seen before DPC starts
+      dpc_en_q = 1'b0;
+      wait_clocks(20);
+      measure_start();
+      wait_clocks(60);
+      initial_diff = measured_diff();
+      check(initial_diff - phis[n] < 0.05 && initial_diff - phis[n] > -0.05,
+            $sformatf("format %0d: differential phase %0.3f rad before DPC, channel %0.2f rad", f,
+                      initial_diff, phis[n]));
       dpc_en_q = 1'b1;
       wait_clocks(1500);
       measure_start();
@@ -319,8 +330,8 @@ task automatic test_dpc();
       wait_clocks(500);
       residual = measured_diff();
       diff_on = 1'b0;
-      note($sformatf("format %0d differential phase %0.2f rad: DPC alone %0.3f rad, search best %0d rotated %0b, then %0.3f rad over %0d pairs",
-                     f, phis[n], dpc_only, best, rotated, residual, diff_pairs));
+      note($sformatf("format %0d differential phase %0.2f rad: %0.3f before DPC, DPC alone %0.3f rad, search best %0d rotated %0b, then %0.3f rad over %0d pairs",
+                     f, phis[n], initial_diff, dpc_only, best, rotated, residual, diff_pairs));
       check(diff_pairs > 100, $sformatf("format %0d phase %0.2f: %0d pairs measured", f, phis[n],
                                         diff_pairs));
       check(residual < 0.05 && residual > -0.05,
