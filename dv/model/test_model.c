@@ -1728,6 +1728,39 @@ static void test_grad_dpc_and_source(void)
   CHECK_EQ("dd after switch, R of the block", acc.re, 10240);
   CHECK_EQ("two updates dropped", wsc_grad_updates(stage), 2);
   wsc_grad_free(stage);
+
+  /* Leakage from the accumulators three clocks before each update: a load
+   * of L = 2^20 at clock 0, leak 1 and zero errors held from clock 5 give
+   * updates at the end of 9, 10, ... and L/2, 0, -L/2, -L, -5L/4 held from
+   * clock 10 on */
+  stage = wsc_grad_new(16, 11);
+  if (stage == NULL) {
+    CHECK_EQ("grad stage", 0, 1);
+    return;
+  }
+  for (clock = 0; clock < 15; clock++) {
+    static const int expected[5] = {1 << 19, 0, -(1 << 19), -(1 << 20), -(5 << 18)};
+    grad_idle_inputs(&in, 16);
+    in.cfg.leak = 1;
+    if (clock == 0) {
+      in.op_load = 1;
+      in.stage[0][0][5].re = 64;
+    }
+    if (clock >= 5) {
+      in.e_valid = 1;
+      in.e_epoch = 1;
+    }
+    wsc_grad_step(stage, &in, &out);
+    if (clock == 8) {
+      CHECK_EQ("leak not before the first update", wsc_grad_acc(stage, 0, 0, 5).re, 1 << 20);
+    }
+    if (clock >= 9 && clock <= 13) {
+      CHECK_EQ("leak of the accumulator three clocks earlier", wsc_grad_acc(stage, 0, 0, 5).re,
+               expected[clock - 9]);
+    }
+  }
+  CHECK_EQ("an update in every clock from 9", wsc_grad_updates(stage), 6);
+  wsc_grad_free(stage);
 }
 
 int main(void)

@@ -43,6 +43,8 @@ typedef struct {
   int        dphi;
   int64_t    re[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int64_t    im[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+  int64_t    leak_re[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+  int64_t    leak_im[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
 } term_t;
 
 struct wsc_grad {
@@ -72,7 +74,8 @@ struct wsc_grad {
   int             err_mode_q;
   int             source_q[2];
 
-  /* Gradient term: Gr held at c + 1 and c + 2, G at c + 3 */
+  /* Gradient term: Gr held at c + 1 and c + 2 with leak(A3) from c + 2, G
+   * at c + 3 */
   term_t          gr1_q;
   term_t          gr2_q;
   term_t          g_q;
@@ -413,7 +416,30 @@ static void block_gradient(const wsc_grad_t *s, const wsc_grad_in_t *in, int sou
   }
 }
 
-/* G = Gr * 2^(12 - m) - leak(A2), with A2 the accumulators held now */
+/* leak(A3) of the accumulators held now, three clocks before the update,
+ * with the leakage held now */
+static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *gr, term_t *g)
+{
+  int p;
+  int q;
+  int t;
+
+  *g = *gr;
+  if (!gr->valid) {
+    return;
+  }
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      for (t = 0; t < s->taps; t++) {
+        g->leak_re[p][q][t] = leak_of(s->acc[p][q][t].re, cfg->leak);
+        g->leak_im[p][q][t] = leak_of(s->acc[p][q][t].im, cfg->leak);
+      }
+    }
+  }
+}
+
+/* G = Gr * 2^(12 - m) - leak(A3), with the shift held now, two clocks
+ * before the update */
 static void scale_gradient(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *gr, term_t *g)
 {
   int m = (gr->source == SOURCE_DD) ? cfg->mu_dd : cfg->mu_cma;
@@ -431,10 +457,8 @@ static void scale_gradient(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (q = 0; q < WSC_NUM_POL; q++) {
       for (t = 0; t < s->taps; t++) {
-        g->re[p][q][t] = gr->re[p][q][t] * ((int64_t)1 << (12 - m)) -
-                         leak_of(s->acc[p][q][t].re, cfg->leak);
-        g->im[p][q][t] = gr->im[p][q][t] * ((int64_t)1 << (12 - m)) -
-                         leak_of(s->acc[p][q][t].im, cfg->leak);
+        g->re[p][q][t] = gr->re[p][q][t] * ((int64_t)1 << (12 - m)) - gr->leak_re[p][q][t];
+        g->im[p][q][t] = gr->im[p][q][t] * ((int64_t)1 << (12 - m)) - gr->leak_im[p][q][t];
       }
     }
   }
@@ -541,6 +565,7 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
 {
   wsc_grad_t *s = stage;
   term_t gr_new;
+  term_t gr_leak;
   term_t g_new;
   term_t a_new;
   term_t d_new;
@@ -600,6 +625,7 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   if (source == SOURCE_DD && (s->source_q[0] == SOURCE_BLIND || s->source_q[1] == SOURCE_BLIND)) {
     gr_new.valid = 0;
   }
+  take_leak(s, &in->cfg, &s->gr1_q, &gr_leak);
   scale_gradient(s, &in->cfg, &s->gr2_q, &g_new);
   dpc_capture(s, in, &a_new);
   dpc_round(s, &in->cfg, &s->a_q, &d_new);
@@ -653,7 +679,7 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   s->inc_g_q = s->g_q;
   s->inc_d_q = s->d_q;
   s->g_q     = g_new;
-  s->gr2_q   = s->gr1_q;
+  s->gr2_q   = gr_leak;
   s->gr1_q   = gr_new;
   s->d_q     = d_new;
   s->a_q     = a_new;
