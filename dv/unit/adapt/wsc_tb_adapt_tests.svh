@@ -235,8 +235,42 @@ endtask
 // Soft and hard resets in mid-stream
 // ===========================================================================
 
+// Requests that meet the first clock after a reset: operations pending from
+// the last reset clock, a search start, and a new error mode and DPC enable
+task automatic first_clock_access();
+  req_fls = 1'b1;
+  err_mode_q = err_mode_e'(rng.range(0, 2));
+  dpc_en_q = rng.chance(1, 2);
+endtask
+
+task automatic soft_reset_then_access(input int unsigned clocks);
+  @(posedge clk);
+  clear_left = clocks;
+  repeat (clocks - 1) @(posedge clk);
+  // Taken at the end of the last clock of the soft reset
+  req_load = rng.chance(1, 2);
+  req_reinit = rng.chance(1, 2);
+  req_rotate = rng.chance(1, 2);
+  req_angle = rng.range(0, 1023);
+  @(posedge clk);
+  first_clock_access();
+  wait_clocks(2);
+endtask
+
+task automatic hard_reset_then_access(input int unsigned clocks);
+  hard_reset(clocks);
+  // rst_ni rises at this edge, so these are driven in the first clock
+  // after the reset
+  first_clock_access();
+  pend_load = rng.chance(1, 2);
+  pend_reinit = rng.chance(1, 2);
+  pend_rotate = rng.chance(1, 2);
+  pend_angle = rng.range(0, 1023);
+  wait_clocks(2);
+endtask
+
 task automatic test_resets();
-  int rounds = 24;
+  int rounds = 30;
 
   start_test();
   commit_num = 1;
@@ -253,29 +287,38 @@ task automatic test_resets();
   mode_rate = 3;
   dpc_toggle = 3;
   fls_rate = 4;
+  min_searches = 1;
   for (int n = 0; n < rounds; n++) begin
     set_modes(n);
     set_gaps();
     wait_clocks(rng.range(150, 700));
-    case (rng.range(0, 9))
-      0, 1, 2, 3, 4: soft_reset(rng.range(1, 5));
-      5, 6: begin
+    // A search in progress at most resets
+    if (rng.chance(3, 4)) begin
+      @(posedge clk);
+      req_fls = 1'b1;
+      wait_clocks(rng.range(1, 120));
+    end
+    case (rng.range(0, 11))
+      0, 1, 2, 3: soft_reset(rng.range(1, 5));
+      4, 5: begin
         hard_reset(rng.range(1, 3));
         wait_clocks(2);
       end
-      7: begin
+      6: begin
         @(posedge clk);
         req_load = 1'b1;
         req_rotate = 1'b1;
         req_angle = rng.range(0, 1023);
         soft_reset(rng.range(1, 3));
       end
-      default: begin
+      7: begin
         @(posedge clk);
         req_reinit = 1'b1;
         @(posedge clk);
         hard_reset(1);
       end
+      8, 9: soft_reset_then_access(rng.range(1, 4));
+      default: hard_reset_then_access(rng.range(1, 3));
     endcase
   end
 endtask
