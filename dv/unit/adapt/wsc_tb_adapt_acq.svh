@@ -343,6 +343,46 @@ task automatic test_dpc();
       end
     end
   end
+
+  // False locks of DPC alone, where the mean selected difference crosses
+  // zero away from zero (64-QAM at about +-0.35 rad, found from the
+  // model's selection on ideal constellations). DPC stays there, and the
+  // false-lock search leaves it.
+  for (int n = 0; n < 2; n++) begin
+    format_e fmt = FMT_QAM64;
+    real     lock = (n == 0) ? 0.35 : -0.34;
+    c = cfg_q;
+    c.format = fmt;
+    c.mu_cma = MU_SHIFT_W'(10);
+    c.mu_dpc = MU_SHIFT_W'(7);
+    c.dpc_weight = 1'b0;
+    c.leak = '0;
+    commit(c);
+    channel(fmt, 0.0, 0.0, lock, 0.3);
+    restart_loop();
+    dpc_en_q = 1'b1;
+    wait_clocks(2500);
+    measure_start();
+    wait_clocks(1000);
+    dpc_only = measured_diff();
+    check(dpc_only - lock < 0.1 && dpc_only - lock > -0.1,
+          $sformatf("format %0d: DPC alone at %0.3f rad, the false lock at %0.2f rad was not held",
+                    fmt, dpc_only, lock));
+    run_search(128, done, best, rotated);
+    check(done && rotated, $sformatf("format %0d false lock %0.2f rad: search done %0b rotated %0b",
+                                     fmt, lock, done, rotated));
+    wait_clocks(2500);
+    measure_start();
+    wait_clocks(1000 * 16 / S);
+    residual = measured_diff();
+    diff_on = 1'b0;
+    note($sformatf("format %0d false lock at %0.2f rad: DPC alone %0.3f rad, search best %0d rotated %0b, then %0.3f rad over %0d pairs",
+                   fmt, lock, dpc_only, best, rotated, residual, diff_pairs));
+    check(diff_pairs > 100, $sformatf("format %0d: %0d pairs measured", fmt, diff_pairs));
+    check(residual < 0.05 && residual > -0.05,
+          $sformatf("format %0d false lock %0.2f rad: %0.3f rad left after the search", fmt, lock,
+                    residual));
+  end
   dpc_en_q = 1'b0;
 endtask
 
