@@ -273,6 +273,7 @@ static void adapt_idle_inputs(wsc_adapt_in_t *in, int symbols)
   in->rst_n = 1;
   wsc_cfg_reset(&in->cfg, symbols);
   in->cfg.format = WSC_FMT_QPSK;
+  in->cfg.mu_cma = 10;
   in->adapt      = 1;
 }
 
@@ -1647,6 +1648,8 @@ static void grad_idle_inputs(wsc_grad_in_t *in, int symbols)
   memset(in, 0, sizeof(*in));
   in->rst_n = 1;
   wsc_cfg_reset(&in->cfg, symbols);
+  in->cfg.mu_cma = 10;
+  in->cfg.leak = 0;
   in->cfg.mu_dpc = 6;
   in->cfg.mu_dd = 8;
   in->adapt = 1;
@@ -1760,6 +1763,32 @@ static void test_grad_dpc_and_source(void)
     }
   }
   CHECK_EQ("an update in every clock from 9", wsc_grad_updates(stage), 6);
+  wsc_grad_free(stage);
+
+  /* The gain shift is taken three clocks before the update: errors held at
+   * 12 are written at the end of 16 with the MU_CMA of clock 13 */
+  stage = wsc_grad_new(16, 11);
+  if (stage == NULL) {
+    CHECK_EQ("grad stage", 0, 1);
+    return;
+  }
+  for (clock = 0; clock < 18; clock++) {
+    grad_idle_inputs(&in, 16);
+    in.cfg.mu_cma = clock <= 13 ? 12 : 2;
+    if (clock == 0) {
+      in.r_valid = 1;
+      in.r[0][1].re = 10;
+    }
+    if (clock == 12) {
+      in.e_valid = 1;
+      in.e[0][0].re = 64;
+    }
+    wsc_grad_step(stage, &in, &out);
+    if (clock == 15) {
+      CHECK_EQ("gain shift update not before 16", wsc_grad_acc(stage, 0, 0, 0).re, 0);
+    }
+  }
+  CHECK_EQ("gain shift of three clocks before the update", wsc_grad_acc(stage, 0, 0, 0).re, 640);
   wsc_grad_free(stage);
 }
 

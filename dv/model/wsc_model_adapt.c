@@ -40,6 +40,7 @@ typedef struct {
   int        valid;
   int        epoch;
   int        source;
+  int        shift;
   int        dphi;
   int64_t    re[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int64_t    im[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
@@ -74,8 +75,8 @@ struct wsc_grad {
   int             err_mode_q;
   int             source_q[2];
 
-  /* Gradient term: Gr held at c + 1 and c + 2 with leak(A3) from c + 2, G
-   * at c + 3 */
+  /* Gradient term: Gr held at c + 1, and at c + 2 with leak(A3) and the
+   * shift taken in c + 1; G at c + 3 */
   term_t          gr1_q;
   term_t          gr2_q;
   term_t          g_q;
@@ -417,7 +418,7 @@ static void block_gradient(const wsc_grad_t *s, const wsc_grad_in_t *in, int sou
 }
 
 /* leak(A3) of the accumulators held now, three clocks before the update,
- * with the leakage held now */
+ * with the leakage and the gain shift held now */
 static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *gr, term_t *g)
 {
   int p;
@@ -427,6 +428,10 @@ static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *g
   *g = *gr;
   if (!gr->valid) {
     return;
+  }
+  g->shift = (gr->source == SOURCE_DD) ? cfg->mu_dd : cfg->mu_cma;
+  if (g->shift > 12) {
+    g->shift = 12;
   }
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (q = 0; q < WSC_NUM_POL; q++) {
@@ -438,11 +443,9 @@ static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *g
   }
 }
 
-/* G = Gr * 2^(12 - m) - leak(A3), with the shift held now, two clocks
- * before the update */
-static void scale_gradient(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *gr, term_t *g)
+/* G = Gr * 2^(12 - m) - leak(A3) */
+static void scale_gradient(const wsc_grad_t *s, const term_t *gr, term_t *g)
 {
-  int m = (gr->source == SOURCE_DD) ? cfg->mu_dd : cfg->mu_cma;
   int p;
   int q;
   int t;
@@ -451,14 +454,11 @@ static void scale_gradient(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term
   if (!gr->valid) {
     return;
   }
-  if (m > 12) {
-    m = 12;
-  }
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (q = 0; q < WSC_NUM_POL; q++) {
       for (t = 0; t < s->taps; t++) {
-        g->re[p][q][t] = gr->re[p][q][t] * ((int64_t)1 << (12 - m)) - gr->leak_re[p][q][t];
-        g->im[p][q][t] = gr->im[p][q][t] * ((int64_t)1 << (12 - m)) - gr->leak_im[p][q][t];
+        g->re[p][q][t] = gr->re[p][q][t] * ((int64_t)1 << (12 - gr->shift)) - gr->leak_re[p][q][t];
+        g->im[p][q][t] = gr->im[p][q][t] * ((int64_t)1 << (12 - gr->shift)) - gr->leak_im[p][q][t];
       }
     }
   }
@@ -626,7 +626,7 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
     gr_new.valid = 0;
   }
   take_leak(s, &in->cfg, &s->gr1_q, &gr_leak);
-  scale_gradient(s, &in->cfg, &s->gr2_q, &g_new);
+  scale_gradient(s, &s->gr2_q, &g_new);
   dpc_capture(s, in, &a_new);
   dpc_round(s, &in->cfg, &s->a_q, &d_new);
 

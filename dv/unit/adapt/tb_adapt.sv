@@ -1208,6 +1208,7 @@ module tb_adapt
       "false_lock":  test_false_lock();
       "dd_error":    test_dd_error();
       "mode_switch": test_mode_switch();
+      "gain_timing": test_gain_timing();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

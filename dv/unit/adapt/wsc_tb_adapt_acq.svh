@@ -666,3 +666,46 @@ task automatic test_mode_switch();
   x_flip = 1'b0;
   min_dd = 1;
 endtask
+
+// ===========================================================================
+// Gain and leakage commits while updates are written in every clock
+// ===========================================================================
+
+// The shift, the leakage and the DPC gain are taken in fixed clocks before
+// the update; commits every few clocks with an update in every clock make
+// every other choice of clock differ from the model
+task automatic test_gain_timing();
+  cfg_t c;
+
+  start_test();
+  adapt_q = 1'b1;
+  freeze_q = 1'b0;
+  valid_num = 1;
+  valid_den = 1;
+  burst_on = 0;
+  r_mode = R_UNIFORM;
+  x_mode = X_UNIFORM;
+  load_rate = 4;
+  stage_rate = 20;
+  stage_amplitude = 600;
+  min_dd = 100;
+  min_dpc = 100;
+  for (int mode = 0; mode < 6; mode++) begin
+    err_mode_q = err_mode_e'(mode % 3);
+    dpc_en_q = (mode >= 3);
+    x_amplitude = (mode % 2 == 0) ? 2047 : 300;
+    for (int n = 0; n < 60; n++) begin
+      c = cfg_q;
+      c.format = format_e'(rng.range(0, 2));
+      c.mu_cma = MU_SHIFT_W'(rng.range(2, 12));
+      c.mu_dd = MU_SHIFT_W'(rng.range(2, 12));
+      c.mu_dpc = MU_SHIFT_W'(rng.range(0, 15));
+      c.leak = LEAK_W'(rng.chance(2, 3) ? rng.range(1, 3) : rng.range(0, 31));
+      c.dpc_weight = rng.chance(1, 2);
+      commit(c);
+      wait_clocks(rng.range(1, 6));
+    end
+  end
+  load_rate = 0;
+  stage_rate = 0;
+endtask

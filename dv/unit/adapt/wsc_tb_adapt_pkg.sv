@@ -253,7 +253,7 @@ package wsc_tb_adapt_pkg;
     cfg_t cfg;
     cfg = '0;
     cfg.format = FMT_QAM16;
-    cfg.mu_cma = MU_SHIFT_W'(10);
+    cfg.mu_cma = MU_SHIFT_W'(9);
     cfg.leak = '0;
     if (symbols == 4) begin
       cfg.slot = {4'd3, 4'd2, 4'd1, 4'd0};
