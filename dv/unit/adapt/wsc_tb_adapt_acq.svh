@@ -459,6 +459,23 @@ task automatic test_false_lock();
           $sformatf("phase %0.2f: %0.3f rad left after the rotation", phis[n], residual));
   end
 
+  // Sums that saturate: 17,000 QPSK pairs near a differential phase of
+  // pi/4 add up to more than 2^32 - 1 at offset 0
+  c = cfg_q;
+  c.format = FMT_QPSK;
+  c.fls_margin = 16'd65535;
+  commit(c);
+  channel(FMT_QPSK, 0.0, 0.0, 0.78, 0.3);
+  restart_loop();
+  adapt_q = 1'b0;
+  dpc_en_q = 1'b0;
+  wait_clocks(40);
+  run_search(17000, done, best, rotated);
+  note($sformatf("17000 pairs at 0.78 rad: best offset %0d of 16, rotated %0b", best, rotated));
+  check(done && (best == 8 || best == 7 || best == 9),
+        $sformatf("saturating search: done %0b, best offset %0d, expected about 8", done, best));
+  wait_clocks(ROT_BUSY + 10);
+
   // A search meeting loads, holds, restarts and soft resets, compared with
   // the model only
   adapt_q = 1'b1;
