@@ -113,10 +113,9 @@ uint32_t wsc_grad_sat_updates(const wsc_grad_t *stage);
  * Blind error and gradient engine together
  * ============================================================================= */
 
-/* The CMA-QAM blind error unit and the gradient engine of the first build,
- * as one stage with the blind error computed inside (err_mode CMA-QAM, no
- * DPC). Kept for the model of the slice until it wires the units one by
- * one. */
+/* The CMA-QAM blind error unit and the gradient engine as one stage, with
+ * the blind error computed inside (err_mode CMA-QAM, no DPC), for the
+ * self-tests of the update and operation timing */
 typedef struct {
   int        rst_n;
   int        clear;

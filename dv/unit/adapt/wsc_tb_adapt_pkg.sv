@@ -67,10 +67,6 @@ package wsc_tb_adapt_pkg;
     output int     coef_load,
     output int     acc_epoch
   );
-  import "DPI-C" function int wsc_dpi_grad_updates(input chandle stage);
-  import "DPI-C" function int wsc_dpi_grad_acc_epoch(input chandle stage);
-  import "DPI-C" function int wsc_dpi_grad_acc_re(input chandle stage, input int idx);
-  import "DPI-C" function int wsc_dpi_grad_acc_im(input chandle stage, input int idx);
 
   import "DPI-C" function chandle wsc_dpi_blind_new(input int symbols);
   import "DPI-C" function void wsc_dpi_blind_step(
