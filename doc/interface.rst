@@ -113,8 +113,8 @@ phase. ``pprot_i`` is ignored.
 * an address that is not a multiple of 4,
 * a write to a read-only register,
 * a write that would put a value outside the legal range into a field
-  (a format of 3, an adaptation gain shift outside 2 to 12, a half window
-  above 4).
+  (a format of 3, any adaptation gain shift MU_CMA, MU_DD or MU_DPC outside
+  2 to 12, a half window above 4, a CONFIRM of 0, an SNR_WINDOW above 12).
 
 A read that fails returns zero. A write applies only the bytes whose strobe
 is high. Command bits act only when their byte is strobed. Reads of
@@ -226,9 +226,16 @@ STATUS          1        LOS           0                         loss of signal 
 STATUS          2        COMMIT_PEND   0                         a commit is pending
 STATUS          3        LOAD_PEND     0                         a coefficient load is pending
 STATUS          4        GAIN_RANGE    0                         active CMA gain outside the stable range
+STATUS          5        FRAME_LOCK    0                         the pilot unit holds frame lock
+STATUS          6        FRAME_STALE   0                         received frame number lost, target commits wait
+STATUS          7        REINIT_PEND   0                         a re-initialization is pending
 STATUS          11:8     EPOCH         0                         epoch of the active coefficient bank
 STATUS          15:12    SEQ_STATE     0                         sequencer state (``seq_state_e``)
 STATUS          17:16    FORMAT        1                         active format
+STATUS          19:18    ERR_MODE      0                         error that drives adaptation (``err_mode_e``)
+STATUS          20       DPC_EN        0                         DPC row term enabled
+STATUS          21       ROTATE_PEND   0                         a false-lock rotation is pending
+STATUS          22       FREQ_FINE     0                         frequency loop in fine tracking
 COMMIT          0        REQUEST       0                         write 1: request a commit; read: pending
 COMMIT          1        AT_FRAME      0                         0: next frame boundary, 1: target frame
 COMMIT          2        CANCEL        0                         write 1: cancel the pending commit; reads 0
@@ -349,6 +356,23 @@ FRAME reads the number and position that the next accepted block will
 have. Block 0 after a reset or a soft reset is a boundary, so a commit that
 is pending when it arrives applies there.
 
+Once the pilot unit knows the received frame, it moves the counter onto
+it, so frame numbers, boundaries and target-frame commits follow the frame
+numbering of the far end. In a clock in which the pilot unit signals a
+realignment (``frame_align`` valid), the counter first takes its ordinary
+step for the block of that clock, if any, and then adds the delta as a
+two-digit number: ``P = position + POS_DELTA``, and if ``P >= 2048/S`` the
+position becomes ``P - 2048/S`` and a carry of one is added to the number,
+which becomes ``number + NUM_DELTA + carry`` modulo 2^16. A block on the
+input port in that clock still carries the counter as it stood before the
+realignment. A realignment during soft reset is ignored.
+
+The counter is said to be aligned once a realignment has happened since the
+last reset or soft reset. When frame lock is lost (an UNLOCK event) or loss
+of signal is declared while the counter is aligned, the received frame
+number is stale (STATUS.FRAME_STALE) until the next realignment. Reset and
+soft reset clear both conditions.
+
 6.2 Commit
 ----------
 
@@ -364,6 +388,12 @@ that block. The other active fields change for every unit in that same
 clock, so blocks already in flight see them in the units they have still to
 pass. A commit is never applied by a gap or by loss of signal alone: it
 waits for its boundary, however long the input is idle.
+
+While the received frame number is stale, a commit with AT_FRAME set is not
+due at any boundary. It stays pending and readable, and once the counter is
+realigned it applies at the first boundary that meets the target rule, so a
+target that passed during a loss applies at the first boundary after the
+frame number is known again. A commit with AT_FRAME clear is not affected.
 
 A write to COMMIT acts only when byte 0 is strobed. A write with REQUEST set
 takes AT_FRAME and TARGET, also when CANCEL is set, and a TARGET byte whose
@@ -387,6 +417,61 @@ Setting COEF_CMD.SNAPSHOT copies the active coefficient bank of the
 butterfly, with its epoch, into the snapshot window at the end of the clock
 of the write. The snapshot always holds one coefficient set from one epoch.
 
+7.1 Coefficient operations
+--------------------------
+
+The control unit keeps at most one pending request of each kind and hands
+them to the gradient engine, which applies one per clock in the priority
+load, re-initialization, rotation (section 5.4 of the microarchitecture).
+The sources are listed in the following table.
+
+==================  ==========================================================
+Operation           Sources
+==================  ==========================================================
+load                COEF_CMD.LOAD, the sequencer in SEQ_INIT and SEQ_RESTART
+re-initialization   the singularity check, a duplicate report of the pilot unit
+rotation            the false-lock search (``rot_req``, with its angle)
+==================  ==========================================================
+
+A request is pending from the clock after its source raises it, and a
+second request of the same kind merges with a pending one (a rotation takes
+the newer angle). A pending request is cleared in the clock after the
+gradient engine applies it. When the engine applies one operation, every
+other pending re-initialization or rotation is cancelled, and so is one
+whose source raises it in that same clock, because it was derived from the
+old coefficients. Each clock with a cancellation is one CANCEL event. A
+load is never cancelled.
+
+The load of the sequencer in SEQ_INIT takes the staging window. The load of
+SEQ_RESTART takes the staging window when CTRL.INIT_STAGED is set and the
+identity otherwise. A COEF_CMD.LOAD write while the identity load is
+pending turns it into a load of the staging window.
+
+7.2 False-lock search command
+-----------------------------
+
+Writing FLS_CMD with START set (byte 0 strobed) starts a search in the next
+clock, and a start while a search runs restarts it. The sequencer starts a
+search in the same way (section 8.1 of the microarchitecture). START reads
+1 while the false-lock unit reports a search running. When a search
+completes, BEST takes its best offset index, ROTATED records whether it
+requested a rotation and CANCELLED is cleared. CANCELLED is set if that
+rotation request is then cancelled, before it is applied. The other fields
+of FLS_CMD ignore writes without an error.
+
+7.3 Status registers
+--------------------
+
+PILOT_STATUS shows ``pilot_status`` of the pilot unit and FREQ_EST the
+frequency word in use and the saturation level of the frequency estimator,
+as held in the clock of the read. SNR, PDL and DGD hold the results of the
+monitors, whose arithmetic and timing are given in section 14 of the
+microarchitecture. Each has a VALID bit, which is clear from reset and soft
+reset until the first result. PDL and DGD give the epoch of the
+coefficient set they were computed from. With MON.LLR_AUTO set and SNR
+valid, the demapper takes its LLR scale from the SNR monitor instead of
+LLR_SCALE. The active copy of LLR_SCALE still reads the register value.
+
 8 Resets
 ========
 
@@ -409,8 +494,11 @@ clocks. The soft reset clears the pipeline valid bits, the FIR and carrier
 histories, the oscillator phase, the AGC gain (to unity), the loss-of-signal
 state, the frame counter, the accumulators and the active bank (to the
 identity) and the epoch. It keeps every register, shadow and active copy,
-the event flags, counters, staging and snapshot windows, and any pending
-commit or load, which take effect after the soft reset ends. The APB slave
+the event flags, counters, staging and snapshot windows, FLS_CMD, and any
+pending commit or load, which take effect after the soft reset ends. It
+clears the pending re-initialization and rotation, the singularity check,
+the monitors (SNR, PDL and DGD read zero and not valid) and the frame
+alignment state. The APB slave
 works normally throughout. The write that clears SOFT_RESET takes effect at
 the end of its access phase, so an input block in the next clock is
 accepted as block 0 of frame 0 and an APB access in that clock completes
@@ -462,6 +550,15 @@ to below 8. A commit that leaves a value below 8 in place raises none. The
 move of the sequencer to SEQ_IDLE at a soft reset is a SEQ event like any
 other change of state.
 
+ROTATE and REINIT are raised in the clock in which the gradient engine
+applies the operation. SINGULAR is raised when the singularity check
+declares a singularity and when the pilot unit reports the same sync word
+on both outputs, and both raise a re-initialization request. SLIP, LOCK,
+UNLOCK and WRONG are the events of the pilot unit, FREQ_SAT that of the
+frequency estimator and FLS_DONE the completion of a false-lock search.
+ZSAT counts blocks in which the carrier recovery saturated a component of
+Z, and stays zero while the carrier recovery reports none.
+
 10 Accesses that meet
 =====================
 
@@ -498,4 +595,15 @@ write to a counter in the clock of its event        the counter reads 1 afterwar
 W1C of a flag in the clock of its event             the flag stays set
 read of a counter or flag in the clock of an event  returns the value before the event
 SOFT_RESET set while a load or commit is pending    the request stays pending and applies after the soft reset
+rotation and re-initialization raised together      both are pending, the re-initialization is applied first
+                                                    and the rotation is cancelled
+load while a rotation is being written              the load is applied and the rotation is abandoned
+                                                    (section 5.4 of the microarchitecture)
+request raised in the clock another is applied      the request is cancelled (CANCEL event)
+singularity while a re-initialization is pending    one re-initialization stays pending, and SINGULAR and
+                                                    CNT_SING count the new detection
+FLS_CMD.START while a search runs                   the search restarts
+realignment in the clock of a boundary block        the block is a boundary of the old counter, and the
+                                                    realigned counter applies to the next block
+commit due in the clock of a realignment            the commit is due by the counter of the boundary block
 ==================================================  ===========================================================

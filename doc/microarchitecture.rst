@@ -459,33 +459,102 @@ QPSK     0    all ``y``               ``y``
 8.1 Sequencer
 -------------
 
-The sequencer leaves SEQ_IDLE in the first clock out of reset and soft
-reset. With CTRL.INIT_STAGED set it passes through SEQ_INIT, where it
-requests a load of the staging window and waits for it, and otherwise it
-goes straight to SEQ_BLIND, where CMA-QAM adapts. LOS freezes the state.
-Every change of state is a SEQ event.
+The sequencer runs the acquisition of the slice. From the centre-tap
+identity (or the staged coefficients) it adapts with plain CMA, then with
+CMA-QAM ring selection, adds the DPC row term, runs the false-lock search,
+lets the frequency loop and the carrier recovery settle, and hunts for the
+pilots. It enters MDDA tracking only when the pilot unit reports frame
+lock with a passed phase check. The state is held in ``state`` of type
+``seq_state_e``, every change of state is a SEQ event, and STATUS.SEQ_STATE
+reads it.
+
+The state drives the outputs given in the following table. ``adapt`` is
+high only while CTRL.ADAPT_EN is set, in the states marked.
+
+=============  =====  =============  ======  =========
+State          adapt  ``err_mode``   dpc_en  freq_fine
+=============  =====  =============  ======  =========
+SEQ_IDLE       0      ERR_CMA        0       0
+SEQ_INIT       0      ERR_CMA        0       0
+SEQ_CMA        1      ERR_CMA        0       0
+SEQ_CMA_QAM    1      ERR_CMA_QAM    0       0
+SEQ_DPC        1      ERR_CMA_QAM    1       0
+SEQ_SEARCH     1      ERR_CMA_QAM    1       0
+SEQ_SETTLE     1      ERR_CMA_QAM    1       0
+SEQ_HUNT       1      ERR_CMA_QAM    1       1
+SEQ_TRACK      1      ERR_DD         0       1
+SEQ_RESTART    0      ERR_CMA        0       0
+SEQ_RESUME     1      ERR_DD         0       1
+=============  =====  =============  ======  =========
+
+Durations are counted in blocks. A clock counts a block when a block is
+accepted on the input port and neither fast loss nor LOS is held. The dwell
+count ``D`` is the number of such clocks since the state was entered, and
+``D'`` is ``D`` plus one if the current clock counts a block. A duration of
+``N`` ends in the clock in which ``D' >= N``, so a duration of 0 ends in the
+first clock of the state. The failed-hunt count ``H`` is cleared on entry to
+SEQ_IDLE, SEQ_RESTART and SEQ_TRACK. In SEQ_RESUME the boundary count ``B``
+counts accepted boundary blocks (position 0), ``B'`` includes the current
+clock, and ``B`` is cleared on entry to SEQ_RESUME and at the end of every
+clock in which LOS is held. The pilot check ``P`` is
+``pilot_status.lock and pilot_status.phase_ok and not pilot_status.wrong_data``.
 
 The state is SEQ_IDLE in the first clock after a hard reset, and after a
 soft reset from the second clock in which CTRL.SOFT_RESET reads 1 up to the
-first clock in which it reads 0. The transitions, each taken at the end of
-a clock, are listed in the following table. No transition other than
-the one to SEQ_IDLE is taken in a clock in which the LOS flag is held.
+first clock in which it reads 0. Every transition is taken at the end of a
+clock. The rules are applied in the order of the following table, and the
+first that matches decides. ``first`` stands for SEQ_CMA when ACQ_CMA.CMA is
+not zero and for SEQ_CMA_QAM otherwise, so a CMA duration of 0 skips the
+state.
 
-===========  ===========  ==================================================
-From         To           Condition
-===========  ===========  ==================================================
-any          SEQ_IDLE     SOFT_RESET reads 1
-SEQ_IDLE     SEQ_INIT     SOFT_RESET reads 0 and INIT_STAGED is set
-SEQ_IDLE     SEQ_BLIND    SOFT_RESET reads 0 and INIT_STAGED is clear
-SEQ_INIT     SEQ_BLIND    a load is applied in the clock or none is pending
-===========  ===========  ==================================================
+=====  =============================  =============  ==============================================
+Rule   From                           To             Condition
+=====  =============================  =============  ==============================================
+1      any                            SEQ_IDLE       SOFT_RESET reads 1
+2      any                            (no change)    LOS held
+3      SEQ_SETTLE, SEQ_HUNT,          SEQ_SEARCH     the gradient engine applies a re-initialization
+       SEQ_TRACK, SEQ_RESUME                         in the clock
+4      SEQ_IDLE                       SEQ_INIT       INIT_STAGED set
+5      SEQ_IDLE                       ``first``      INIT_STAGED clear
+6      SEQ_INIT, SEQ_RESTART          ``first``      a load is applied in the clock, or none is pending
+7      SEQ_CMA                        SEQ_CMA_QAM    ``D' >= ACQ_CMA.CMA``
+8      SEQ_CMA_QAM                    SEQ_DPC        ``D' >= ACQ_CMA.QAM``
+9      SEQ_DPC                        SEQ_SEARCH     ``D' >= ACQ_DPC.DPC``
+10     SEQ_SEARCH                     SEQ_SETTLE     the false-lock unit signals a completed search
+11     SEQ_SETTLE                     SEQ_HUNT       ``D' >= ACQ_DPC.SETTLE``
+12     SEQ_HUNT                       SEQ_TRACK      ``P``
+13     SEQ_HUNT                       SEQ_SEARCH     ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 <= RETRIES``
+14     SEQ_HUNT                       SEQ_RESTART    ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 > RETRIES``
+15     SEQ_TRACK                      SEQ_RESUME     LOS was held in the previous clock
+16     SEQ_TRACK                      SEQ_DPC        an UNLOCK or WRONG event of the pilot unit
+17     SEQ_RESUME                     SEQ_TRACK      a boundary block, ``B' >= 2`` and ``P``
+18     SEQ_RESUME                     SEQ_RESTART    a boundary block and ``B' > CONFIRM``
+=====  =============================  =============  ==============================================
 
-The move to SEQ_INIT makes a load pending from the next clock, exactly as a
-COEF_CMD.LOAD write does, and it merges with a load that software has left
-pending. A load pending in SEQ_INIT is still applied while LOS is held, and
-the sequencer then moves to SEQ_BLIND at the end of the first clock without
-LOS. The gradient engine adapts (``adapt``) while CTRL.ADAPT_EN is set and the
-state is SEQ_BLIND.
+Rules 13 and 14 add one to ``H``. A state whose rules do not match is kept.
+The move to SEQ_INIT or SEQ_RESTART makes a load pending from the next
+clock, exactly as a COEF_CMD.LOAD write does, and it merges with a load that
+software has left pending. The load of SEQ_RESTART is the identity unless
+INIT_STAGED is set. A load pending in SEQ_INIT or SEQ_RESTART is still
+applied while LOS is held, and rule 6 then moves on at the end of the first
+clock without LOS.
+
+Loss of signal freezes the state with the taps, the AGC gain and the
+frequency word. When it ends in SEQ_TRACK, the slice goes on from the frozen
+values in SEQ_RESUME, which adapts as SEQ_TRACK does, and the pilots must
+confirm lock at one of the boundaries 2 to ``CONFIRM + 1`` counted after the
+loss, or acquisition restarts from the centre tap through SEQ_RESTART. A
+loss that ends in any other state lets that state go on, with its dwell
+count as it stood. The fast-loss flag alone does not freeze the state,
+but it stops the dwell count, the adaptation, the AGC, the frequency loop
+and the false-lock sums (``freeze`` is fast loss or LOS).
+
+The false-lock start ``fls_start`` is high in clock ``c + 1`` when the
+sequencer enters SEQ_SEARCH at the end of clock ``c``, when the gradient
+engine applies a re-initialization in clock ``c`` while the state is
+SEQ_SEARCH and LOS is not held, or when FLS_CMD is written with START in
+clock ``c``. A re-initialization therefore always runs the false-lock search
+again, either by rule 3 or by a restart of the running search.
 
 8.2 Unit boundaries
 -------------------
@@ -537,6 +606,11 @@ Signal                 From             To               Contents
                                                          (``frame_align_t``)
 ``reinit_req``         control          gradient         re-initialization from the singularity check or
                                                          the pilot unit's duplicate report
+``freeze``             control          frequency        fast loss or LOS, which holds the loop and the
+                                        estimator,       W_f sums
+                                        false-lock
+``freq_fine``          control          frequency        fine tracking from the carrier phase enabled
+                                        estimator
 =====================  ===============  ===============  ==================================================
 
 8.3 Registers and commit
@@ -546,15 +620,21 @@ The control unit has no pipeline of its own. Address decoding, read data
 and ``pslverr_o`` are combinational in the APB access phase, and every
 write, command and event acts at the end of its clock. ``pready_o`` follows
 ``rst_ni``. Each shadowed register has a shadow copy and an active copy, and
-the active copies form ``cfg``. Re-initialization and rotation requests are
-held low, because their sources are not built.
+the active copies form ``cfg``, except that the LLR scale of ``cfg`` is
+that of the SNR monitor while MON.LLR_AUTO is set and SNR is valid. The
+pending coefficient operations and their cancellation follow section 7.1 of
+the interface document.
 
 The frame counter holds the number and position of the next block. An
 accepted block with position 0 is a boundary and carries the frame start
 in ``in_tag``. A pending commit is due at a boundary when AT_FRAME is clear,
-or when the boundary's frame number ``F`` and TARGET satisfy
-``(F - TARGET) mod 2^16 < 2^15``. The comparison uses registered values
-and the input valid only.
+or when the frame number is not stale and the boundary's frame number ``F``
+and TARGET satisfy ``(F - TARGET) mod 2^16 < 2^15``. The comparison uses
+registered values and the input valid only. A realignment from
+``frame_align`` at clock ``c`` (interface document, section 6.1) sets the
+counter held from ``c + 1``. The stale flag is set at the end of a clock
+with an UNLOCK or LOS_SET event while the counter is aligned, and cleared
+at the end of a clock with a realignment, which also sets the aligned flag.
 
 The timing of the control actions is listed in the following table, where
 clock ``c`` is the clock of the write, block or event.
@@ -582,10 +662,15 @@ event                                  flag and counter updated at ``c + 1``, ``
 8.4 Events and counters
 -----------------------
 
-The events of a clock are the input pulses RSAT, XSAT, ACC_SAT, FAST_LOSS,
-LOS_SET and LOS_CLEAR, the load acknowledge, the cancel pulse of the
-gradient engine, an applied commit, a commit that moves the CMA gain shift
-from 8 or more to below 8, and a change of the sequencer state. The
+The events of a clock are the input pulses RSAT, XSAT, ZSAT, ACC_SAT,
+FAST_LOSS, LOS_SET, LOS_CLEAR, FREQ_SAT and FLS_DONE, the pilot events
+SLIP, LOCK, UNLOCK and WRONG, the acknowledges of a load, a rotation and a
+re-initialization, a cancellation (the cancel pulse of the gradient engine
+or a request dropped because another operation is applied in the clock it
+is raised), an applied commit, a commit that moves the CMA gain shift from
+8 or more to below 8, a change of the sequencer state, and a singularity
+(declared by the check of section 14.1 or reported as a duplicate by the
+pilot unit). The
 interrupt register takes the OR of the next flags and the next mask, so
 ``irq_o`` equals the OR of the masked flags as they read in the same clock.
 A counter at 2^32 - 1 stays there until it is written.
@@ -618,4 +703,152 @@ Section owned by the pilot unit.
 14 Singularity check and monitors
 =================================
 
-Section owned by the control unit.
+All three engines are sequential and share one multiplier each. ``msb(x)``
+is the index of the highest set bit of ``x > 0``. The logarithm used by the
+monitors, in units of 1/64 of an octave, is
+
+``L(x) = 64*n + lt[m]`` for ``x >= 1``, with ``n = msb(x)``,
+
+where ``m`` is the six bits below the leading one (``floor(x * 2^6 / 2^n) - 64``,
+with zeros below bit 0 when ``n < 6``) and ``lt[m] = round(64*log2(1 + m/64))``.
+The truncated mantissa makes ``L`` read low by at most 1.1 units.
+
+14.1 Singularity check
+----------------------
+
+The check runs while ``adapt`` is high, neither fast loss nor LOS is held
+and SOFT_RESET reads 0 (``sing_en``). In a clock ``c`` in which the engine
+is idle, ``sing_en`` is high and the epoch of the active bank equals the
+epoch of the accumulators, it copies the centre-tap matrix
+``m_pq = M_pq[(T-1)/2]`` of the active bank held at ``c`` and its epoch
+``e``. It decides in clock ``c + 24`` and is idle again from ``c + 25``. The
+evaluation is dropped, and the engine is idle from the next clock, at the end
+of any clock ``c + 1`` to ``c + 24`` in which ``sing_en`` is low or the
+accumulator epoch differs from ``e``. Because the accumulator epoch moves at
+the operation and the bank epoch only when the new set reaches the bank, no
+check starts on a set that an operation has already replaced.
+
+The arithmetic is exact integer arithmetic in the following steps.
+
+1. ``W`` is the bitwise OR of ``|x|`` over the eight components of the four
+   copied coefficients. The shift is ``k = 10 - msb(W)``, or 0 when ``W`` is
+   0, and ``n_pq = m_pq * 2^k``, which keeps every component within 2047.
+2. ``det = n00*n11 - n01*n10`` (complex), ``P0 = |n00|^2 + |n01|^2`` and
+   ``P1 = |n10|^2 + |n11|^2``.
+3. ``dr = rnd(det, 8)`` per component, ``p0 = rnd(P0, 9)``, ``p1 = rnd(P1, 9)``.
+4. ``D = dr.re^2 + dr.im^2``, ``q = rnd(p0*p1, 15)``.
+5. The matrix is low when ``D <= FRACTION * q * 512``, with SING.FRACTION
+   held in clock ``c + 24``.
+
+Step 5 stands for ``256*|det|^2 <= FRACTION*P0*P1``, so the check compares
+``|det|^2`` with FRACTION/256 of the product of the row powers. A unitary
+matrix gives a ratio of one. All twenty products go through one 16-by-16
+multiplier with a registered input and output, and no operand exceeds 16
+bits, because the roundings of step 3 bring every value into range.
+
+The low count ``K`` (reset 0) changes at the end of each clock as follows,
+in this order:
+
+* cleared when SOFT_RESET reads 1, ``sing_en`` is low, or the accumulator
+  epoch differs from the one held in the previous clock;
+* at a decision of a low matrix, ``K + 1`` is compared with SING.CHECKS held
+  in that clock. If ``K + 1 >= CHECKS`` a singularity is declared and ``K`` is
+  cleared, otherwise ``K`` becomes ``K + 1``, so CHECKS of 0 and 1 both
+  declare at the first low check;
+* at a decision of a matrix that is not low, ``K`` is cleared.
+
+A declaration is a SINGULAR event and raises a re-initialization request in
+the decision clock. The request is pending from the next clock, unless an
+operation is applied in the decision clock, which cancels it (interface
+document, section 7.1). The sequencer runs the false-lock search again once
+the re-initialization is applied (section 8.1).
+
+14.2 SNR monitor
+----------------
+
+The SNR monitor reads the blocks that enter the demapper, which are held in
+the pilot output register (the carrier output register while the pilot
+unit is not built), with their valid bit and format. It uses symbols
+``k = 0, S/4, S/2, 3S/4`` of each polarization. Each dimension ``y`` of a
+symbol is decided against the levels of the demapper (section 7):
+``n = min(N, 2*floor(|y|/(2A)) + 1)``, with ``A = A_f`` and ``N`` equal to 1,
+3 and 7 for QPSK, 16-QAM and 64-QAM, and ``l = n*A`` for ``y >= 0`` and
+``-n*A`` otherwise. The error power of a block of polarization ``p`` is the
+sum of ``(y - l)^2`` and the decision power the sum of ``l^2``, over both
+dimensions of the four symbols.
+
+The monitor adds the powers of every valid block into the sums ``E_p`` and
+``P_p`` (40 bits, never saturating) and counts the blocks. A block held in
+the input register at clock ``c`` is added at the end of clock ``c + 3``.
+When the count with that block reaches ``2^SNR_WINDOW`` (SNR_WINDOW held at
+``c + 3``), the window ends: its sums go to the result stage, and the sums
+and count restart from zero. The result of that window is written to SNR at
+the end of clock ``c + 5``, and VALID is set. For each polarization
+
+``SNR_p = min(255, max(0, rnd(385*(L(P_p) - L(E_p)), 11)))``,
+
+or 255 when ``E_p`` is 0. The factor 385/2048 converts 1/64 of an octave to
+0.25 dB within 0.1 %, so SNR is ``10*log10(P/E)`` in steps of 0.25 dB with
+an error within 0.07 dB from ``L`` and 0.125 dB from the rounding, over 0
+to 63.75 dB.
+
+With the same write, the monitor sets the automatic LLR scale of each
+polarization from its SNR code ``x`` and the format ``f`` of the last block
+of the window:
+
+``SCALE_p = min(255, round(K_f * 10^(x/40)))`` with ``K_f = 1536/(A_f*(M_f - 1))``,
+
+which is 1536/273, 1536/600 and 1536/1260 for QPSK, 16-QAM and 64-QAM. With
+this scale the LLR is the max-log LLR of a Gaussian channel of that SNR in
+units of one nat, before the 5-bit saturation. The scale is a constant table
+of 256 entries per format. Hard and soft reset clear the sums, the count,
+the pipeline, SNR, VALID and the automatic scale.
+
+14.3 PDL and DGD monitor
+------------------------
+
+The tap monitor estimates the polarization-dependent loss and the
+differential group delay that the butterfly compensates. In a clock ``c``
+in which it is idle and SOFT_RESET reads 0, it copies the whole active bank
+held at ``c`` with its epoch. It writes PDL and DGD, with that epoch, at the
+end of clock ``c + 16T + 24`` and is idle again from the next clock, so it
+starts a new copy there. A soft reset drops an evaluation in progress. With
+``x`` running over taps ``t`` and rows ``p``, it forms the two Hermitian sums
+
+* ``a = sum |M_p0[t]|^2``, ``b = sum |M_p1[t]|^2``, ``h = sum conj(M_p0[t])*M_p1[t]``,
+* ``a', b', h'``, the same sums with each term weighted by ``t``,
+
+which are the entries of ``sum M[t]^H*M[t]`` and ``sum t*M[t]^H*M[t]``. One
+12-by-12 multiplier forms the sixteen products of each tap in turn. Each
+pair of sums is then normalized: with ``k = max(0, msb(a | b) - 13)`` (0
+when ``a | b`` is 0), ``as = a >> k``, ``bs = b >> k``, ``cr = h.re >>> k``,
+``ci = h.im >>> k``, where ``>>>`` is the arithmetic shift (floor), and
+
+``S2 = as + bs``, ``R2 = (as - bs)^2 + (2*cr)^2 + (2*ci)^2``.
+
+``S2`` and ``sqrt(R2)`` are the sum and the difference of the two
+eigenvalues, scaled by ``2^-k``. The normalized values fit 16 bits, and the
+three squares go through the same multiplier. The results are:
+
+* both estimates are not valid when ``S2`` of ``a, b, h`` is 0;
+* PDL is 0 when ``R2`` is 0. Otherwise ``v = 2*L(S2) - L(R2)`` and
+  ``PDL = pt[min(v, 1023)]``, or 255 when ``v < 0``, with
+  ``pt[v] = min(255, round(100*log10((1 + g)/(1 - g))))``, ``g = 2^(-v/128)``,
+  and ``pt[0] = 255``. This is ``10*log10`` of the eigenvalue ratio in steps
+  of 0.1 dB, over 0 to 25.5 dB;
+* DGD is 0 when ``R2'`` of ``a', b', h'`` is 0. Otherwise
+  ``u = L(R2') + 128*k' - 2*L(S2) - 128*k + 1024``, and
+  ``DGD = min(4095, floor(et[u mod 128] * 2^(floor(u/128)) / 1024))`` for
+  ``u >= 0`` and 0 for ``u < 0``, with ``et[i] = round(1024*2^(i/128))``.
+  This is ``256*r'/s``, the difference of the eigenvalues of the tap-weighted
+  sum over the mean eigenvalue of the plain sum, in units of 1/256 symbol
+  because the taps are spaced by half a symbol.
+
+The PDL estimate is the eigenvalue ratio of the summed tap energies, which
+equals the channel PDL when the channel is flat over the band. The DGD
+estimate is the spread of the energy centroids of the two principal states
+and assumes the PDL is small, because it normalizes by the mean eigenvalue
+instead of each state's own energy. Both carry the error of ``L``, within
+3 % of the ratio, and DGD is meaningful up to the tap span of
+``(T-1)/2`` symbols. Neither accuracy has been measured against a channel
+by a test.
