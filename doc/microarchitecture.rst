@@ -512,8 +512,9 @@ Rule   From                           To             Condition
 =====  =============================  =============  ==============================================
 1      any                            SEQ_IDLE       SOFT_RESET reads 1
 2      any                            (no change)    LOS held
-3      SEQ_SETTLE, SEQ_HUNT,          SEQ_SEARCH     the gradient engine applies a re-initialization
-       SEQ_TRACK, SEQ_RESUME                         in the clock
+3      SEQ_SEARCH, SEQ_SETTLE,        SEQ_SEARCH     the gradient engine applies a re-initialization
+       SEQ_HUNT, SEQ_TRACK,                          in the clock
+       SEQ_RESUME
 4      SEQ_IDLE                       SEQ_INIT       INIT_STAGED set
 5      SEQ_IDLE                       ``first``      INIT_STAGED clear
 6      SEQ_INIT, SEQ_RESTART          ``first``      a load is applied in the clock, or none is pending
@@ -532,10 +533,14 @@ Rule   From                           To             Condition
 =====  =============================  =============  ==============================================
 
 Rules 13 and 14 add one to ``H``. A state whose rules do not match is kept.
+Rule 3 in SEQ_SEARCH keeps the state, so it is no SEQ event, and restarts
+the search.
 The move to SEQ_INIT or SEQ_RESTART makes a load pending from the next
 clock, exactly as a COEF_CMD.LOAD write does, and it merges with a load that
 software has left pending. The load of SEQ_RESTART is the identity unless
-INIT_STAGED is set. A load pending in SEQ_INIT or SEQ_RESTART is still
+INIT_STAGED is set, and the move makes the pending load an identity load
+even if software left one pending. A COEF_CMD.LOAD write, in the same clock
+or later, and the move to SEQ_INIT make it a load of the staging window. A load pending in SEQ_INIT or SEQ_RESTART is still
 applied while LOS is held, and rule 6 then moves on at the end of the first
 clock without LOS.
 

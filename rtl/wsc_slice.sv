@@ -91,6 +91,24 @@ module wsc_slice
   xsym_t     [     NUM_POL-1:0][           S-1:0] z_sym;
   xtag_t                                          z_tag;
 
+  err_mode_e                                      err_mode;
+  logic                                           dpc_en;
+  logic                                           freq_fine;
+  logic                                           freeze;
+  logic                                           fls_start;
+  logic                                           fls_busy;
+  logic                                           fls_done;
+  logic      [FLS_OFFSET_W-1:0]                   fls_best;
+  logic                                           rot_req;
+  logic      [ ROT_ANGLE_W-1:0]                   rot_req_angle;
+  pilot_status_t                                  pilot_status;
+  pilot_events_t                                  pilot_events;
+  frame_align_t                                   frame_align;
+  logic signed [   PHASE_W-1:0]                   freq_word;
+  logic                                           freq_sat;
+  logic                                           ev_freq_sat;
+  logic                                           zsat;
+
   // ===========================================================================
   // Control unit
   // ===========================================================================
@@ -118,6 +136,10 @@ module wsc_slice
       .clear_o       (clear),
       .agc_en_o      (agc_en),
       .adapt_o       (adapt),
+      .err_mode_o    (err_mode),
+      .dpc_en_o      (dpc_en),
+      .freq_fine_o   (freq_fine),
+      .freeze_o      (freeze),
       .fast_loss_i   (fast_loss),
       .los_i         (los),
       .ev_fast_loss_i(ev_fast_loss),
@@ -133,9 +155,25 @@ module wsc_slice
       .active_coef_i (active_coef),
       .active_epoch_i(active_epoch),
       .acc_epoch_i   (coef_epoch),
+      .fls_start_o   (fls_start),
+      .fls_busy_i    (fls_busy),
+      .fls_done_i    (fls_done),
+      .fls_best_i    (fls_best),
+      .rot_req_i     (rot_req),
+      .rot_req_angle_i(rot_req_angle),
+      .pilot_status_i(pilot_status),
+      .pilot_events_i(pilot_events),
+      .frame_align_i (frame_align),
+      .freq_word_i   (freq_word),
+      .freq_sat_i    (freq_sat),
+      .ev_freq_sat_i (ev_freq_sat),
+      .mon_valid_i   (z_valid),
+      .mon_sym_i     (z_sym),
+      .mon_format_i  (z_tag.tag.format),
       .rsat_i        (rsat),
       .xsat_i        (xsat),
       .acc_sat_i     (acc_sat),
+      .zsat_i        (zsat),
       .agc_gain_i    (agc_gain),
       .irq_o         (irq_o)
   );
@@ -232,6 +270,31 @@ module wsc_slice
 
   // Pilot flags stay low until the pilot unit marks pilot symbols
   assign out_pilot_o = '0;
+
+  // ===========================================================================
+  // Units not yet in this build
+  // ===========================================================================
+
+  // Without the false-lock search, the pilot unit and the frequency
+  // estimator, their status inputs to the control unit rest at zero, the
+  // oscillator keeps the manual frequency word and the carrier recovery
+  // reports no saturation of Z.
+  assign fls_busy      = 1'b0;
+  assign fls_done      = 1'b0;
+  assign fls_best      = '0;
+  assign rot_req       = 1'b0;
+  assign rot_req_angle = '0;
+  assign pilot_status  = '0;
+  assign pilot_events  = '0;
+  assign frame_align   = '0;
+  assign freq_word     = cfg.freq_word;
+  assign freq_sat      = 1'b0;
+  assign ev_freq_sat   = 1'b0;
+  assign zsat          = 1'b0;
+
+  // Controls whose consumers are not yet in this build
+  logic unused_controls;
+  assign unused_controls = ^{err_mode, dpc_en, freq_fine, freeze, fls_start};
 
   // ===========================================================================
   // Adaptation loop

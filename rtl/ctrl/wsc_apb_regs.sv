@@ -9,7 +9,7 @@ module wsc_apb_regs
 #(
     parameter  int unsigned S              = SYMBOLS_PRODUCT,
     parameter  int unsigned T              = TAPS_PRODUCT,
-    localparam int unsigned NUM_COUNTERS   = (32'(REG_CNT_ACCSAT) - 32'(REG_CNT_RSAT)) / 4 + 1,
+    localparam int unsigned NUM_COUNTERS   = (32'(REG_CNT_ZSAT) - 32'(REG_CNT_RSAT)) / 4 + 1,
     localparam int unsigned WINDOW_INDEX_W = 7
 ) (
     input logic clk_i,
@@ -37,6 +37,13 @@ module wsc_apb_regs
     output format_e                  shadow_format_o,
     output logic    [MU_SHIFT_W-1:0] shadow_mu_cma_o,
     output cfg_t                     active_cfg_o,
+
+    // FLS_CMD
+    output logic                    fls_start_write_o,
+    input  logic                    fls_busy_i,
+    input  logic [FLS_OFFSET_W-1:0] fls_best_i,
+    input  logic                    fls_rotated_i,
+    input  logic                    fls_cancelled_i,
 
     // COMMIT
     output logic                   commit_request_o,
@@ -75,8 +82,20 @@ module wsc_apb_regs
     input logic                                 fast_loss_i,
     input logic                                 los_i,
     input seq_state_e                           seq_state_i,
+    input err_mode_e                            err_mode_i,
+    input logic                                 dpc_en_i,
+    input logic                                 freq_fine_i,
+    input logic                                 frame_stale_i,
+    input logic                                 reinit_pending_i,
+    input logic                                 rotate_pending_i,
     input logic       [EPOCH_W-1:0]             active_epoch_i,
-    input logic       [NUM_POL-1:0][GAIN_W-1:0] agc_gain_i
+    input logic       [NUM_POL-1:0][GAIN_W-1:0] agc_gain_i,
+    input pilot_status_t                        pilot_status_i,
+    input logic signed [PHASE_W-1:0]            freq_word_i,
+    input logic                                 freq_sat_i,
+    input logic       [APB_DATA_W-1:0]          snr_word_i,
+    input logic       [APB_DATA_W-1:0]          pdl_word_i,
+    input logic       [APB_DATA_W-1:0]          dgd_word_i
 );
 
   // ===========================================================================
@@ -84,10 +103,12 @@ module wsc_apb_regs
   // ===========================================================================
 
   localparam int unsigned NUM_SHADOW = (32'(REG_FREQ_WORD) - 32'(REG_FORMAT)) / 4 + 1;
+  localparam int unsigned NUM_SHADOW2 = (32'(REG_MON) - 32'(REG_GAINS)) / 4 + 1;
   localparam int unsigned COEF_WORDS = NUM_POL * NUM_POL * T;
   localparam int unsigned LATENCY = slice_lat(S);
 
   localparam logic [APB_ADDR_W-1:0] REG_ACTIVE = REG_FORMAT + ACTIVE_OFFSET;
+  localparam logic [APB_ADDR_W-1:0] REG_ACTIVE2 = REG_GAINS + ACTIVE_OFFSET;
 
   // Shadow word indices
   localparam int unsigned W_FORMAT = (32'(REG_FORMAT) - 32'(REG_FORMAT)) / 4;
@@ -107,6 +128,17 @@ module wsc_apb_regs
   localparam int unsigned W_LOS_TIME = (32'(REG_LOS_TIME) - 32'(REG_FORMAT)) / 4;
   localparam int unsigned W_FREQ_WORD = (32'(REG_FREQ_WORD) - 32'(REG_FORMAT)) / 4;
 
+  // Second shadow block
+  localparam int unsigned W_GAINS = (32'(REG_GAINS) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_ACQ_CMA = (32'(REG_ACQ_CMA) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_ACQ_DPC = (32'(REG_ACQ_DPC) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_ACQ_HUNT = (32'(REG_ACQ_HUNT) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_FLS = (32'(REG_FLS) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_FREQ = (32'(REG_FREQ) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_PILOT = (32'(REG_PILOT) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_SING = (32'(REG_SING) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_MON = (32'(REG_MON) - 32'(REG_GAINS)) / 4;
+
   // CTRL fields
   localparam int unsigned CTRL_SOFT_RESET = 0;
   localparam int unsigned CTRL_ADAPT_EN = 1;
@@ -121,9 +153,35 @@ module wsc_apb_regs
   localparam int unsigned STATUS_COMMIT_PEND = 2;
   localparam int unsigned STATUS_LOAD_PEND = 3;
   localparam int unsigned STATUS_GAIN_RANGE = 4;
+  localparam int unsigned STATUS_FRAME_LOCK = 5;
+  localparam int unsigned STATUS_FRAME_STALE = 6;
+  localparam int unsigned STATUS_REINIT_PEND = 7;
   localparam int unsigned STATUS_EPOCH = 8;
   localparam int unsigned STATUS_SEQ_STATE = 12;
   localparam int unsigned STATUS_FORMAT = 16;
+  localparam int unsigned STATUS_ERR_MODE = 18;
+  localparam int unsigned STATUS_DPC_EN = 20;
+  localparam int unsigned STATUS_ROTATE_PEND = 21;
+  localparam int unsigned STATUS_FREQ_FINE = 22;
+
+  // FLS_CMD, PILOT_STATUS and FREQ_EST fields
+  localparam int unsigned FLS_START = 0;
+  localparam int unsigned FLS_BEST = 16;
+  localparam int unsigned FLS_ROTATED = 24;
+  localparam int unsigned FLS_CANCELLED = 25;
+  localparam int unsigned PILOT_LOCK = 0;
+  localparam int unsigned PILOT_NUMBER_VALID = 1;
+  localparam int unsigned PILOT_SWAP = 2;
+  localparam int unsigned PILOT_QUAD_X = 4;
+  localparam int unsigned PILOT_QUAD_Y = 6;
+  localparam int unsigned PILOT_POSITION = 8;
+  localparam int unsigned PILOT_WRONG_DATA = 13;
+  localparam int unsigned PILOT_PHASE_OK = 14;
+  localparam int unsigned PILOT_FRAME_NUMBER = 16;
+  localparam int unsigned FREQ_EST_SATURATED = 31;
+
+  // Largest SNR window, in powers of two of blocks
+  localparam int unsigned SNR_WINDOW_MAX = 12;
 
   // COMMIT, FRAME, COEF_CMD and AGC_GAIN fields
   localparam int unsigned COMMIT_REQUEST = 0;
@@ -144,7 +202,13 @@ module wsc_apb_regs
     4'(3 * S / NUM_SELECTED), 4'(2 * S / NUM_SELECTED), 4'(S / NUM_SELECTED), 4'd0
   };
 
+  // Acquisition durations scale with the block size
+  localparam logic [15:0] BLOCKS_4096 = 16'(4096 / S);
+  localparam logic [15:0] BLOCKS_1024 = 16'(1024 / S);
+  localparam logic [15:0] BLOCKS_8192 = 16'(8192 / S);
+
   typedef logic [NUM_SHADOW-1:0][APB_DATA_W-1:0] shadow_words_t;
+  typedef logic [NUM_SHADOW2-1:0][APB_DATA_W-1:0] shadow2_words_t;
 
   function automatic logic [APB_DATA_W-1:0] shadow_mask(int unsigned index);
     unique case (index)
@@ -190,6 +254,44 @@ module wsc_apb_regs
     endcase
   endfunction
 
+  function automatic logic [APB_DATA_W-1:0] shadow2_mask(int unsigned index);
+    unique case (index)
+      W_GAINS:    return 32'h0001_0F0F;
+      W_ACQ_CMA:  return 32'hFFFF_FFFF;
+      W_ACQ_DPC:  return 32'hFFFF_FFFF;
+      W_ACQ_HUNT: return 32'h00FF_FFFF;
+      W_FLS:      return 32'hFFFF_FFFF;
+      W_FREQ:     return 32'h0000_FFF1;
+      W_PILOT:    return 32'hFFFF_7777;
+      W_SING:     return 32'h0000_0FFF;
+      W_MON:      return 32'h0000_001F;
+      default:    return '0;
+    endcase
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] shadow2_reset(int unsigned index);
+    unique case (index)
+      W_GAINS:    return 32'h0000_0608;
+      W_ACQ_CMA:  return {BLOCKS_4096, BLOCKS_4096};
+      W_ACQ_DPC:  return {BLOCKS_1024, BLOCKS_4096};
+      W_ACQ_HUNT: return {8'h00, 4'd4, 4'd2, BLOCKS_8192};
+      W_FLS:      return 32'h0100_0080;
+      W_FREQ:     return 32'h0000_4621;
+      W_PILOT:    return 32'h1810_2233;
+      W_SING:     return 32'h0000_0420;
+      W_MON:      return 32'h0000_0008;
+      default:    return '0;
+    endcase
+  endfunction
+
+  function automatic shadow2_words_t shadow2_reset_words();
+    shadow2_words_t words;
+    for (int unsigned i = 0; i < NUM_SHADOW2; i++) begin
+      words[i] = shadow2_reset(i);
+    end
+    return words;
+  endfunction
+
   function automatic shadow_words_t shadow_reset_words();
     shadow_words_t words;
     for (int unsigned i = 0; i < NUM_SHADOW; i++) begin
@@ -198,7 +300,7 @@ module wsc_apb_regs
     return words;
   endfunction
 
-  function automatic cfg_t unpack_cfg(shadow_words_t words);
+  function automatic cfg_t unpack_cfg(shadow_words_t words, shadow2_words_t words2);
     cfg_t cfg;
     cfg = '0;
     cfg.format        = format_e'(words[W_FORMAT][1:0]);
@@ -228,6 +330,33 @@ module wsc_apb_regs
     cfg.los_debounce  = words[W_LOS_TIME][15:0];
     cfg.resume_blocks = words[W_LOS_TIME][31:16];
     cfg.freq_word     = words[W_FREQ_WORD][23:0];
+
+    cfg.mu_dd               = words2[W_GAINS][3:0];
+    cfg.mu_dpc              = words2[W_GAINS][11:8];
+    cfg.dpc_weight          = words2[W_GAINS][16];
+    cfg.cma_blocks          = words2[W_ACQ_CMA][15:0];
+    cfg.qam_blocks          = words2[W_ACQ_CMA][31:16];
+    cfg.dpc_blocks          = words2[W_ACQ_DPC][15:0];
+    cfg.settle_blocks       = words2[W_ACQ_DPC][31:16];
+    cfg.hunt_blocks         = words2[W_ACQ_HUNT][15:0];
+    cfg.retries             = words2[W_ACQ_HUNT][19:16];
+    cfg.confirm_frames      = words2[W_ACQ_HUNT][23:20];
+    cfg.fls_pairs           = words2[W_FLS][15:0];
+    cfg.fls_margin          = words2[W_FLS][31:16];
+    cfg.freq_auto           = words2[W_FREQ][0];
+    cfg.freq_acq_shift      = words2[W_FREQ][7:4];
+    cfg.freq_track_shift    = words2[W_FREQ][11:8];
+    cfg.freq_window         = words2[W_FREQ][15:12];
+    cfg.pilot_lock_frames   = words2[W_PILOT][2:0];
+    cfg.pilot_unlock_frames = words2[W_PILOT][6:4];
+    cfg.pilot_slip_pilots   = words2[W_PILOT][10:8];
+    cfg.pilot_dup_frames    = words2[W_PILOT][14:12];
+    cfg.pilot_err_thresh    = words2[W_PILOT][23:16];
+    cfg.pilot_phase_thresh  = words2[W_PILOT][31:24];
+    cfg.sing_fraction       = words2[W_SING][7:0];
+    cfg.sing_checks         = words2[W_SING][11:8];
+    cfg.snr_window          = words2[W_MON][3:0];
+    cfg.llr_auto            = words2[W_MON][4];
     return cfg;
   endfunction
 
@@ -249,11 +378,13 @@ module wsc_apb_regs
   logic                      aligned;
   logic                      shadow_hit;
   logic                      active_hit;
+  logic                      shadow2_hit;
+  logic                      active2_hit;
   logic                      counter_hit;
   logic                      stage_hit;
   logic                      snap_hit;
   logic [               3:0] shadow_index;
-  logic [               4:0] counter_index;
+  logic [               3:0] counter_index;
   logic [WINDOW_INDEX_W-1:0] window_index;
   logic                      mapped;
   logic                      read_only;
@@ -263,16 +394,22 @@ module wsc_apb_regs
   logic [    APB_DATA_W-1:0] read_word;
   logic [    APB_DATA_W-1:0] shadow_written;
   logic [    APB_DATA_W-1:0] shadow_merged;
+  logic [    APB_DATA_W-1:0] shadow2_written;
+  logic [    APB_DATA_W-1:0] shadow2_merged;
 
   assign access = psel_i & penable_i;
   assign aligned = (paddr_i[1:0] == 2'b00);
   assign shadow_index = paddr_i[5:2];
-  assign counter_index = paddr_i[6:2];
+  assign counter_index = paddr_i[5:2];
   assign window_index = paddr_i[8:2];
 
   assign shadow_hit = (paddr_i[APB_ADDR_W-1:6] == REG_FORMAT[APB_ADDR_W-1:6]);
   assign active_hit = (paddr_i[APB_ADDR_W-1:6] == REG_ACTIVE[APB_ADDR_W-1:6]);
-  assign counter_hit   = (paddr_i[APB_ADDR_W-1:7] == REG_CNT_RSAT[APB_ADDR_W-1:7])
+  assign shadow2_hit   = (paddr_i[APB_ADDR_W-1:6] == REG_GAINS[APB_ADDR_W-1:6])
+                       && (32'(shadow_index) < NUM_SHADOW2);
+  assign active2_hit   = (paddr_i[APB_ADDR_W-1:6] == REG_ACTIVE2[APB_ADDR_W-1:6])
+                       && (32'(shadow_index) < NUM_SHADOW2);
+  assign counter_hit   = (paddr_i[APB_ADDR_W-1:6] == REG_CNT_RSAT[APB_ADDR_W-1:6])
                        && (32'(counter_index) < NUM_COUNTERS);
   assign stage_hit     = (paddr_i[APB_ADDR_W-1:9] == REG_COEF_STAGE[APB_ADDR_W-1:9])
                        && (32'(window_index) < COEF_WORDS);
@@ -289,19 +426,42 @@ module wsc_apb_regs
   shadow_words_t              shadow_q;
   shadow_words_t              active_d;
   shadow_words_t              active_q;
+  shadow2_words_t             shadow2_d;
+  shadow2_words_t             shadow2_q;
+  shadow2_words_t             active2_d;
+  shadow2_words_t             active2_q;
+  logic           [      3:0] shadow2_index;
+
+  // Indices past the block are not decoded, so any value reads a real word
+  assign shadow2_index = (32'(shadow_index) < NUM_SHADOW2) ? shadow_index : '0;
+
+  function automatic logic [APB_DATA_W-1:0] pick2(shadow2_words_t words, logic [3:0] index);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    for (int unsigned i = 0; i < NUM_SHADOW2; i++) begin
+      if (32'(index) == i) word = words[i];
+    end
+    return word;
+  endfunction
 
   assign shadow_written = merge_bytes(shadow_q[shadow_index], pwdata_i, pstrb_i);
-  assign shadow_merged  = shadow_written & shadow_mask(32'(shadow_index));
+  assign shadow_merged = shadow_written & shadow_mask(32'(shadow_index));
+  assign shadow2_written = merge_bytes(pick2(shadow2_q, shadow2_index), pwdata_i, pstrb_i);
+  assign shadow2_merged = shadow2_written & shadow2_mask(32'(shadow2_index));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q   <= CTRL_RESET;
-      shadow_q <= shadow_reset_words();
-      active_q <= shadow_reset_words();
+      ctrl_q    <= CTRL_RESET;
+      shadow_q  <= shadow_reset_words();
+      active_q  <= shadow_reset_words();
+      shadow2_q <= shadow2_reset_words();
+      active2_q <= shadow2_reset_words();
     end else begin
-      ctrl_q   <= ctrl_d;
-      shadow_q <= shadow_d;
-      active_q <= active_d;
+      ctrl_q    <= ctrl_d;
+      shadow_q  <= shadow_d;
+      active_q  <= active_d;
+      shadow2_q <= shadow2_d;
+      active2_q <= active2_d;
     end
   end
 
@@ -327,6 +487,21 @@ module wsc_apb_regs
       endcase
     end else if (active_hit) begin
       read_word = active_q[shadow_index];
+      read_only = 1'b1;
+    end else if (shadow2_hit) begin
+      read_word = pick2(shadow2_q, shadow2_index);
+      unique case (32'(shadow2_index))
+        W_GAINS:
+        range_error = (32'(shadow2_merged[3:0]) < MU_SHIFT_MIN)
+                    || (32'(shadow2_merged[3:0]) > MU_SHIFT_MAX)
+                    || (32'(shadow2_merged[11:8]) < MU_SHIFT_MIN)
+                    || (32'(shadow2_merged[11:8]) > MU_SHIFT_MAX);
+        W_ACQ_HUNT: range_error = (shadow2_merged[23:20] == 4'd0);
+        W_MON: range_error = (32'(shadow2_merged[3:0]) > SNR_WINDOW_MAX);
+        default: range_error = 1'b0;
+      endcase
+    end else if (active2_hit) begin
+      read_word = pick2(active2_q, shadow2_index);
       read_only = 1'b1;
     end else if (counter_hit) begin
       read_word = counters_i[counter_index];
@@ -354,6 +529,13 @@ module wsc_apb_regs
           read_word[STATUS_COMMIT_PEND] = commit_pending_i;
           read_word[STATUS_LOAD_PEND] = load_pending_i;
           read_word[STATUS_GAIN_RANGE] = (32'(active_cfg_o.mu_cma) < CMA_MU_SHIFT_STABLE_MIN);
+          read_word[STATUS_FRAME_LOCK] = pilot_status_i.lock;
+          read_word[STATUS_FRAME_STALE] = frame_stale_i;
+          read_word[STATUS_REINIT_PEND] = reinit_pending_i;
+          read_word[STATUS_ERR_MODE+:$bits(err_mode_e)] = err_mode_i;
+          read_word[STATUS_DPC_EN] = dpc_en_i;
+          read_word[STATUS_ROTATE_PEND] = rotate_pending_i;
+          read_word[STATUS_FREQ_FINE] = freq_fine_i;
           read_word[STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
           read_word[STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
           read_word[STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
@@ -384,6 +566,41 @@ module wsc_apb_regs
           read_word[AGC_GAIN_Y+:GAIN_W] = agc_gain_i[1];
           read_only                     = 1'b1;
         end
+        REG_FLS_CMD: begin
+          read_word[FLS_START]                = fls_busy_i;
+          read_word[FLS_BEST+:FLS_OFFSET_W]   = fls_best_i;
+          read_word[FLS_ROTATED]              = fls_rotated_i;
+          read_word[FLS_CANCELLED]            = fls_cancelled_i;
+        end
+        REG_PILOT_STAT: begin
+          read_word[PILOT_LOCK]                      = pilot_status_i.lock;
+          read_word[PILOT_NUMBER_VALID]              = pilot_status_i.number_valid;
+          read_word[PILOT_SWAP]                      = pilot_status_i.swap;
+          read_word[PILOT_QUAD_X+:2]                 = pilot_status_i.quadrant[0];
+          read_word[PILOT_QUAD_Y+:2]                 = pilot_status_i.quadrant[1];
+          read_word[PILOT_POSITION+:PILOT_POS_W]     = pilot_status_i.position;
+          read_word[PILOT_WRONG_DATA]                = pilot_status_i.wrong_data;
+          read_word[PILOT_PHASE_OK]                  = pilot_status_i.phase_ok;
+          read_word[PILOT_FRAME_NUMBER+:FRAME_NUM_W] = pilot_status_i.frame_num;
+          read_only                                  = 1'b1;
+        end
+        REG_FREQ_EST: begin
+          read_word[PHASE_W-1:0]        = freq_word_i;
+          read_word[FREQ_EST_SATURATED] = freq_sat_i;
+          read_only                     = 1'b1;
+        end
+        REG_SNR: begin
+          read_word = snr_word_i;
+          read_only = 1'b1;
+        end
+        REG_PDL: begin
+          read_word = pdl_word_i;
+          read_only = 1'b1;
+        end
+        REG_DGD: begin
+          read_word = dgd_word_i;
+          read_only = 1'b1;
+        end
         default: begin
           mapped = 1'b0;
         end
@@ -403,9 +620,11 @@ module wsc_apb_regs
   // ===========================================================================
 
   always_comb begin
-    ctrl_d   = ctrl_q;
-    shadow_d = shadow_q;
-    active_d = active_q;
+    ctrl_d    = ctrl_q;
+    shadow_d  = shadow_q;
+    active_d  = active_q;
+    shadow2_d = shadow2_q;
+    active2_d = active2_q;
 
     if (write_ok && (paddr_i == REG_CTRL) && pstrb_i[0]) begin
       ctrl_d = pwdata_i[CTRL_W-1:0];
@@ -414,10 +633,14 @@ module wsc_apb_regs
     // The commit copies the shadows as held in this clock, so a write in the
     // same clock waits for the next commit.
     if (commit_apply_i) begin
-      active_d = shadow_q;
+      active_d  = shadow_q;
+      active2_d = shadow2_q;
     end
     if (write_ok && shadow_hit) begin
       shadow_d[shadow_index] = shadow_merged;
+    end
+    if (write_ok && shadow2_hit) begin
+      shadow2_d[shadow2_index] = shadow2_merged;
     end
   end
 
@@ -428,7 +651,7 @@ module wsc_apb_regs
 
   assign shadow_format_o = format_e'(shadow_q[W_FORMAT][1:0]);
   assign shadow_mu_cma_o = shadow_q[W_ADAPT][3:0];
-  assign active_cfg_o    = unpack_cfg(active_q);
+  assign active_cfg_o    = unpack_cfg(active_q, active2_q);
 
   // ===========================================================================
   // Commands and write strobes to the other blocks
@@ -449,6 +672,9 @@ module wsc_apb_regs
   assign coef_cmd_write = write_ok && (paddr_i == REG_COEF_CMD) && pstrb_i[0];
   assign load_write_o = coef_cmd_write && pwdata_i[COEF_CMD_LOAD];
   assign snapshot_write_o = coef_cmd_write && pwdata_i[COEF_CMD_SNAPSHOT];
+
+  assign fls_start_write_o = write_ok && (paddr_i == REG_FLS_CMD) && pstrb_i[0]
+                           && pwdata_i[FLS_START];
 
   assign stage_write_o = write_ok && stage_hit;
   assign coef_index_o = window_index;
@@ -477,6 +703,8 @@ module wsc_apb_regs
   `WSC_ASSERT_STATIC(window_fits_check, COEF_WORDS <= 2 ** WINDOW_INDEX_W)
   `WSC_ASSERT_STATIC(build_fields_check, (S < 256) && (T < 256) && (LATENCY < 256))
   `WSC_ASSERT_STATIC(shadow_block_check, NUM_SHADOW == 16)
+  `WSC_ASSERT_STATIC(shadow2_block_check, NUM_SHADOW2 <= 16)
+  `WSC_ASSERT_STATIC(counter_block_check, NUM_COUNTERS == 16)
 
   `WSC_ASSERT_ALWAYS(pready_known_a, !$isunknown(pready_o), clk_i)
   `WSC_ASSERT_KNOWN(psel_known_a, psel_i, clk_i, rst_ni)
@@ -502,5 +730,12 @@ module wsc_apb_regs
       (32'(shadow_q[W_ADAPT][3:0]) >= MU_SHIFT_MIN) && (32'(shadow_q[W_ADAPT][3:0]) <= MU_SHIFT_MAX),
       clk_i, rst_ni)
   `WSC_ASSERT(shadow_half_legal_a, 32'(shadow_q[W_BPS][2:0]) <= BPS_HALF_MAX, clk_i, rst_ni)
+  `WSC_ASSERT(shadow_gains_legal_a,
+              (32'(shadow2_q[W_GAINS][3:0]) >= MU_SHIFT_MIN)
+              && (32'(shadow2_q[W_GAINS][3:0]) <= MU_SHIFT_MAX)
+              && (32'(shadow2_q[W_GAINS][11:8]) >= MU_SHIFT_MIN)
+              && (32'(shadow2_q[W_GAINS][11:8]) <= MU_SHIFT_MAX), clk_i, rst_ni)
+  `WSC_ASSERT(shadow_confirm_legal_a, shadow2_q[W_ACQ_HUNT][23:20] != 4'd0, clk_i, rst_ni)
+  `WSC_ASSERT(shadow_window_legal_a, 32'(shadow2_q[W_MON][3:0]) <= SNR_WINDOW_MAX, clk_i, rst_ni)
 
 endmodule

@@ -33,6 +33,7 @@ module wsc_coef_window
     // Load
     input  logic                                    load_write_i,
     input  logic                                    seq_load_i,
+    input  logic                                    seq_identity_i,
     input  logic                                    load_ack_i,
     output logic                                    load_pending_o,
     output coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_o
@@ -90,7 +91,6 @@ module wsc_coef_window
     end
   end
 
-  assign stage_o = stage_q;
 
   // ===========================================================================
   // Snapshot window
@@ -131,19 +131,33 @@ module wsc_coef_window
   // ===========================================================================
 
   logic load_pending_q;
+  logic identity_q;
 
-  // A request in the clock of an acknowledge leaves one load pending
+  // A request in the clock of an acknowledge leaves one load pending. A
+  // software request turns a pending identity load into a staging load.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_pending_q <= 1'b0;
-    end else if (load_write_i || seq_load_i) begin
-      load_pending_q <= 1'b1;
-    end else if (load_ack_i) begin
-      load_pending_q <= 1'b0;
+      identity_q     <= 1'b0;
+    end else begin
+      if (load_write_i || seq_load_i) begin
+        load_pending_q <= 1'b1;
+      end else if (load_ack_i) begin
+        load_pending_q <= 1'b0;
+      end
+
+      if (load_write_i) begin
+        identity_q <= 1'b0;
+      end else if (seq_load_i) begin
+        identity_q <= seq_identity_i;
+      end else if (load_ack_i) begin
+        identity_q <= 1'b0;
+      end
     end
   end
 
   assign load_pending_o = load_pending_q;
+  assign stage_o        = identity_q ? identity_set() : stage_q;
 
   // ===========================================================================
   // Assertions
@@ -158,6 +172,8 @@ module wsc_coef_window
   `WSC_ASSERT(snapshot_taken_a, snapshot_write_i |=> snap_epoch_q == $past(active_epoch_i), clk_i,
               rst_ni)
 
+  `WSC_ASSERT(identity_only_pending_a, identity_q |-> load_pending_q, clk_i, rst_ni)
+  `WSC_COVER(identity_load_c, load_ack_i && identity_q, clk_i, rst_ni)
   `WSC_COVER(load_request_at_ack_c, load_ack_i && (load_write_i || seq_load_i), clk_i, rst_ni)
 
 endmodule

@@ -28,6 +28,12 @@ module wsc_commit
     input format_e shadow_format_i,
     input format_e active_format_i,
 
+    // Received frame from the pilot unit
+    input  frame_align_t frame_align_i,
+    input  logic         ev_unlock_i,
+    input  logic         ev_los_set_i,
+    output logic         frame_stale_o,
+
     output logic                   commit_apply_o,
     output logic                   cfg_commit_o,
     output logic                   commit_pending_o,
@@ -51,23 +57,42 @@ module wsc_commit
   logic [FRAME_POS_W-1:0] position_d;
   logic [FRAME_POS_W-1:0] position_q;
   logic                   boundary;
+  logic [FRAME_NUM_W-1:0] step_number;
+  logic [FRAME_POS_W-1:0] step_position;
+  logic [  FRAME_POS_W:0] moved_position;
+  logic                   carry;
 
   assign in_accept_o = in_valid_i && !soft_reset_i;
   assign boundary    = in_accept_o && (position_q == '0);
 
+  // Ordinary step for the block of this clock
   always_comb begin
-    number_d   = number_q;
-    position_d = position_q;
+    step_number   = number_q;
+    step_position = position_q;
+    if (in_accept_o) begin
+      if (position_q == LAST_POSITION) begin
+        step_number   = number_q + 1'b1;
+        step_position = '0;
+      end else begin
+        step_position = position_q + 1'b1;
+      end
+    end
+  end
+
+  // Realignment: a two-digit add of the delta after the step
+  assign moved_position = {1'b0, step_position} + {1'b0, frame_align_i.pos_delta};
+  assign carry          = (32'(moved_position) >= FRAME_BLOCKS);
+
+  always_comb begin
+    number_d   = step_number;
+    position_d = step_position;
     if (soft_reset_i) begin
       number_d   = '0;
       position_d = '0;
-    end else if (in_accept_o) begin
-      if (position_q == LAST_POSITION) begin
-        number_d   = number_q + 1'b1;
-        position_d = '0;
-      end else begin
-        position_d = position_q + 1'b1;
-      end
+    end else if (frame_align_i.valid) begin
+      number_d   = step_number + frame_align_i.num_delta + FRAME_NUM_W'(carry);
+      position_d = carry ? FRAME_POS_W'(32'(moved_position) - FRAME_BLOCKS)
+                         : moved_position[FRAME_POS_W-1:0];
     end
   end
 
@@ -85,6 +110,30 @@ module wsc_commit
   assign frame_position_o = position_q;
 
   // ===========================================================================
+  // Alignment to the received frame
+  // ===========================================================================
+
+  logic aligned_q;
+  logic stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aligned_q <= 1'b0;
+      stale_q   <= 1'b0;
+    end else if (soft_reset_i) begin
+      aligned_q <= 1'b0;
+      stale_q   <= 1'b0;
+    end else if (frame_align_i.valid) begin
+      aligned_q <= 1'b1;
+      stale_q   <= 1'b0;
+    end else if (aligned_q && (ev_unlock_i || ev_los_set_i)) begin
+      stale_q <= 1'b1;
+    end
+  end
+
+  assign frame_stale_o = stale_q;
+
+  // ===========================================================================
   // Pending commit
   // ===========================================================================
 
@@ -100,7 +149,7 @@ module wsc_commit
 
   // A target up to half the number space behind counts as reached
   assign target_distance = number_q - target_q;
-  assign target_reached  = !at_frame_q || !target_distance[FRAME_NUM_W-1];
+  assign target_reached  = !at_frame_q || (!stale_q && !target_distance[FRAME_NUM_W-1]);
   assign commit_apply_o  = pending_q && boundary && target_reached;
 
   // A write in the clock of a boundary acts after the commit of that clock
@@ -154,6 +203,10 @@ module wsc_commit
                      (FRAME_BLOCKS * S == FRAME_SYMBOLS) && (FRAME_BLOCKS <= 2 ** FRAME_POS_W))
 
   `WSC_ASSERT_KNOWN(in_valid_known_a, in_valid_i, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(frame_align_known_a, frame_align_i.valid, clk_i, rst_ni)
+  `WSC_ASSERT(align_delta_range_a,
+              frame_align_i.valid |-> 32'(frame_align_i.pos_delta) < FRAME_BLOCKS, clk_i, rst_ni)
+  `WSC_ASSERT(stale_only_aligned_a, stale_q |-> aligned_q, clk_i, rst_ni)
   if (FRAME_BLOCKS < 2 ** FRAME_POS_W) begin : g_position_check
     `WSC_ASSERT(position_range_a, position_q <= LAST_POSITION, clk_i, rst_ni)
   end
@@ -168,6 +221,8 @@ module wsc_commit
               clk_i, rst_ni)
 
   `WSC_COVER(commit_at_target_c, commit_apply_o && at_frame_q, clk_i, rst_ni)
+  `WSC_COVER(realign_carry_c, frame_align_i.valid && carry, clk_i, rst_ni)
+  `WSC_COVER(target_held_stale_c, pending_q && at_frame_q && boundary && stale_q, clk_i, rst_ni)
   `WSC_COVER(request_at_commit_c, commit_apply_o && commit_request_i, clk_i, rst_ni)
 
 endmodule

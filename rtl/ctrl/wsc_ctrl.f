@@ -1,8 +1,13 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
+rtl/ctrl/wsc_mon_tables_pkg.sv
 rtl/ctrl/wsc_apb_regs.sv
 rtl/ctrl/wsc_commit.sv
 rtl/ctrl/wsc_coef_window.sv
 rtl/ctrl/wsc_event_counters.sv
 rtl/ctrl/wsc_seq.sv
+rtl/ctrl/wsc_coef_ops.sv
+rtl/ctrl/wsc_singular.sv
+rtl/ctrl/wsc_mon_snr.sv
+rtl/ctrl/wsc_mon_taps.sv
 rtl/ctrl/wsc_ctrl.sv

@@ -30,11 +30,15 @@ module wsc_ctrl
     output blk_tag_t in_tag_o,
 
     // Configuration and data-path control
-    output cfg_t cfg_o,
-    output logic cfg_commit_o,
-    output logic clear_o,
-    output logic agc_en_o,
-    output logic adapt_o,
+    output cfg_t      cfg_o,
+    output logic      cfg_commit_o,
+    output logic      clear_o,
+    output logic      agc_en_o,
+    output logic      adapt_o,
+    output err_mode_e err_mode_o,
+    output logic      dpc_en_o,
+    output logic      freq_fine_o,
+    output logic      freeze_o,
 
     // Loss of signal
     input logic fast_loss_i,
@@ -53,20 +57,40 @@ module wsc_ctrl
     input  logic                                           op_cancel_i,
     input  coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] active_coef_i,
     input  logic     [    EPOCH_W-1:0]                     active_epoch_i,
-    // STATUS.EPOCH reads the active bank, so the accumulator epoch is unused
-    // verilator lint_off UNUSEDSIGNAL
     input  logic     [    EPOCH_W-1:0]                     acc_epoch_i,
-    // verilator lint_on UNUSEDSIGNAL
+
+    // False-lock search
+    output logic                    fls_start_o,
+    input  logic                    fls_busy_i,
+    input  logic                    fls_done_i,
+    input  logic [FLS_OFFSET_W-1:0] fls_best_i,
+    input  logic                    rot_req_i,
+    input  logic [ ROT_ANGLE_W-1:0] rot_req_angle_i,
+
+    // Pilot unit and frequency estimator
+    input pilot_status_t                pilot_status_i,
+    input pilot_events_t                pilot_events_i,
+    input frame_align_t                 frame_align_i,
+    input logic signed   [PHASE_W-1:0]  freq_word_i,
+    input logic                         freq_sat_i,
+    input logic                         ev_freq_sat_i,
+
+    // Blocks entering the demapper, for the SNR monitor
+    input logic                         mon_valid_i,
+    input xsym_t   [NUM_POL-1:0][S-1:0] mon_sym_i,
+    input format_e                      mon_format_i,
 
     // Events and status
     input  logic                           rsat_i,
     input  logic                           xsat_i,
     input  logic                           acc_sat_i,
+    input  logic                           zsat_i,
     input  logic [NUM_POL-1:0][GAIN_W-1:0] agc_gain_i,
     output logic                           irq_o
 );
 
-  localparam int unsigned NUM_COUNTERS = (32'(REG_CNT_ACCSAT) - 32'(REG_CNT_RSAT)) / 4 + 1;
+  localparam int unsigned NUM_COUNTERS = (32'(REG_CNT_ZSAT) - 32'(REG_CNT_RSAT)) / 4 + 1;
+  localparam int unsigned CENTRE_TAP = (T - 1) / 2;
   localparam int unsigned WINDOW_INDEX_W = 7;
 
   // ===========================================================================
@@ -115,6 +139,28 @@ module wsc_ctrl
 
   seq_state_e                                   seq_state;
   logic                                         seq_change;
+  logic                                         seq_identity;
+  logic                                         seq_fls_start;
+  logic                                         fls_start_write;
+  logic                                         fls_start_q;
+  logic                                         frame_stale;
+  logic                                         reinit_pending;
+  logic                                         rotate_pending;
+  logic                                         reinit_ack;
+  logic                                         rotate_ack;
+  logic                                         op_dropped;
+  logic                                         singular;
+  logic                                         sing_enable;
+  logic                                         pilots_good;
+  logic       [  FLS_OFFSET_W-1:0]              fls_best;
+  logic                                         fls_rotated;
+  logic                                         fls_cancelled;
+  logic       [    APB_DATA_W-1:0]              snr_word;
+  logic       [    APB_DATA_W-1:0]              pdl_word;
+  logic       [    APB_DATA_W-1:0]              dgd_word;
+  logic                                         auto_scale_valid;
+  logic       [       NUM_POL-1:0][LLR_SCALE_W-1:0] auto_scale;
+  coef_t      [       NUM_POL-1:0][    NUM_POL-1:0] centre_tap;
 
   // ===========================================================================
   // Registers
@@ -143,6 +189,11 @@ module wsc_ctrl
       .shadow_format_o  (shadow_format),
       .shadow_mu_cma_o  (shadow_mu_cma),
       .active_cfg_o     (active_cfg),
+      .fls_start_write_o(fls_start_write),
+      .fls_busy_i       (fls_busy_i),
+      .fls_best_i       (fls_best),
+      .fls_rotated_i    (fls_rotated),
+      .fls_cancelled_i  (fls_cancelled),
       .commit_request_o (commit_request),
       .commit_cancel_o  (commit_cancel),
       .commit_at_frame_o(commit_at_frame_write),
@@ -171,12 +222,32 @@ module wsc_ctrl
       .fast_loss_i      (fast_loss_i),
       .los_i            (los_i),
       .seq_state_i      (seq_state),
+      .err_mode_i       (err_mode_o),
+      .dpc_en_i         (dpc_en_o),
+      .freq_fine_i      (freq_fine_o),
+      .frame_stale_i    (frame_stale),
+      .reinit_pending_i (reinit_pending),
+      .rotate_pending_i (rotate_pending),
       .active_epoch_i   (active_epoch_i),
-      .agc_gain_i       (agc_gain_i)
+      .agc_gain_i       (agc_gain_i),
+      .pilot_status_i   (pilot_status_i),
+      .freq_word_i      (freq_word_i),
+      .freq_sat_i       (freq_sat_i),
+      .snr_word_i       (snr_word),
+      .pdl_word_i       (pdl_word),
+      .dgd_word_i       (dgd_word)
   );
 
-  assign clear_o = soft_reset;
-  assign cfg_o   = active_cfg;
+  assign clear_o  = soft_reset;
+  assign freeze_o = fast_loss_i || los_i;
+
+  // The SNR monitor replaces the LLR scale once it has a result
+  always_comb begin
+    cfg_o = active_cfg;
+    if (active_cfg.llr_auto && auto_scale_valid) begin
+      cfg_o.llr_scale = auto_scale;
+    end
+  end
 
   // ===========================================================================
   // Frame counter and commit
@@ -197,6 +268,10 @@ module wsc_ctrl
       .commit_target_i  (commit_target_write),
       .shadow_format_i  (shadow_format),
       .active_format_i  (active_cfg.format),
+      .frame_align_i    (frame_align_i),
+      .ev_unlock_i      (pilot_events_i.unlock),
+      .ev_los_set_i     (ev_los_set_i),
+      .frame_stale_o    (frame_stale),
       .commit_apply_o   (commit_apply),
       .cfg_commit_o     (cfg_commit_o),
       .commit_pending_o (commit_pending),
@@ -210,12 +285,9 @@ module wsc_ctrl
   // Coefficient windows
   // ===========================================================================
 
-  // Re-initialization and rotation have no source in this release
-  assign op_reinit_o = 1'b0;
-  assign op_rotate_o = 1'b0;
-  assign rot_angle_o = '0;
-
-  assign load_ack    = (op_ack_i == OP_LOAD);
+  assign load_ack   = (op_ack_i == OP_LOAD);
+  assign reinit_ack = (op_ack_i == OP_REINIT);
+  assign rotate_ack = (op_ack_i == OP_ROTATE);
 
   wsc_coef_window #(
       .T(T)
@@ -234,6 +306,7 @@ module wsc_ctrl
       .snap_epoch_o    (snap_epoch),
       .load_write_i    (load_write),
       .seq_load_i      (seq_load),
+      .seq_identity_i  (seq_identity),
       .load_ack_i      (load_ack),
       .load_pending_o  (load_pending),
       .stage_o         (stage_o)
@@ -241,23 +314,134 @@ module wsc_ctrl
 
   assign op_load_o = load_pending;
 
+  wsc_coef_ops u_coef_ops (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .soft_reset_i    (soft_reset),
+      .singular_i      (singular),
+      .duplicate_i     (pilot_events_i.duplicate),
+      .rot_req_i       (rot_req_i),
+      .rot_angle_i     (rot_req_angle_i),
+      .op_ack_i        (op_ack_i),
+      .reinit_pending_o(reinit_pending),
+      .rotate_pending_o(rotate_pending),
+      .rotate_angle_o  (rot_angle_o),
+      .dropped_o       (op_dropped),
+      .fls_start_i     (fls_start_o),
+      .fls_done_i      (fls_done_i),
+      .fls_best_i      (fls_best_i),
+      .fls_best_o      (fls_best),
+      .fls_rotated_o   (fls_rotated),
+      .fls_cancelled_o (fls_cancelled)
+  );
+
+  assign op_reinit_o = reinit_pending;
+  assign op_rotate_o = rotate_pending;
+
   // ===========================================================================
   // Sequencer
   // ===========================================================================
 
   wsc_seq u_seq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .soft_reset_i   (soft_reset),
+      .init_staged_i  (init_staged),
+      .adapt_en_i     (adapt_en),
+      .fast_loss_i    (fast_loss_i),
+      .los_i          (los_i),
+      .cma_blocks_i    (active_cfg.cma_blocks),
+      .qam_blocks_i    (active_cfg.qam_blocks),
+      .dpc_blocks_i    (active_cfg.dpc_blocks),
+      .settle_blocks_i (active_cfg.settle_blocks),
+      .hunt_blocks_i   (active_cfg.hunt_blocks),
+      .retries_i       (active_cfg.retries),
+      .confirm_frames_i(active_cfg.confirm_frames),
+      .in_accept_i    (in_accept_o),
+      .boundary_i     (in_tag_o.frame_start),
+      .load_pending_i (load_pending),
+      .load_ack_i     (load_ack),
+      .reinit_ack_i   (reinit_ack),
+      .load_request_o (seq_load),
+      .load_identity_o(seq_identity),
+      .fls_done_i     (fls_done_i),
+      .fls_start_o    (seq_fls_start),
+      .pilots_good_i  (pilots_good),
+      .ev_unlock_i    (pilot_events_i.unlock),
+      .ev_wrong_i     (pilot_events_i.wrong),
+      .state_o        (seq_state),
+      .change_o       (seq_change),
+      .adapt_o        (adapt_o),
+      .err_mode_o     (err_mode_o),
+      .dpc_en_o       (dpc_en_o),
+      .freq_fine_o    (freq_fine_o)
+  );
+
+  assign pilots_good = pilot_status_i.lock && pilot_status_i.phase_ok
+                     && !pilot_status_i.wrong_data;
+
+  // A software start acts in the clock after the write, like the sequencer's
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fls_start_q <= 1'b0;
+    end else begin
+      fls_start_q <= fls_start_write;
+    end
+  end
+
+  assign fls_start_o = seq_fls_start || fls_start_q;
+
+  // ===========================================================================
+  // Singularity check and monitors
+  // ===========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        centre_tap[p][q] = active_coef_i[p][q][CENTRE_TAP];
+      end
+    end
+  end
+
+  assign sing_enable = adapt_o && !fast_loss_i && !los_i && !soft_reset;
+
+  wsc_singular u_singular (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (sing_enable),
+      .centre_i    (centre_tap),
+      .bank_epoch_i(active_epoch_i),
+      .acc_epoch_i (acc_epoch_i),
+      .fraction_i  (active_cfg.sing_fraction),
+      .checks_i    (active_cfg.sing_checks),
+      .singular_o  (singular)
+  );
+
+  wsc_mon_snr #(
+      .S(S)
+  ) u_mon_snr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (soft_reset),
+      .z_valid_i    (mon_valid_i),
+      .z_sym_i      (mon_sym_i),
+      .z_format_i   (mon_format_i),
+      .window_i     (active_cfg.snr_window),
+      .snr_word_o   (snr_word),
+      .scale_valid_o(auto_scale_valid),
+      .scale_o      (auto_scale)
+  );
+
+  wsc_mon_taps #(
+      .T(T)
+  ) u_mon_taps (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .soft_reset_i  (soft_reset),
-      .init_staged_i (init_staged),
-      .adapt_en_i    (adapt_en),
-      .los_i         (los_i),
-      .load_pending_i(load_pending),
-      .load_ack_i    (load_ack),
-      .load_request_o(seq_load),
-      .state_o       (seq_state),
-      .change_o      (seq_change),
-      .adapt_o       (adapt_o)
+      .clear_i       (soft_reset),
+      .active_coef_i (active_coef_i),
+      .active_epoch_i(active_epoch_i),
+      .pdl_word_o    (pdl_word),
+      .dgd_word_o    (dgd_word)
   );
 
   // ===========================================================================
@@ -270,7 +454,6 @@ module wsc_ctrl
     events[EV_XSAT] = xsat_i;
     events[EV_COMMIT] = commit_apply;
     events[EV_LOAD] = load_ack;
-    events[EV_CANCEL] = op_cancel_i;
     events[EV_FAST_LOSS] = ev_fast_loss_i;
     events[EV_LOS_SET] = ev_los_set_i;
     events[EV_LOS_CLEAR] = ev_los_clear_i;
@@ -278,6 +461,17 @@ module wsc_ctrl
                           && (32'(active_cfg.mu_cma) >= CMA_MU_SHIFT_STABLE_MIN);
     events[EV_SEQ] = seq_change;
     events[EV_ACC_SAT] = acc_sat_i;
+    events[EV_ZSAT] = zsat_i;
+    events[EV_ROTATE] = rotate_ack;
+    events[EV_REINIT] = reinit_ack;
+    events[EV_CANCEL] = op_cancel_i || op_dropped;
+    events[EV_SINGULAR] = singular || pilot_events_i.duplicate;
+    events[EV_SLIP] = pilot_events_i.slip;
+    events[EV_LOCK] = pilot_events_i.lock;
+    events[EV_UNLOCK] = pilot_events_i.unlock;
+    events[EV_WRONG] = pilot_events_i.wrong;
+    events[EV_FREQ_SAT] = ev_freq_sat_i;
+    events[EV_FLS_DONE] = fls_done_i;
   end
 
   wsc_event_counters u_event_counters (
@@ -303,14 +497,20 @@ module wsc_ctrl
 
   `WSC_ASSERT_KNOWN(op_ack_known_a, op_ack_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(outputs_known_a, {in_accept_o, in_tag_o, cfg_commit_o, clear_o, agc_en_o,
-                                      adapt_o, op_load_o, irq_o, pslverr_o}, clk_i, rst_ni)
+                                      adapt_o, err_mode_o, dpc_en_o, freq_fine_o, fls_start_o,
+                                      op_load_o, op_reinit_o, op_rotate_o, irq_o, pslverr_o},
+                    clk_i, rst_ni)
 
-  // Only loads are requested in this release, and none while the data path
-  // is held in soft reset.
-  `WSC_ASSERT(ack_is_load_a, op_ack_i inside {OP_NONE, OP_LOAD}, clk_i, rst_ni)
+  // The gradient engine acknowledges only a pending request, never in soft
+  // reset, and cancels exactly the other pending requests.
   `WSC_ASSERT(no_ack_in_clear_a, clear_o |-> op_ack_i == OP_NONE, clk_i, rst_ni)
+  `WSC_ASSERT(ack_of_pending_a, ((op_ack_i != OP_LOAD) || op_load_o)
+              && ((op_ack_i != OP_REINIT) || op_reinit_o)
+              && ((op_ack_i != OP_ROTATE) || op_rotate_o), clk_i, rst_ni)
   `WSC_ASSERT(no_cancel_without_op_a, !op_reinit_o && !op_rotate_o |-> !op_cancel_i, clk_i, rst_ni)
   `WSC_ASSERT(load_until_ack_a, op_load_o && !load_ack |=> op_load_o, clk_i, rst_ni)
-  `WSC_ASSERT(cfg_changes_at_commit_a, !$past(commit_apply) |-> $stable(cfg_o), clk_i, rst_ni)
+  `WSC_ASSERT(cfg_changes_at_commit_a,
+              !$past(commit_apply) |-> $stable(active_cfg), clk_i, rst_ni)
+  `WSC_ASSERT(dd_only_in_tracking_a, err_mode_o == ERR_DD |-> !dpc_en_o, clk_i, rst_ni)
 
 endmodule

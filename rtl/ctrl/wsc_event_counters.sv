@@ -7,7 +7,7 @@
 module wsc_event_counters
   import wsc_pkg::*;
 #(
-    localparam int unsigned NUM_COUNTERS = (32'(REG_CNT_ACCSAT) - 32'(REG_CNT_RSAT)) / 4 + 1
+    localparam int unsigned NUM_COUNTERS = (32'(REG_CNT_ZSAT) - 32'(REG_CNT_RSAT)) / 4 + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +37,14 @@ module wsc_event_counters
       EV_FAST_LOSS,
       EV_LOS_SET,
       EV_SEQ,
-      EV_ACC_SAT
+      EV_ACC_SAT,
+      EV_ROTATE,
+      EV_REINIT,
+      EV_SINGULAR,
+      EV_SLIP,
+      EV_UNLOCK,
+      EV_WRONG,
+      EV_ZSAT
   };
 
   // ===========================================================================

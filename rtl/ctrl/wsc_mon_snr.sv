@@ -1,0 +1,326 @@
+// =============================================================================
+// wsc_mon_snr.sv: SNR monitor and automatic LLR scale
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_mon_snr
+  import wsc_pkg::*;
+  import wsc_mon_tables_pkg::*;
+#(
+    parameter int unsigned S = SYMBOLS_PRODUCT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Blocks entering the demapper
+    input logic                           z_valid_i,
+    input xsym_t   [NUM_POL-1:0][S-1:0]   z_sym_i,
+    input format_e                        z_format_i,
+
+    input logic [3:0] window_i,
+
+    output logic [APB_DATA_W-1:0]                  snr_word_o,
+    output logic                                   scale_valid_o,
+    output logic [   NUM_POL-1:0][LLR_SCALE_W-1:0] scale_o
+);
+
+  localparam int unsigned MON_SYMBOLS = NUM_SELECTED;
+  localparam int unsigned DIMS = 2 * MON_SYMBOLS;
+  localparam int unsigned ERROR_W = Z_W + 1;
+  localparam int unsigned SQUARE_W = 2 * Z_W;
+  localparam int unsigned LEVEL_POWER_W = 15;
+  localparam int unsigned BLOCK_W = SQUARE_W + 3;
+  localparam int unsigned TOTAL_W = 40;
+  localparam int unsigned WINDOW_COUNT_W = 13;
+  localparam int unsigned LOG_W = 12;
+  localparam int unsigned MSB_W = 6;
+
+  // Demapper level spacing per format
+  localparam int unsigned SPACING[3] = '{91, 40, 20};
+
+  // ===========================================================================
+  // Decisions
+  // ===========================================================================
+
+  typedef logic [NUM_POL-1:0][DIMS-1:0][ERROR_W-1:0] errors_t;
+  typedef logic [NUM_POL-1:0][DIMS-1:0][2:0] levels_t;
+
+  function automatic logic [Z_W-1:0] spacing_times(format_e format, int unsigned n);
+    unique case (format)
+      FMT_QPSK:  return Z_W'(SPACING[0] * n);
+      FMT_QAM16: return Z_W'(SPACING[1] * n);
+      default:   return Z_W'(SPACING[2] * n);
+    endcase
+  endfunction
+
+  // Odd level index n of |y|, limited to the format's outermost level
+  function automatic logic [2:0] level_index(format_e format, logic [Z_W-1:0] magnitude);
+    logic [2:0] n;
+    n = 3'd1;
+    if (format != FMT_QPSK) begin
+      if (magnitude >= spacing_times(format, 2)) n = 3'd3;
+      if (format == FMT_QAM64) begin
+        if (magnitude >= spacing_times(format, 4)) n = 3'd5;
+        if (magnitude >= spacing_times(format, 6)) n = 3'd7;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic logic [LEVEL_POWER_W-1:0] level_power(format_e format, logic [2:0] n);
+    logic [Z_W-1:0] level;
+    level = spacing_times(format, 32'(n));
+    return LEVEL_POWER_W'(32'(level) * 32'(level));
+  endfunction
+
+  errors_t errors_d;
+  levels_t levels_d;
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int i = 0; i < MON_SYMBOLS; i++) begin
+        for (int d = 0; d < 2; d++) begin
+          logic signed [  Z_W-1:0] y;
+          logic        [  Z_W-1:0] magnitude;
+          logic        [      2:0] n;
+          logic        [  Z_W-1:0] level;
+          y = (d == 0) ? z_sym_i[p][i*S/MON_SYMBOLS].re : z_sym_i[p][i*S/MON_SYMBOLS].im;
+          magnitude = y[Z_W-1] ? Z_W'(-y) : Z_W'(y);
+          n = level_index(z_format_i, magnitude);
+          level = spacing_times(z_format_i, 32'(n));
+          levels_d[p][2*i+d] = n;
+          errors_d[p][2*i+d] = y[Z_W-1] ? ERROR_W'($signed(y) + $signed({1'b0, level}))
+                                        : ERROR_W'($signed(y) - $signed({1'b0, level}));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pipeline: decisions, squares, block sums
+  // ===========================================================================
+
+  logic    [2:0]                                         valid_q;
+  format_e [2:0]                                         format_q;
+  errors_t                                               errors_q;
+  levels_t                                               levels_q;
+  logic    [NUM_POL-1:0][DIMS-1:0][SQUARE_W-1:0]         error_squares_q;
+  logic    [NUM_POL-1:0][DIMS-1:0][LEVEL_POWER_W-1:0]    level_powers_q;
+  logic    [NUM_POL-1:0][BLOCK_W-1:0]                    block_error_q;
+  logic    [NUM_POL-1:0][BLOCK_W-1:0]                    block_power_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q         <= '0;
+      format_q        <= {3{FMT_QPSK}};
+      errors_q        <= '0;
+      levels_q        <= '0;
+      error_squares_q <= '0;
+      level_powers_q  <= '0;
+      block_error_q   <= '0;
+      block_power_q   <= '0;
+    end else begin
+      valid_q  <= clear_i ? '0 : {valid_q[1:0], z_valid_i};
+      format_q <= {format_q[1:0], z_format_i};
+      errors_q <= errors_d;
+      levels_q <= levels_d;
+
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int j = 0; j < DIMS; j++) begin
+          error_squares_q[p][j] <= SQUARE_W'($signed(errors_q[p][j]) * $signed(errors_q[p][j]));
+          level_powers_q[p][j]  <= level_power(format_q[0], levels_q[p][j]);
+        end
+      end
+
+      for (int p = 0; p < NUM_POL; p++) begin
+        logic [BLOCK_W-1:0] error_sum;
+        logic [BLOCK_W-1:0] power_sum;
+        error_sum = '0;
+        power_sum = '0;
+        for (int j = 0; j < DIMS; j++) begin
+          error_sum = error_sum + BLOCK_W'(error_squares_q[p][j]);
+          power_sum = power_sum + BLOCK_W'(level_powers_q[p][j]);
+        end
+        block_error_q[p] <= error_sum;
+        block_power_q[p] <= power_sum;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Window
+  // ===========================================================================
+
+  logic                                   block_valid;
+  format_e                                block_format;
+  logic    [     WINDOW_COUNT_W-1:0]             count_q;
+  logic    [       WINDOW_COUNT_W:0]             count_next;
+  logic                                   window_end;
+  logic    [NUM_POL-1:0][TOTAL_W-1:0]     error_total_q;
+  logic    [NUM_POL-1:0][TOTAL_W-1:0]     power_total_q;
+  logic    [NUM_POL-1:0][TOTAL_W-1:0]     error_result_q;
+  logic    [NUM_POL-1:0][TOTAL_W-1:0]     power_result_q;
+  logic                                   result_valid_q;
+  format_e                                result_format_q;
+
+  assign block_valid = valid_q[2];
+  assign block_format = format_q[2];
+  assign count_next = {1'b0, count_q} + 1'b1;
+  assign window_end = block_valid && (32'(count_next) >= (32'd1 << window_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q         <= '0;
+      error_total_q   <= '0;
+      power_total_q   <= '0;
+      error_result_q  <= '0;
+      power_result_q  <= '0;
+      result_valid_q  <= 1'b0;
+      result_format_q <= FMT_QPSK;
+    end else if (clear_i) begin
+      count_q        <= '0;
+      error_total_q  <= '0;
+      power_total_q  <= '0;
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= window_end;
+      if (window_end) begin
+        count_q         <= '0;
+        error_total_q   <= '0;
+        power_total_q   <= '0;
+        result_format_q <= block_format;
+        for (int p = 0; p < NUM_POL; p++) begin
+          error_result_q[p] <= error_total_q[p] + TOTAL_W'(block_error_q[p]);
+          power_result_q[p] <= power_total_q[p] + TOTAL_W'(block_power_q[p]);
+        end
+      end else if (block_valid) begin
+        count_q <= count_next[WINDOW_COUNT_W-1:0];
+        for (int p = 0; p < NUM_POL; p++) begin
+          error_total_q[p] <= error_total_q[p] + TOTAL_W'(block_error_q[p]);
+          power_total_q[p] <= power_total_q[p] + TOTAL_W'(block_power_q[p]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Logarithms and SNR
+  // ===========================================================================
+
+  // L(x) = 64*msb(x) + table of the six bits below the leading one
+  function automatic logic [LOG_W-1:0] log2_of(logic [TOTAL_W-1:0] value);
+    logic [MSB_W-1:0] msb;
+    logic [      5:0] mantissa;
+    msb = '0;
+    for (int b = 0; b < TOTAL_W; b++) begin
+      if (value[b]) msb = MSB_W'(b);
+    end
+    mantissa = 6'({value, 6'd0} >> msb);
+    return {msb, 6'd0} + LOG_W'(LOG_FRACTION[mantissa]);
+  endfunction
+
+  logic [NUM_POL-1:0][LOG_W-1:0] log_error_q;
+  logic [NUM_POL-1:0][LOG_W-1:0] log_power_q;
+  logic [NUM_POL-1:0]            error_zero_q;
+  logic                          log_valid_q;
+  format_e                       log_format_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_error_q  <= '0;
+      log_power_q  <= '0;
+      error_zero_q <= '0;
+      log_valid_q  <= 1'b0;
+      log_format_q <= FMT_QPSK;
+    end else begin
+      log_valid_q  <= result_valid_q && !clear_i;
+      log_format_q <= result_format_q;
+      for (int p = 0; p < NUM_POL; p++) begin
+        log_error_q[p]  <= log2_of(error_result_q[p]);
+        log_power_q[p]  <= log2_of(power_result_q[p]);
+        error_zero_q[p] <= (error_result_q[p] == '0);
+      end
+    end
+  end
+
+  localparam int unsigned DIFF_W = LOG_W + 1;
+  localparam int unsigned SCALED_W = DIFF_W + 9;
+
+  logic [NUM_POL-1:0][SNR_W-1:0]       snr_d;
+  logic [NUM_POL-1:0][SNR_W-1:0]       snr_q;
+  logic [NUM_POL-1:0][LLR_SCALE_W-1:0] scale_q;
+  logic                                snr_valid_q;
+
+  // 385/2048 turns 1/64 octave into 0.25 dB
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      logic signed [  DIFF_W-1:0] diff;
+      logic signed [SCALED_W-1:0] scaled;
+      logic signed [SCALED_W-1:0] rounded;
+      diff = $signed({1'b0, log_power_q[p]}) - $signed({1'b0, log_error_q[p]});
+      scaled = (SCALED_W'(diff) <<< 8) + (SCALED_W'(diff) <<< 7) + SCALED_W'(diff);
+      rounded = (scaled + SCALED_W'(1024)) >>> 11;
+      if (error_zero_q[p] || (rounded > SCALED_W'(255))) begin
+        snr_d[p] = SNR_W'(255);
+      end else if (rounded < 0) begin
+        snr_d[p] = '0;
+      end else begin
+        snr_d[p] = rounded[SNR_W-1:0];
+      end
+    end
+  end
+
+  function automatic logic [LLR_SCALE_W-1:0] auto_scale(format_e format, logic [SNR_W-1:0] snr);
+    unique case (format)
+      FMT_QPSK:  return LLR_SCALE_0[snr];
+      FMT_QAM16: return LLR_SCALE_1[snr];
+      default:   return LLR_SCALE_2[snr];
+    endcase
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snr_q       <= '0;
+      scale_q     <= '0;
+      snr_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      snr_q       <= '0;
+      scale_q     <= '0;
+      snr_valid_q <= 1'b0;
+    end else if (log_valid_q) begin
+      snr_valid_q <= 1'b1;
+      for (int p = 0; p < NUM_POL; p++) begin
+        snr_q[p]   <= snr_d[p];
+        scale_q[p] <= auto_scale(log_format_q, snr_d[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    snr_word_o        = '0;
+    snr_word_o[7:0]   = snr_q[0];
+    snr_word_o[15:8]  = snr_q[1];
+    snr_word_o[31]    = snr_valid_q;
+  end
+
+  assign scale_valid_o = snr_valid_q;
+  assign scale_o       = scale_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(symbols_check, S % MON_SYMBOLS == 0)
+  `WSC_ASSERT_STATIC(table_width_check, SNR_W == 8)
+
+  `WSC_ASSERT_KNOWN(valid_known_a, z_valid_i, clk_i, rst_ni)
+  `WSC_ASSERT(window_legal_a, 32'(window_i) <= 12, clk_i, rst_ni)
+  `WSC_ASSERT(totals_no_overflow_a, !error_total_q[0][TOTAL_W-1] && !error_total_q[1][TOTAL_W-1],
+              clk_i, rst_ni)
+
+  `WSC_COVER(window_end_c, window_end, clk_i, rst_ni)
+  `WSC_COVER(error_zero_c, log_valid_q && (error_zero_q != '0), clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,418 @@
+// =============================================================================
+// wsc_mon_taps.sv: PDL and DGD estimates from the butterfly taps
+// =============================================================================
+
+`include "wsc_assert.svh"
+
+module wsc_mon_taps
+  import wsc_pkg::*;
+  import wsc_mon_tables_pkg::*;
+#(
+    parameter int unsigned T = TAPS_PRODUCT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] active_coef_i,
+    input logic  [EPOCH_W-1:0]                     active_epoch_i,
+
+    output logic [APB_DATA_W-1:0] pdl_word_o,
+    output logic [APB_DATA_W-1:0] dgd_word_o
+);
+
+  localparam int unsigned STEP_W = 8;
+  localparam int unsigned PRODUCTS = 16 * T;
+  localparam int unsigned STEP_NORM = PRODUCTS + 5;
+  localparam int unsigned STEP_SQUARE = PRODUCTS + 6;
+  localparam int unsigned STEP_LOG = PRODUCTS + 14;
+  localparam int unsigned STEP_RATIO = PRODUCTS + 15;
+  localparam int unsigned STEP_TABLE = PRODUCTS + 16;
+  localparam int unsigned STEP_WRITE = PRODUCTS + 24;
+  localparam int unsigned MUL_W = 16;
+  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned SUM_W = 34;
+  localparam int unsigned NORM_BITS = 14;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned LOG_W = 12;
+  localparam int unsigned RATIO_W = 16;
+
+  typedef logic signed [MUL_W-1:0] operand_t;
+
+  // Sum and difference terms of one Hermitian pair a, b, h
+  typedef struct packed {
+    logic signed [SUM_W-1:0] a;
+    logic signed [SUM_W-1:0] b;
+    logic signed [SUM_W-1:0] h_re;
+    logic signed [SUM_W-1:0] h_im;
+  } gram_t;
+
+  // ===========================================================================
+  // Evaluation control
+  // ===========================================================================
+
+  logic                                          busy_q;
+  logic  [ STEP_W-1:0]                           step_q;
+  logic  [EPOCH_W-1:0]                           epoch_q;
+  coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0]       bank_q;
+  logic                                          start;
+
+  assign start = !busy_q && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      step_q  <= '0;
+      epoch_q <= '0;
+      bank_q  <= '0;
+    end else if (clear_i) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else if (start) begin
+      busy_q  <= 1'b1;
+      step_q  <= STEP_W'(1);
+      epoch_q <= active_epoch_i;
+      bank_q  <= active_coef_i;
+    end else if (32'(step_q) == STEP_WRITE) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else begin
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Shared multiplier
+  // ===========================================================================
+
+  logic     [STEP_W-1:0] select_index;
+  logic     [       3:0] select_term;
+  logic     [       3:0] select_tap;
+  coef_t                 m0;
+  coef_t                 m1;
+  operand_t              operand_a_d;
+  operand_t              operand_b_d;
+  operand_t              operand_a_q;
+  operand_t              operand_b_q;
+  logic signed [PROD_W-1:0] product_q;
+
+  // Normalized pair terms for the squares
+  operand_t [1:0][2:0] square_terms_q;
+
+  // Product j = step - 1 is term j mod 16 of tap T-1-j/16
+  assign select_index = step_q - 1'b1;
+  assign select_term = select_index[3:0];
+  assign select_tap = 4'(T - 1 - 32'(select_index[STEP_W-1:4]));
+
+  always_comb begin
+    m0 = '0;
+    m1 = '0;
+    for (int t = 0; t < T; t++) begin
+      if (32'(select_tap) == t) begin
+        m0 = bank_q[select_term[3]][0][t];
+        m1 = bank_q[select_term[3]][1][t];
+      end
+    end
+  end
+
+  always_comb begin
+    operand_a_d = '0;
+    operand_b_d = '0;
+    if (busy_q && (step_q >= 1) && (32'(step_q) <= PRODUCTS)) begin
+      unique case (select_term[2:0])
+        3'd0: {operand_a_d, operand_b_d} = {operand_t'(m0.re), operand_t'(m0.re)};
+        3'd1: {operand_a_d, operand_b_d} = {operand_t'(m0.im), operand_t'(m0.im)};
+        3'd2: {operand_a_d, operand_b_d} = {operand_t'(m1.re), operand_t'(m1.re)};
+        3'd3: {operand_a_d, operand_b_d} = {operand_t'(m1.im), operand_t'(m1.im)};
+        3'd4: {operand_a_d, operand_b_d} = {operand_t'(m0.re), operand_t'(m1.re)};
+        3'd5: {operand_a_d, operand_b_d} = {operand_t'(m0.im), operand_t'(m1.im)};
+        3'd6: {operand_a_d, operand_b_d} = {operand_t'(m0.re), operand_t'(m1.im)};
+        default: {operand_a_d, operand_b_d} = {operand_t'(m0.im), operand_t'(m1.re)};
+      endcase
+    end else if (busy_q && (32'(step_q) >= STEP_SQUARE) && (32'(step_q) < STEP_SQUARE + 6)) begin
+      unique case (3'(32'(step_q) - STEP_SQUARE))
+        3'd0: operand_a_d = square_terms_q[0][0];
+        3'd1: operand_a_d = square_terms_q[0][1];
+        3'd2: operand_a_d = square_terms_q[0][2];
+        3'd3: operand_a_d = square_terms_q[1][0];
+        3'd4: operand_a_d = square_terms_q[1][1];
+        default: operand_a_d = square_terms_q[1][2];
+      endcase
+      operand_b_d = operand_a_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_a_q <= '0;
+      operand_b_q <= '0;
+      product_q   <= '0;
+    end else begin
+      operand_a_q <= operand_a_d;
+      operand_b_q <= operand_b_d;
+      product_q   <= operand_a_q * operand_b_q;
+    end
+  end
+
+  // ===========================================================================
+  // Per-tap terms and running sums
+  // ===========================================================================
+
+  // Product j sits in the product register in step j + 3
+  logic     [STEP_W-1:0] sum_index;
+  logic     [       2:0] sum_term;
+  logic                  sum_active;
+  logic                  tap_last;
+  gram_t                 partial_q;
+  gram_t                 partial_d;
+  gram_t                 tap_q;
+  logic                  tap_valid_q;
+  logic     [       3:0] tap_index_q;
+  gram_t                 plain_q;
+  gram_t                 running_q;
+  gram_t                 weighted_q;
+  logic                  running_valid_q;
+  logic     [       3:0] running_index_q;
+
+  assign sum_index = step_q - 8'd3;
+  assign sum_term = sum_index[2:0];
+  assign sum_active = busy_q && (step_q >= 3) && (32'(step_q) < PRODUCTS + 3);
+  assign tap_last = (sum_index[3:0] == 4'd15);
+
+  always_comb begin
+    logic signed [SUM_W-1:0] product;
+    product   = SUM_W'(product_q);
+    partial_d = partial_q;
+    unique case (sum_term)
+      3'd0, 3'd1: partial_d.a = partial_q.a + product;
+      3'd2, 3'd3: partial_d.b = partial_q.b + product;
+      3'd4, 3'd5: partial_d.h_re = partial_q.h_re + product;
+      3'd6: partial_d.h_im = partial_q.h_im + product;
+      default: partial_d.h_im = partial_q.h_im - product;
+    endcase
+  end
+
+  function automatic gram_t gram_add(gram_t x, gram_t y);
+    gram_t sum;
+    sum.a    = x.a + y.a;
+    sum.b    = x.b + y.b;
+    sum.h_re = x.h_re + y.h_re;
+    sum.h_im = x.h_im + y.h_im;
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_q       <= '0;
+      tap_q           <= '0;
+      tap_valid_q     <= 1'b0;
+      tap_index_q     <= '0;
+      plain_q         <= '0;
+      running_q       <= '0;
+      weighted_q      <= '0;
+      running_valid_q <= 1'b0;
+      running_index_q <= '0;
+    end else if (start || clear_i) begin
+      partial_q       <= '0;
+      tap_valid_q     <= 1'b0;
+      plain_q         <= '0;
+      running_q       <= '0;
+      weighted_q      <= '0;
+      running_valid_q <= 1'b0;
+    end else begin
+      tap_valid_q <= sum_active && tap_last;
+      if (sum_active) begin
+        if (tap_last) begin
+          tap_q       <= partial_d;
+          tap_index_q <= 4'(T - 1 - 32'(sum_index[STEP_W-1:4]));
+          partial_q   <= '0;
+        end else begin
+          partial_q <= partial_d;
+        end
+      end
+
+      // Sum over t of t*x[t] is the sum over k >= 1 of the running sums
+      // from the top tap down to k, so no product by t is needed.
+      running_valid_q <= tap_valid_q;
+      running_index_q <= tap_index_q;
+      if (tap_valid_q) begin
+        plain_q   <= gram_add(plain_q, tap_q);
+        running_q <= gram_add(running_q, tap_q);
+      end
+      if (running_valid_q && (running_index_q != '0)) begin
+        weighted_q <= gram_add(weighted_q, running_q);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Normalization and squares
+  // ===========================================================================
+
+  function automatic logic [SHIFT_W-1:0] msb_of(logic [SUM_W-1:0] value);
+    logic [SHIFT_W-1:0] msb;
+    msb = '0;
+    for (int b = 0; b < SUM_W; b++) begin
+      if (value[b]) msb = SHIFT_W'(b);
+    end
+    return msb;
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] norm_shift(logic [SUM_W-1:0] energies);
+    logic [SHIFT_W-1:0] msb;
+    msb = msb_of(energies);
+    return (32'(msb) > NORM_BITS - 1) ? SHIFT_W'(32'(msb) - (NORM_BITS - 1)) : '0;
+  endfunction
+
+  logic     [1:0][SHIFT_W-1:0] shift_q;
+  logic          [ MUL_W-1:0]  sum2_q;
+  logic     [1:0][PROD_W+1:0]  diff2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q        <= '0;
+      sum2_q         <= '0;
+      square_terms_q <= '0;
+      diff2_q        <= '0;
+    end else if (busy_q && (32'(step_q) == STEP_NORM)) begin
+      for (int g = 0; g < 2; g++) begin
+        gram_t                   gram;
+        logic  [    SHIFT_W-1:0] shift;
+        logic signed [SUM_W-1:0] a_shifted;
+        logic signed [SUM_W-1:0] b_shifted;
+        gram = (g == 0) ? plain_q : weighted_q;
+        shift = norm_shift(gram.a | gram.b);
+        a_shifted = gram.a >>> shift;
+        b_shifted = gram.b >>> shift;
+        shift_q[g] <= shift;
+        if (g == 0) sum2_q <= MUL_W'(a_shifted + b_shifted);
+        square_terms_q[g][0] <= MUL_W'(a_shifted - b_shifted);
+        square_terms_q[g][1] <= MUL_W'((gram.h_re >>> shift) <<< 1);
+        square_terms_q[g][2] <= MUL_W'((gram.h_im >>> shift) <<< 1);
+      end
+      diff2_q <= '0;
+    end else if (busy_q && (32'(step_q) >= STEP_SQUARE + 2) && (32'(step_q) < STEP_SQUARE + 8))
+        begin
+      if (32'(step_q) < STEP_SQUARE + 5) begin
+        diff2_q[0] <= diff2_q[0] + (PROD_W + 2)'(unsigned'(product_q));
+      end else begin
+        diff2_q[1] <= diff2_q[1] + (PROD_W + 2)'(unsigned'(product_q));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Logarithms and tables
+  // ===========================================================================
+
+  function automatic logic [LOG_W-1:0] log2_of(logic [PROD_W+1:0] value);
+    logic [SHIFT_W-1:0] msb;
+    logic [        5:0] mantissa;
+    msb = '0;
+    for (int b = 0; b < PROD_W + 2; b++) begin
+      if (value[b]) msb = SHIFT_W'(b);
+    end
+    mantissa = 6'({value, 6'd0} >> msb);
+    return {msb, 6'd0} + LOG_W'(LOG_FRACTION[mantissa]);
+  endfunction
+
+  logic               [LOG_W-1:0] log_sum_q;
+  logic               [LOG_W-1:0] log_diff_q;
+  logic               [LOG_W-1:0] log_weighted_q;
+  logic                           sum_zero_q;
+  logic                           diff_zero_q;
+  logic                           weighted_zero_q;
+  logic signed        [RATIO_W-1:0] pdl_ratio_q;
+  logic signed        [RATIO_W-1:0] dgd_ratio_q;
+  logic               [PDL_W-1:0] pdl_code_q;
+  logic               [DGD_W-1:0] dgd_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_sum_q       <= '0;
+      log_diff_q      <= '0;
+      log_weighted_q  <= '0;
+      sum_zero_q      <= 1'b0;
+      diff_zero_q     <= 1'b0;
+      weighted_zero_q <= 1'b0;
+      pdl_ratio_q     <= '0;
+      dgd_ratio_q     <= '0;
+      pdl_code_q      <= '0;
+      dgd_code_q      <= '0;
+    end else if (busy_q) begin
+      if (32'(step_q) == STEP_LOG) begin
+        log_sum_q       <= log2_of((PROD_W + 2)'(sum2_q));
+        log_diff_q      <= log2_of(diff2_q[0]);
+        log_weighted_q  <= log2_of(diff2_q[1]);
+        sum_zero_q      <= (sum2_q == '0);
+        diff_zero_q     <= (diff2_q[0] == '0);
+        weighted_zero_q <= (diff2_q[1] == '0);
+      end
+      if (32'(step_q) == STEP_RATIO) begin
+        pdl_ratio_q <= RATIO_W'({log_sum_q, 1'b0}) - RATIO_W'(log_diff_q);
+        dgd_ratio_q <= RATIO_W'(log_weighted_q) + RATIO_W'({shift_q[1], 7'd0})
+                     - RATIO_W'({log_sum_q, 1'b0}) - RATIO_W'({shift_q[0], 7'd0})
+                     + RATIO_W'(1024);
+      end
+      if (32'(step_q) == STEP_TABLE) begin
+        if (diff_zero_q) begin
+          pdl_code_q <= '0;
+        end else if (pdl_ratio_q < 0) begin
+          pdl_code_q <= PDL_W'(255);
+        end else if (pdl_ratio_q > RATIO_W'(1023)) begin
+          pdl_code_q <= PDL_TABLE[1023];
+        end else begin
+          pdl_code_q <= PDL_TABLE[pdl_ratio_q[9:0]];
+        end
+
+        if (weighted_zero_q || (dgd_ratio_q < 0)) begin
+          dgd_code_q <= '0;
+        end else if (dgd_ratio_q >= RATIO_W'(12 * 128)) begin
+          dgd_code_q <= DGD_W'(4095);
+        end else begin
+          dgd_code_q <= DGD_W'(({11'd0, EXP_FRACTION[dgd_ratio_q[6:0]]} << dgd_ratio_q[10:7]) >> 10);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Result registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pdl_word_o <= '0;
+      dgd_word_o <= '0;
+    end else if (clear_i) begin
+      pdl_word_o <= '0;
+      dgd_word_o <= '0;
+    end else if (busy_q && (32'(step_q) == STEP_WRITE)) begin
+      pdl_word_o        <= '0;
+      dgd_word_o        <= '0;
+      pdl_word_o[7:0]   <= pdl_code_q;
+      pdl_word_o[11:8]  <= epoch_q;
+      pdl_word_o[31]    <= !sum_zero_q;
+      dgd_word_o[11:0]  <= dgd_code_q;
+      dgd_word_o[19:16] <= epoch_q;
+      dgd_word_o[31]    <= !sum_zero_q;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `WSC_ASSERT_STATIC(taps_check, (T % 2 == 1) && (T <= 15) && (STEP_WRITE < 2 ** STEP_W))
+  `WSC_ASSERT_STATIC(width_check, (PDL_W == 8) && (DGD_W == 12))
+
+  `WSC_ASSERT(step_range_a, busy_q |-> (step_q >= 1) && (32'(step_q) <= STEP_WRITE), clk_i,
+              rst_ni)
+  `WSC_ASSERT(energies_positive_a, !plain_q.a[SUM_W-1] && !plain_q.b[SUM_W-1]
+              && !weighted_q.a[SUM_W-1] && !weighted_q.b[SUM_W-1], clk_i, rst_ni)
+
+  `WSC_COVER(written_c, busy_q && (32'(step_q) == STEP_WRITE), clk_i, rst_ni)
+  `WSC_COVER(pdl_nonzero_c, pdl_word_o[7:0] != '0, clk_i, rst_ni)
+  `WSC_COVER(dgd_nonzero_c, dgd_word_o[11:0] != '0, clk_i, rst_ni)
+
+endmodule
