@@ -439,8 +439,10 @@ the newer angle). A pending request is cleared in the clock after the
 gradient engine applies it. When the engine applies one operation, every
 other pending re-initialization or rotation is cancelled, and so is one
 whose source raises it in that same clock, because it was derived from the
-old coefficients. Each clock with a cancellation is one CANCEL event. A
-load is never cancelled.
+old coefficients. A rotation request that carries an epoch other than the
+accumulator epoch of the gradient engine in the clock it is raised is
+dropped in the same way. Each clock with a cancellation is one CANCEL
+event. A load is never cancelled.
 
 The load of the sequencer in SEQ_INIT takes the staging window. The load of
 SEQ_RESTART takes the staging window when CTRL.INIT_STAGED is set and the

@@ -824,7 +824,10 @@ starts a new copy there. A soft reset drops an evaluation in progress. With
 * ``a', b', h'``, the same sums with each term weighted by ``t``,
 
 which are the entries of ``sum M[t]^H*M[t]`` and ``sum t*M[t]^H*M[t]``. One
-12-by-12 multiplier forms the sixteen products of each tap in turn. Each
+16-by-16 multiplier with a registered input and output forms the sixteen
+products of each tap in turn, from tap ``T-1`` down to tap 0, and the
+weighted sums are built from running sums, so no product by ``t`` is
+needed. Each
 pair of sums is then normalized: with ``k = max(0, msb(a | b) - 13)`` (0
 when ``a | b`` is 0), ``as = a >> k``, ``bs = b >> k``, ``cr = h.re >>> k``,
 ``ci = h.im >>> k``, where ``>>>`` is the arithmetic shift (floor), and
@@ -835,7 +838,8 @@ when ``a | b`` is 0), ``as = a >> k``, ``bs = b >> k``, ``cr = h.re >>> k``,
 eigenvalues, scaled by ``2^-k``. The normalized values fit 16 bits, and the
 three squares go through the same multiplier. The results are:
 
-* both estimates are not valid when ``S2`` of ``a, b, h`` is 0;
+* both estimates are written with VALID clear, a value of 0 and the copied
+  epoch when ``S2`` of ``a, b, h`` is 0;
 * PDL is 0 when ``R2`` is 0. Otherwise ``v = 2*L(S2) - L(R2)`` and
   ``PDL = pt[min(v, 1023)]``, or 255 when ``v < 0``, with
   ``pt[v] = min(255, round(100*log10((1 + g)/(1 - g))))``, ``g = 2^(-v/128)``,
