@@ -99,8 +99,27 @@ module wsc_slice
   logic                                           fls_busy;
   logic                                           fls_done;
   logic      [FLS_OFFSET_W-1:0]                   fls_best;
+  logic                                           fls_rotated;
   logic                                           rot_req;
   logic      [ ROT_ANGLE_W-1:0]                   rot_req_angle;
+  logic      [     EPOCH_W-1:0]                   rot_req_epoch;
+  logic      [     EPOCH_W-1:0]                   acc_epoch;
+
+  logic                                           pair_valid;
+  pair_t                                          pair;
+  format_e                                        pair_format;
+  logic      [     EPOCH_W-1:0]                   pair_epoch;
+  logic                                           dpc_valid;
+  logic signed [ DPC_SUM_W-1:0]                   dpc_phase;
+  logic      [     EPOCH_W-1:0]                   dpc_epoch;
+
+  logic      [CARRIER_PHASE_W-1:0]                carrier_phase;
+  logic                                           short_valid;
+  logic      [ BPS_PHASE_W-1:0]                   short_phase;
+  logic      [  BPS_PHASES-1:0][NUM_POL-1:0][NUM_SELECTED-1:0][5:0] short_dec;
+  logic                                           dd_valid;
+  err_t      [     NUM_POL-1:0][NUM_SELECTED-1:0] dd_err;
+  logic      [     EPOCH_W-1:0]                   dd_epoch;
   pilot_status_t                                  pilot_status;
   pilot_events_t                                  pilot_events;
   frame_align_t                                   frame_align;
@@ -154,13 +173,14 @@ module wsc_slice
       .op_cancel_i   (op_cancel),
       .active_coef_i (active_coef),
       .active_epoch_i(active_epoch),
-      .acc_epoch_i   (coef_epoch),
+      .acc_epoch_i   (acc_epoch),
       .fls_start_o   (fls_start),
       .fls_busy_i    (fls_busy),
       .fls_done_i    (fls_done),
       .fls_best_i    (fls_best),
       .rot_req_i     (rot_req),
       .rot_req_angle_i(rot_req_angle),
+      .rot_req_epoch_i(rot_req_epoch),
       .pilot_status_i(pilot_status),
       .pilot_events_i(pilot_events),
       .frame_align_i (frame_align),
@@ -191,6 +211,7 @@ module wsc_slice
       .cfg_i         (cfg),
       .cfg_commit_i  (cfg_commit),
       .agc_en_i      (agc_en),
+      .freq_word_i   (freq_word),
       .in_valid_i    (in_accept),
       .in_sample_i   (in_sample_i),
       .in_tag_i      (in_tag),
@@ -227,9 +248,6 @@ module wsc_slice
       .active_epoch_o(active_epoch)
   );
 
-  // The short estimate feeds the decision-directed error unit, which is not
-  // part of this build, so its outputs stay open.
-  /* verilator lint_off PINCONNECTEMPTY */
   wsc_carrier #(
       .S(S)
   ) u_carrier (
@@ -244,12 +262,11 @@ module wsc_slice
       .z_valid_o    (z_valid),
       .z_sym_o      (z_sym),
       .z_tag_o      (z_tag),
-      .phase_o      (),
-      .short_valid_o(),
-      .short_phase_o(),
-      .short_dec_o  ()
+      .phase_o      (carrier_phase),
+      .short_valid_o(short_valid),
+      .short_phase_o(short_phase),
+      .short_dec_o  (short_dec)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   wsc_demap #(
       .S(S)
@@ -275,26 +292,22 @@ module wsc_slice
   // Units not yet in this build
   // ===========================================================================
 
-  // Without the false-lock search, the pilot unit and the frequency
-  // estimator, their status inputs to the control unit rest at zero, the
-  // oscillator keeps the manual frequency word and the carrier recovery
-  // reports no saturation of Z.
-  assign fls_busy      = 1'b0;
-  assign fls_done      = 1'b0;
-  assign fls_best      = '0;
-  assign rot_req       = 1'b0;
-  assign rot_req_angle = '0;
-  assign pilot_status  = '0;
-  assign pilot_events  = '0;
-  assign frame_align   = '0;
-  assign freq_word     = cfg.freq_word;
-  assign freq_sat      = 1'b0;
-  assign ev_freq_sat   = 1'b0;
-  assign zsat          = 1'b0;
+  // Without the pilot unit its status inputs to the control unit rest at
+  // zero, and the carrier recovery reports no saturation of Z.
+  assign pilot_status = '0;
+  assign pilot_events = '0;
+  assign frame_align  = '0;
+  assign zsat         = 1'b0;
 
-  // Controls whose consumers are not yet in this build
-  logic unused_controls;
-  assign unused_controls = ^{err_mode, dpc_en, freq_fine, freeze, fls_start};
+  // The epoch of the registered coefficient set stands in for the
+  // accumulator epoch until the gradient engine exports its own.
+  assign acc_epoch    = coef_epoch;
+
+  // The search result is kept by the control unit, and the DPC phase and
+  // the MDDA errors wait for the gradient engine's new inputs.
+  logic unused_adapt;
+  assign unused_adapt = ^{fls_rotated, dpc_valid, dpc_phase, dpc_epoch, dd_valid, dd_err,
+                          dd_epoch};
 
   // ===========================================================================
   // Adaptation loop
@@ -307,13 +320,40 @@ module wsc_slice
       .rst_ni    (rst_ni),
       .clear_i   (clear),
       .cfg_i     (cfg),
-      .x_valid_i (x_valid),
-      .x_sym_i   (x_sym),
-      .x_tag_i   (x_tag),
-      .sel_slot_i(sel_slot),
-      .e_valid_o (e_valid),
-      .e_o       (e_err),
-      .e_epoch_o (e_epoch)
+      .err_mode_i   (err_mode),
+      .dpc_en_i     (dpc_en),
+      .x_valid_i    (x_valid),
+      .x_sym_i      (x_sym),
+      .x_tag_i      (x_tag),
+      .sel_slot_i   (sel_slot),
+      .e_valid_o    (e_valid),
+      .e_o          (e_err),
+      .e_epoch_o    (e_epoch),
+      .pair_valid_o (pair_valid),
+      .pair_o       (pair),
+      .pair_format_o(pair_format),
+      .pair_epoch_o (pair_epoch),
+      .dpc_valid_o  (dpc_valid),
+      .dpc_phase_o  (dpc_phase),
+      .dpc_epoch_o  (dpc_epoch)
+  );
+
+  wsc_dd_error #(
+      .S(S)
+  ) u_dd_error (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .x_valid_i    (x_valid),
+      .x_sym_i      (x_sym),
+      .x_tag_i      (x_tag),
+      .sel_slot_i   (sel_slot),
+      .short_valid_i(short_valid),
+      .short_phase_i(short_phase),
+      .short_dec_i  (short_dec),
+      .dd_valid_o   (dd_valid),
+      .dd_err_o     (dd_err),
+      .dd_epoch_o   (dd_epoch)
   );
 
   wsc_gradient #(
@@ -345,6 +385,51 @@ module wsc_slice
       .coef_o      (coef),
       .coef_epoch_o(coef_epoch),
       .coef_load_o (coef_load)
+  );
+
+  // ===========================================================================
+  // Acquisition
+  // ===========================================================================
+
+  wsc_false_lock u_false_lock (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .cfg_i          (cfg),
+      .acc_epoch_i    (acc_epoch),
+      .hold_i         (freeze),
+      .pair_valid_i   (pair_valid),
+      .pair_i         (pair),
+      .pair_format_i  (pair_format),
+      .pair_epoch_i   (pair_epoch),
+      .fls_start_i    (fls_start),
+      .fls_busy_o     (fls_busy),
+      .fls_done_o     (fls_done),
+      .fls_best_o     (fls_best),
+      .fls_rotated_o  (fls_rotated),
+      .rot_req_valid_o(rot_req),
+      .rot_req_angle_o(rot_req_angle),
+      .rot_req_epoch_o(rot_req_epoch)
+  );
+
+  wsc_freq_est #(
+      .S(S)
+  ) u_freq_est (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .cfg_i        (cfg),
+      .x_tag_i      (x_tag),
+      .cfg_commit_i (cfg_commit),
+      .x_valid_i    (x_valid),
+      .x_sym_i      (x_sym),
+      .phase_valid_i(z_valid),
+      .phase_i      (carrier_phase),
+      .fine_i       (freq_fine),
+      .hold_i       (freeze),
+      .freq_word_o  (freq_word),
+      .freq_sat_o   (freq_sat),
+      .ev_freq_sat_o(ev_freq_sat)
   );
 
   // ===========================================================================

@@ -17,6 +17,8 @@ module wsc_coef_ops
     input logic                   duplicate_i,
     input logic                   rot_req_i,
     input logic [ROT_ANGLE_W-1:0] rot_angle_i,
+    input logic [    EPOCH_W-1:0] rot_epoch_i,
+    input logic [    EPOCH_W-1:0] acc_epoch_i,
 
     // Gradient engine
     input  coef_op_e                   op_ack_i,
@@ -44,14 +46,19 @@ module wsc_coef_ops
   logic                   rotate_q;
   logic [ROT_ANGLE_W-1:0] angle_q;
   logic                   rotate_cancelled;
+  logic                   rotate_stale;
+  logic                   rotate_req;
 
   // Any applied operation clears both requests: its own is done and the
   // other was derived from the old coefficients. A request raised in that
   // clock comes from the old coefficients too and is dropped.
   assign applied = (op_ack_i != OP_NONE);
   assign reinit_req = singular_i || duplicate_i;
-  assign dropped_o = applied && (reinit_req || rot_req_i);
-  assign rotate_cancelled = applied && (rot_req_i || (rotate_q && (op_ack_i != OP_ROTATE)));
+  assign rotate_stale = rot_req_i && (rot_epoch_i != acc_epoch_i);
+  assign rotate_req = rot_req_i && !rotate_stale;
+  assign dropped_o = (applied && (reinit_req || rot_req_i)) || rotate_stale;
+  assign rotate_cancelled = (applied && (rot_req_i || (rotate_q && (op_ack_i != OP_ROTATE))))
+                          || rotate_stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,8 +67,8 @@ module wsc_coef_ops
       angle_q  <= '0;
     end else begin
       reinit_q <= !soft_reset_i && !applied && (reinit_q || reinit_req);
-      rotate_q <= !soft_reset_i && !applied && (rotate_q || rot_req_i);
-      if (rot_req_i) begin
+      rotate_q <= !soft_reset_i && !applied && (rotate_q || rotate_req);
+      if (rotate_req) begin
         angle_q <= rot_angle_i;
       end
     end
@@ -122,6 +129,7 @@ module wsc_coef_ops
 
   `WSC_COVER(both_pending_c, reinit_q && rotate_q, clk_i, rst_ni)
   `WSC_COVER(dropped_c, dropped_o, clk_i, rst_ni)
+  `WSC_COVER(rotate_stale_c, rotate_stale, clk_i, rst_ni)
   `WSC_COVER(rotate_cancelled_c, rotate_cancelled && rotate_q, clk_i, rst_ni)
 
 endmodule

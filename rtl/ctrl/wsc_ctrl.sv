@@ -66,6 +66,7 @@ module wsc_ctrl
     input  logic [FLS_OFFSET_W-1:0] fls_best_i,
     input  logic                    rot_req_i,
     input  logic [ ROT_ANGLE_W-1:0] rot_req_angle_i,
+    input  logic [     EPOCH_W-1:0] rot_req_epoch_i,
 
     // Pilot unit and frequency estimator
     input pilot_status_t                pilot_status_i,
@@ -322,6 +323,8 @@ module wsc_ctrl
       .duplicate_i     (pilot_events_i.duplicate),
       .rot_req_i       (rot_req_i),
       .rot_angle_i     (rot_req_angle_i),
+      .rot_epoch_i     (rot_req_epoch_i),
+      .acc_epoch_i     (acc_epoch_i),
       .op_ack_i        (op_ack_i),
       .reinit_pending_o(reinit_pending),
       .rotate_pending_o(rotate_pending),
