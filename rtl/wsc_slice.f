@@ -42,6 +42,12 @@ rtl/track/wsc_dd_error.sv
 rtl/track/wsc_freq_fourth.sv
 rtl/track/wsc_freq_angle.sv
 rtl/track/wsc_freq_est.sv
+rtl/pilot/wsc_pilot_table_pkg.sv
+rtl/pilot/wsc_pilot_pkg.sv
+rtl/pilot/wsc_pilot_hunt.sv
+rtl/pilot/wsc_pilot_step.sv
+rtl/pilot/wsc_pilot_check.sv
+rtl/pilot/wsc_pilot.sv
 rtl/demap/wsc_demap_dim.sv
 rtl/demap/wsc_demap.sv
 rtl/ctrl/wsc_mon_tables_pkg.sv

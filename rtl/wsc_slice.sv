@@ -91,6 +91,11 @@ module wsc_slice
   xsym_t     [     NUM_POL-1:0][           S-1:0] z_sym;
   xtag_t                                          z_tag;
 
+  logic                                           zp_valid;
+  xsym_t     [     NUM_POL-1:0][           S-1:0] zp_sym;
+  xtag_t                                          zp_tag;
+  logic      [     NUM_POL-1:0][           S-1:0] zp_pilot;
+
   err_mode_e                                      err_mode;
   logic                                           dpc_en;
   logic                                           freq_fine;
@@ -187,9 +192,9 @@ module wsc_slice
       .freq_word_i   (freq_word),
       .freq_sat_i    (freq_sat),
       .ev_freq_sat_i (ev_freq_sat),
-      .mon_valid_i   (z_valid),
-      .mon_sym_i     (z_sym),
-      .mon_format_i  (z_tag.tag.format),
+      .mon_valid_i   (zp_valid),
+      .mon_sym_i     (zp_sym),
+      .mon_format_i  (zp_tag.tag.format),
       .rsat_i        (rsat),
       .xsat_i        (xsat),
       .acc_sat_i     (acc_sat),
@@ -268,6 +273,25 @@ module wsc_slice
       .short_dec_o  (short_dec)
   );
 
+  wsc_pilot #(
+      .S(S)
+  ) u_pilot (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .cfg_i         (cfg),
+      .z_valid_i     (z_valid),
+      .z_sym_i       (z_sym),
+      .z_tag_i       (z_tag),
+      .zp_valid_o    (zp_valid),
+      .zp_sym_o      (zp_sym),
+      .zp_tag_o      (zp_tag),
+      .zp_pilot_o    (zp_pilot),
+      .pilot_status_o(pilot_status),
+      .pilot_events_o(pilot_events),
+      .frame_align_o (frame_align)
+  );
+
   wsc_demap #(
       .S(S)
   ) u_demap (
@@ -275,29 +299,24 @@ module wsc_slice
       .rst_ni           (rst_ni),
       .clear_i          (clear),
       .cfg_i            (cfg),
-      .z_valid_i        (z_valid),
-      .z_sym_i          (z_sym),
-      .z_tag_i          (z_tag),
+      .z_valid_i        (zp_valid),
+      .z_sym_i          (zp_sym),
+      .z_tag_i          (zp_tag),
+      .z_pilot_i        (zp_pilot),
       .out_valid_o      (out_valid_o),
       .out_hard_o       (out_hard_o),
       .out_llr_o        (out_llr_o),
+      .out_pilot_o      (out_pilot_o),
       .out_frame_start_o(out_frame_start_o),
       .out_format_o     (out_format_o)
   );
-
-  // Pilot flags stay low until the pilot unit marks pilot symbols
-  assign out_pilot_o = '0;
 
   // ===========================================================================
   // Units not yet in this build
   // ===========================================================================
 
-  // Without the pilot unit its status inputs to the control unit rest at
-  // zero, and the carrier recovery reports no saturation of Z.
-  assign pilot_status = '0;
-  assign pilot_events = '0;
-  assign frame_align  = '0;
-  assign zsat         = 1'b0;
+  // The carrier recovery reports no saturation of Z
+  assign zsat = 1'b0;
 
   // The epoch of the registered coefficient set stands in for the
   // accumulator epoch until the gradient engine exports its own.
