@@ -307,7 +307,7 @@ FREQ_WORD       23:0     WORD          0                         signed phase st
 GAINS           3:0      MU_DD         8                         MDDA gain 2^-MU_DD, 2 to 12
 GAINS           11:8     MU_DPC        6                         DPC gain 2^-MU_DPC, 2 to 12
 GAINS           16       DPC_WEIGHT    0                         weight the phase difference by the ring powers
-ACQ_CMA         15:0     CMA           4096/S                    blocks of plain CMA, 0 skips it
+ACQ_CMA         15:0     CMA           16384/S                   blocks of plain CMA, 0 skips it
 ACQ_CMA         31:16    QAM           4096/S                    blocks of CMA-QAM before DPC
 ACQ_DPC         15:0     DPC           4096/S                    blocks of DPC-CMA-QAM before the search
 ACQ_DPC         31:16    SETTLE        1024/S                    blocks of settling after the search
@@ -328,6 +328,7 @@ PILOT           23:16    ERR_THRESH    16                        pilot errors in
 PILOT           31:24    PHASE_THRESH  24                        pilot phase-error tangent, in 2^-7, above which wrong data is raised
 SING            7:0      FRACTION      32                        threshold of the determinant test, in 1/256
 SING            11:8     CHECKS        4                         consecutive low checks that declare a singularity
+SING            12       TAP_SUM       1                         1: test the sum over the taps, 0: the centre tap
 MON             3:0      SNR_WINDOW    8                         SNR over 2^SNR_WINDOW blocks
 MON             4        LLR_AUTO      0                         1: the SNR monitor sets the LLR scale
 CNT_*           31:0     COUNT         0                         saturating count

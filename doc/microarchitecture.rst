@@ -1646,12 +1646,21 @@ The truncated mantissa makes ``L`` read low by at most 1.1 units.
 14.1 Singularity check
 ----------------------
 
+The check tests a 2x2 matrix ``m`` taken from the active bank: the sum over
+the taps ``m_pq = sum over t of M_pq[t]`` when SING.TAP_SUM is set (the
+default), or the centre tap ``m_pq = M_pq[(T-1)/2]`` when it is clear. The
+tap sum is the response of the butterfly at zero frequency. It is the
+default because rows that converge onto the same input polarization one
+or two taps apart give a well-conditioned centre tap but a singular
+response, and the double-precision model of the acquisition showed such
+cases, which only the tap sum detects.
+
 The check runs while ``adapt`` is high, neither fast loss nor LOS is held
 and SOFT_RESET reads 0 (``sing_en``). In a clock ``c`` in which the engine
 is idle, ``sing_en`` is high and the epoch of the active bank equals the
-epoch of the accumulators, it copies the centre-tap matrix
-``m_pq = M_pq[(T-1)/2]`` of the active bank held at ``c`` and its epoch
-``e``. It decides in clock ``c + 24`` and is idle again from ``c + 25``. The
+epoch of the accumulators, it copies ``m`` from the active bank held at
+``c`` (the sum is formed in that clock, with TAP_SUM held at ``c``) and the
+epoch ``e``. It decides in clock ``c + 24`` and is idle again from ``c + 25``. The
 evaluation is dropped, and the engine is idle from the next clock, at the end
 of any clock ``c + 1`` to ``c + 24`` in which ``sing_en`` is low or the
 accumulator epoch differs from ``e``. Because the accumulator epoch moves at
@@ -1661,8 +1670,11 @@ check starts on a set that an operation has already replaced.
 The arithmetic is exact integer arithmetic in the following steps.
 
 1. ``W`` is the bitwise OR of ``|x|`` over the eight components of the four
-   copied coefficients. The shift is ``k = 10 - msb(W)``, or 0 when ``W`` is
-   0, and ``n_pq = m_pq * 2^k``, which keeps every component within 2047.
+   copied entries, and ``d = msb(W) - 10``, or 0 when ``W`` is 0. When
+   ``d <= 0`` every component is multiplied by ``2^-d``. When ``d > 0`` every
+   component ``x`` becomes ``sign(x)*floor(|x|/2^d)``. The result ``n`` has
+   every component within 2047, and the centre tap always takes the first
+   case.
 2. ``det = n00*n11 - n01*n10`` (complex), ``P0 = |n00|^2 + |n01|^2`` and
    ``P1 = |n10|^2 + |n11|^2``.
 3. ``dr = rnd(det, 8)`` per component, ``p0 = rnd(P0, 9)``, ``p1 = rnd(P1, 9)``.

@@ -206,6 +206,7 @@ module wsc_apb_regs
   localparam logic [15:0] BLOCKS_4096 = 16'(4096 / S);
   localparam logic [15:0] BLOCKS_1024 = 16'(1024 / S);
   localparam logic [15:0] BLOCKS_8192 = 16'(8192 / S);
+  localparam logic [15:0] BLOCKS_16384 = 16'(16384 / S);
 
   typedef logic [NUM_SHADOW-1:0][APB_DATA_W-1:0] shadow_words_t;
   typedef logic [NUM_SHADOW2-1:0][APB_DATA_W-1:0] shadow2_words_t;
@@ -263,7 +264,7 @@ module wsc_apb_regs
       W_FLS:      return 32'hFFFF_FFFF;
       W_FREQ:     return 32'h0000_FFF1;
       W_PILOT:    return 32'hFFFF_7777;
-      W_SING:     return 32'h0000_0FFF;
+      W_SING:     return 32'h0000_1FFF;
       W_MON:      return 32'h0000_001F;
       default:    return '0;
     endcase
@@ -272,13 +273,13 @@ module wsc_apb_regs
   function automatic logic [APB_DATA_W-1:0] shadow2_reset(int unsigned index);
     unique case (index)
       W_GAINS:    return 32'h0000_0608;
-      W_ACQ_CMA:  return {BLOCKS_4096, BLOCKS_4096};
+      W_ACQ_CMA:  return {BLOCKS_4096, BLOCKS_16384};
       W_ACQ_DPC:  return {BLOCKS_1024, BLOCKS_4096};
       W_ACQ_HUNT: return {8'h00, 4'd4, 4'd2, BLOCKS_8192};
       W_FLS:      return 32'h0100_0080;
       W_FREQ:     return 32'h0000_4621;
       W_PILOT:    return 32'h1810_2233;
-      W_SING:     return 32'h0000_0420;
+      W_SING:     return 32'h0000_1420;
       W_MON:      return 32'h0000_0008;
       default:    return '0;
     endcase
@@ -355,6 +356,7 @@ module wsc_apb_regs
     cfg.pilot_phase_thresh  = words2[W_PILOT][31:24];
     cfg.sing_fraction       = words2[W_SING][7:0];
     cfg.sing_checks         = words2[W_SING][11:8];
+    cfg.sing_tap_sum        = words2[W_SING][12];
     cfg.snr_window          = words2[W_MON][3:0];
     cfg.llr_auto            = words2[W_MON][4];
     return cfg;

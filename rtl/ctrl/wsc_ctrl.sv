@@ -91,7 +91,6 @@ module wsc_ctrl
 );
 
   localparam int unsigned NUM_COUNTERS = (32'(REG_CNT_ZSAT) - 32'(REG_CNT_RSAT)) / 4 + 1;
-  localparam int unsigned CENTRE_TAP = (T - 1) / 2;
   localparam int unsigned WINDOW_INDEX_W = 7;
 
   // ===========================================================================
@@ -161,7 +160,6 @@ module wsc_ctrl
   logic       [    APB_DATA_W-1:0]              dgd_word;
   logic                                         auto_scale_valid;
   logic       [       NUM_POL-1:0][LLR_SCALE_W-1:0] auto_scale;
-  coef_t      [       NUM_POL-1:0][    NUM_POL-1:0] centre_tap;
 
   // ===========================================================================
   // Registers
@@ -398,21 +396,16 @@ module wsc_ctrl
   // Singularity check and monitors
   // ===========================================================================
 
-  always_comb begin
-    for (int p = 0; p < NUM_POL; p++) begin
-      for (int q = 0; q < NUM_POL; q++) begin
-        centre_tap[p][q] = active_coef_i[p][q][CENTRE_TAP];
-      end
-    end
-  end
-
   assign sing_enable = adapt_o && !fast_loss_i && !los_i && !soft_reset;
 
-  wsc_singular u_singular (
+  wsc_singular #(
+      .T(T)
+  ) u_singular (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .enable_i    (sing_enable),
-      .centre_i    (centre_tap),
+      .tap_sum_i   (active_cfg.sing_tap_sum),
+      .bank_i      (active_coef_i),
       .bank_epoch_i(active_epoch_i),
       .acc_epoch_i (acc_epoch_i),
       .fraction_i  (active_cfg.sing_fraction),

@@ -6,16 +6,19 @@
 
 module wsc_singular
   import wsc_pkg::*;
-(
+#(
+    parameter int unsigned T = TAPS_PRODUCT
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic enable_i,
+    input logic tap_sum_i,
 
-    // Centre tap of the active bank, [row][column]
-    input coef_t [NUM_POL-1:0][NUM_POL-1:0] centre_i,
-    input logic  [     EPOCH_W-1:0]         bank_epoch_i,
-    input logic  [     EPOCH_W-1:0]         acc_epoch_i,
+    // Active bank, [row][column][tap]
+    input coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] bank_i,
+    input logic  [            EPOCH_W-1:0]         bank_epoch_i,
+    input logic  [            EPOCH_W-1:0]         acc_epoch_i,
 
     input logic [7:0] fraction_i,
     input logic [3:0] checks_i,
@@ -29,6 +32,9 @@ module wsc_singular
   localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned SUM_W = 26;
   localparam int unsigned MAG_W = COEF_W - 1;
+  localparam int unsigned COPY_W = COEF_W + 4;
+  localparam int unsigned COPY_MAG_W = COPY_W - 1;
+  localparam int unsigned CENTRE_TAP = (T - 1) / 2;
 
   // Step s of an evaluation is the clock s after the copy
   localparam int unsigned STEP_NORM = 1;
@@ -42,6 +48,11 @@ module wsc_singular
 
   typedef logic signed [MUL_W-1:0] operand_t;
 
+  typedef struct packed {
+    logic signed [COPY_W-1:0] re;
+    logic signed [COPY_W-1:0] im;
+  } wide_t;
+
   // ===========================================================================
   // Evaluation control
   // ===========================================================================
@@ -54,7 +65,27 @@ module wsc_singular
   logic                                    abort;
   logic                                    decide;
   logic                                    epoch_changed;
-  coef_t             [          NUM_POL-1:0][NUM_POL-1:0] copy_q;
+  wide_t             [          NUM_POL-1:0][NUM_POL-1:0] copy_d;
+  wide_t             [          NUM_POL-1:0][NUM_POL-1:0] copy_q;
+
+  // Centre tap, or the sum over the taps, which is the response at zero
+  // frequency and also sees rows that differ only in their delay
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        if (tap_sum_i) begin
+          copy_d[p][q] = '0;
+          for (int t = 0; t < T; t++) begin
+            copy_d[p][q].re = copy_d[p][q].re + COPY_W'(bank_i[p][q][t].re);
+            copy_d[p][q].im = copy_d[p][q].im + COPY_W'(bank_i[p][q][t].im);
+          end
+        end else begin
+          copy_d[p][q].re = COPY_W'(bank_i[p][q][CENTRE_TAP].re);
+          copy_d[p][q].im = COPY_W'(bank_i[p][q][CENTRE_TAP].im);
+        end
+      end
+    end
+  end
 
   assign start = !busy_q && enable_i && (bank_epoch_i == acc_epoch_i);
   assign abort = busy_q && (!enable_i || (acc_epoch_i != epoch_q));
@@ -74,7 +105,7 @@ module wsc_singular
         busy_q  <= 1'b1;
         step_q  <= STEP_W'(1);
         epoch_q <= bank_epoch_i;
-        copy_q  <= centre_i;
+        copy_q  <= copy_d;
       end else if (abort || decide) begin
         busy_q <= 1'b0;
         step_q <= '0;
@@ -88,12 +119,12 @@ module wsc_singular
   // Normalization
   // ===========================================================================
 
-  logic  [MAG_W-1:0]                       magnitude_or;
-  logic  [      3:0]                       shift;
+  logic  [COPY_MAG_W-1:0]                  magnitude_or;
+  logic  [           3:0]                  msb;
   coef_t [NUM_POL-1:0][NUM_POL-1:0]        norm_q;
 
-  function automatic logic [MAG_W-1:0] magnitude(logic signed [COEF_W-1:0] value);
-    return value[COEF_W-1] ? MAG_W'(-value) : MAG_W'(value);
+  function automatic logic [COPY_MAG_W-1:0] magnitude(logic signed [COPY_W-1:0] value);
+    return value[COPY_W-1] ? COPY_MAG_W'(-value) : COPY_MAG_W'(value);
   endfunction
 
   always_comb begin
@@ -105,13 +136,25 @@ module wsc_singular
     end
   end
 
-  // Shift that brings the leading one of the largest magnitude to bit 10
   always_comb begin
-    shift = '0;
-    for (int b = 0; b < MAG_W; b++) begin
-      if (magnitude_or[b]) shift = 4'(MAG_W - 1 - b);
+    msb = 4'(MAG_W - 1);
+    for (int b = 0; b < COPY_MAG_W; b++) begin
+      if (magnitude_or[b]) msb = 4'(b);
     end
   end
+
+  // Bring the leading one of the largest magnitude to bit 10. A right shift
+  // acts on the magnitude, so no component can reach -2048.
+  function automatic logic signed [COEF_W-1:0] normalize(logic signed [COPY_W-1:0] value,
+                                                         logic [3:0] leading);
+    logic [MAG_W-1:0] scaled;
+    if (32'(leading) >= MAG_W - 1) begin
+      scaled = MAG_W'(magnitude(value) >> (leading - 4'(MAG_W - 1)));
+    end else begin
+      scaled = MAG_W'(magnitude(value) << (4'(MAG_W - 1) - leading));
+    end
+    return value[COPY_W-1] ? -COEF_W'(scaled) : COEF_W'(scaled);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,8 +162,8 @@ module wsc_singular
     end else if (busy_q && (32'(step_q) == STEP_NORM)) begin
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
-          norm_q[p][q].re <= copy_q[p][q].re <<< shift;
-          norm_q[p][q].im <= copy_q[p][q].im <<< shift;
+          norm_q[p][q].re <= normalize(copy_q[p][q].re, msb);
+          norm_q[p][q].im <= normalize(copy_q[p][q].im, msb);
         end
       end
     end
@@ -289,6 +332,8 @@ module wsc_singular
               |-> !power0_rounded[MUL_W-1] && !power1_rounded[MUL_W-1], clk_i, rst_ni)
   `WSC_ASSERT(fraction_product_positive_a,
               busy_q && (32'(step_q) == DECIDE_STEP) |-> !product_q[PROD_W-1], clk_i, rst_ni)
+
+  `WSC_ASSERT_STATIC(sum_width_check, T * (2 ** (COEF_W - 1)) <= 2 ** (COPY_W - 1))
 
   `WSC_COVER(decision_low_c, decide && low, clk_i, rst_ni)
   `WSC_COVER(declared_c, singular_o, clk_i, rst_ni)

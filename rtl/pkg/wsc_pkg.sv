@@ -346,6 +346,7 @@ package wsc_pkg;
     // Singularity check and monitors
     logic [7:0]                       sing_fraction;
     logic [3:0]                       sing_checks;
+    logic                             sing_tap_sum;
     logic [3:0]                       snr_window;
     logic                             llr_auto;
   } cfg_t;
