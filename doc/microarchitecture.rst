@@ -1758,22 +1758,23 @@ starts a new copy there. A soft reset drops an evaluation in progress. With
 ``x`` running over taps ``t`` and rows ``p``, it forms the two Hermitian sums
 
 * ``a = sum |M_p0[t]|^2``, ``b = sum |M_p1[t]|^2``, ``h = sum conj(M_p0[t])*M_p1[t]``,
-* ``a', b', h'``, the same sums with each term weighted by ``t``,
+* ``a', b', h'``, the same sums with each term weighted by ``t - (T-1)/2``,
 
-which are the entries of ``sum M[t]^H*M[t]`` and ``sum t*M[t]^H*M[t]``. One
+which are the entries of ``sum M[t]^H*M[t]`` and ``sum (t - (T-1)/2)*M[t]^H*M[t]``. One
 16-by-16 multiplier with a registered input and output forms the sixteen
 products of each tap in turn, from tap ``T-1`` down to tap 0, and the
 weighted sums are built from running sums, so no product by ``t`` is
-needed. Each
-pair of sums is then normalized: with ``k = max(0, msb(a | b) - 13)`` (0
-when ``a | b`` is 0), ``as = a >> k``, ``bs = b >> k``, ``cr = h.re >>> k``,
+needed. The weights are centred on the centre tap, so that a matrix with
+PDL but no DGD gives no spread, wherever its common delay lies. Each
+triple of sums is then normalized: with ``k = max(0, msb(|a| | |b| | |h.re| | |h.im|) - 13)``
+(0 when all four are 0), ``as = a >>> k``, ``bs = b >>> k``, ``cr = h.re >>> k``,
 ``ci = h.im >>> k``, where ``>>>`` is the arithmetic shift (floor), and
 
 ``S2 = as + bs``, ``R2 = (as - bs)^2 + (2*cr)^2 + (2*ci)^2``.
 
 ``S2`` and ``sqrt(R2)`` are the sum and the difference of the two
 eigenvalues, scaled by ``2^-k``. The normalized values fit 16 bits, and the
-three squares go through the same multiplier. The results are:
+six squares go through the same multiplier. The results are:
 
 * both estimates are written with VALID clear, a value of 0 and the copied
   epoch when ``S2`` of ``a, b, h`` is 0;
@@ -1792,9 +1793,12 @@ three squares go through the same multiplier. The results are:
 
 The PDL estimate is the eigenvalue ratio of the summed tap energies, which
 equals the channel PDL when the channel is flat over the band. The DGD
-estimate is the spread of the energy centroids of the two principal states
-and assumes the PDL is small, because it normalizes by the mean eigenvalue
-instead of each state's own energy. Both carry the error of ``L``, within
-3 % of the ratio, and DGD is meaningful up to the tap span of
-``(T-1)/2`` symbols. Neither accuracy has been measured against a channel
-by a test.
+estimate is the spread of the energy centroids of the two principal states.
+It normalizes by the mean eigenvalue instead of each state's own energy, so
+with PDL it adds about ``2*d*(r - 1)/(r + 1)`` symbols, where ``r`` is the
+eigenvalue ratio and ``d`` the offset of the common delay from the centre
+tap in symbols. Both carry the error of ``L``, within 3 % of the ratio, and
+DGD is meaningful up to the tap span of ``(T-1)/2`` symbols. The arithmetic
+was checked against a direct evaluation of these formulas on random and
+constructed coefficient sets (one symbol of DGD reads 254/256), but neither
+estimate has been measured against an emulated channel.

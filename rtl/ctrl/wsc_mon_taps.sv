@@ -23,11 +23,13 @@ module wsc_mon_taps
 
   localparam int unsigned STEP_W = 8;
   localparam int unsigned PRODUCTS = 16 * T;
-  localparam int unsigned STEP_NORM = PRODUCTS + 5;
-  localparam int unsigned STEP_SQUARE = PRODUCTS + 6;
-  localparam int unsigned STEP_LOG = PRODUCTS + 14;
-  localparam int unsigned STEP_RATIO = PRODUCTS + 15;
-  localparam int unsigned STEP_TABLE = PRODUCTS + 16;
+  localparam int unsigned STEP_CENTRE = PRODUCTS + 5;
+  localparam int unsigned STEP_NORM = PRODUCTS + 6;
+  localparam int unsigned STEP_SQUARE = PRODUCTS + 7;
+  localparam int unsigned STEP_LOG = PRODUCTS + 15;
+  localparam int unsigned STEP_RATIO = PRODUCTS + 16;
+  localparam int unsigned STEP_TABLE = PRODUCTS + 17;
+  localparam int unsigned CENTRE_TAP = (T - 1) / 2;
   localparam int unsigned STEP_WRITE = PRODUCTS + 24;
   localparam int unsigned MUL_W = 16;
   localparam int unsigned PROD_W = 2 * MUL_W;
@@ -258,11 +260,31 @@ module wsc_mon_taps
     return msb;
   endfunction
 
-  function automatic logic [SHIFT_W-1:0] norm_shift(logic [SUM_W-1:0] energies);
+  function automatic logic [SUM_W-1:0] magnitude(logic signed [SUM_W-1:0] value);
+    return value[SUM_W-1] ? -value : value;
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] norm_shift(gram_t gram);
     logic [SHIFT_W-1:0] msb;
-    msb = msb_of(energies);
+    msb = msb_of(magnitude(gram.a) | magnitude(gram.b) | magnitude(gram.h_re)
+               | magnitude(gram.h_im));
     return (32'(msb) > NORM_BITS - 1) ? SHIFT_W'(32'(msb) - (NORM_BITS - 1)) : '0;
   endfunction
+
+  // Weights t - (T-1)/2 centre the delays on the centre tap, so a matrix
+  // with PDL but no DGD gives no spread whatever its own delay.
+  gram_t centred_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      centred_q <= '0;
+    end else if (busy_q && (32'(step_q) == STEP_CENTRE)) begin
+      centred_q.a    <= weighted_q.a - plain_q.a * SUM_W'(CENTRE_TAP);
+      centred_q.b    <= weighted_q.b - plain_q.b * SUM_W'(CENTRE_TAP);
+      centred_q.h_re <= weighted_q.h_re - plain_q.h_re * SUM_W'(CENTRE_TAP);
+      centred_q.h_im <= weighted_q.h_im - plain_q.h_im * SUM_W'(CENTRE_TAP);
+    end
+  end
 
   logic     [1:0][SHIFT_W-1:0] shift_q;
   logic          [ MUL_W-1:0]  sum2_q;
@@ -280,8 +302,8 @@ module wsc_mon_taps
         logic  [    SHIFT_W-1:0] shift;
         logic signed [SUM_W-1:0] a_shifted;
         logic signed [SUM_W-1:0] b_shifted;
-        gram = (g == 0) ? plain_q : weighted_q;
-        shift = norm_shift(gram.a | gram.b);
+        gram = (g == 0) ? plain_q : centred_q;
+        shift = norm_shift(gram);
         a_shifted = gram.a >>> shift;
         b_shifted = gram.b >>> shift;
         shift_q[g] <= shift;
