@@ -1130,22 +1130,29 @@ Every symbol ``X`` of both polarizations of a valid block is reduced to
 
 with unit amplitude at 32, and its power is ``P = V.re^2 + V.im^2``. The
 symbol qualifies when ``P`` falls in the interval of a ring whose points all
-lie at odd multiples of pi/4, and it is then scaled to unit modulus by that
-ring's constant ``G``. The intervals and constants, for the format in the
-block's tag, are given in the following table. ``G`` is
-``round(64/sqrt(p))`` for the ring power ``p``, and the interval bounds are
-``round(1024*b)`` for the midpoints ``b`` between ring powers.
+lie at odd multiples of pi/4, and it is then scaled by that ring's constant
+``G``. The intervals and constants, for the format in the block's tag, are
+given in the following table. The interval bounds are ``round(1024*b)`` for
+the midpoints ``b`` between neighbouring ring powers. ``G`` is
+``round(64/sqrt(p))`` for the ring power ``p``, which scales the ring to unit
+modulus, except for the inner 16-QAM ring, which is scaled to half modulus.
 
 =======  ================  ======================  =====
 Format   Ring (power)      Qualifies when          ``G``
 =======  ================  ======================  =====
 QPSK     1                 always                  64
-16-QAM   0.2               ``P < 614``             143
+16-QAM   0.2               ``P < 614``             72
 16-QAM   1.8               ``P >= 1434``           48
-64-QAM   2/42              ``P < 146``             293
-64-QAM   18/42             ``341 <= P < 536``      98
 64-QAM   98/42             ``P >= 2097``           42
 =======  ================  ======================  =====
+
+The inner rings carry two to three times the phase noise of the outer ring
+at the SNR of BER 10^-3, and the fourth power multiplies it by four. In a
+fixed-point simulation of the estimate at that SNR, which is not part of the
+test suite, giving the inner 16-QAM ring unit modulus doubled the spread of
+a window estimate, and the two inner 64-QAM rings (powers 2/42 and 18/42)
+made it worse than the outer ring alone. The weights above are therefore
+used.
 
 The scaled symbol, with unit modulus at 64, is
 
@@ -1165,9 +1172,9 @@ each with unit modulus at 128. The term of the pair is ``u4`` when both of its
 symbols qualify and zero otherwise. The block sum ``B`` adds the terms of
 all pairs of both polarizations exactly. The fourth power removes the
 quadrant of every QPSK-like point, so the angle of ``u4`` is four times the
-phase advance per symbol. For 16-QAM and 64-QAM only the two and three rings
-whose points lie on the diagonals take part, because the middle rings would
-add self-noise that the fourth power does not remove.
+phase advance per symbol. For 16-QAM and 64-QAM only rings whose points lie
+on the diagonals take part, because the other rings would add self-noise
+that the fourth power does not remove.
 
 12.2 Windows and angle
 ----------------------
@@ -1179,10 +1186,10 @@ clock, and the next window starts empty in the following clock. The result
 register then holds ``C`` from the next clock, called clock ``E`` of the
 window.
 
-The angle engine accepts the result of clock ``E`` when ``C`` is not zero in
-both components and it accepted no result in clocks ``E-14`` to ``E-1``.
-Otherwise the result is dropped. With WINDOW of 4 or more no result is
-dropped. An accepted result is converted as follows.
+The angle engine accepts the result of clock ``E`` when at least one
+component of ``C`` is not zero and it accepted no result in clocks ``E-14``
+to ``E-1``. Otherwise the result is dropped. With WINDOW of 4 or more no
+result is dropped. An accepted result is converted as follows.
 
 1. Normalization: ``k`` is the smallest integer, from -15 up, for which both
    ``floor(C.re/2^k)`` and ``floor(C.im/2^k)`` lie in ``[-2^15, 2^15-1]``,
@@ -1260,10 +1267,10 @@ FREQ_SAT event, signalled in the first clock that holds SAT set.
 In a clock in which ``hold`` is high, a commit lands (``cfg_commit`` high),
 or soft reset is active, both paths restart: the coarse and fine window
 counts and sums return to zero and the fine path forgets its previous phase.
-A block in that clock is neither added nor kept as the previous phase. A hold does not
-stop the angle engine, but a step that reaches the loop while ``hold`` is
-high is dropped, so ``FW`` stays at its value from before the hold. The
-control unit drives ``hold`` from fast loss and LOS.
+A block in that clock is neither added nor kept as the previous phase. A
+hold does not stop the angle engine, but a step that reaches the loop while
+``hold`` is high is dropped, so ``FW`` stays at its value from before the
+hold. The control unit drives ``hold`` from fast loss and LOS.
 
 Reset and soft reset also empty the pipelines and the angle engine, so no
 step from before either reaches the loop, and they clear SAT. The estimator
@@ -1280,14 +1287,14 @@ Clock          Register
 =============  ===================================================
 0              ``X`` and tag (inputs)
 1              ``V``
-3              qualification and ``G``
-5              ``W``
-7              ``u1``
-9              ``u2``
-11             pair terms
-14             block sum ``B``
-14             ``B`` added to the window in this clock
-``E``          window result ``C`` (clock 15 of the last block)
+3              ``P``
+4              qualification and ``G``
+6              ``W``
+9              ``u1``
+12             ``u2``
+15             pair terms
+18             block sum ``B``, added to the window in this clock
+``E``          window result ``C`` (clock 19 of the last block)
 ``E + 1``      normalization shift ``k``
 ``E + 2``      ``x``, ``y``, ``z`` after the half turn
 ``E + 3 + i``  ``x``, ``y``, ``z`` after iteration ``i``
@@ -1296,7 +1303,7 @@ Clock          Register
 =============  ===================================================
 
 The restart rules of section 12.5 apply in the clock in which ``B`` is added
-(clock 14). The fine path adds the block in the clock in which it is held in
+(clock 18). The fine path adds the block in the clock in which it is held in
 the carrier output register, holds its result at clock ``F`` (the next
 clock), ``STEP_F`` at ``F + 1`` and ``FW`` after the step at ``F + 2``. With
 blocks back to back a coarse step is applied at most every ``2^WINDOW``
@@ -1307,10 +1314,10 @@ clocks, and the angle engine is idle again before the next window ends.
 
 Each applied coarse step removes the fraction ``2^-ACQ_SHIFT`` of the offset
 measured over one window. A block that enters the ingress at clock ``c`` is
-added to a window in clock ``c + 25``, and its step reaches ``FW`` about 18
-clocks after the window ends, so the loop sees its own steps about three
-windows late at WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and
-more, and unstable at 1 and 0.
+added to a window in clock ``c + 29``, and its step reaches ``FW`` 19 clocks
+after that, so the loop sees its own steps about three windows late at
+WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and more, and
+unstable at 1 and 0.
 
 The following pull-in times, in valid blocks back to back at S = 16 and
 WINDOW = 4 from an offset of 200 MHz, were computed from the loop equation
@@ -1319,8 +1326,8 @@ with noise-free estimates. They were not measured in simulation.
 =========  ===================  ===================  =========
 ACQ_SHIFT  Within 20 MHz        Within 2 MHz         Overshoot
 =========  ===================  ===================  =========
-2          219 (3,504 symbols)  491 (7,856 symbols)  28 %
-3          219 (3,504 symbols)  315 (5,040 symbols)  none
+2          335 (5,360 symbols)  623 (9,968 symbols)  34 %
+3          207 (3,312 symbols)  271 (4,336 symbols)  0.4 %
 =========  ===================  ===================  =========
 
 Noise adds jitter of about ``sqrt(g/(2-g))`` of one window's error, with
