@@ -11,7 +11,9 @@ neighbouring test phase that the selection uses. Angles are binary angles,
 2^12 per turn for the test phases and 2^16 per turn inside the CORDIC.
 round() is taken half away from zero.
 
-With --check the script also confirms, for every table and every angle, that
+With --accuracy it prints the largest error of the CORDIC angle of the
+specification on circles of magnitude 3000 and more. With --check it also
+confirms, for every table and every angle, that
 the neighbour rule of the hardware picks the same difference as the
 definition (smallest magnitude, the positive one on a tie), and with --list
 it prints the tables in degrees and binary angles for the specification.
@@ -30,6 +32,10 @@ CORDIC_STEPS = 9
 RING_FRAC = 14
 RING_MAX = 6
 NO_NEIGHBOUR = 2047
+# The table is indexed by the whole format and class codes; codes that no
+# format uses hold the single test phase 0
+FORMAT_SLOTS = 4
+CLASS_SLOTS = 8
 
 # Ring classes by squared radius, levels odd integers, lowest power first
 FORMATS = (
@@ -122,9 +128,9 @@ def build_tables():
     tables = []
     for name, points, classes in FORMATS:
         rows = []
-        for first in range(RING_MAX):
+        for first in range(CLASS_SLOTS):
             row = []
-            for second in range(RING_MAX):
+            for second in range(CLASS_SLOTS):
                 if first < len(classes) and second < len(classes):
                     phases = test_phases(points, classes, first, second)
                 else:
@@ -133,6 +139,48 @@ def build_tables():
             rows.append(row)
         tables.append((name, points, classes, rows))
     return tables
+
+
+def padded_rows():
+    return [[[0] for _ in range(CLASS_SLOTS)] for _ in range(CLASS_SLOTS)]
+
+
+def cordic_angle(u, w):
+    """Phase difference of the specification from u + jw = X1*conj(X2)."""
+    angles = cordic_angles()
+    if all(-(1 << 15) <= v < (1 << 15) for v in (u, w)):
+        shift = 0
+    elif all(-(1 << 19) <= v < (1 << 19) for v in (u, w)):
+        shift = 4
+    else:
+        shift = 8
+    u >>= shift
+    w >>= shift
+    if w >= 0:
+        x, y, z = w, -u - 1, (1 << 14) + 8
+    else:
+        x, y, z = -w - 1, u, (3 << 14) + 8
+    for step in range(CORDIC_STEPS - 1):
+        if y >= 0:
+            x, y, z = x + (y >> step), y - (x >> step), z + angles[step]
+        else:
+            x, y, z = x - (y >> step), y + (x >> step), z - angles[step]
+    z += angles[-1] if y >= 0 else -angles[-1]
+    return (z % (1 << CORDIC_BITS)) >> (CORDIC_BITS - ANGLE_BITS)
+
+
+def accuracy():
+    """Largest error of the CORDIC angle on circles of the given magnitudes."""
+    worst = 0.0
+    for magnitude in (3000, 5000, 16384, 60000, 1 << 19, 1 << 22, 8000000):
+        for index in range(TURN * 4):
+            theta = 2 * math.pi * index / (TURN * 4)
+            u = round_away(magnitude * math.cos(theta))
+            w = round_away(magnitude * math.sin(theta))
+            exact = math.atan2(w, u) * TURN / (2 * math.pi)
+            error = (cordic_angle(u, w) - exact + TURN / 2) % TURN - TURN / 2
+            worst = max(worst, abs(error))
+    return worst
 
 
 def select_difference(angle, phases):
@@ -202,6 +250,8 @@ def emit(tables, path):
     put(f"  localparam int unsigned DPC_TEST_MAX   = {count};")
     put(f"  localparam int unsigned DPC_CLASS_MAX  = {RING_MAX};")
     put(f"  localparam int unsigned DPC_FORMATS    = {len(tables)};")
+    put(f"  localparam int unsigned DPC_FORMAT_SLOTS = {FORMAT_SLOTS};")
+    put(f"  localparam int unsigned DPC_CLASS_SLOTS  = {CLASS_SLOTS};")
     put(f"  localparam int unsigned DPC_TEST_W     = {ANGLE_BITS - 2};")
     put(f"  localparam int unsigned DPC_ARC_W      = {ANGLE_BITS - 1};")
     put(f"  localparam int unsigned CORDIC_ANGLE_W = {CORDIC_BITS};")
@@ -243,9 +293,11 @@ def emit(tables, path):
     put("    logic [DPC_TEST_MAX-1:0][DPC_ARC_W-1:0]        upper;")
     put("  } dpc_test_set_t;")
     put("")
-    put("  localparam dpc_test_set_t DPC_TEST_SET[DPC_FORMATS][DPC_CLASS_MAX][DPC_CLASS_MAX] = '{")
+    put("  localparam dpc_test_set_t DPC_TEST_SET[DPC_FORMAT_SLOTS][DPC_CLASS_SLOTS][DPC_CLASS_SLOTS] = '{")
     format_items = []
-    for name, _, _, rows in tables:
+    slots = [(name, rows) for name, _, _, rows in tables]
+    slots += [("unused", padded_rows())] * (FORMAT_SLOTS - len(tables))
+    for name, rows in slots:
         row_items = []
         for first, row in enumerate(rows):
             col_items = []
@@ -301,8 +353,12 @@ def main():
     parser.add_argument("--output", type=pathlib.Path, default=OUTPUT)
     parser.add_argument("--check", action="store_true", help="check the neighbour rule")
     parser.add_argument("--list", action="store_true", help="print the tables")
+    parser.add_argument("--accuracy", action="store_true", help="print the CORDIC error")
     arguments = parser.parse_args()
     tables = build_tables()
+    if arguments.accuracy:
+        print(f"largest CORDIC error: {accuracy():.3f} binary angles")
+        return
     if arguments.check:
         check(tables)
     if arguments.list:
