@@ -229,7 +229,7 @@ STATUS          0        FAST_LOSS     0                         fast-loss flag
 STATUS          1        LOS           0                         loss of signal declared
 STATUS          2        COMMIT_PEND   0                         a commit is pending
 STATUS          3        LOAD_PEND     0                         a coefficient load is pending
-STATUS          4        GAIN_RANGE    0                         active CMA gain outside the stable range
+STATUS          4        GAIN_RANGE    0                         an active gain outside its stable range
 STATUS          5        FRAME_LOCK    0                         the pilot unit holds frame lock
 STATUS          6        FRAME_STALE   0                         received frame number lost, target commits wait
 STATUS          7        REINIT_PEND   0                         a re-initialization is pending
@@ -317,7 +317,7 @@ ACQ_HUNT        23:20    CONFIRM       4                         frames for the 
 FLS             15:0     PAIRS         128                       pairs K summed by the false-lock search
 FLS             31:16    MARGIN        256                       win over offset 0, in 1024 squared binary angles
 FREQ            0        AUTO          1                         1: estimator drives the oscillator, 0: FREQ_WORD
-FREQ            7:4      ACQ_SHIFT     2                         acquisition loop gain 2^-ACQ_SHIFT
+FREQ            7:4      ACQ_SHIFT     4                         acquisition loop gain 2^-ACQ_SHIFT
 FREQ            11:8     TRACK_SHIFT   6                         tracking loop gain 2^-TRACK_SHIFT
 FREQ            15:12    WINDOW        4                         estimate over 2^WINDOW blocks
 PILOT           2:0      LOCK          3                         consecutive frames with the sync pair that give lock
@@ -534,7 +534,7 @@ Bit   Flag            Counter            Event
 5     FAST_LOSS       CNT_FLOSS          the fast-loss flag rose
 6     LOS_SET         CNT_LOS            loss of signal was declared
 7     LOS_CLEAR       (none)             loss of signal ended
-8     GAIN_RANGE      (none)             a commit made the active CMA gain leave the stable range
+8     GAIN_RANGE      (none)             a commit moved an active gain out of its stable range
 9     SEQ             CNT_SEQ            the sequencer changed state
 10    ACC_SAT         CNT_ACCSAT         an update saturated an accumulator
 11    ZSAT            CNT_ZSAT           a block saturated a component of Z
@@ -552,8 +552,11 @@ Bit   Flag            Counter            Event
 ``irq_o`` is high while any flag is set whose mask bit is set. It is driven
 from registers, so it rises in the clock after the event.
 
-A commit raises GAIN_RANGE when it moves the active MU_CMA from 8 or more
-to below 8. A commit that leaves a value below 8 in place raises none. The
+The active gains are outside their stable range when MU_CMA is below 9,
+MU_DPC below 5 or MU_DD below 7, which STATUS.GAIN_RANGE shows. A commit
+raises the GAIN_RANGE event when it moves the active gains from inside
+their stable ranges to outside. A commit that leaves them outside, or
+moves them back inside, raises none. The
 move of the sequencer to SEQ_IDLE at a soft reset is a SEQ event like any
 other change of state.
 

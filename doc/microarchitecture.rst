@@ -700,8 +700,9 @@ FAST_LOSS, LOS_SET, LOS_CLEAR, FREQ_SAT and FLS_DONE, the pilot events
 SLIP, LOCK, UNLOCK and WRONG, the acknowledges of a load, a rotation and a
 re-initialization, a cancellation (the cancel pulse of the gradient engine
 or a request dropped because another operation is applied in the clock it
-is raised), an applied commit, a commit that moves the CMA gain shift from
-8 or more to below 8, a change of the sequencer state, and a singularity
+is raised), an applied commit, a commit that moves the active gains out
+of their stable ranges (interface document, section 9), a change of the
+sequencer state, and a singularity
 (declared by the check of section 14.1 or reported as a duplicate by the
 pilot unit). The
 interrupt register takes the OR of the next flags and the next mask, so

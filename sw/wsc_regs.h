@@ -288,7 +288,9 @@
 #define WSC_ADAPT_MU_CMA_MASK        0x0000000Fu
 #define WSC_ADAPT_MU_CMA_MIN         2u
 #define WSC_ADAPT_MU_CMA_MAX         12u
-#define WSC_ADAPT_MU_CMA_STABLE_MIN  8u
+#define WSC_ADAPT_MU_CMA_STABLE_MIN  9u
+#define WSC_GAINS_MU_DPC_STABLE_MIN  5u
+#define WSC_GAINS_MU_DD_STABLE_MIN   7u
 #define WSC_ADAPT_LEAK_SHIFT         8u
 #define WSC_ADAPT_LEAK_MASK          0x00001F00u
 
@@ -462,7 +464,7 @@
 #define WSC_ACQ_HUNT_RESET_S16       0x00420200u
 #define WSC_ACQ_HUNT_RESET_S4        0x00420800u
 #define WSC_FLS_RESET                0x01000080u
-#define WSC_FREQ_RESET               0x00004621u
+#define WSC_FREQ_RESET               0x00004641u
 #define WSC_PILOT_RESET              0x18102233u
 #define WSC_SING_RESET               0x00001420u
 #define WSC_MON_RESET                0x00000008u

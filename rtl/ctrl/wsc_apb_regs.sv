@@ -35,7 +35,8 @@ module wsc_apb_regs
     // Shadow and active configuration
     input  logic                     commit_apply_i,
     output format_e                  shadow_format_o,
-    output logic    [MU_SHIFT_W-1:0] shadow_mu_cma_o,
+    output logic                     shadow_gain_outside_o,
+    output logic                     active_gain_outside_o,
     output cfg_t                     active_cfg_o,
 
     // FLS_CMD
@@ -277,7 +278,7 @@ module wsc_apb_regs
       W_ACQ_DPC:  return {BLOCKS_1024, BLOCKS_4096};
       W_ACQ_HUNT: return {8'h00, 4'd4, 4'd2, BLOCKS_8192};
       W_FLS:      return 32'h0100_0080;
-      W_FREQ:     return 32'h0000_4621;
+      W_FREQ:     return 32'h0000_4641;
       W_PILOT:    return 32'h1810_2233;
       W_SING:     return 32'h0000_1420;
       W_MON:      return 32'h0000_0008;
@@ -360,6 +361,13 @@ module wsc_apb_regs
     cfg.snr_window          = words2[W_MON][3:0];
     cfg.llr_auto            = words2[W_MON][4];
     return cfg;
+  endfunction
+
+  function automatic logic gain_outside(logic [MU_SHIFT_W-1:0] mu_cma,
+                                        logic [MU_SHIFT_W-1:0] mu_dpc,
+                                        logic [MU_SHIFT_W-1:0] mu_dd);
+    return (32'(mu_cma) < CMA_MU_SHIFT_STABLE_MIN) || (32'(mu_dpc) < DPC_MU_SHIFT_STABLE_MIN)
+        || (32'(mu_dd) < DD_MU_SHIFT_STABLE_MIN);
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] merge_bytes(
@@ -530,7 +538,7 @@ module wsc_apb_regs
           read_word[STATUS_LOS] = los_i;
           read_word[STATUS_COMMIT_PEND] = commit_pending_i;
           read_word[STATUS_LOAD_PEND] = load_pending_i;
-          read_word[STATUS_GAIN_RANGE] = (32'(active_cfg_o.mu_cma) < CMA_MU_SHIFT_STABLE_MIN);
+          read_word[STATUS_GAIN_RANGE] = active_gain_outside_o;
           read_word[STATUS_FRAME_LOCK] = pilot_status_i.lock;
           read_word[STATUS_FRAME_STALE] = frame_stale_i;
           read_word[STATUS_REINIT_PEND] = reinit_pending_i;
@@ -652,7 +660,10 @@ module wsc_apb_regs
   assign init_staged_o   = ctrl_q[CTRL_INIT_STAGED];
 
   assign shadow_format_o = format_e'(shadow_q[W_FORMAT][1:0]);
-  assign shadow_mu_cma_o = shadow_q[W_ADAPT][3:0];
+  assign shadow_gain_outside_o = gain_outside(
+      shadow_q[W_ADAPT][3:0], shadow2_q[W_GAINS][11:8], shadow2_q[W_GAINS][3:0]);
+  assign active_gain_outside_o = gain_outside(
+      active_cfg_o.mu_cma, active_cfg_o.mu_dpc, active_cfg_o.mu_dd);
   assign active_cfg_o    = unpack_cfg(active_q, active2_q);
 
   // ===========================================================================

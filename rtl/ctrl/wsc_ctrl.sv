@@ -102,7 +102,8 @@ module wsc_ctrl
   logic                                         init_staged;
 
   format_e                                      shadow_format;
-  logic       [    MU_SHIFT_W-1:0]              shadow_mu_cma;
+  logic                                         shadow_gain_outside;
+  logic                                         active_gain_outside;
   cfg_t                                         active_cfg;
 
   logic                                         commit_request;
@@ -186,7 +187,8 @@ module wsc_ctrl
       .init_staged_o    (init_staged),
       .commit_apply_i   (commit_apply),
       .shadow_format_o  (shadow_format),
-      .shadow_mu_cma_o  (shadow_mu_cma),
+      .shadow_gain_outside_o(shadow_gain_outside),
+      .active_gain_outside_o(active_gain_outside),
       .active_cfg_o     (active_cfg),
       .fls_start_write_o(fls_start_write),
       .fls_busy_i       (fls_busy_i),
@@ -453,8 +455,7 @@ module wsc_ctrl
     events[EV_FAST_LOSS] = ev_fast_loss_i;
     events[EV_LOS_SET] = ev_los_set_i;
     events[EV_LOS_CLEAR] = ev_los_clear_i;
-    events[EV_GAIN_RANGE] = commit_apply && (32'(shadow_mu_cma) < CMA_MU_SHIFT_STABLE_MIN)
-                          && (32'(active_cfg.mu_cma) >= CMA_MU_SHIFT_STABLE_MIN);
+    events[EV_GAIN_RANGE] = commit_apply && shadow_gain_outside && !active_gain_outside;
     events[EV_SEQ] = seq_change;
     events[EV_ACC_SAT] = acc_sat_i;
     events[EV_ZSAT] = zsat_i;

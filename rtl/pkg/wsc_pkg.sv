@@ -63,9 +63,9 @@ package wsc_pkg;
   localparam int unsigned ROT_PHASOR_W    = 16;
   localparam int unsigned EPOCH_W         = 4;
 
-  // Largest CMA-QAM gain shift outside the stable range: a committed
+  // Smallest CMA gain shift of the stable range: a committed
   // gain 2^-m with m below this value raises the gain-range status.
-  localparam int unsigned CMA_MU_SHIFT_STABLE_MIN = 8;
+  localparam int unsigned CMA_MU_SHIFT_STABLE_MIN = 9;
 
   // Carrier recovery
   localparam int unsigned BPS_Q_W         = 8;
@@ -105,6 +105,10 @@ package wsc_pkg;
 
   // Acquisition durations, in accepted blocks
   localparam int unsigned ACQ_COUNT_W     = 16;
+
+  // Smallest DPC and MDDA gain shifts of the stable range
+  localparam int unsigned DPC_MU_SHIFT_STABLE_MIN = 5;
+  localparam int unsigned DD_MU_SHIFT_STABLE_MIN  = 7;
 
   // Demapper
   localparam int unsigned LLR_W           = 5;
