@@ -1562,16 +1562,21 @@ the PILOT fields held in the clock of H3. Lane 0 cannot match both sync
 words, so a candidate has at most one pair hit kind.
 
 Duplicate detection runs in every state on raw lanes. A block has a lane
-word hit ``u_w[l]`` when any candidate it updated has ``m_w[l][c]``. With
-``v_w[l]`` the lane word hits of the previous valid block, the block is a
-duplicate when, for X or for Y, ``u_w[0] and (u_w[1] or v_w[1])`` or
-``u_w[1] and v_w[0]``, so two outputs one to ``S`` symbols apart are caught.
-The duplicate count ``d`` (3 bits) and the age ``a`` (valid blocks since the
-last duplicate, saturating at ``NB + 2`` with ``NB = 2048/S``) step per
-valid block. A duplicate block sets ``a = 0`` and ``d = min(d + 1, 7)``, and
-when that reaches ``m(DUPLICATE)`` it raises a ``duplicate`` event and sets
-``d = 0``. Any other block sets ``a = min(a + 1, NB + 2)`` and clears ``d``
-when ``a`` reaches ``NB + 2``.
+word hit ``u_w[l]`` when any candidate it updated has ``m_w[l][c]``. The
+age ``g_w[l]`` counts the valid blocks after the last block with
+``u_w[l]``, saturating at ``NB = 2048/S``, which is also its reset value. A
+block is a duplicate when, for X or for Y, ``u_w[0]`` and ``u_w[1]`` are
+both set, or ``u_w[1]`` is set and ``g_w[0] < NB/2``, or ``u_w[0]`` is set
+and ``g_w[1] < NB/2 - 1``, with the ages held before the block. Two outputs
+that carry the same sync word at any offset therefore give one duplicate
+block per frame. Each block then sets ``g_w[l] = 0`` where ``u_w[l]`` is set
+and ``g_w[l] = min(g_w[l] + 1, NB)`` elsewhere. The duplicate count ``d``
+(3 bits) and the age ``a`` (valid blocks since the last duplicate,
+saturating at ``NB + 2``) step per valid block. A duplicate block sets
+``a = 0`` and ``d = min(d + 1, 7)``, and when that reaches ``m(DUPLICATE)``
+it raises a ``duplicate`` event and sets ``d = 0``. Any other block sets
+``a = min(a + 1, NB + 2)`` and clears ``d`` when ``a`` reaches ``NB + 2``.
+The age ``a`` resets to 0.
 
 13.3 Pilot step
 ---------------
@@ -1713,24 +1718,22 @@ The outputs and the clock at which each first holds the result of the
 block held in the carrier output register at clock ``t`` are given in the
 following table.
 
-=======================  ======  ============================================================
-Output                   Clock   Contents
-=======================  ======  ============================================================
-``zp_valid``, ``zp_sym`` ``t+1`` exchanged and corrected ``Z``, zero without valid
-``zp_tag``               ``t+1`` tag with the frame start of section 13.3
-``zp_pilot``             ``t+1`` pilot flag per output and symbol
-``frame_align``          ``t+1`` one clock, section 13.4
-``slip`` event           ``t+1`` one clock
-``QUAD_X``, ``QUAD_Y``   ``t+1`` ``C[0]``, ``C[1]``
-``NUMBER_VALID``, ``FN`` ``t+1`` section 13.4
-``lock``, ``unlock``,    ``t+3`` one clock each
-``duplicate`` events
-``LOCK``, ``SWAP``,      ``t+3`` hunt lock flag, swap flag, ``P7[4:0]``
-``POSITION``
-``wrong`` event          ``t+5`` one clock
-``WRONG_DATA``,          ``t+5`` section 13.5
-``PHASE_OK``
-=======================  ======  ============================================================
+=======================================  =======  =============================================
+Output                                   Clock    Contents
+=======================================  =======  =============================================
+``zp_valid``, ``zp_sym``                 ``t+1``  exchanged and corrected ``Z``, zero without
+                                                  valid
+``zp_tag``                               ``t+1``  tag with the frame start of section 13.3
+``zp_pilot``                             ``t+1``  pilot flag per output and symbol
+``frame_align``                          ``t+1``  one clock, section 13.4
+``slip`` event                           ``t+1``  one clock
+``QUAD_X``, ``QUAD_Y``                   ``t+1``  ``C[0]``, ``C[1]``
+``NUMBER_VALID``, ``FN``                 ``t+1``  section 13.4
+``lock``, ``unlock``, ``duplicate``      ``t+3``  one clock each
+``LOCK``, ``SWAP``, ``POSITION``         ``t+3``  hunt lock flag, swap flag, ``P7[4:0]``
+``wrong`` event                          ``t+5``  one clock
+``WRONG_DATA``, ``PHASE_OK``             ``t+5``  section 13.5
+=======================================  =======  =============================================
 
 ``POSITION`` is the received symbol index of the pilots modulo 32, which is
 also the symbol of the pilots within a 32-symbol period counted from the
