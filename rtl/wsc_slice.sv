@@ -109,7 +109,6 @@ module wsc_slice
   logic                                           rot_req;
   logic      [ ROT_ANGLE_W-1:0]                   rot_req_angle;
   logic      [     EPOCH_W-1:0]                   rot_req_epoch;
-  logic      [     EPOCH_W-1:0]                   acc_epoch;
 
   logic                                           pair_valid;
   pair_t                                          pair;
@@ -312,22 +311,12 @@ module wsc_slice
       .out_format_o     (out_format_o)
   );
 
-  // ===========================================================================
-  // Units not yet in this build
-  // ===========================================================================
-
   // The carrier recovery reports no saturation of Z
   assign zsat = 1'b0;
 
-  // The epoch of the registered coefficient set stands in for the
-  // accumulator epoch until the gradient engine exports its own.
-  assign acc_epoch    = coef_epoch;
-
-  // The search result is kept by the control unit, and the DPC phase and
-  // the MDDA errors wait for the gradient engine's new inputs.
-  logic unused_adapt;
-  assign unused_adapt = ^{fls_rotated, dpc_valid, dpc_phase, dpc_epoch, dd_valid, dd_err,
-                          dd_epoch};
+  // The control unit keeps the result of the last search itself
+  logic unused_fls_rotated;
+  assign unused_fls_rotated = fls_rotated;
 
   // ===========================================================================
   // Adaptation loop
@@ -386,9 +375,9 @@ module wsc_slice
       .cfg_i       (cfg),
       .cfg_commit_i(cfg_commit),
       .adapt_i     (adapt),
-      .err_mode_i  (ERR_CMA_QAM),
-      .dpc_en_i    (1'b0),
-      .freeze_i    (fast_loss | los),
+      .err_mode_i  (err_mode),
+      .dpc_en_i    (dpc_en),
+      .freeze_i    (freeze),
       .r_valid_i   (r_valid),
       .r_sample_i  (r_sample),
       .x_valid_i   (x_valid),
@@ -396,12 +385,12 @@ module wsc_slice
       .e_valid_i   (e_valid),
       .e_i         (e_err),
       .e_epoch_i   (e_epoch),
-      .dd_valid_i  (1'b0),
-      .dd_err_i    ('0),
-      .dd_epoch_i  ('0),
-      .dpc_valid_i (1'b0),
-      .dpc_phase_i ('0),
-      .dpc_epoch_i ('0),
+      .dd_valid_i  (dd_valid),
+      .dd_err_i    (dd_err),
+      .dd_epoch_i  (dd_epoch),
+      .dpc_valid_i (dpc_valid),
+      .dpc_phase_i (dpc_phase),
+      .dpc_epoch_i (dpc_epoch),
       .op_load_i   (op_load),
       .stage_i     (stage),
       .op_reinit_i (op_reinit),
@@ -466,10 +455,6 @@ module wsc_slice
   // ===========================================================================
 
   localparam int unsigned Latency = slice_lat(S);
-
-  // Accumulator epoch waits for the false-lock search
-  logic unused_acc_epoch;
-  assign unused_acc_epoch = ^acc_epoch;
 
   // APB protection carries no meaning for this slave
   logic unused_pprot;
