@@ -553,7 +553,7 @@ Bit   Flag            Counter            Event
 from registers, so it rises in the clock after the event.
 
 The active gains are outside their stable range when MU_CMA is below 9,
-MU_DPC below 5 or MU_DD below 7, which STATUS.GAIN_RANGE shows. A commit
+MU_DPC below 5 or MU_DD below 8, which STATUS.GAIN_RANGE shows. A commit
 raises the GAIN_RANGE event when it moves the active gains from inside
 their stable ranges to outside. A commit that leaves them outside, or
 moves them back inside, raises none. The

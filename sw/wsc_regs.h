@@ -290,7 +290,7 @@
 #define WSC_ADAPT_MU_CMA_MAX         12u
 #define WSC_ADAPT_MU_CMA_STABLE_MIN  9u
 #define WSC_GAINS_MU_DPC_STABLE_MIN  5u
-#define WSC_GAINS_MU_DD_STABLE_MIN   7u
+#define WSC_GAINS_MU_DD_STABLE_MIN   8u
 #define WSC_ADAPT_LEAK_SHIFT         8u
 #define WSC_ADAPT_LEAK_MASK          0x00001F00u
 

@@ -108,7 +108,7 @@ package wsc_pkg;
 
   // Smallest DPC and MDDA gain shifts of the stable range
   localparam int unsigned DPC_MU_SHIFT_STABLE_MIN = 5;
-  localparam int unsigned DD_MU_SHIFT_STABLE_MIN  = 7;
+  localparam int unsigned DD_MU_SHIFT_STABLE_MIN  = 8;
 
   // Demapper
   localparam int unsigned LLR_W           = 5;
