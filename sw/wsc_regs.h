@@ -435,7 +435,7 @@
 #define WSC_EVENT_MASK_RESET         0x00000000u
 #define WSC_AGC_GAIN_RESET           0x01000100u
 #define WSC_FORMAT_RESET             0x00000001u
-#define WSC_ADAPT_RESET              0x0000000Au
+#define WSC_ADAPT_RESET              0x00000009u
 #define WSC_PATTERN_RESET_S16        0x0001C840u
 #define WSC_PATTERN_RESET_S4         0x00003210u
 #define WSC_BPS_RESET                0x00000002u
