@@ -1850,7 +1850,9 @@ the input register at clock ``c`` is added at the end of clock ``c + 3``.
 When the count with that block reaches ``2^SNR_WINDOW`` (SNR_WINDOW held at
 ``c + 3``), the window ends: its sums go to the result stage, and the sums
 and count restart from zero. The result of that window is written to SNR at
-the end of clock ``c + 5``, and VALID is set. For each polarization
+the end of clock ``c + 7``, and VALID is set. The four clocks after the
+window are the leading-one search, the table of ``L`` and the difference,
+the scaling and rounding, and the clamp with the scale table. For each polarization
 
 ``SNR_p = min(255, max(0, rnd(385*(L(P_p) - L(E_p)), 11)))``,
 

@@ -55,6 +55,16 @@ module wsc_mon_snr
     endcase
   endfunction
 
+  // Level n*A and its power as constants of the format and the odd index
+  function automatic logic [Z_W-1:0] level_value(format_e format, logic [2:0] n);
+    logic [Z_W-1:0] level;
+    level = '0;
+    for (int unsigned i = 1; i <= 7; i += 2) begin
+      if (n == 3'(i)) level = spacing_times(format, i);
+    end
+    return level;
+  endfunction
+
   // Odd level index n of |y|, limited to the format's outermost level
   function automatic logic [2:0] level_index(format_e format, logic [Z_W-1:0] magnitude);
     logic [2:0] n;
@@ -70,9 +80,16 @@ module wsc_mon_snr
   endfunction
 
   function automatic logic [LEVEL_POWER_W-1:0] level_power(format_e format, logic [2:0] n);
-    logic [Z_W-1:0] level;
-    level = spacing_times(format, 32'(n));
-    return LEVEL_POWER_W'(32'(level) * 32'(level));
+    logic [LEVEL_POWER_W-1:0] power;
+    power = '0;
+    for (int unsigned i = 1; i <= 7; i += 2) begin
+      for (int unsigned f = 0; f < 3; f++) begin
+        if ((n == 3'(i)) && (format == format_e'(f))) begin
+          power = LEVEL_POWER_W'((SPACING[f] * i) * (SPACING[f] * i));
+        end
+      end
+    end
+    return power;
   endfunction
 
   errors_t errors_d;
@@ -89,7 +106,7 @@ module wsc_mon_snr
           y = (d == 0) ? z_sym_i[p][i*S/MON_SYMBOLS].re : z_sym_i[p][i*S/MON_SYMBOLS].im;
           magnitude = y[Z_W-1] ? Z_W'(-y) : Z_W'(y);
           n = level_index(z_format_i, magnitude);
-          level = spacing_times(z_format_i, 32'(n));
+          level = level_value(z_format_i, n);
           levels_d[p][2*i+d] = n;
           errors_d[p][2*i+d] = y[Z_W-1] ? ERROR_W'($signed(y) + $signed({1'b0, level}))
                                         : ERROR_W'($signed(y) - $signed({1'b0, level}));
@@ -209,65 +226,82 @@ module wsc_mon_snr
   // Logarithms and SNR
   // ===========================================================================
 
-  // L(x) = 64*msb(x) + table of the six bits below the leading one
-  function automatic logic [LOG_W-1:0] log2_of(logic [TOTAL_W-1:0] value);
+  // L(x) = 64*msb(x) + table of the six bits below the leading one, in
+  // two stages: leading one and mantissa, then the table.
+  typedef struct packed {
     logic [MSB_W-1:0] msb;
-    logic [      5:0] mantissa;
-    msb = '0;
+    logic [5:0]       mantissa;
+  } log_parts_t;
+
+  function automatic log_parts_t log_parts(logic [TOTAL_W-1:0] value);
+    log_parts_t parts;
+    parts.msb = '0;
     for (int b = 0; b < TOTAL_W; b++) begin
-      if (value[b]) msb = MSB_W'(b);
+      if (value[b]) parts.msb = MSB_W'(b);
     end
-    mantissa = 6'({value, 6'd0} >> msb);
-    return {msb, 6'd0} + LOG_W'(LOG_FRACTION[mantissa]);
+    parts.mantissa = 6'({value, 6'd0} >> parts.msb);
+    return parts;
   endfunction
 
-  logic [NUM_POL-1:0][LOG_W-1:0] log_error_q;
-  logic [NUM_POL-1:0][LOG_W-1:0] log_power_q;
-  logic [NUM_POL-1:0]            error_zero_q;
-  logic                          log_valid_q;
-  format_e                       log_format_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      log_error_q  <= '0;
-      log_power_q  <= '0;
-      error_zero_q <= '0;
-      log_valid_q  <= 1'b0;
-      log_format_q <= FMT_QPSK;
-    end else begin
-      log_valid_q  <= result_valid_q && !clear_i;
-      log_format_q <= result_format_q;
-      for (int p = 0; p < NUM_POL; p++) begin
-        log_error_q[p]  <= log2_of(error_result_q[p]);
-        log_power_q[p]  <= log2_of(power_result_q[p]);
-        error_zero_q[p] <= (error_result_q[p] == '0);
-      end
-    end
-  end
+  function automatic logic [LOG_W-1:0] log_value(log_parts_t parts);
+    return {parts.msb, 6'd0} + LOG_W'(LOG_FRACTION[parts.mantissa]);
+  endfunction
 
   localparam int unsigned DIFF_W = LOG_W + 1;
   localparam int unsigned SCALED_W = DIFF_W + 9;
 
-  logic [NUM_POL-1:0][SNR_W-1:0]       snr_d;
-  logic [NUM_POL-1:0][SNR_W-1:0]       snr_q;
-  logic [NUM_POL-1:0][LLR_SCALE_W-1:0] scale_q;
-  logic                                snr_valid_q;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
 
-  // 385/2048 turns 1/64 octave into 0.25 dB
+  // Back-end stages after the window result: parts, difference, scaled,
+  // clamped SNR with the automatic scale
+  logic       [2:0]                               stage_valid_q;
+  format_e    [2:0]                               stage_format_q;
+  log_parts_t [NUM_POL-1:0]                       error_parts_q;
+  log_parts_t [NUM_POL-1:0]                       power_parts_q;
+  logic       [2:0][NUM_POL-1:0]                  error_zero_q;
+  diff_t      [NUM_POL-1:0]                       diff_q;
+  scaled_t    [NUM_POL-1:0]                       rounded_q;
+  logic       [NUM_POL-1:0][SNR_W-1:0]            snr_d;
+  logic       [NUM_POL-1:0][SNR_W-1:0]            snr_q;
+  logic       [NUM_POL-1:0][LLR_SCALE_W-1:0]      scale_q;
+  logic                                           snr_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q  <= '0;
+      stage_format_q <= {3{FMT_QPSK}};
+      error_parts_q  <= '0;
+      power_parts_q  <= '0;
+      error_zero_q   <= '0;
+      diff_q         <= '0;
+      rounded_q      <= '0;
+    end else begin
+      stage_valid_q  <= clear_i ? '0 : {stage_valid_q[1:0], result_valid_q};
+      stage_format_q <= {stage_format_q[1:0], result_format_q};
+      error_zero_q   <= {error_zero_q[1:0], {(error_result_q[1] == '0), (error_result_q[0] == '0)}};
+      for (int p = 0; p < NUM_POL; p++) begin
+        logic signed [SCALED_W-1:0] scaled;
+        error_parts_q[p] <= log_parts(error_result_q[p]);
+        power_parts_q[p] <= log_parts(power_result_q[p]);
+        diff_q[p] <= $signed({1'b0, log_value(power_parts_q[p])})
+                   - $signed({1'b0, log_value(error_parts_q[p])});
+
+        // 385/2048 turns 1/64 octave into 0.25 dB
+        scaled = (SCALED_W'(diff_q[p]) <<< 8) + (SCALED_W'(diff_q[p]) <<< 7) + SCALED_W'(diff_q[p]);
+        rounded_q[p] <= (scaled + SCALED_W'(1024)) >>> 11;
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
-      logic signed [  DIFF_W-1:0] diff;
-      logic signed [SCALED_W-1:0] scaled;
-      logic signed [SCALED_W-1:0] rounded;
-      diff = $signed({1'b0, log_power_q[p]}) - $signed({1'b0, log_error_q[p]});
-      scaled = (SCALED_W'(diff) <<< 8) + (SCALED_W'(diff) <<< 7) + SCALED_W'(diff);
-      rounded = (scaled + SCALED_W'(1024)) >>> 11;
-      if (error_zero_q[p] || (rounded > SCALED_W'(255))) begin
+      if (error_zero_q[2][p] || (rounded_q[p] > SCALED_W'(255))) begin
         snr_d[p] = SNR_W'(255);
-      end else if (rounded < 0) begin
+      end else if (rounded_q[p] < 0) begin
         snr_d[p] = '0;
       end else begin
-        snr_d[p] = rounded[SNR_W-1:0];
+        snr_d[p] = rounded_q[p][SNR_W-1:0];
       end
     end
   end
@@ -289,11 +323,11 @@ module wsc_mon_snr
       snr_q       <= '0;
       scale_q     <= '0;
       snr_valid_q <= 1'b0;
-    end else if (log_valid_q) begin
+    end else if (stage_valid_q[2]) begin
       snr_valid_q <= 1'b1;
       for (int p = 0; p < NUM_POL; p++) begin
         snr_q[p]   <= snr_d[p];
-        scale_q[p] <= auto_scale(log_format_q, snr_d[p]);
+        scale_q[p] <= auto_scale(stage_format_q[2], snr_d[p]);
       end
     end
   end
@@ -321,6 +355,6 @@ module wsc_mon_snr
               clk_i, rst_ni)
 
   `WSC_COVER(window_end_c, window_end, clk_i, rst_ni)
-  `WSC_COVER(error_zero_c, log_valid_q && (error_zero_q != '0), clk_i, rst_ni)
+  `WSC_COVER(error_zero_c, stage_valid_q[2] && (error_zero_q[2] != '0), clk_i, rst_ni)
 
 endmodule

@@ -26,9 +26,10 @@ module wsc_mon_taps
   localparam int unsigned STEP_CENTRE = PRODUCTS + 5;
   localparam int unsigned STEP_NORM = PRODUCTS + 6;
   localparam int unsigned STEP_SQUARE = PRODUCTS + 7;
-  localparam int unsigned STEP_LOG = PRODUCTS + 15;
-  localparam int unsigned STEP_RATIO = PRODUCTS + 16;
-  localparam int unsigned STEP_TABLE = PRODUCTS + 17;
+  localparam int unsigned STEP_PARTS = PRODUCTS + 15;
+  localparam int unsigned STEP_LOG = PRODUCTS + 16;
+  localparam int unsigned STEP_RATIO = PRODUCTS + 17;
+  localparam int unsigned STEP_TABLE = PRODUCTS + 18;
   localparam int unsigned CENTRE_TAP = (T - 1) / 2;
   localparam int unsigned STEP_WRITE = PRODUCTS + 24;
   localparam int unsigned MUL_W = 16;
@@ -327,16 +328,27 @@ module wsc_mon_taps
   // Logarithms and tables
   // ===========================================================================
 
-  function automatic logic [LOG_W-1:0] log2_of(logic [PROD_W+1:0] value);
+  // Leading one and mantissa in one step, the table in the next
+  typedef struct packed {
     logic [SHIFT_W-1:0] msb;
-    logic [        5:0] mantissa;
-    msb = '0;
+    logic [5:0]         mantissa;
+  } log_parts_t;
+
+  function automatic log_parts_t log_parts(logic [PROD_W+1:0] value);
+    log_parts_t parts;
+    parts.msb = '0;
     for (int b = 0; b < PROD_W + 2; b++) begin
-      if (value[b]) msb = SHIFT_W'(b);
+      if (value[b]) parts.msb = SHIFT_W'(b);
     end
-    mantissa = 6'({value, 6'd0} >> msb);
-    return {msb, 6'd0} + LOG_W'(LOG_FRACTION[mantissa]);
+    parts.mantissa = 6'({value, 6'd0} >> parts.msb);
+    return parts;
   endfunction
+
+  function automatic logic [LOG_W-1:0] log_value(log_parts_t parts);
+    return {parts.msb, 6'd0} + LOG_W'(LOG_FRACTION[parts.mantissa]);
+  endfunction
+
+  log_parts_t [2:0] parts_q;
 
   logic               [LOG_W-1:0] log_sum_q;
   logic               [LOG_W-1:0] log_diff_q;
@@ -351,6 +363,7 @@ module wsc_mon_taps
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      parts_q         <= '0;
       log_sum_q       <= '0;
       log_diff_q      <= '0;
       log_weighted_q  <= '0;
@@ -362,13 +375,18 @@ module wsc_mon_taps
       pdl_code_q      <= '0;
       dgd_code_q      <= '0;
     end else if (busy_q) begin
-      if (32'(step_q) == STEP_LOG) begin
-        log_sum_q       <= log2_of((PROD_W + 2)'(sum2_q));
-        log_diff_q      <= log2_of(diff2_q[0]);
-        log_weighted_q  <= log2_of(diff2_q[1]);
+      if (32'(step_q) == STEP_PARTS) begin
+        parts_q[0]      <= log_parts((PROD_W + 2)'(sum2_q));
+        parts_q[1]      <= log_parts(diff2_q[0]);
+        parts_q[2]      <= log_parts(diff2_q[1]);
         sum_zero_q      <= (sum2_q == '0);
         diff_zero_q     <= (diff2_q[0] == '0);
         weighted_zero_q <= (diff2_q[1] == '0);
+      end
+      if (32'(step_q) == STEP_LOG) begin
+        log_sum_q      <= log_value(parts_q[0]);
+        log_diff_q     <= log_value(parts_q[1]);
+        log_weighted_q <= log_value(parts_q[2]);
       end
       if (32'(step_q) == STEP_RATIO) begin
         pdl_ratio_q <= RATIO_W'({log_sum_q, 1'b0}) - RATIO_W'(log_diff_q);
