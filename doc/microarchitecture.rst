@@ -314,18 +314,18 @@ a block is
 
 with ``R`` as in section 4 for the same block. Its term is
 
-``G = Gr * 2^(12 - m) - leak(A2)`` per component,
+``G = Gr * 2^(12 - m) - leak(A3)`` per component,
 
 where ``m`` is MU_CMA for a block of the blind source and MU_DD for a block
-of the DD source, taken as 12 when it is larger, ``A2`` is the accumulator
-held two clocks before the update, and ``leak(a)`` is ``a / 2^l``
+of the DD source, taken as 12 when it is larger, ``A3`` is the accumulator
+held three clocks before the update, and ``leak(a)`` is ``a / 2^l``
 truncated toward zero, or zero when ``l = 0``. The shift ``m`` and the
-leakage ``l`` are the active values held two clocks before the update, in
-the clock that computes the shift and the leakage. The leakage reads the
-accumulator of two clocks earlier so that neither the variable shift nor
-the leakage lies in the clock that writes the accumulators. With an update
-in each clock, the leakage of one update is thus taken from the value
-before the two updates that precede it.
+leakage ``l`` are the active values held three clocks before the update,
+in the clock that computes the leakage. The leakage is taken a clock ahead
+of the shift so that the clocks of the shift, of the increment and of the
+write each hold a single carry chain. With an update in each clock, the leakage
+of one update is thus taken from the value before the three updates that
+precede it.
 
 **DPC term.** While ``dpc_en`` is high the blind error unit's phase
 difference ``dphi`` of a block (``dpc_phase``, the sum of the four pair
@@ -362,6 +362,10 @@ gradient, ERR_DD       9               13             16
 DPC                    9               12             15
 =====================  ==============  =============  ============
 
+Every path stays within the requirement of 16 clocks. The DPC path takes
+three clocks more than the budget of 12 in the slice architecture, because
+its product of two signals and its rounding by MU_DPC each take a stage.
+
 The gradient term passes these registers, with ``c`` the clock that
 holds the errors.
 
@@ -369,8 +373,9 @@ holds the errors.
 Clock     Register
 ========  ====================================================================
 c + 1     the four real products of every ``e * conj(R)``, with the source
-c + 2     ``Gr``, the sum over the four selected symbols
-c + 3     ``Gr * 2^(12 - m)`` and ``leak(A2)``, ``A2`` read in clock ``c + 2``
+c + 2     ``Gr``, the sum over the four selected symbols, and ``leak(A3)``,
+          ``A3`` read in clock ``c + 1``
+c + 3     ``Gr * 2^(12 - m) - leak(A3)``
 c + 4     ``inc``
 ========  ====================================================================
 
@@ -394,9 +399,11 @@ even one that leaves the values unchanged, and the registered set always
 matches the bank.
 
 **Stable range.** The gains that keep each loop stable were measured with
-the double-precision model of the same block update and loop delay
-(``make gain-sweep``, 16-QAM at 17 dB, 30 to 40 seeded channels per gain),
-and are given in the following table. The RTL has not been swept.
+the double-precision model of the same block update (``make gain-sweep``,
+16-QAM at 17 dB, 30 to 40 seeded channels per gain), and are given in the
+following table. The DPC and MDDA ranges were measured with the loop
+delays and the DPC gain scale of this section, and the CMA ranges with
+the earlier loop delay of 12 clocks. The RTL has not been swept.
 
 ==============  ==========================  ==================
 Loop            Stable gain shift           Reset default
@@ -404,7 +411,7 @@ Loop            Stable gain shift           Reset default
 plain CMA       9 to 12 (QPSK 8 to 12)      MU_CMA 10
 CMA-QAM         9 to 12                     MU_CMA 10
 DPC             5 to 12                     MU_DPC 6
-MDDA            7 to 12                     MU_DD 8
+MDDA            8 to 12                     MU_DD 8
 ==============  ==========================  ==================
 
 A committed CMA gain shift MU_CMA below 9 raises STATUS.GAIN_RANGE. The
@@ -1929,3 +1936,80 @@ DGD is meaningful up to the tap span of ``(T-1)/2`` symbols. The arithmetic
 was checked against a direct evaluation of these formulas on random and
 constructed coefficient sets (one symbol of DGD reads 254/256), but neither
 estimate has been measured against an emulated channel.
+
+15 Cell budget
+==============
+
+The cell budget of each unit is its cell count from synthesis at the ASAP7
+slow corner with a clock of 1667 ps, with the units kept apart. The
+figures of the following table were measured by ``make synth-layout``
+(``S = 4``, ``T = 7``) and ``make synth`` (``S = 16``, ``T = 11``) on the
+RTL of commit f0bb14c, and the summary of each build lists them again.
+
+=================  ==============  ================
+Unit               S = 4, T = 7    S = 16, T = 11
+=================  ==============  ================
+Control unit               10,434            13,197
+Ingress                    47,576           195,788
+Butterfly                 107,863           678,547
+Blind error unit           28,219            28,683
+Gradient engine           190,270           324,392
+Carrier recovery          219,163           850,674
+Demapper                   20,005            81,309
+Top level                     201             3,006
+Total                     623,731         2,175,596
+=================  ==============  ================
+
+The slice was synthesized with the decision-directed and DPC inputs of the
+gradient engine held at zero at the top level, which leaves the DPC term
+and the DD window out of the figures of the gradient engine. The gradient
+engine synthesized alone with every input live, by the same script with
+``wsc_gradient`` as the top, has 269,980 cells at ``S = 4``, ``T = 7``
+and 454,973 cells at ``S = 16``, ``T = 11``, and these are its budget.
+
+The layout build holds 66,731 registers in 83,212 um2 of cells and the
+product build 211,157 registers in 288,515 um2. Both totals are about
+twice the estimates of the slice architecture (300,000 and 1.2 million
+cells). A unit that grows by more than a tenth past its figure updates
+this section with the new measurement and its reason.
+
+The synthesis gives two timing figures. Its estimate of the layout, with
+wires, clock tree and port buffers, meets the clock with 19 ps to spare
+in the layout build and misses it by 77 ps in the product build, where the
+latest path is the scale multiply of the demapper. Its timing report,
+which takes longer wires and less repair, gives a worst slack of -249 ps
+in the layout build (data rotation of the carrier recovery) and -451 ps in
+the product build (tables of the ingress oscillator). The worst endpoint
+of each unit in that report is given in the following table, in
+picoseconds. An entry in parentheses is the bound below which the unit
+has no endpoint among the 5,000 worst.
+
+=================  ==============  ================
+Unit               S = 4, T = 7    S = 16, T = 11
+=================  ==============  ================
+Control unit               (67.8)          (-102.8)
+Ingress                    -168.4            -450.8
+Butterfly                  -228.0            -242.6
+Blind error unit            -89.8            -195.0
+Gradient engine            -130.6            -212.0
+Carrier recovery           -249.2            -259.4
+Demapper                   -157.3            -188.7
+=================  ==============  ================
+
+In the gradient engine the worst endpoints of the timing report are the
+registers of the gradient products (layout build) and of the sum over the
+four selected symbols (product build). The latest path of the estimate in
+the layout build runs from the blind error unit into the gradient
+products and meets the clock. The accumulator update, whose path missed
+the clock before the gain shift and the leakage left its clock, has its
+worst endpoint at -44 ps in the layout build and -141 ps in the product
+build. Alone, the gradient engine meets the estimate
+with 5 ps to spare at ``S = 4`` and misses it by 58 ps at ``S = 16``, on a
+path from the phase-difference input, whose constraint of 400 ps before
+the edge stands for the register of the blind error unit, into the DPC
+products. Its latest path between its own registers at ``S = 16`` misses
+by 42 ps, from the source register through the error selection into the
+gradient products, where the select drives every error bit. The phase
+selection of the carrier recovery (section 6.2) has its
+worst endpoint at -49 ps in the layout build and -186 ps in the product
+build.
