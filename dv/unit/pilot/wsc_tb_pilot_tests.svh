@@ -108,6 +108,8 @@ task automatic test_acquire();
   end
   check(event_count[0] >= 6, $sformatf("%0d lock events in 6 acquisitions", event_count[0]));
   check(event_count[3] == 0, $sformatf("%0d wrong-data events on clean channels", event_count[3]));
+  check(event_count[4] == 0, $sformatf("%0d duplicate events with two polarizations",
+                                       event_count[4]));
   check(align_count > 0, "no frame alignment was raised");
 endtask
 
@@ -165,6 +167,8 @@ endtask
 // ===========================================================================
 
 task automatic test_phase();
+  int unsigned wrong_events;
+
   start_test();
   format = 1;
   noise = 3.0;
@@ -203,6 +207,7 @@ task automatic test_phase();
 
   // Pilot errors of a noisy QPSK channel against a small threshold
   @(posedge clk);
+  wrong_events = event_count[3];
   angle[0] = 0.0;
   angle[1] = 0.0;
   format = 0;
@@ -211,13 +216,24 @@ task automatic test_phase();
   unlock_frames = 7;
   run_frames(4.0);
   idle(8);
-  check(event_count[3] >= 3, $sformatf("%0d wrong-data events in total", event_count[3]));
+  check(event_count[3] >= wrong_events + 2,
+        $sformatf("%0d wrong-data events in four noisy frames", event_count[3] - wrong_events));
   check(status.lock === 1'b1, "noisy QPSK: frame lock lost");
   err_thresh = 255;
   phase_thresh = 255;
   run_frames(3.0);
   idle(8);
   check(status.wrong_data === 1'b0, "wrong data with both thresholds at their maximum");
+
+  // A clean channel has no phase error at all, which passes thresholds of zero
+  @(posedge clk);
+  format = 1;
+  noise = 0.0;
+  err_thresh = 0;
+  phase_thresh = 0;
+  unlock_frames = 3;
+  run_frames(3.0);
+  expect_acquired("no noise, thresholds of zero");
 endtask
 
 // ===========================================================================
@@ -276,6 +292,7 @@ task automatic test_epochs();
   run_frames(4.0);
   expect_acquired("after the swap returns without an epoch");
   check(event_count[1] == unlocks, "frame lock lost across swaps");
+  check(event_count[4] == 0, "duplicate events across epochs and swaps");
 endtask
 
 // ===========================================================================
@@ -338,7 +355,24 @@ task automatic test_unlock();
   format = 0;
   noise = 4.0;
   unlock_frames = 2;
-  acquire_once(1'b0, "before the shifts");
+
+  // A hunt whose tracked sync moves before the lock
+  lock_frames = 4;
+  soft_reset(2);
+  set_channel(1'b0);
+  truth_check = 1'b0;
+  run_frames(2.5);
+  check(status.lock === 1'b0, "locked before four frames");
+  @(posedge clk);
+  delay[0] = 9;
+  delay[1] = 9;
+  run_frames(2.0);
+  check(status.lock === 1'b0, "locked on a sync that moved");
+  lock_frames = 3;
+  run_frames(5.0);
+  truth_check = 1'b1;
+  run_frames(1.0);
+  expect_acquired("after the moved hunt");
   for (int n = 0; n < rounds; n++) begin
     int unsigned unlocks = event_count[1];
     truth_check = 1'b0;
