@@ -1275,7 +1275,10 @@ fixed-point simulation of the estimate at that SNR, which is not part of the
 test suite, giving the inner 16-QAM ring unit modulus doubled the spread of
 a window estimate, and the two inner 64-QAM rings (powers 2/42 and 18/42)
 made it worse than the outer ring alone. The weights above are therefore
-used.
+used. At half modulus an inner-inner pair reaches only about 0.5 of unity in
+``u4``, so at high SNR it adds rounding rather than signal, and the coarse
+word of noise-free 16-QAM wanders by a few MHz. The fine estimate takes over
+from there.
 
 The scaled symbol, with unit modulus at 64, is
 
@@ -1446,15 +1449,21 @@ The following pull-in times, in valid blocks back to back at S = 16 and
 WINDOW = 4 from an offset of 200 MHz, were computed from the loop equation
 with noise-free estimates. They were not measured in simulation.
 
-=========  ===================  ===================  =========
-ACQ_SHIFT  Within 20 MHz        Within 2 MHz         Overshoot
-=========  ===================  ===================  =========
-2          335 (5,360 symbols)  623 (9,968 symbols)  34 %
-3          207 (3,312 symbols)  271 (4,336 symbols)  0.4 %
-=========  ===================  ===================  =========
+=========  ===================  ====================  =========
+ACQ_SHIFT  Within 20 MHz        Within 2 MHz          Overshoot
+=========  ===================  ====================  =========
+2          335 (5,360 symbols)  623 (9,968 symbols)   34 %
+3          207 (3,312 symbols)  271 (4,336 symbols)   0.4 %
+4          511 (8,176 symbols)  959 (15,344 symbols)  none
+=========  ===================  ====================  =========
 
 Noise adds jitter of about ``sqrt(g/(2-g))`` of one window's error, with
-``g = 2^-ACQ_SHIFT``. The acquisition runs measure the whole chain.
+``g = 2^-ACQ_SHIFT``. In a fixed-point noise simulation of 16-QAM at the SNR
+of BER 10^-3, which is not part of the test suite, the residual offset
+settled with a spread of about 2.5e-3, 1.1e-3 and 7.9e-4 (in units of
+``delta f*T``) at ACQ_SHIFT 2, 3 and 4 with WINDOW = 4. The reset value of
+ACQ_SHIFT follows from these figures. The fine estimate then removes the rest. The
+acquisition runs measure the whole chain.
 
 13 Pilot unit
 =============
