@@ -1955,8 +1955,13 @@ six squares go through the same multiplier. The results are:
   sum over the mean eigenvalue of the plain sum, in units of 1/256 symbol
   because the taps are spaced by half a symbol.
 
-The PDL estimate is the eigenvalue ratio of the summed tap energies, which
-equals the channel PDL when the channel is flat over the band. The DGD
+The PDL estimate is the eigenvalue ratio of the summed tap energies. It is
+the PDL that the butterfly compensates, which is the channel PDL, for a
+channel flat over the band, only when the AGC leaves both polarizations at
+the same gain. The AGC gains of section 3.2 are per polarization and
+already remove the part of the PDL that lies along the X and Y axes, so on
+a channel whose lossy axis is not at 45 degrees to them the estimate reads
+low. The estimate does not include the AGC gains. The DGD
 estimate is the spread of the energy centroids of the two principal states.
 It normalizes by the mean eigenvalue instead of each state's own energy, so
 with PDL it adds about ``2*d*(r - 1)/(r + 1)`` symbols, where ``r`` is the
