@@ -677,20 +677,22 @@ Rule   From                           To             Condition
 Rules 13 and 14 add one to ``H``. A state whose rules do not match is kept.
 Rule 3 in SEQ_SEARCH keeps the state, so it is no SEQ event, and restarts
 the search.
+
 The move to SEQ_INIT or SEQ_RESTART makes a load pending from the next
 clock, exactly as a COEF_CMD.LOAD write does, and it merges with a load that
 software has left pending. The load of SEQ_RESTART is the identity unless
 INIT_STAGED is set, and the move makes the pending load an identity load
 even if software left one pending. A COEF_CMD.LOAD write, in the same clock
-or later, and the move to SEQ_INIT make it a load of the staging window. A load pending in SEQ_INIT or SEQ_RESTART is still
-applied while LOS is held, and rule 6 then moves on at the end of the first
-clock without LOS.
+or later, and the move to SEQ_INIT make it a load of the staging window. A
+load pending in SEQ_INIT or SEQ_RESTART is still applied while LOS is held,
+and rule 6 then moves on at the end of the first clock without LOS.
 
 Loss of signal freezes the state with the taps, the AGC gain and the
 frequency word. When it ends in SEQ_TRACK, the slice goes on from the frozen
 values in SEQ_RESUME, which adapts as SEQ_TRACK does, and the pilots must
 confirm lock at one of the boundaries 2 to ``CONFIRM + 1`` counted after the
-loss, or acquisition restarts from the centre tap through SEQ_RESTART. A
+loss, or acquisition restarts through SEQ_RESTART from the centre tap (or
+the staged set with INIT_STAGED). A
 loss that ends in any other state lets that state go on, with its dwell
 count as it stood. The fast-loss flag alone does not freeze the state,
 but it stops the dwell count, the adaptation, the AGC, the frequency loop
