@@ -1873,8 +1873,7 @@ the re-initialization is applied (section 8.1).
 ----------------
 
 The SNR monitor reads the blocks that enter the demapper, which are held in
-the pilot output register (the carrier output register while the pilot
-unit is not built), with their valid bit and format. It uses symbols
+the pilot output register, with their valid bit and format. It uses symbols
 ``k = 0, S/4, S/2, 3S/4`` of each polarization. Each dimension ``y`` of a
 symbol is decided against the levels of the demapper (section 7):
 ``n = min(N, 2*floor(|y|/(2A)) + 1)``, with ``A = A_f`` and ``N`` equal to 1,
