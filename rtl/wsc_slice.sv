@@ -92,6 +92,47 @@ module wsc_slice
   xsym_t     [     NUM_POL-1:0][           S-1:0] z_sym;
   xtag_t                                          z_tag;
 
+  logic                                           zp_valid;
+  xsym_t     [     NUM_POL-1:0][           S-1:0] zp_sym;
+  xtag_t                                          zp_tag;
+  logic      [     NUM_POL-1:0][           S-1:0] zp_pilot;
+
+  err_mode_e                                      err_mode;
+  logic                                           dpc_en;
+  logic                                           freq_fine;
+  logic                                           freeze;
+  logic                                           fls_start;
+  logic                                           fls_busy;
+  logic                                           fls_done;
+  logic      [FLS_OFFSET_W-1:0]                   fls_best;
+  logic                                           fls_rotated;
+  logic                                           rot_req;
+  logic      [ ROT_ANGLE_W-1:0]                   rot_req_angle;
+  logic      [     EPOCH_W-1:0]                   rot_req_epoch;
+
+  logic                                           pair_valid;
+  pair_t                                          pair;
+  format_e                                        pair_format;
+  logic      [     EPOCH_W-1:0]                   pair_epoch;
+  logic                                           dpc_valid;
+  logic signed [ DPC_SUM_W-1:0]                   dpc_phase;
+  logic      [     EPOCH_W-1:0]                   dpc_epoch;
+
+  logic      [CARRIER_PHASE_W-1:0]                carrier_phase;
+  logic                                           short_valid;
+  logic      [ BPS_PHASE_W-1:0]                   short_phase;
+  logic      [  BPS_PHASES-1:0][NUM_POL-1:0][NUM_SELECTED-1:0][5:0] short_dec;
+  logic                                           dd_valid;
+  err_t      [     NUM_POL-1:0][NUM_SELECTED-1:0] dd_err;
+  logic      [     EPOCH_W-1:0]                   dd_epoch;
+  pilot_status_t                                  pilot_status;
+  pilot_events_t                                  pilot_events;
+  frame_align_t                                   frame_align;
+  logic signed [   PHASE_W-1:0]                   freq_word;
+  logic                                           freq_sat;
+  logic                                           ev_freq_sat;
+  logic                                           zsat;
+
   // ===========================================================================
   // Control unit
   // ===========================================================================
@@ -119,6 +160,10 @@ module wsc_slice
       .clear_o       (clear),
       .agc_en_o      (agc_en),
       .adapt_o       (adapt),
+      .err_mode_o    (err_mode),
+      .dpc_en_o      (dpc_en),
+      .freq_fine_o   (freq_fine),
+      .freeze_o      (freeze),
       .fast_loss_i   (fast_loss),
       .los_i         (los),
       .ev_fast_loss_i(ev_fast_loss),
@@ -133,10 +178,27 @@ module wsc_slice
       .op_cancel_i   (op_cancel),
       .active_coef_i (active_coef),
       .active_epoch_i(active_epoch),
-      .acc_epoch_i   (coef_epoch),
+      .acc_epoch_i   (acc_epoch),
+      .fls_start_o   (fls_start),
+      .fls_busy_i    (fls_busy),
+      .fls_done_i    (fls_done),
+      .fls_best_i    (fls_best),
+      .rot_req_i     (rot_req),
+      .rot_req_angle_i(rot_req_angle),
+      .rot_req_epoch_i(rot_req_epoch),
+      .pilot_status_i(pilot_status),
+      .pilot_events_i(pilot_events),
+      .frame_align_i (frame_align),
+      .freq_word_i   (freq_word),
+      .freq_sat_i    (freq_sat),
+      .ev_freq_sat_i (ev_freq_sat),
+      .mon_valid_i   (zp_valid),
+      .mon_sym_i     (zp_sym),
+      .mon_format_i  (zp_tag.tag.format),
       .rsat_i        (rsat),
       .xsat_i        (xsat),
       .acc_sat_i     (acc_sat),
+      .zsat_i        (zsat),
       .agc_gain_i    (agc_gain),
       .irq_o         (irq_o)
   );
@@ -154,6 +216,7 @@ module wsc_slice
       .cfg_i         (cfg),
       .cfg_commit_i  (cfg_commit),
       .agc_en_i      (agc_en),
+      .freq_word_i   (freq_word),
       .in_valid_i    (in_accept),
       .in_sample_i   (in_sample_i),
       .in_tag_i      (in_tag),
@@ -190,9 +253,6 @@ module wsc_slice
       .active_epoch_o(active_epoch)
   );
 
-  // The short estimate feeds the decision-directed error unit, which is not
-  // part of this build, so its outputs stay open.
-  /* verilator lint_off PINCONNECTEMPTY */
   wsc_carrier #(
       .S(S)
   ) u_carrier (
@@ -207,20 +267,11 @@ module wsc_slice
       .z_valid_o    (z_valid),
       .z_sym_o      (z_sym),
       .z_tag_o      (z_tag),
-      .phase_o      (),
-      .short_valid_o(),
-      .short_phase_o(),
-      .short_dec_o  ()
+      .phase_o      (carrier_phase),
+      .short_valid_o(short_valid),
+      .short_phase_o(short_phase),
+      .short_dec_o  (short_dec)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  logic                               zp_valid;
-  xsym_t         [NUM_POL-1:0][S-1:0] zp_sym;
-  xtag_t                              zp_tag;
-  logic          [NUM_POL-1:0][S-1:0] zp_pilot;
-  pilot_status_t                      pilot_status;
-  pilot_events_t                      pilot_events;
-  frame_align_t                       frame_align;
 
   wsc_pilot #(
       .S(S)
@@ -241,11 +292,6 @@ module wsc_slice
       .frame_align_o (frame_align)
   );
 
-  // The control unit takes the pilot status, events and frame alignment once
-  // its sequencer and frame realignment are built.
-  logic unused_pilot;
-  assign unused_pilot = ^{pilot_status, pilot_events, frame_align};
-
   wsc_demap #(
       .S(S)
   ) u_demap (
@@ -265,6 +311,13 @@ module wsc_slice
       .out_format_o     (out_format_o)
   );
 
+  // The carrier recovery reports no saturation of Z
+  assign zsat = 1'b0;
+
+  // The control unit keeps the result of the last search itself
+  logic unused_fls_rotated;
+  assign unused_fls_rotated = fls_rotated;
+
   // ===========================================================================
   // Adaptation loop
   // ===========================================================================
@@ -276,13 +329,40 @@ module wsc_slice
       .rst_ni    (rst_ni),
       .clear_i   (clear),
       .cfg_i     (cfg),
-      .x_valid_i (x_valid),
-      .x_sym_i   (x_sym),
-      .x_tag_i   (x_tag),
-      .sel_slot_i(sel_slot),
-      .e_valid_o (e_valid),
-      .e_o       (e_err),
-      .e_epoch_o (e_epoch)
+      .err_mode_i   (err_mode),
+      .dpc_en_i     (dpc_en),
+      .x_valid_i    (x_valid),
+      .x_sym_i      (x_sym),
+      .x_tag_i      (x_tag),
+      .sel_slot_i   (sel_slot),
+      .e_valid_o    (e_valid),
+      .e_o          (e_err),
+      .e_epoch_o    (e_epoch),
+      .pair_valid_o (pair_valid),
+      .pair_o       (pair),
+      .pair_format_o(pair_format),
+      .pair_epoch_o (pair_epoch),
+      .dpc_valid_o  (dpc_valid),
+      .dpc_phase_o  (dpc_phase),
+      .dpc_epoch_o  (dpc_epoch)
+  );
+
+  wsc_dd_error #(
+      .S(S)
+  ) u_dd_error (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .x_valid_i    (x_valid),
+      .x_sym_i      (x_sym),
+      .x_tag_i      (x_tag),
+      .sel_slot_i   (sel_slot),
+      .short_valid_i(short_valid),
+      .short_phase_i(short_phase),
+      .short_dec_i  (short_dec),
+      .dd_valid_o   (dd_valid),
+      .dd_err_o     (dd_err),
+      .dd_epoch_o   (dd_epoch)
   );
 
   wsc_gradient #(
@@ -295,9 +375,9 @@ module wsc_slice
       .cfg_i       (cfg),
       .cfg_commit_i(cfg_commit),
       .adapt_i     (adapt),
-      .err_mode_i  (ERR_CMA_QAM),
-      .dpc_en_i    (1'b0),
-      .freeze_i    (fast_loss | los),
+      .err_mode_i  (err_mode),
+      .dpc_en_i    (dpc_en),
+      .freeze_i    (freeze),
       .r_valid_i   (r_valid),
       .r_sample_i  (r_sample),
       .x_valid_i   (x_valid),
@@ -305,12 +385,12 @@ module wsc_slice
       .e_valid_i   (e_valid),
       .e_i         (e_err),
       .e_epoch_i   (e_epoch),
-      .dd_valid_i  (1'b0),
-      .dd_err_i    ('0),
-      .dd_epoch_i  ('0),
-      .dpc_valid_i (1'b0),
-      .dpc_phase_i ('0),
-      .dpc_epoch_i ('0),
+      .dd_valid_i  (dd_valid),
+      .dd_err_i    (dd_err),
+      .dd_epoch_i  (dd_epoch),
+      .dpc_valid_i (dpc_valid),
+      .dpc_phase_i (dpc_phase),
+      .dpc_epoch_i (dpc_epoch),
       .op_load_i   (op_load),
       .stage_i     (stage),
       .op_reinit_i (op_reinit),
@@ -326,14 +406,55 @@ module wsc_slice
   );
 
   // ===========================================================================
+  // Acquisition
+  // ===========================================================================
+
+  wsc_false_lock u_false_lock (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .cfg_i          (cfg),
+      .acc_epoch_i    (acc_epoch),
+      .hold_i         (freeze),
+      .pair_valid_i   (pair_valid),
+      .pair_i         (pair),
+      .pair_format_i  (pair_format),
+      .pair_epoch_i   (pair_epoch),
+      .fls_start_i    (fls_start),
+      .fls_busy_o     (fls_busy),
+      .fls_done_o     (fls_done),
+      .fls_best_o     (fls_best),
+      .fls_rotated_o  (fls_rotated),
+      .rot_req_valid_o(rot_req),
+      .rot_req_angle_o(rot_req_angle),
+      .rot_req_epoch_o(rot_req_epoch)
+  );
+
+  wsc_freq_est #(
+      .S(S)
+  ) u_freq_est (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .cfg_i        (cfg),
+      .x_tag_i      (x_tag),
+      .cfg_commit_i (cfg_commit),
+      .x_valid_i    (x_valid),
+      .x_sym_i      (x_sym),
+      .phase_valid_i(z_valid),
+      .phase_i      (carrier_phase),
+      .fine_i       (freq_fine),
+      .hold_i       (freeze),
+      .freq_word_o  (freq_word),
+      .freq_sat_o   (freq_sat),
+      .ev_freq_sat_o(ev_freq_sat)
+  );
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
   localparam int unsigned Latency = slice_lat(S);
-
-  // Accumulator epoch waits for the false-lock search
-  logic unused_acc_epoch;
-  assign unused_acc_epoch = ^acc_epoch;
 
   // APB protection carries no meaning for this slave
   logic unused_pprot;

@@ -106,6 +106,10 @@ package wsc_pkg;
   // Acquisition durations, in accepted blocks
   localparam int unsigned ACQ_COUNT_W     = 16;
 
+  // Smallest DPC and MDDA gain shifts of the stable range
+  localparam int unsigned DPC_MU_SHIFT_STABLE_MIN = 5;
+  localparam int unsigned DD_MU_SHIFT_STABLE_MIN  = 8;
+
   // Demapper
   localparam int unsigned LLR_W           = 5;
   localparam int unsigned LLR_LANES       = 6;
@@ -350,6 +354,7 @@ package wsc_pkg;
     // Singularity check and monitors
     logic [7:0]                       sing_fraction;
     logic [3:0]                       sing_checks;
+    logic                             sing_tap_sum;
     logic [3:0]                       snr_window;
     logic                             llr_auto;
   } cfg_t;
