@@ -46,6 +46,10 @@ $(BUILD)/bin/test_chan: dv/chan/test_chan.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$
 	@mkdir -p $(dir $@)
 	$(CC) $(CFLAGS) $(DPI_INC) $^ -o $@ -lm
 
+$(BUILD)/bin/test_freq: dv/unit/freq/test_freq.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(MODEL_SRC))
+	@mkdir -p $(dir $@)
+	$(CC) $(CFLAGS) $(DPI_INC) $^ -o $@ -lm
+
 $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(CHAN_SRC) $(ALGO_SRC))
 	@mkdir -p $(dir $@)
 	$(CC) $(CFLAGS) $(DPI_INC) $^ -o $@ -lm
@@ -54,7 +58,8 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # Lint and elaboration
 # =============================================================================
 
-.PHONY: ci lint elab test mutants mutant-proofs clean
+.PHONY: ci lint elab test mutants mutant-proofs clean gain-sweep algo-acquire acquire accuracy \
+        tracking
 
 ci: lint elab test mutants mutant-proofs
 
@@ -81,6 +86,8 @@ TB_F         := dv/tb/tb.f
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
 CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
+FREQ_F       := dv/unit/freq/tb_freq.f
+TRACK_F      := rtl/track/wsc_track.f
 
 # Top-level testbench, one binary per build
 $(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(DPI_OBJ)
@@ -104,9 +111,14 @@ $(BUILD)/vl/pilot-%/Vtb_pilot: $(RTL_SRC) $(wildcard dv/unit/pilot/*) $(DPI_OBJ)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(PILOT_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_pilot -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_pilot
 
+$(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(DPI_OBJ)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(TRACK_F) -f $(FREQ_F) $(abspath $(DPI_OBJ)) \
+	  --top-module tb_freq -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_freq
+
 VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
              $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
-             $(BUILD)/vl/pilot-$(b)/Vtb_pilot)
+             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq)
 
 # =============================================================================
 # Tests
@@ -120,8 +132,38 @@ test: test-models $(VL_BINS)
 	$(RUN_TESTS) --sim team --list dv/tests/unit.list dv/tests/top.list --team-cmd='$(TEAM_SIM)' \
 	  --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' --team-random='$(TEAM_SIM_RANDOM)'
 
-test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan
+# Stable gain per mode and acquisition from the centre tap in the
+# double-precision model, outside CI (about 15 minutes at JOBS=3)
+gain-sweep: $(BUILD)/bin/run_algo
+	sh dv/algo/gain_sweep.sh $(BUILD)/bin/run_algo $(JOBS)
+
+algo-acquire: $(BUILD)/bin/run_algo
+	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10
+	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9
+
+# Target runs of the requirements on the product build, outside CI. Each
+# writes its log to $(BUILD)/targets and fails when its target is missed.
+TARGET_BIN   := $(BUILD)/vl/top-product/Vtb_top
+TARGET_CYCLES := +MAX_CYCLES=200000000
+
+define target_run
+	@mkdir -p $(BUILD)/targets
+	$(TARGET_BIN) +TEST=$(1) +SEED=1 $(TARGET_CYCLES) $(2) > $(BUILD)/targets/$(1).log 2>&1; \
+	  status=$$?; grep -E "$(3)|TEST (PASSED|FAILED)" $(BUILD)/targets/$(1).log; exit $$status
+endef
+
+acquire: $(TARGET_BIN)
+	$(call target_run,acq_target,+CHANNELS=100 +MAX_MISSES=2,^ACQUISITION)
+
+accuracy: $(TARGET_BIN)
+	$(call target_run,target_accuracy,,^REQUIRED|^ACCURACY)
+
+tracking: $(TARGET_BIN)
+	$(call target_run,target_tracking,,^REQUIRED|^TRACKING)
+
+test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan $(BUILD)/bin/test_freq
 	$(BUILD)/bin/test_model
+	$(BUILD)/bin/test_freq
 	$(BUILD)/bin/test_chan
 
 # =============================================================================

@@ -34,6 +34,25 @@ typedef struct {
   double sweep_low;
   double sweep_high;
   double sweep_step;
+  long   cma_blocks;
+  int    mode;
+  int    dpc;
+  int    dpc_shift;
+  int    dd_shift;
+  int    seq;
+  int    freq;
+  long   monitor;
+  double iso_db;
+  int    quiet;
+  int    sing;
+  int    cma_shift;
+  long   freq_start;
+  int    freq_window;
+  int    freq_acq;
+  int    freq_track;
+  int    sets;
+  char   set_key[16][32];
+  double set_value[16];
 } options_t;
 
 typedef struct {
@@ -46,7 +65,94 @@ typedef struct {
   int    quadrant[2];
   double slips;
   double cma_error;
+  double iso_db[2];
+  int    source[2];
+  long   converged;
+  double ring_error;
+  double dd_error;
+  double worst_iso_after;
+  double gain_db[2];
+  double freq_word;
 } result_t;
+
+/* =============================================================================
+ * Demultiplexing monitor
+ * =============================================================================
+ *
+ * Correlates the butterfly output with the transmitted symbols of both
+ * polarizations at every delay, so the measure needs no carrier recovery:
+ * h_pq(d) = E[X_p(n) conj(c_q(n - d))]. The isolation of output p is the power
+ * of its strongest (q, d) over the power of the other source within two
+ * symbols of that delay.
+ */
+#define MON_DELAYS 48
+
+typedef struct {
+  double c_re[2][2][MON_DELAYS];
+  double c_im[2][2][MON_DELAYS];
+  long   count;
+} monitor_t;
+
+static void monitor_take(monitor_t *mon, wsc_chan_t *ch, const double *x_re,
+                         const double *x_im, long block, int symbols) {
+  int k;
+  int p;
+  int q;
+  int d;
+  for (k = 0; k < symbols; k++) {
+    long n = block * symbols + k;
+    if (n < MON_DELAYS) {
+      continue;
+    }
+    for (q = 0; q < 2; q++) {
+      for (d = 0; d < MON_DELAYS; d++) {
+        double c_re;
+        double c_im;
+        wsc_chan_tx_point(ch, q, (int)(n - d), &c_re, &c_im);
+        for (p = 0; p < 2; p++) {
+          double xr = x_re[p * 16 + k];
+          double xi = x_im[p * 16 + k];
+          mon->c_re[p][q][d] += xr * c_re + xi * c_im;
+          mon->c_im[p][q][d] += xi * c_re - xr * c_im;
+        }
+      }
+    }
+    mon->count++;
+  }
+}
+
+static void monitor_result(const monitor_t *mon, double *iso_db, int *source, int *delay,
+                           double *gain) {
+  int p;
+  for (p = 0; p < 2; p++) {
+    double best = -1.0;
+    double other = 0.0;
+    int    bq = 0;
+    int    bd = 0;
+    int    q;
+    int    d;
+    for (q = 0; q < 2; q++) {
+      for (d = 0; d < MON_DELAYS; d++) {
+        double v = mon->c_re[p][q][d] * mon->c_re[p][q][d] + mon->c_im[p][q][d] * mon->c_im[p][q][d];
+        if (v > best) {
+          best = v;
+          bq   = q;
+          bd   = d;
+        }
+      }
+    }
+    for (d = bd - 2; d <= bd + 2; d++) {
+      if (d >= 0 && d < MON_DELAYS) {
+        other += mon->c_re[p][1 - bq][d] * mon->c_re[p][1 - bq][d] +
+                 mon->c_im[p][1 - bq][d] * mon->c_im[p][1 - bq][d];
+      }
+    }
+    iso_db[p] = 10.0 * log10((best + 1e-30) / (other + 1e-30));
+    source[p] = bq;
+    delay[p]  = bd;
+    gain[p]   = mon->count ? best / ((double)mon->count * (double)mon->count) : 0.0;
+  }
+}
 
 static void usage(void) {
   fprintf(stderr,
@@ -56,7 +162,9 @@ static void usage(void) {
           "                [--foffset Hz] [--rotation rad/s] [--gaps mode]\n"
           "                [--count-after N] [--separate-carrier 0|1]\n"
           "                [--single-ring-blocks N] [--trace] [--window N]\n"
-          "                [--sweep low:high:step]\n");
+          "                [--sweep low:high:step] [--cma-blocks N] [--mode 0|1]\n"
+          "                [--dpc 0|1] [--dpc-mu m] [--dd-mu m] [--seq 0|1|2] [--freq 0|1]\n"
+          "                [--monitor N] [--iso dB] [--quiet 0|1] [--sing 0|1|2]\n                [--cma-mu m] [--freq-start N]\n                [--freq-window w] [--freq-acq s] [--freq-track s]\n");
   exit(2);
 }
 
@@ -87,6 +195,11 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   double      last_bits   = 0.0;
   double      last_errors = 0.0;
   long        next_window = window;
+  monitor_t   mon;
+  long        model_blocks = 0;
+  double      x_re[32];
+  double      x_im[32];
+  int         set;
 
   if (ch == NULL || model == NULL) {
     fprintf(stderr, "run_algo: bad build sizes\n");
@@ -106,7 +219,28 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   wsc_algo_config(model, "mu_shift", opt->mu_shift);
   wsc_algo_config(model, "half", opt->half);
   wsc_algo_config(model, "separate_carrier", opt->separate_carrier);
-  wsc_algo_config(model, "single_ring_blocks", (double)opt->single_ring_blocks);
+  wsc_algo_config(model, "cma_blocks", (double)(opt->cma_blocks > opt->single_ring_blocks
+                                                    ? opt->cma_blocks
+                                                    : opt->single_ring_blocks));
+  wsc_algo_config(model, "cma_shift", opt->cma_shift);
+  wsc_algo_config(model, "mode", opt->mode);
+  wsc_algo_config(model, "dpc_en", opt->dpc);
+  wsc_algo_config(model, "dpc_shift", opt->dpc_shift);
+  wsc_algo_config(model, "dd_shift", opt->dd_shift);
+  wsc_algo_config(model, "freq_en", opt->freq);
+  wsc_algo_config(model, "freq_start", (double)opt->freq_start);
+  wsc_algo_config(model, "freq_blocks", (double)(1 << opt->freq_window));
+  wsc_algo_config(model, "freq_acq_shift", opt->freq_acq);
+  wsc_algo_config(model, "freq_track_shift", opt->freq_track);
+  wsc_algo_config(model, "sing_en", opt->sing != 0);
+  wsc_algo_config(model, "sing_sum", opt->sing == 2);
+  for (set = 0; set < opt->sets; set++) {
+    wsc_algo_config(model, opt->set_key[set], opt->set_value[set]);
+  }
+  if (opt->seq) {
+    wsc_algo_config(model, "seq_track", opt->seq == 1);
+    wsc_algo_config(model, "seq_en", 1);
+  }
   if (force) {
     wsc_chan_force_align(ch, force->swap, force->delay[0], force->delay[1], force->quadrant[0],
                          force->quadrant[1]);
@@ -114,6 +248,10 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
     printf("%10s %12s %12s\n", "symbol", "window_ber", "cma_error");
   }
 
+  memset(&mon, 0, sizeof(mon));
+  memset(result, 0, sizeof(*result));
+  result->converged       = -1;
+  result->worst_iso_after = 99.0;
   while (wsc_chan_stat(ch, "blocks_out") * opt->symbols_per_clock < opt->symbols) {
     int valid;
     int out_valid;
@@ -124,6 +262,48 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
                         &out_valid, hard, real_llr, &out_format);
     for (k = 0; k < WSC_CHAN_LLR_WORDS; k++) {
       llr[k] = clamp_llr(real_llr[k]);
+    }
+    if (valid && opt->monitor > 0) {
+      wsc_algo_last_x(model, x_re, x_im);
+      monitor_take(&mon, ch, x_re, x_im, model_blocks, opt->symbols_per_clock);
+      if (mon.count >= opt->monitor) {
+        double iso[2];
+        int    source[2];
+        int    delay[2];
+        double gain[2];
+        int    good;
+        monitor_result(&mon, iso, source, delay, gain);
+        /* the dominant gain must stay within 1.5 dB of unity, since CMA-QAM can
+         * also settle with every symbol on the inner ring */
+        good = iso[0] >= opt->iso_db && iso[1] >= opt->iso_db && source[0] != source[1] &&
+               fabs(10.0 * log10(gain[0] + 1e-30)) <= 1.5 &&
+               fabs(10.0 * log10(gain[1] + 1e-30)) <= 1.5;
+        if (good && result->converged < 0) {
+          result->converged = (model_blocks + 1) * opt->symbols_per_clock;
+        }
+        if (!good) {
+          result->converged = -1;
+        }
+        if (!opt->quiet) {
+          printf("mon %8ld iso %6.2f %6.2f gain %5.2f %5.2f src %d %d del %d %d reinit %.0f ring %.4f dd %.4f dpc %7.3f seq %d "
+                 "fw %.0f\n",
+                 (model_blocks + 1) * opt->symbols_per_clock, iso[0], iso[1], gain[0], gain[1],
+                 source[0],
+                 source[1], delay[0], delay[1], wsc_algo_stat(model, "reinits"), wsc_algo_stat(model, "ring_error"),
+                 wsc_algo_stat(model, "dd_error"), wsc_algo_stat(model, "dpc_phase"),
+                 (int)wsc_algo_stat(model, "seq_state"), wsc_algo_stat(model, "freq_word"));
+        }
+        result->gain_db[0] = 10.0 * log10(gain[0] + 1e-30);
+        result->gain_db[1] = 10.0 * log10(gain[1] + 1e-30);
+        result->iso_db[0] = iso[0];
+        result->iso_db[1] = iso[1];
+        result->source[0] = source[0];
+        result->source[1] = source[1];
+        memset(&mon, 0, sizeof(mon));
+      }
+    }
+    if (valid) {
+      model_blocks++;
     }
     wsc_chan_observe(ch, out_valid, hard, llr, out_format);
     if (force && wsc_chan_stat(ch, "blocks_out") * opt->symbols_per_clock >= next_window) {
@@ -149,15 +329,21 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   result->quadrant[1] = (int)wsc_chan_stat(ch, "quad_y");
   result->slips       = wsc_chan_stat(ch, "slips");
   result->cma_error   = wsc_algo_stat(model, "cma_error");
+  result->ring_error  = wsc_algo_stat(model, "ring_error");
+  result->dd_error    = wsc_algo_stat(model, "dd_error");
+  result->freq_word   = wsc_algo_stat(model, "freq_word");
   wsc_algo_free(model);
   wsc_chan_free(ch);
 }
 
 static void print_result(double snr_db, const result_t *r) {
   printf("snr_db %6.2f ber %.4e bits %.0f mi %.4f aligned %d swap %d delay %d %d "
-         "quad %d %d slips %.0f cma_error %.4f\n",
+         "quad %d %d slips %.0f cma_error %.4f ring_error %.4f dd_error %.4f "
+         "iso %.2f %.2f gain_db %.2f %.2f src %d %d converged %ld freq_word %.0f\n",
          snr_db, r->ber, r->bits, r->mi, r->aligned, r->swap, r->delay[0], r->delay[1],
-         r->quadrant[0], r->quadrant[1], r->slips, r->cma_error);
+         r->quadrant[0], r->quadrant[1], r->slips, r->cma_error, r->ring_error, r->dd_error,
+         r->iso_db[0], r->iso_db[1], r->gain_db[0], r->gain_db[1], r->source[0], r->source[1],
+         r->converged, r->freq_word);
 }
 
 int main(int argc, char **argv) {
@@ -177,6 +363,12 @@ int main(int argc, char **argv) {
   opt.jones             = 1;
   opt.count_after       = 100000;
   opt.window            = 8192;
+  opt.dpc_shift         = 5;
+  opt.dd_shift          = 8;
+  opt.iso_db            = 20.0;
+  opt.freq_window       = 4;
+  opt.freq_acq          = 2;
+  opt.freq_track        = 6;
 
   for (a = 1; a < argc; a++) {
     const char *arg   = argv[a];
@@ -208,6 +400,29 @@ int main(int argc, char **argv) {
     else if (!strcmp(arg, "--single-ring-blocks")) opt.single_ring_blocks = atol(value);
     else if (!strcmp(arg, "--count-after")) opt.count_after = atol(value);
     else if (!strcmp(arg, "--window")) opt.window = atol(value);
+    else if (!strcmp(arg, "--cma-blocks")) opt.cma_blocks = atol(value);
+    else if (!strcmp(arg, "--mode")) opt.mode = atoi(value);
+    else if (!strcmp(arg, "--dpc")) opt.dpc = atoi(value);
+    else if (!strcmp(arg, "--dpc-mu")) opt.dpc_shift = atoi(value);
+    else if (!strcmp(arg, "--dd-mu")) opt.dd_shift = atoi(value);
+    else if (!strcmp(arg, "--seq")) opt.seq = atoi(value);
+    else if (!strcmp(arg, "--freq")) opt.freq = atoi(value);
+    else if (!strcmp(arg, "--monitor")) opt.monitor = atol(value);
+    else if (!strcmp(arg, "--iso")) opt.iso_db = atof(value);
+    else if (!strcmp(arg, "--quiet")) opt.quiet = atoi(value);
+    else if (!strcmp(arg, "--sing")) opt.sing = atoi(value);
+    else if (!strcmp(arg, "--cma-mu")) opt.cma_shift = atoi(value);
+    else if (!strcmp(arg, "--freq-start")) opt.freq_start = atol(value);
+    else if (!strcmp(arg, "--set")) {
+      if (opt.sets == 16 || sscanf(value, "%31[a-z_]=%lf", opt.set_key[opt.sets],
+                                   &opt.set_value[opt.sets]) != 2) {
+        usage();
+      }
+      opt.sets++;
+    }
+    else if (!strcmp(arg, "--freq-window")) opt.freq_window = atoi(value);
+    else if (!strcmp(arg, "--freq-acq")) opt.freq_acq = atoi(value);
+    else if (!strcmp(arg, "--freq-track")) opt.freq_track = atoi(value);
     else if (!strcmp(arg, "--sweep")) {
       if (sscanf(value, "%lf:%lf:%lf", &opt.sweep_low, &opt.sweep_high, &opt.sweep_step) != 3 ||
           opt.sweep_step <= 0.0) {

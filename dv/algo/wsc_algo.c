@@ -16,13 +16,19 @@
 #define MAX_GROUPS   (MAX_S / 4)
 #define PHASES       32
 #define LOOK_RING    8
-#define UPDATE_RING  32
+#define UPDATE_RING  128
 #define AGC_RING     32
 #define HISTORY_MAX  4
 #define CMA_WINDOW   64
 #define SAMPLE_STRIDE 32
 #define SYMBOL_STRIDE 16
 #define LANES        6
+#define MAX_OFFSETS  64
+#define MAX_CLASSES  6
+#define MAX_TESTS    32
+#define FREQ_QUEUE   16
+
+enum { SEQ_OFF, SEQ_CMA, SEQ_QAM, SEQ_DPC, SEQ_SEARCH, SEQ_SETTLE, SEQ_TRACK, SEQ_HUNT };
 
 typedef struct {
   double re;
@@ -31,6 +37,10 @@ typedef struct {
 
 typedef struct {
   long long apply_clock;
+  int       epoch;
+  int       has_step;
+  int       has_dpc;
+  double    dpc_step;
   cpx_t     step[2][2][MAX_T];
 } update_t;
 
@@ -64,15 +74,44 @@ struct wsc_algo {
   int          agc_target;
   int          agc_shift;
   int          agc_window;
-  int          freq_word;
+  double       freq_word;
   int          llr_scale[2];
   int          dist_clamp;
-  long long    single_ring_blocks;
+  long long    cma_blocks;
+  int          cma_shift;
+  int          mode;
+  int          dpc_en;
+  int          dpc_shift;
+  int          dpc_weight;
+  int          dd_shift;
+  int          fls_pairs;
+  int          fls_margin;
+  int          freq_en;
+  int          freq_blocks;
+  int          freq_acq_shift;
+  int          freq_track_shift;
+  int          freq_delay;
+  int          freq_start;
+  int          freq_fine;
+  int          seq_hunt_blocks;
+  int          seq_en;
+  int          seq_qam_blocks;
+  int          seq_dpc_blocks;
+  int          seq_settle_blocks;
+  int          seq_track;
+  int          update_clocks;
+  int          dpc_clocks;
+  int          dd_clocks;
+  int          sing_en;
+  int          sing_shift;
+  int          sing_checks;
+  int          sing_period;
+  int          sing_sum;
 
   long long    clock;
 
   /* ingress */
-  long long    phase_acc;
+  double       phase_acc;
   double       gain[2];
   double       agc_sum[2];
   int          agc_blocks;
@@ -87,6 +126,42 @@ struct wsc_algo {
   int          update_head;
   int          update_count;
   int          slot[4];
+  int          epoch;
+  long long    blind_blocks;
+  cpx_t        last_x[2][MAX_S];
+
+  /* differential phase and false-lock search */
+  int          test_count[3][MAX_CLASSES][MAX_CLASSES];
+  double       test_phase[3][MAX_CLASSES][MAX_CLASSES][MAX_TESTS];
+  double       last_dpc;
+  int          fls_busy;
+  int          fls_taken;
+  double       fls_sum[MAX_OFFSETS];
+  int          fls_best;
+  long long    fls_rotations;
+  long long    fls_searches;
+
+  /* frequency estimator */
+  struct {
+    int       pending;
+    long long clock;
+    double    step;
+  } freq_queue[FREQ_QUEUE];
+  double       fine_sum;
+  int          fine_count;
+  int          fine_have_previous;
+  int          fine_previous;
+  cpx_t        freq_acc;
+  int          freq_count;
+  long long    freq_updates;
+
+  /* singularity check */
+  int          sing_run;
+  long long    reinits;
+
+  /* sequencer */
+  int          seq_state;
+  long long    seq_blocks;
 
   /* carrier recovery */
   look_t       look[LOOK_RING];
@@ -102,6 +177,8 @@ struct wsc_algo {
   long long    blocks;
   long long    updates;
   double       cma_window[CMA_WINDOW];
+  double       ring_window[CMA_WINDOW];
+  double       dd_window[CMA_WINDOW];
   int          cma_pos;
   int          cma_fill;
 };
@@ -134,6 +211,37 @@ static int dim_bits_of(int format) {
 
 static double level_step_of(int format) {
   return format == 0 ? 1.0 / sqrt(2.0) : format == 1 ? 1.0 / sqrt(10.0) : 1.0 / sqrt(42.0);
+}
+
+static int ring_count_of(int format) {
+  return format == 0 ? 1 : format == 1 ? 3 : 6;
+}
+
+static const double *rings_of(int format) {
+  return format == 0 ? ring_power_qpsk : format == 1 ? ring_power_qam16 : ring_power_qam64;
+}
+
+/* Nearest ring class of a power, the lowest on a tie */
+static int ring_class(int format, double power) {
+  const double *rings = rings_of(format);
+  int           best  = 0;
+  int           h;
+  for (h = 1; h < ring_count_of(format); h++) {
+    if (fabs(rings[h] - power) < fabs(rings[best] - power)) {
+      best = h;
+    }
+  }
+  return best;
+}
+
+/* Angle folded into [-pi/4, pi/4) */
+static double fold_quarter(double angle) {
+  double q = PI / 2.0;
+  double v = fmod(angle + PI / 4.0, q);
+  if (v < 0.0) {
+    v += q;
+  }
+  return v - PI / 4.0;
 }
 
 static cpx_t cmul(cpx_t a, cpx_t b) {
@@ -173,6 +281,48 @@ static void load_slots(wsc_algo_t *m) {
   }
 }
 
+/* Differences of arg a - arg b, folded, over every point a of class h1 and b
+ * of class h2: the test phases of (20) generalized to every format */
+static void build_test_phases(wsc_algo_t *m) {
+  int format;
+  for (format = 0; format < 3; format++) {
+    int    count = levels_of(format);
+    double a     = level_step_of(format);
+    int    i1;
+    int    q1;
+    int    i2;
+    int    q2;
+    for (i1 = 0; i1 < count; i1++) {
+      for (q1 = 0; q1 < count; q1++) {
+        double re1 = (2 * i1 - (count - 1)) * a;
+        double im1 = (2 * q1 - (count - 1)) * a;
+        int    h1  = ring_class(format, re1 * re1 + im1 * im1);
+        for (i2 = 0; i2 < count; i2++) {
+          for (q2 = 0; q2 < count; q2++) {
+            double re2  = (2 * i2 - (count - 1)) * a;
+            double im2  = (2 * q2 - (count - 1)) * a;
+            int    h2   = ring_class(format, re2 * re2 + im2 * im2);
+            double diff = fold_quarter(atan2(im1, re1) - atan2(im2, re2));
+            int   *n    = &m->test_count[format][h1][h2];
+            int    k;
+            for (k = 0; k < *n; k++) {
+              if (fabs(fold_quarter(m->test_phase[format][h1][h2][k] - diff)) < 1e-9) {
+                break;
+              }
+            }
+            if (k == *n) {
+              if (*n == MAX_TESTS) {
+                algo_fail("too many test phases", "dpc");
+              }
+              m->test_phase[format][h1][h2][(*n)++] = diff;
+            }
+          }
+        }
+      }
+    }
+  }
+}
+
 wsc_algo_t *algo_create(int symbols, int taps) {
   wsc_algo_t *m;
   int         centre;
@@ -202,6 +352,26 @@ wsc_algo_t *algo_create(int symbols, int taps) {
   m->previous_index[0] = 16;
   m->previous_index[1] = 16;
   m->last_index     = 16;
+  m->dpc_shift        = 6;
+  m->dd_shift         = 8;
+  m->fls_pairs        = 128;
+  m->fls_margin       = 256;
+  m->freq_blocks      = 16;
+  m->freq_acq_shift   = 2;
+  m->freq_track_shift = 6;
+  m->freq_delay       = 47;
+  m->seq_hunt_blocks  = 400;
+  m->seq_qam_blocks   = 250;
+  m->seq_dpc_blocks   = 250;
+  m->seq_settle_blocks = 250;
+  m->seq_track        = 1;
+  m->sing_shift       = 2;
+  m->sing_checks      = 4;
+  m->sing_period      = 16;
+  m->update_clocks    = WSC_ALGO_UPDATE_CLOCKS;
+  m->dpc_clocks       = WSC_ALGO_DPC_CLOCKS;
+  m->dd_clocks        = WSC_ALGO_DD_CLOCKS;
+  build_test_phases(m);
   centre = (taps - 1) / 2;
   m->acc[0][0][centre].re = 1.0;
   m->acc[1][1][centre].re = 1.0;
@@ -227,13 +397,33 @@ typedef struct {
 } algo_setting_t;
 
 static const algo_setting_t algo_settings[] = {
-  {"mu_shift", 0, 16},        {"leak", 0, 31},          {"slot", 0, 0xFFFF},
-  {"step", 0, 15},            {"half", 0, 4},           {"adapt_en", 0, 1},
-  {"agc_en", 0, 1},           {"agc_target", 0, 65535}, {"agc_shift", 0, 15},
-  {"agc_window", 0, 7},       {"freq_word", -8388608, 8388607},
-  {"llr_scale_x", 0, 255},    {"llr_scale_y", 0, 255},  {"dist_clamp", 0, 1},
-  {"separate_carrier", 0, 1}, {"single_ring_blocks", 0, 2000000000},
+  {"mu_shift", 0, 16},         {"leak", 0, 31},           {"slot", 0, 0xFFFF},
+  {"step", 0, 15},             {"half", 0, 4},            {"adapt_en", 0, 1},
+  {"agc_en", 0, 1},            {"agc_target", 0, 65535},  {"agc_shift", 0, 15},
+  {"agc_window", 0, 7},        {"freq_word", -8388608, 8388607},
+  {"llr_scale_x", 0, 255},     {"llr_scale_y", 0, 255},   {"dist_clamp", 0, 1},
+  {"separate_carrier", 0, 1},  {"single_ring_blocks", 0, 2000000000},
+  {"cma_blocks", 0, 2000000000}, {"cma_shift", 0, 16},
+  {"mode", 0, 1},              {"dpc_en", 0, 1},          {"dpc_shift", 0, 16},
+  {"dpc_weight", 0, 1},        {"dd_shift", 0, 16},       {"fls_start", 0, 1},
+  {"fls_pairs", 1, 65535},     {"fls_margin", 0, 65535},      {"freq_en", 0, 1},
+  {"freq_blocks", 1, 4096},    {"freq_acq_shift", 0, 16}, {"freq_track_shift", 0, 16},
+  {"freq_delay", 1, 255}, {"freq_start", 0, 1000000}, {"freq_fine", 0, 1},
+  {"seq_hunt_blocks", 0, 1000000},
+  {"seq_en", 0, 1},            {"seq_qam_blocks", 0, 1000000},
+  {"seq_dpc_blocks", 0, 1000000}, {"seq_settle_blocks", 0, 1000000},
+  {"seq_track", 0, 1},
+  {"sing_en", 0, 1},           {"sing_shift", 0, 8},      {"sing_checks", 1, 255},
+  {"sing_period", 1, 65535},   {"sing_sum", 0, 1},
+  {"update_clocks", 1, 31},    {"dpc_clocks", 1, 31},     {"dd_clocks", 1, 31},
 };
+
+static void fls_begin(wsc_algo_t *m) {
+  m->fls_busy  = 1;
+  m->fls_taken = 0;
+  memset(m->fls_sum, 0, sizeof(m->fls_sum));
+  m->fls_searches++;
+}
 
 void algo_set(wsc_algo_t *m, const char *key, double value) {
   int k;
@@ -272,7 +462,41 @@ void algo_set(wsc_algo_t *m, const char *key, double value) {
   if (!strcmp(key, "llr_scale_y")) m->llr_scale[1] = v;
   if (!strcmp(key, "dist_clamp")) m->dist_clamp = v;
   if (!strcmp(key, "separate_carrier")) m->separate_carrier = v;
-  if (!strcmp(key, "single_ring_blocks")) m->single_ring_blocks = v;
+  if (!strcmp(key, "single_ring_blocks") || !strcmp(key, "cma_blocks")) m->cma_blocks = v;
+  if (!strcmp(key, "cma_shift")) m->cma_shift = v;
+  if (!strcmp(key, "mode")) m->mode = v;
+  if (!strcmp(key, "dpc_en")) m->dpc_en = v;
+  if (!strcmp(key, "dpc_shift")) m->dpc_shift = v;
+  if (!strcmp(key, "dpc_weight")) m->dpc_weight = v;
+  if (!strcmp(key, "dd_shift")) m->dd_shift = v;
+  if (!strcmp(key, "fls_start") && v) fls_begin(m);
+  if (!strcmp(key, "fls_pairs")) m->fls_pairs = v;
+  if (!strcmp(key, "fls_margin")) m->fls_margin = v;
+  if (!strcmp(key, "freq_en")) m->freq_en = v;
+  if (!strcmp(key, "freq_blocks")) m->freq_blocks = v;
+  if (!strcmp(key, "freq_acq_shift")) m->freq_acq_shift = v;
+  if (!strcmp(key, "freq_track_shift")) m->freq_track_shift = v;
+  if (!strcmp(key, "freq_delay")) m->freq_delay = v;
+  if (!strcmp(key, "freq_start")) m->freq_start = v;
+  if (!strcmp(key, "freq_fine")) m->freq_fine = v;
+  if (!strcmp(key, "seq_hunt_blocks")) m->seq_hunt_blocks = v;
+  if (!strcmp(key, "seq_en")) {
+    m->seq_en = v;
+    m->seq_state = v ? SEQ_CMA : SEQ_OFF;
+    m->seq_blocks = 0;
+  }
+  if (!strcmp(key, "seq_qam_blocks")) m->seq_qam_blocks = v;
+  if (!strcmp(key, "seq_dpc_blocks")) m->seq_dpc_blocks = v;
+  if (!strcmp(key, "seq_settle_blocks")) m->seq_settle_blocks = v;
+  if (!strcmp(key, "seq_track")) m->seq_track = v;
+  if (!strcmp(key, "sing_en")) m->sing_en = v;
+  if (!strcmp(key, "sing_shift")) m->sing_shift = v;
+  if (!strcmp(key, "sing_checks")) m->sing_checks = v;
+  if (!strcmp(key, "sing_period")) m->sing_period = v;
+  if (!strcmp(key, "sing_sum")) m->sing_sum = v;
+  if (!strcmp(key, "update_clocks")) m->update_clocks = v;
+  if (!strcmp(key, "dpc_clocks")) m->dpc_clocks = v;
+  if (!strcmp(key, "dd_clocks")) m->dd_clocks = v;
 }
 
 void algo_set_coef(wsc_algo_t *m, int p, int q, int t, double re, double im) {
@@ -281,6 +505,18 @@ void algo_set_coef(wsc_algo_t *m, int p, int q, int t, double re, double im) {
   }
   m->acc[p][q][t].re = re;
   m->acc[p][q][t].im = im;
+  m->epoch++;
+}
+
+void algo_last_x(const wsc_algo_t *m, double *re, double *im) {
+  int p;
+  int k;
+  for (p = 0; p < 2; p++) {
+    for (k = 0; k < MAX_S; k++) {
+      re[p * SYMBOL_STRIDE + k] = k < m->symbols ? m->last_x[p][k].re : 0.0;
+      im[p * SYMBOL_STRIDE + k] = k < m->symbols ? m->last_x[p][k].im : 0.0;
+    }
+  }
 }
 
 void algo_get_coef(wsc_algo_t *m, int p, int q, int t, double *re, double *im) {
@@ -309,6 +545,28 @@ double algo_get(wsc_algo_t *m, const char *key) {
     }
     return m->cma_fill ? sum / m->cma_fill : 0.0;
   }
+  if (!strcmp(key, "ring_error") || !strcmp(key, "dd_error")) {
+    const double *window = key[0] == 'r' ? m->ring_window : m->dd_window;
+    double        sum    = 0.0;
+    int           k;
+    for (k = 0; k < m->cma_fill; k++) {
+      sum += window[k];
+    }
+    return m->cma_fill ? sum / m->cma_fill : 0.0;
+  }
+  if (!strcmp(key, "dpc_phase")) return m->last_dpc;
+  if (!strcmp(key, "mode")) return m->mode;
+  if (!strcmp(key, "dpc_en")) return m->dpc_en;
+  if (!strcmp(key, "epoch")) return m->epoch;
+  if (!strcmp(key, "fls_busy")) return m->fls_busy;
+  if (!strcmp(key, "fls_best")) return m->fls_best;
+  if (!strcmp(key, "fls_rotations")) return (double)m->fls_rotations;
+  if (!strcmp(key, "fls_searches")) return (double)m->fls_searches;
+  if (!strcmp(key, "freq_word")) return m->freq_word;
+  if (!strcmp(key, "freq_updates")) return (double)m->freq_updates;
+  if (!strcmp(key, "seq_state")) return m->seq_state;
+  if (!strcmp(key, "reinits")) return (double)m->reinits;
+  if (!strcmp(key, "blind_blocks")) return (double)m->blind_blocks;
   if (!strcmp(key, "phase_index")) return m->last_index;
   if (!strcmp(key, "quadrant")) return m->quadrant[0];
   if (!strcmp(key, "carrier_phase")) return m->last_phase;
@@ -344,17 +602,17 @@ static void ingress(wsc_algo_t *m, const int *in_re, const int *in_im, cpx_t r[2
   agc_apply_due(m);
   for (pol = 0; pol < 2; pol++) {
     for (n = 0; n < two_s; n++) {
-      long long theta = (m->phase_acc + (long long)n * m->freq_word) & 0xFFFFFF;
+      double theta = m->phase_acc + (double)n * m->freq_word;
       cpx_t     x;
       x.re = in_re[pol * SAMPLE_STRIDE + n];
       x.im = in_im[pol * SAMPLE_STRIDE + n];
-      r[pol][n] = rotate(x, 2.0 * PI * (double)theta / 16777216.0);
+      r[pol][n] = rotate(x, 2.0 * PI * theta / 16777216.0);
       r[pol][n].re *= m->gain[pol];
       r[pol][n].im *= m->gain[pol];
       m->agc_sum[pol] += r[pol][n].re * r[pol][n].re + r[pol][n].im * r[pol][n].im;
     }
   }
-  m->phase_acc = (m->phase_acc + (long long)two_s * m->freq_word) & 0xFFFFFF;
+  m->phase_acc = fmod(m->phase_acc + (double)two_s * m->freq_word, 16777216.0);
 
   m->agc_blocks++;
   if (m->agc_blocks == 1 << m->agc_window) {
@@ -385,18 +643,84 @@ static void updates_apply_due(wsc_algo_t *m) {
     int             p;
     int             q;
     int             t;
-    for (p = 0; p < 2; p++) {
-      for (q = 0; q < 2; q++) {
-        for (t = 0; t < m->taps; t++) {
-          cpx_t *a = &m->acc[p][q][t];
-          a->re += u->step[p][q][t].re - leak * a->re;
-          a->im += u->step[p][q][t].im - leak * a->im;
+    if (u->epoch == m->epoch) {
+      for (p = 0; p < 2; p++) {
+        /* DPC row term -j*g*dphi/2 on row 0 and +j*g*dphi/2 on row 1, (9) */
+        double turn = u->has_dpc ? (p == 0 ? -1.0 : 1.0) * u->dpc_step : 0.0;
+        for (q = 0; q < 2; q++) {
+          for (t = 0; t < m->taps; t++) {
+            cpx_t *a = &m->acc[p][q][t];
+            cpx_t  d;
+            d.re = -turn * a->im;
+            d.im = turn * a->re;
+            if (u->has_step) {
+              d.re += u->step[p][q][t].re - leak * a->re;
+              d.im += u->step[p][q][t].im - leak * a->im;
+            }
+            a->re += d.re;
+            a->im += d.im;
+          }
         }
       }
+      m->updates++;
     }
     m->update_head = (m->update_head + 1) % UPDATE_RING;
     m->update_count--;
-    m->updates++;
+  }
+}
+
+static update_t *update_push(wsc_algo_t *m, int delay) {
+  update_t *u;
+  int       n;
+  if (m->update_count == UPDATE_RING) {
+    algo_fail("update queue overflow", "update");
+  }
+  /* keep the queue ordered by apply clock when the delays of the modes differ */
+  n = m->update_count;
+  u = &m->update_queue[(m->update_head + n) % UPDATE_RING];
+  memset(u, 0, sizeof(*u));
+  u->apply_clock = m->clock + delay;
+  u->epoch       = m->epoch;
+  while (n > 0) {
+    update_t *before = &m->update_queue[(m->update_head + n - 1) % UPDATE_RING];
+    if (before->apply_clock <= u->apply_clock) {
+      break;
+    }
+    {
+      update_t swap = *before;
+      *before       = *u;
+      *u            = swap;
+    }
+    u = before;
+    n--;
+  }
+  m->update_count++;
+  return u;
+}
+
+/* Rotation (23): row 0 by exp(j*phi/2), row 1 by exp(-j*phi/2). Like every
+ * coefficient operation it drops the increments still in flight. */
+static void rotate_rows(wsc_algo_t *m, double phi) {
+  int p;
+  int q;
+  int t;
+  for (p = 0; p < 2; p++) {
+    double angle = p == 0 ? -phi / 2.0 : phi / 2.0;
+    for (q = 0; q < 2; q++) {
+      for (t = 0; t < m->taps; t++) {
+        m->acc[p][q][t] = rotate(m->acc[p][q][t], angle);
+      }
+    }
+  }
+  m->epoch++;
+  m->fls_rotations++;
+}
+
+/* A coefficient operation restarts the sums of a running search */
+static void operation_applied(wsc_algo_t *m) {
+  if (m->fls_busy) {
+    m->fls_taken = 0;
+    memset(m->fls_sum, 0, sizeof(m->fls_sum));
   }
 }
 
@@ -435,31 +759,61 @@ static void butterfly(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2][M
   }
 }
 
-static void cma_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2][MAX_S],
-                       int format) {
+/* Differential phase of one pair for offset phi_f, (16) to (18) */
+static double pair_phase(const wsc_algo_t *m, int format, cpx_t x1, cpx_t x2, double offset,
+                         int weighted) {
+  double p1   = x1.re * x1.re + x1.im * x1.im;
+  double p2   = x2.re * x2.re + x2.im * x2.im;
+  int    h1   = ring_class(format, p1);
+  int    h2   = ring_class(format, p2);
+  double diff = atan2(x1.im, x1.re) - atan2(x2.im, x2.re) + offset;
+  double best = 0.0;
+  int    k;
+  for (k = 0; k < m->test_count[format][h1][h2]; k++) {
+    double d = fold_quarter(diff - m->test_phase[format][h1][h2][k]);
+    if (k == 0 || fabs(d) < fabs(best) - 1e-12 ||
+        (fabs(fabs(d) - fabs(best)) <= 1e-12 && d > best)) {
+      best = d;
+    }
+  }
+  if (weighted) {
+    best *= rings_of(format)[h1] * rings_of(format)[h2];
+  }
+  return best;
+}
+
+static void record_window(double *window, int pos, double value) {
+  window[pos] = value;
+}
+
+/* CMA or CMA-QAM increment, (4) and (12) to (14) in the LMS form of the
+ * butterfly, with the DPC phase of the block when DPC is on */
+static void blind_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2][MAX_S],
+                         int format) {
   update_t *u;
-  double    gain = pow(2.0, -m->mu_shift);
-  double    error_sum = 0.0;
+  int       plain      = m->blind_blocks < m->cma_blocks;
+  double    gain       = pow(2.0, -(plain && m->cma_shift ? m->cma_shift : m->mu_shift));
+  double    error_sum  = 0.0;
+  double    ring_sum   = 0.0;
+  double    dpc        = 0.0;
   int       i;
   int       p;
   int       q;
   int       t;
 
-  if (m->update_count == UPDATE_RING) {
-    algo_fail("update queue overflow", "cma");
-  }
-  u = &m->update_queue[(m->update_head + m->update_count) % UPDATE_RING];
-  memset(u->step, 0, sizeof(u->step));
+  u           = update_push(m, m->update_clocks);
+  u->has_step = 1;
   for (i = 0; i < 4; i++) {
     int k = m->slot[i] % m->symbols;
     for (p = 0; p < 2; p++) {
       double power = x[p][k].re * x[p][k].re + x[p][k].im * x[p][k].im;
-      double delta = m->blocks < m->single_ring_blocks ? godard_radius[format] - power
-                                                       : nearest_ring(format, power);
+      double ring  = nearest_ring(format, power);
+      double delta = plain ? godard_radius[format] - power : ring;
       cpx_t  e;
       e.re = delta * x[p][k].re;
       e.im = delta * x[p][k].im;
       error_sum += fabs(delta);
+      ring_sum += ring * ring;
       for (q = 0; q < 2; q++) {
         for (t = 0; t < m->taps; t++) {
           cpx_t g = cmul_conj(e, r[q][m->taps + 2 * k + 1 - t]);
@@ -468,14 +822,332 @@ static void cma_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2][
         }
       }
     }
+    dpc += pair_phase(m, format, x[0][k], x[1][k], 0.0, m->dpc_weight);
   }
-  u->apply_clock = m->clock + WSC_ALGO_UPDATE_CLOCKS;
-  m->update_count++;
+  m->last_dpc = dpc;
+  if (m->dpc_en) {
+    update_t *d = m->dpc_clocks == m->update_clocks ? u : update_push(m, m->dpc_clocks);
+    d->has_dpc  = 1;
+    d->dpc_step = 4.0 / PI * pow(2.0, -m->dpc_shift) * dpc / 2.0;
+  }
+  record_window(m->cma_window, m->cma_pos, error_sum / 8.0);
+  record_window(m->ring_window, m->cma_pos, ring_sum / 8.0);
+}
 
-  m->cma_window[m->cma_pos] = error_sum / 8.0;
-  m->cma_pos = (m->cma_pos + 1) % CMA_WINDOW;
-  if (m->cma_fill < CMA_WINDOW) {
-    m->cma_fill++;
+/* Nearest constellation point of one dimension */
+static double decide_dim(int format, double y) {
+  int    count = levels_of(format);
+  double a     = level_step_of(format);
+  int    n     = (int)floor((y / a + (double)(count - 1)) / 2.0 + 0.5);
+  n = n < 0 ? 0 : n > count - 1 ? count - 1 : n;
+  return (double)(2 * n - (count - 1)) * a;
+}
+
+/* MDDA increment, (31) and (32) moved into the frame of the butterfly:
+ * e = c_hat * exp(j*phi_s) - X with the short estimate phi_s of the block */
+static void dd_update(wsc_algo_t *m, const look_t *slot, cpx_t r[2][MAX_T + 2 * MAX_S],
+                      cpx_t x[2][MAX_S], int format) {
+  update_t *u;
+  double    gain     = pow(2.0, -m->dd_shift);
+  double    best_sum = 0.0;
+  double    phi;
+  double    error_sum = 0.0;
+  double    ring_sum  = 0.0;
+  int       best = 0;
+  int       i;
+  int       g;
+  int       p;
+  int       q;
+  int       t;
+
+  for (i = 0; i < PHASES; i++) {
+    double sum = 0.0;
+    for (g = 0; g < m->symbols / 4; g++) {
+      sum += slot->group_sum[0][g][i] + slot->group_sum[1][g][i];
+    }
+    if (i == 0 || sum < best_sum) {
+      best_sum = sum;
+      best     = i;
+    }
+  }
+  phi = (double)(best - 16) * PI / 64.0;
+
+  u           = update_push(m, m->dd_clocks);
+  u->has_step = 1;
+  for (i = 0; i < 4; i++) {
+    int k = m->slot[i] % m->symbols;
+    for (p = 0; p < 2; p++) {
+      cpx_t  y = rotate(x[p][k], phi);
+      cpx_t  c;
+      cpx_t  e;
+      double power = x[p][k].re * x[p][k].re + x[p][k].im * x[p][k].im;
+      double ring  = nearest_ring(format, power);
+      c.re = decide_dim(format, y.re);
+      c.im = decide_dim(format, y.im);
+      c    = rotate(c, -phi);
+      e.re = c.re - x[p][k].re;
+      e.im = c.im - x[p][k].im;
+      error_sum += e.re * e.re + e.im * e.im;
+      ring_sum += ring * ring;
+      for (q = 0; q < 2; q++) {
+        for (t = 0; t < m->taps; t++) {
+          cpx_t gr = cmul_conj(e, r[q][m->taps + 2 * k + 1 - t]);
+          u->step[p][q][t].re += gain * gr.re;
+          u->step[p][q][t].im += gain * gr.im;
+        }
+      }
+    }
+  }
+  record_window(m->dd_window, m->cma_pos, error_sum / 8.0);
+  record_window(m->ring_window, m->cma_pos, ring_sum / 8.0);
+}
+
+/* False-lock search, (21) to (23): one pair per block, F offsets */
+static void false_lock_step(wsc_algo_t *m, cpx_t x[2][MAX_S], int format) {
+  int    offsets = format == 0 ? 16 : format == 1 ? 32 : 64;
+  int    k       = m->slot[0] % m->symbols;
+  int    f;
+  int    best = 0;
+  double margin;
+  for (f = 0; f < offsets; f++) {
+    double phi = (double)f / (double)offsets * PI / 2.0;
+    double d   = pair_phase(m, format, x[0][k], x[1][k], phi, 0);
+    m->fls_sum[f] += d * d;
+  }
+  if (++m->fls_taken < m->fls_pairs) {
+    return;
+  }
+  m->fls_busy = 0;
+  for (f = 1; f < offsets; f++) {
+    if (m->fls_sum[f] < m->fls_sum[best]) {
+      best = f;
+    }
+  }
+  m->fls_best = best;
+  margin      = (double)m->fls_margin * 1024.0 * (2.0 * PI / 4096.0) * (2.0 * PI / 4096.0);
+  if (best != 0 && m->fls_sum[0] - m->fls_sum[best] > margin) {
+    rotate_rows(m, (double)best / (double)offsets * PI / 2.0);
+  }
+}
+
+/* Frequency loop of the slice in doubles. Coarse: fourth power of the pairs
+ * within a block, only symbols on the outer diagonal ring at unit modulus
+ * and, for 16-QAM, the inner ring at half modulus. Fine: slope of the
+ * unwrapped carrier phase. */
+static double diagonal_scale(int format, double power) {
+  if (format == 0) {
+    return 1.0;
+  }
+  if (format == 1) {
+    return power < 0.6 ? 0.5 / sqrt(0.2) : power >= 1.4 ? 1.0 / sqrt(1.8) : 0.0;
+  }
+  return power >= 86.0 / 42.0 ? sqrt(42.0 / 98.0) : 0.0;
+}
+
+static void freq_schedule(wsc_algo_t *m, long long clock, double step) {
+  int k;
+  for (k = 0; k < FREQ_QUEUE; k++) {
+    if (!m->freq_queue[k].pending) {
+      m->freq_queue[k].pending = 1;
+      m->freq_queue[k].clock   = clock;
+      m->freq_queue[k].step    = step;
+      return;
+    }
+  }
+  algo_fail("frequency step queue overflow", "freq_blocks");
+}
+
+static void freq_apply_due(wsc_algo_t *m) {
+  double limit = 174763.0;
+  int    k;
+  for (k = 0; k < FREQ_QUEUE; k++) {
+    if (m->freq_queue[k].pending && m->freq_queue[k].clock <= m->clock) {
+      double word = m->freq_word + m->freq_queue[k].step;
+      m->freq_word = word > limit ? limit : word < -limit ? -limit : word;
+      m->freq_queue[k].pending = 0;
+      m->freq_updates++;
+    }
+  }
+}
+
+static int freq_fine_now(const wsc_algo_t *m) {
+  return m->freq_fine || m->seq_state == SEQ_HUNT || m->seq_state == SEQ_TRACK;
+}
+
+static void frequency_step(wsc_algo_t *m, cpx_t x[2][MAX_S], int format) {
+  int p;
+  int k;
+  if (freq_fine_now(m)) {
+    m->freq_acc.re = 0.0;
+    m->freq_acc.im = 0.0;
+    m->freq_count  = 0;
+    return;
+  }
+  for (p = 0; p < 2; p++) {
+    cpx_t previous = {0.0, 0.0};
+    for (k = 0; k < m->symbols; k++) {
+      double power = x[p][k].re * x[p][k].re + x[p][k].im * x[p][k].im;
+      double scale = diagonal_scale(format, power);
+      cpx_t  unit;
+      unit.re = x[p][k].re * scale;
+      unit.im = x[p][k].im * scale;
+      if (k > 0 && scale != 0.0 && (previous.re != 0.0 || previous.im != 0.0)) {
+        cpx_t d  = cmul_conj(unit, previous);
+        cpx_t d2 = cmul(d, d);
+        cpx_t d4 = cmul(d2, d2);
+        m->freq_acc.re += d4.re;
+        m->freq_acc.im += d4.im;
+      }
+      previous = unit;
+    }
+  }
+  if (++m->freq_count < m->freq_blocks) {
+    return;
+  }
+  if (m->freq_acc.re != 0.0 || m->freq_acc.im != 0.0) {
+    /* four phase advances per symbol, then the word per T/2 sample */
+    double omega = atan2(m->freq_acc.im, m->freq_acc.re) / 4.0;
+    double step  = pow(2.0, -m->freq_acq_shift) * omega / (2.0 * PI) / 2.0 * 16777216.0;
+    freq_schedule(m, m->clock + m->freq_delay + 1, step);
+  }
+  m->freq_acc.re = 0.0;
+  m->freq_acc.im = 0.0;
+  m->freq_count  = 0;
+}
+
+/* Fine path on the carrier phase of a block leaving the carrier recovery */
+static void frequency_fine(wsc_algo_t *m, int phase) {
+  if (!m->freq_en || !freq_fine_now(m)) {
+    m->fine_have_previous = 0;
+    m->fine_sum           = 0.0;
+    m->fine_count         = 0;
+    return;
+  }
+  if (m->fine_have_previous) {
+    m->fine_sum += (double)(((phase - m->fine_previous + 64) & 127) - 64);
+    if (++m->fine_count == m->freq_blocks) {
+      double step = m->fine_sum * 65536.0 / (double)(m->symbols * m->freq_blocks) *
+                    pow(2.0, -m->freq_track_shift);
+      /* the carrier output of the slice is 24 clocks behind this model's */
+      freq_schedule(m, m->clock + 24 + 3, step);
+      m->fine_sum   = 0.0;
+      m->fine_count = 0;
+    }
+  }
+  m->fine_previous      = phase;
+  m->fine_have_previous = 1;
+}
+
+/* Re-initialization: row 0 kept, row 1 its orthogonal complement, with the
+ * time reversal of the taps */
+static void reinitialize(wsc_algo_t *m) {
+  int t;
+  int last = m->taps - 1;
+  for (t = 0; t < m->taps; t++) {
+    m->acc[1][0][t].re = -m->acc[0][1][last - t].re;
+    m->acc[1][0][t].im = m->acc[0][1][last - t].im;
+    m->acc[1][1][t].re = m->acc[0][0][last - t].re;
+    m->acc[1][1][t].im = -m->acc[0][0][last - t].im;
+  }
+  m->epoch++;
+  m->reinits++;
+  operation_applied(m);
+}
+
+/* |det|^2 of the centre-tap matrix against 2^-sing_shift times the product
+ * of the row powers, every sing_period blocks */
+static void singularity_step(wsc_algo_t *m) {
+  int    c = (m->taps - 1) / 2;
+  cpx_t  a = m->acc[0][0][c];
+  cpx_t  b = m->acc[0][1][c];
+  cpx_t  d = m->acc[1][0][c];
+  cpx_t  e = m->acc[1][1][c];
+  cpx_t  ae;
+  cpx_t  bd;
+  double det;
+  double rows;
+  int    t;
+  /* the tap sum is the response at zero frequency, which a T/2 butterfly can
+   * make singular while its centre tap alone is not */
+  if (m->sing_sum) {
+    memset(&a, 0, sizeof(a));
+    b = d = e = a;
+    for (t = 0; t < m->taps; t++) {
+      a.re += m->acc[0][0][t].re;
+      a.im += m->acc[0][0][t].im;
+      b.re += m->acc[0][1][t].re;
+      b.im += m->acc[0][1][t].im;
+      d.re += m->acc[1][0][t].re;
+      d.im += m->acc[1][0][t].im;
+      e.re += m->acc[1][1][t].re;
+      e.im += m->acc[1][1][t].im;
+    }
+  }
+  if (m->blocks % m->sing_period != 0) {
+    return;
+  }
+  ae   = cmul(a, e);
+  bd   = cmul(b, d);
+  det  = (ae.re - bd.re) * (ae.re - bd.re) + (ae.im - bd.im) * (ae.im - bd.im);
+  rows = (a.re * a.re + a.im * a.im + b.re * b.re + b.im * b.im) *
+         (d.re * d.re + d.im * d.im + e.re * e.re + e.im * e.im);
+  if (det < rows / (double)(1 << m->sing_shift)) {
+    if (++m->sing_run >= m->sing_checks) {
+      reinitialize(m);
+      m->sing_run = 0;
+    }
+  } else {
+    m->sing_run = 0;
+  }
+}
+
+/* Timed acquisition sequence: plain CMA, CMA-QAM, DPC, false-lock search,
+ * settle, then MDDA. The pilot hunt is not modelled. */
+static void sequencer_step(wsc_algo_t *m) {
+  m->seq_blocks++;
+  switch (m->seq_state) {
+    case SEQ_CMA:
+      if (m->blind_blocks >= m->cma_blocks) {
+        m->seq_state  = SEQ_QAM;
+        m->seq_blocks = 0;
+      }
+      break;
+    case SEQ_QAM:
+      if (m->seq_blocks >= m->seq_qam_blocks) {
+        m->seq_state  = SEQ_DPC;
+        m->seq_blocks = 0;
+        m->dpc_en     = 1;
+      }
+      break;
+    case SEQ_DPC:
+      if (m->seq_blocks >= m->seq_dpc_blocks) {
+        m->seq_state  = SEQ_SEARCH;
+        m->seq_blocks = 0;
+        fls_begin(m);
+      }
+      break;
+    case SEQ_SEARCH:
+      if (!m->fls_busy) {
+        m->seq_state  = SEQ_SETTLE;
+        m->seq_blocks = 0;
+      }
+      break;
+    case SEQ_SETTLE:
+      if (m->seq_track && m->seq_blocks >= m->seq_settle_blocks) {
+        m->seq_state  = SEQ_HUNT;
+        m->seq_blocks = 0;
+      }
+      break;
+    case SEQ_HUNT:
+      if (m->seq_blocks >= m->seq_hunt_blocks) {
+        m->seq_state  = SEQ_TRACK;
+        m->seq_blocks = 0;
+        m->mode       = 1;
+        m->dpc_en     = 0;
+      }
+      break;
+    default:
+      break;
   }
 }
 
@@ -683,6 +1355,7 @@ void algo_clock(wsc_algo_t *m, int in_valid, const int *in_re, const int *in_im,
   *out_valid  = 0;
   *out_format = 0;
 
+  freq_apply_due(m);
   slot->valid = in_valid != 0;
   if (in_valid) {
     cpx_t raw[2][2 * MAX_S];
@@ -711,15 +1384,39 @@ void algo_clock(wsc_algo_t *m, int in_valid, const int *in_re, const int *in_im,
 
     updates_apply_due(m);
     butterfly(m, r, slot->x);
+    memcpy(m->last_x, slot->x, sizeof(m->last_x));
+    slot->format = format;
+    slot->half   = m->half;
+    group_sums(m, slot);
     if (m->adapt_en) {
-      cma_update(m, r, slot->x, format);
+      if (m->mode == 1) {
+        dd_update(m, slot, r, slot->x, format);
+      } else {
+        blind_update(m, r, slot->x, format);
+      }
+      m->cma_pos = (m->cma_pos + 1) % CMA_WINDOW;
+      if (m->cma_fill < CMA_WINDOW) {
+        m->cma_fill++;
+      }
+    }
+    if (m->fls_busy) {
+      false_lock_step(m, slot->x, format);
+    }
+    if (m->sing_en) {
+      singularity_step(m);
+    }
+    if (m->freq_en && m->blocks >= m->freq_start) {
+      frequency_step(m, slot->x, format);
+    }
+    if (m->mode == 0) {
+      m->blind_blocks++;
+    }
+    if (m->seq_en) {
+      sequencer_step(m);
     }
     for (i = 0; i < 4; i++) {
       m->slot[i] = (m->slot[i] + m->step) % m->symbols;
     }
-    slot->format = format;
-    slot->half   = m->half;
-    group_sums(m, slot);
     m->blocks++;
   } else {
     updates_apply_due(m);
@@ -737,6 +1434,7 @@ void algo_clock(wsc_algo_t *m, int in_valid, const int *in_re, const int *in_im,
       }
     }
     demap(m, z, m->look[own].format, hard, llr);
+    frequency_fine(m, m->last_phase);
     *out_valid  = 1;
     *out_format = m->look[own].format;
   }

@@ -22,10 +22,11 @@ extern "C" {
  * timing changes a result:
  *
  *   - the increment of a block is first used by the block that enters
- *     WSC_ALGO_UPDATE_CLOCKS input clocks after it (12 clocks from the
+ *     WSC_ALGO_UPDATE_CLOCKS input clocks after it (14 clocks from the
  *     butterfly output register to the ingress output register, plus the 5
  *     clocks of the butterfly), counted in clocks, so gaps shorten the loop
- *     in blocks exactly as in the slice;
+ *     in blocks exactly as in the slice; the DPC term takes one clock more
+ *     and the MDDA increment two;
  *   - an AGC gain is first used by the block that enters 10 clocks after
  *     the last block of its window;
  *   - the carrier-recovery look-ahead covers the blocks of the next A clocks
@@ -46,7 +47,9 @@ extern "C" {
 #define WSC_ALGO_MAX_SYMBOLS  16
 #define WSC_ALGO_MAX_TAPS     11
 #define WSC_ALGO_COEF_WORDS   44
-#define WSC_ALGO_UPDATE_CLOCKS 17
+#define WSC_ALGO_UPDATE_CLOCKS 19
+#define WSC_ALGO_DPC_CLOCKS   20
+#define WSC_ALGO_DD_CLOCKS    21
 #define WSC_ALGO_AGC_CLOCKS   10
 #define WSC_ALGO_LLR_FRAC     16
 
@@ -85,13 +88,59 @@ void        wsc_algo_free(wsc_algo_t *model);
  *   separate_carrier 0     1 runs one blind phase search per polarization
  *                          instead of the common one of the slice; a
  *                          diagnostic that is not the slice algorithm
- *   single_ring_blocks 0   valid blocks after creation whose CMA error uses
- *                          one ring at the Godard radius E|c|^4/E|c|^2 of
- *                          the format (the standard CMA, (4) of "Electronic
- *                          Polarization Control Algorithms for Coherent
- *                          Optical Transmission", with that radius) before
- *                          CMA-QAM; a diagnostic that is not the slice
- *                          algorithm
+ *   cma_blocks    0        blind-mode blocks whose error uses one ring at
+ *                          the Godard radius E|c|^4/E|c|^2 of the format
+ *                          (plain CMA, (4) of "Electronic Polarization
+ *                          Control Algorithms for Coherent Optical
+ *                          Transmission", with that radius) before CMA-QAM
+ *                          ring selection; single_ring_blocks is the same key
+ *   cma_shift     0        gain shift of the plain CMA blocks, 0: mu_shift
+ *   mode          0        0 blind error (CMA, CMA-QAM), 1 MDDA
+ *   dpc_en        0        1 adds the DPC row term of (8) and (9)
+ *   dpc_shift     6        DPC shift m (GAINS.MU_DPC): row term -+j*g*dphi/2
+ *                          with g = 4/pi * 2^-m on the block sum dphi of the
+ *                          four pair phases, in radians
+ *   dpc_weight    0        1 weights each pair phase by Phat1*Phat2, (18)
+ *   dd_shift      8        MDDA gain 2^-dd_shift
+ *   fls_start     -        writing 1 starts a false-lock search
+ *   fls_pairs     128      pairs K summed per search, one per block
+ *   fls_margin    256      the best offset must beat W_0 by more than
+ *                          fls_margin * 1024 squared binary angles of 4096 per
+ *                          turn (FLS.MARGIN); a coefficient operation during a
+ *                          search restarts its sums
+ *   freq_en       0        1 runs the frequency loop, which then drives the
+ *                          oscillator word: the fourth power of the pairs
+ *                          within each block on the diagonal rings over
+ *                          freq_blocks blocks (coarse), or the slope of the
+ *                          carrier phase over as many blocks once the
+ *                          sequence reaches its fine states (fine); steps
+ *                          apply freq_delay input clocks after the last block
+ *                          of the window, and the word is limited to 200 MHz
+ *   freq_blocks   16       blocks per window (2^FREQ.WINDOW)
+ *   freq_acq_shift   2     coarse loop gain 2^-freq_acq_shift
+ *   freq_track_shift 6     fine loop gain 2^-freq_track_shift
+ *   freq_delay    47       input clocks from the last block of a coarse
+ *                          window to the first block that uses its step
+ *   freq_fine     0        1 forces the fine path
+ *   freq_start    0        valid blocks after creation before the coarse path
+ *                          starts
+ *   seq_en        0        1 runs the timed acquisition sequence from the
+ *                          current block: plain CMA until cma_blocks, then
+ *                          CMA-QAM for seq_qam_blocks, DPC for
+ *                          seq_dpc_blocks, the false-lock search, DPC for
+ *                          seq_settle_blocks, DPC with the fine frequency
+ *                          path for seq_hunt_blocks (the pilot hunt is not
+ *                          modelled), then MDDA with DPC off
+ *   seq_hunt_blocks 400 *   seq_track     1        0 stays in DPC after the search instead of MDDA
+ *   update_clocks 19       loop delay of the CMA and CMA-QAM increment, input
+ *                          clocks from the block to the first block it
+ *                          filters (see above)
+ *   dpc_clocks    20       loop delay of the DPC term
+ *   dd_clocks     21       loop delay of the MDDA increment
+ *
+ * The model differs from the slice where the slice is not specified yet: the
+ * pilot hunt of the sequencer is not modelled, the frequency estimator works
+ * on doubles and the false-lock rotation is exact.
  */
 void wsc_algo_config(wsc_algo_t *model, const char *key, double value);
 
@@ -117,6 +166,10 @@ void wsc_algo_clock_real(wsc_algo_t *model, int in_valid, const int *in_re,
                          const int *in_im, int format, int *out_valid, int *hard,
                          double *llr, int *out_format);
 
+/* Butterfly output X of the last valid block, unit symbol power, index
+ * pol * 16 + symbol (C only). */
+void wsc_algo_last_x(wsc_algo_t *model, double *re, double *im);
+
 /* Coefficients as 12-bit style integers, unity 1024, rounded, index
  * (2p + q) * T + t; entries past 4T are zero. */
 void wsc_algo_coef(wsc_algo_t *model, int *coef_re, int *coef_im);
@@ -136,6 +189,18 @@ void wsc_algo_coef(wsc_algo_t *model, int *coef_re, int *coef_im);
  *   phase_index      last blind phase search estimate i_g, 0..31
  *   quadrant         unwrapper quadrant count q, 0..3
  *   carrier_phase    last carrier phase Phi in units of pi/64, 0..127
+ *   ring_error       mean dP_min^2 over the selected symbols of the last 64
+ *                    updates, unit power 1.0
+ *   dd_error         mean |e|^2 of the MDDA error over the last 64 updates
+ *   dpc_phase        block sum of the four pair phases of the last block, rad
+ *   mode, dpc_en     current error mode and DPC enable
+ *   epoch            coefficient operations applied
+ *   fls_busy, fls_best, fls_rotations, fls_searches
+ *   freq_word        oscillator word per sample, 2^24 per turn
+ *   freq_updates     frequency estimates taken
+ *   seq_state        1 CMA, 2 CMA-QAM, 3 DPC, 4 search, 5 settle, 6 MDDA,
+ *                    7 hunt
+ *   blind_blocks     valid blocks taken in blind mode
  *
  * An unknown key ends the process.
  */

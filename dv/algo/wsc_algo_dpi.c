@@ -39,6 +39,10 @@ void wsc_algo_get_coef(wsc_algo_t *model, int p, int q, int t, double *re, doubl
   algo_get_coef(checked(model, "wsc_algo_get_coef"), p, q, t, re, im);
 }
 
+void wsc_algo_last_x(wsc_algo_t *model, double *re, double *im) {
+  algo_last_x(checked(model, "wsc_algo_last_x"), re, im);
+}
+
 void wsc_algo_clock_real(wsc_algo_t *model, int in_valid, const int *in_re,
                          const int *in_im, int format, int *out_valid, int *hard,
                          double *llr, int *out_format) {

@@ -5,7 +5,7 @@
 """Run the tests of one or more test lists and print a summary.
 
 A list line is "bench build test seed [plusarg ...]". The bench is top,
-adapt, carrier or pilot, and the build is product or layout. A test passes when
+adapt, carrier, pilot or freq, and the build is product or layout. A test passes when
 the simulator exits with 0 and its log holds "TEST PASSED" and no failure
 line. A test on the known-issues list may fail without failing the run,
 and is reported as a known failure.
@@ -20,14 +20,16 @@ import sys
 import time
 
 SIZES = {"product": (16, 11), "layout": (4, 7)}
-BENCH_TOP = {"top": "tb_top", "adapt": "tb_adapt", "carrier": "tb_carrier", "pilot": "tb_pilot"}
+BENCH_TOP = {"top": "tb_top", "adapt": "tb_adapt", "carrier": "tb_carrier", "pilot": "tb_pilot",
+             "freq": "tb_freq"}
 BENCH_DUT = {"top": "wsc_slice", "adapt": "wsc_gradient", "carrier": "wsc_carrier",
-             "pilot": "wsc_pilot"}
+             "pilot": "wsc_pilot", "freq": "wsc_freq_est"}
 BENCH_LIST = {
     "top": "dv/tb/tb.f",
     "adapt": "dv/unit/adapt/tb_adapt.f",
     "carrier": "dv/unit/carrier/tb_carrier.f",
     "pilot": "dv/unit/pilot/tb_pilot.f",
+    "freq": "dv/unit/freq/tb_freq.f",
 }
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "assertion failed",
               "$fatal", "FATAL")

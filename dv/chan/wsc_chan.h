@@ -114,8 +114,8 @@ void        wsc_chan_free(wsc_chan_t *ch);
  *                             check
  *   align_max_ser    0.3      largest symbol error rate that is accepted as
  *                             alignment, and above which a window counts a slip
- *   delay_min        -4       smallest symbol delay searched
- *   delay_max        12       largest symbol delay searched
+ *   delay_min        -4       smallest symbol delay searched, -256 to 256
+ *   delay_max        12       largest symbol delay searched, -256 to 256
  *   count_after      0        symbols per polarization observed before BER
  *                             counting may start (it also waits for alignment)
  *   count_pilots     0        1 counts pilot symbols in BER and LLR figures

@@ -16,6 +16,7 @@
 #include "wsc_model_carrier.h"
 #include "wsc_model_ctrl.h"
 #include "wsc_model_dpi.h"
+#include "wsc_model_pilot.h"
 #include "wsc_model_units.h"
 
 static int failures;
@@ -740,7 +741,7 @@ static void test_registers(void)
   CHECK_EQ("ID", v, 0x57534350u);
   CHECK_EQ("pready", b.out.pready, 1);
   v = bench_read(&b, WSC_REG_BUILD, &err);
-  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (28u << 16) | (1u << 24));
+  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (29u << 16) | (2u << 24));
   v = bench_read(&b, WSC_REG_CTRL, &err);
   CHECK_EQ("CTRL reset", v, 6);
   v = bench_read(&b, WSC_REG_PATTERN, &err);
@@ -755,11 +756,11 @@ static void test_registers(void)
   CHECK_EQ("stage beyond 4T unmapped", err, 1);
   CHECK_EQ("failed read data", v, 0);
   v = bench_read(&b, WSC_REG_STATUS, &err);
-  CHECK_EQ("STATUS after reset", v, (2u << 12) | (1u << 16));
+  CHECK_EQ("STATUS after reset", v, ((uint32_t)WSC_SEQ_CMA << 12) | (1u << 16));
 
   /* Errors */
   CHECK_EQ("unaligned", bench_write(&b, 0x042, 0, 0xF), 1);
-  CHECK_EQ("unmapped", bench_write(&b, 0x028, 0, 0xF), 1);
+  CHECK_EQ("unmapped", bench_write(&b, 0x0E4, 0, 0xF), 1);
   CHECK_EQ("read-only", bench_write(&b, WSC_REG_ID, 0, 0xF), 1);
   CHECK_EQ("active copy read-only", bench_write(&b, 0x140, 0, 0xF), 1);
   CHECK_EQ("format 3", bench_write(&b, WSC_REG_FORMAT, 3, 0xF), 1);
@@ -1018,7 +1019,7 @@ static void test_seq_init_los(void)
     }
     bench_idle(&b, 1);
   }
-  CHECK_EQ("blind after LOS ends", wsc_model_seq_state(b.model), WSC_SEQ_BLIND);
+  CHECK_EQ("blind after LOS ends", wsc_model_seq_state(b.model), WSC_SEQ_CMA);
   v = wsc_model_read(b.model, WSC_REG_CNT_RSAT + 12, &err);
   CHECK_EQ("no second load", v, 1);
   wsc_model_free(b.model);
@@ -1055,10 +1056,10 @@ static void test_soft_reset(void)
     if (b.out.out_valid && !seen_start) {
       seen_start = 1;
       CHECK_EQ("first block after soft reset starts frame", b.out.frame_start, 1);
-      CHECK_EQ("first output clock after soft reset", i, 28);
+      CHECK_EQ("first output clock after soft reset", i, 29);
     }
   }
-  CHECK_EQ("seq blind after release", wsc_model_seq_state(b.model), WSC_SEQ_BLIND);
+  CHECK_EQ("seq blind after release", wsc_model_seq_state(b.model), WSC_SEQ_CMA);
   CHECK_EQ("output after soft reset", seen_start, 1);
   wsc_model_free(b.model);
 }
@@ -1169,9 +1170,9 @@ static void test_dpi(void)
       CHECK_EQ("dpi frame start", frame_start, 1);
     }
   }
-  CHECK_EQ("dpi latency", first, 28);
+  CHECK_EQ("dpi latency", first, 29);
   CHECK_EQ("dpi coef probe", wsc_dpi_coef(model, 5), 1024);
-  CHECK_EQ("dpi seq probe", wsc_dpi_seq_state(model), WSC_SEQ_BLIND);
+  CHECK_EQ("dpi seq probe", wsc_dpi_seq_state(model), WSC_SEQ_CMA);
   CHECK_EQ("dpi reg probe", wsc_dpi_reg(model, WSC_REG_FRAME), 1 << 16);
   wsc_dpi_free(model);
 
@@ -1204,6 +1205,571 @@ static void test_dpi(void)
     }
     wsc_dpi_carrier_free(carrier);
   }
+}
+
+
+/* =============================================================================
+ * Control unit alone: sequencer, coefficient requests, frames, monitors
+ * ============================================================================= */
+
+typedef struct {
+  wsc_ctrl_t        ctrl;
+  wsc_ctrl_pins_t   pins;
+  wsc_ctrl_view_t   view;
+  wsc_ctrl_events_t events;
+  wsc_ctrl_drive_t  drive;
+} ctrl_bench_t;
+
+static void ctrl_open(ctrl_bench_t *b)
+{
+  memset(b, 0, sizeof(*b));
+  wsc_ctrl_init(&b->ctrl, 16, 11);
+  b->view.bank[0][0][5].re = 1024;
+  b->view.bank[1][1][5].re = 1024;
+}
+
+/* One clock; pins, view and events apply to this clock only */
+static void ctrl_clock(ctrl_bench_t *b)
+{
+  wsc_ctrl_drive(&b->ctrl, &b->pins, &b->view, &b->drive);
+  wsc_ctrl_tick(&b->ctrl, &b->pins, &b->view, &b->drive, &b->events);
+  memset(&b->pins, 0, sizeof(b->pins));
+  memset(&b->events, 0, sizeof(b->events));
+}
+
+static void ctrl_write(ctrl_bench_t *b, uint32_t addr, uint32_t data)
+{
+  b->pins.psel    = 1;
+  b->pins.penable = 1;
+  b->pins.pwrite  = 1;
+  b->pins.paddr   = addr;
+  b->pins.pwdata  = data;
+  b->pins.pstrb   = 0xF;
+  ctrl_clock(b);
+}
+
+static uint32_t ctrl_reg(ctrl_bench_t *b, uint32_t addr)
+{
+  uint32_t data;
+
+  wsc_ctrl_read(&b->ctrl, &b->view, addr, &data);
+  return data;
+}
+
+/* Shadow writes and a commit at block 0 */
+static void ctrl_setup(ctrl_bench_t *b, uint32_t acq_cma, uint32_t acq_dpc, uint32_t acq_hunt)
+{
+  ctrl_write(b, WSC_REG_ACQ_CMA, acq_cma);
+  ctrl_write(b, WSC_REG_ACQ_DPC, acq_dpc);
+  ctrl_write(b, WSC_REG_ACQ_HUNT, acq_hunt);
+  ctrl_write(b, WSC_REG_COMMIT, 1);
+  b->pins.in_valid = 1;
+  ctrl_clock(b);
+}
+
+static void ctrl_blocks(ctrl_bench_t *b, int blocks)
+{
+  int i;
+
+  for (i = 0; i < blocks; i++) {
+    b->pins.in_valid = 1;
+    ctrl_clock(b);
+  }
+}
+
+static void test_ctrl_sequencer(void)
+{
+  ctrl_bench_t b;
+  uint32_t v;
+  int i;
+
+  ctrl_open(&b);
+  CHECK_EQ("idle after reset", b.ctrl.seq_state, WSC_SEQ_IDLE);
+
+  /* CMA 3, QAM 2, DPC 1, settle 0, hunt 4 with one retry */
+  ctrl_setup(&b, 3u | (2u << 16), 1u | (0u << 16), 4u | (1u << 16) | (4u << 20));
+  CHECK_EQ("CMA first", b.ctrl.seq_state, WSC_SEQ_CMA);
+  CHECK_EQ("active ACQ_CMA", ctrl_reg(&b, WSC_REG_ACQ_CMA + WSC_ACTIVE_OFFSET), 3u | (2u << 16));
+  /* The commit block counts as the first block of SEQ_CMA */
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("CMA after two blocks", b.ctrl.seq_state, WSC_SEQ_CMA);
+
+  /* Fast loss stops the dwell count */
+  b.view.fast_loss = 1;
+  ctrl_blocks(&b, 5);
+  CHECK_EQ("CMA held by fast loss", b.ctrl.seq_state, WSC_SEQ_CMA);
+  CHECK_EQ("freeze under fast loss", b.drive.freeze, 1);
+  b.view.fast_loss = 0;
+  ctrl_clock(&b);
+  CHECK_EQ("CMA without a block", b.ctrl.seq_state, WSC_SEQ_CMA);
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("CMA_QAM after the third block", b.ctrl.seq_state, WSC_SEQ_CMA_QAM);
+  ctrl_blocks(&b, 2);
+  CHECK_EQ("DPC after two blocks", b.ctrl.seq_state, WSC_SEQ_DPC);
+  ctrl_clock(&b);
+  CHECK_EQ("DPC held", b.ctrl.seq_state, WSC_SEQ_DPC);
+  CHECK_EQ("DPC_EN in DPC", (ctrl_reg(&b, WSC_REG_STATUS) >> 20) & 1u, 1);
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("SEARCH", b.ctrl.seq_state, WSC_SEQ_SEARCH);
+  ctrl_clock(&b);
+  CHECK_EQ("search start in the first clock of SEARCH", b.drive.fls_start, 1);
+  ctrl_clock(&b);
+  CHECK_EQ("search start one clock", b.drive.fls_start, 0);
+
+  /* Completion with a rotation request */
+  b.events.fls_done  = 1;
+  b.events.fls_best  = 5;
+  b.events.rot_req   = 1;
+  b.events.rot_angle = 77;
+  ctrl_clock(&b);
+  CHECK_EQ("SETTLE", b.ctrl.seq_state, WSC_SEQ_SETTLE);
+  v = ctrl_reg(&b, WSC_REG_FLS_CMD);
+  CHECK_EQ("FLS best and rotated", v, (5u << 16) | (1u << 24));
+  CHECK_EQ("rotation pending", (ctrl_reg(&b, WSC_REG_STATUS) >> 21) & 1u, 1);
+  CHECK_EQ("EVENT FLS_DONE", (b.ctrl.event_flags >> WSC_EV_FLS_DONE) & 1u, 1);
+
+  /* Settle of 0 ends in its first clock */
+  ctrl_clock(&b);
+  CHECK_EQ("rotation driven", b.drive.op_rotate, 1);
+  CHECK_EQ("rotation angle", b.drive.rot_angle, 77);
+  CHECK_EQ("HUNT", b.ctrl.seq_state, WSC_SEQ_HUNT);
+  b.events.op_ack = WSC_OP_ROTATE;
+  ctrl_clock(&b);
+  CHECK_EQ("rotation cleared", b.ctrl.rotate_pending, 0);
+  CHECK_EQ("ROTATE counted", ctrl_reg(&b, WSC_REG_CNT_ROTATE), 1);
+
+  /* Hunt times out once, then the retry times out */
+  ctrl_blocks(&b, 3);
+  CHECK_EQ("HUNT before timeout", b.ctrl.seq_state, WSC_SEQ_HUNT);
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("retry search", b.ctrl.seq_state, WSC_SEQ_SEARCH);
+  b.events.fls_done = 1;
+  ctrl_clock(&b);
+  ctrl_clock(&b);
+  CHECK_EQ("HUNT again", b.ctrl.seq_state, WSC_SEQ_HUNT);
+  ctrl_blocks(&b, 4);
+  CHECK_EQ("restart after the retries", b.ctrl.seq_state, WSC_SEQ_RESTART);
+  CHECK_EQ("identity load pending", b.ctrl.load_pending && b.ctrl.load_identity, 1);
+  ctrl_clock(&b);
+  CHECK_EQ("identity set driven", b.drive.stage[0][0][5].re, 1024);
+  CHECK_EQ("RESTART waits for the load", b.ctrl.seq_state, WSC_SEQ_RESTART);
+  b.events.op_ack = WSC_OP_LOAD;
+  ctrl_clock(&b);
+  CHECK_EQ("CMA after restart", b.ctrl.seq_state, WSC_SEQ_CMA);
+
+  /* Through to HUNT with the pilots ready */
+  ctrl_blocks(&b, 6);
+  CHECK_EQ("SEARCH again", b.ctrl.seq_state, WSC_SEQ_SEARCH);
+  b.events.fls_done = 1;
+  ctrl_clock(&b);
+  ctrl_clock(&b);
+  CHECK_EQ("HUNT third", b.ctrl.seq_state, WSC_SEQ_HUNT);
+  b.view.pilot.lock     = 1;
+  b.view.pilot.phase_ok = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("TRACK on the pilot check", b.ctrl.seq_state, WSC_SEQ_TRACK);
+  ctrl_clock(&b);
+  CHECK_EQ("DD in TRACK", b.drive.err_mode, WSC_ERR_DD);
+  CHECK_EQ("fine frequency in TRACK", b.drive.freq_fine, 1);
+
+  /* LOS freezes TRACK; its end moves to RESUME */
+  b.view.los = 1;
+  ctrl_blocks(&b, 300);
+  CHECK_EQ("TRACK frozen", b.ctrl.seq_state, WSC_SEQ_TRACK);
+  b.view.los = 0;
+  ctrl_clock(&b);
+  CHECK_EQ("RESUME after LOS", b.ctrl.seq_state, WSC_SEQ_RESUME);
+
+  /* The pilots confirm at the second boundary */
+  while (b.ctrl.frame_position != 0u) {
+    ctrl_blocks(&b, 1);
+  }
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("RESUME after one boundary", b.ctrl.seq_state, WSC_SEQ_RESUME);
+  for (i = 0; i < 127; i++) {
+    ctrl_blocks(&b, 1);
+  }
+  CHECK_EQ("RESUME before the second boundary", b.ctrl.seq_state, WSC_SEQ_RESUME);
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("TRACK at the second boundary", b.ctrl.seq_state, WSC_SEQ_TRACK);
+
+  /* A re-initialization in TRACK runs the search again */
+  b.events.op_ack = WSC_OP_REINIT;
+  ctrl_clock(&b);
+  CHECK_EQ("SEARCH after a re-initialization", b.ctrl.seq_state, WSC_SEQ_SEARCH);
+  ctrl_clock(&b);
+  CHECK_EQ("search start after it", b.drive.fls_start, 1);
+
+  /* Wrong data in TRACK returns to DPC */
+  b.events.fls_done = 1;
+  ctrl_clock(&b);
+  ctrl_clock(&b);
+  ctrl_clock(&b);
+  CHECK_EQ("TRACK directly", b.ctrl.seq_state, WSC_SEQ_TRACK);
+  b.events.pilot.wrong = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("DPC after wrong data", b.ctrl.seq_state, WSC_SEQ_DPC);
+  CHECK_EQ("CNT_WRONG", ctrl_reg(&b, WSC_REG_CNT_WRONG), 1);
+
+  /* RESUME without the pilots restarts after CONFIRM + 1 boundaries */
+  ctrl_blocks(&b, 1);
+  b.events.fls_done = 1;
+  ctrl_clock(&b);
+  ctrl_clock(&b);
+  ctrl_clock(&b);
+  CHECK_EQ("TRACK once more", b.ctrl.seq_state, WSC_SEQ_TRACK);
+  b.view.los = 1;
+  ctrl_clock(&b);
+  b.view.los = 0;
+  b.view.pilot.lock = 0;
+  ctrl_clock(&b);
+  CHECK_EQ("RESUME", b.ctrl.seq_state, WSC_SEQ_RESUME);
+  for (i = 0; i < 4 * 128; i++) {
+    ctrl_blocks(&b, 1);
+  }
+  CHECK_EQ("RESUME through CONFIRM boundaries", b.ctrl.seq_state, WSC_SEQ_RESUME);
+  for (i = 0; i < 128; i++) {
+    ctrl_blocks(&b, 1);
+  }
+  CHECK_EQ("RESTART after CONFIRM + 1 boundaries", b.ctrl.seq_state, WSC_SEQ_RESTART);
+  CHECK_EQ("CONFIRM 0 refused", ctrl_reg(&b, WSC_REG_ACQ_HUNT) >> 20 & 15u, 4);
+}
+
+static void test_ctrl_requests(void)
+{
+  ctrl_bench_t b;
+
+  ctrl_open(&b);
+  ctrl_clock(&b);
+
+  /* Rotation and re-initialization raised together: both pending */
+  b.events.rot_req      = 1;
+  b.events.rot_angle    = 300;
+  b.events.pilot.duplicate = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("re-initialization pending", b.ctrl.reinit_pending, 1);
+  CHECK_EQ("rotation pending", b.ctrl.rotate_pending, 1);
+  CHECK_EQ("SINGULAR from a duplicate", ctrl_reg(&b, WSC_REG_CNT_SING), 1);
+
+  /* The engine applies the re-initialization: the rotation is cancelled */
+  b.events.op_ack = WSC_OP_REINIT;
+  ctrl_clock(&b);
+  CHECK_EQ("re-initialization cleared", b.ctrl.reinit_pending, 0);
+  CHECK_EQ("rotation cancelled", b.ctrl.rotate_pending, 0);
+  CHECK_EQ("CNT_CANCEL", ctrl_reg(&b, WSC_REG_CNT_CANCEL), 1);
+  CHECK_EQ("CNT_REINIT", ctrl_reg(&b, WSC_REG_CNT_REINIT), 1);
+  CHECK_EQ("FLS CANCELLED", (ctrl_reg(&b, WSC_REG_FLS_CMD) >> 25) & 1u, 1);
+
+  /* A request raised in the clock of another's application is cancelled */
+  ctrl_write(&b, WSC_REG_COEF_CMD, 1);
+  b.events.op_ack  = WSC_OP_LOAD;
+  b.events.rot_req = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("no rotation after a load clock", b.ctrl.rotate_pending, 0);
+  CHECK_EQ("CNT_CANCEL two", ctrl_reg(&b, WSC_REG_CNT_CANCEL), 2);
+  CHECK_EQ("CNT_LOAD", ctrl_reg(&b, WSC_REG_CNT_LOAD), 1);
+
+  /* Counter written in the clock of its event reads 1; saturation holds */
+  b.events.pilot.slip = 1;
+  ctrl_write(&b, WSC_REG_CNT_SLIP, 0);
+  CHECK_EQ("counter write in the event clock", ctrl_reg(&b, WSC_REG_CNT_SLIP), 1);
+  b.ctrl.counters[12] = 0xFFFFFFFEu;
+  b.events.pilot.slip = 1;
+  ctrl_clock(&b);
+  b.events.pilot.slip = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("counter saturates", ctrl_reg(&b, WSC_REG_CNT_SLIP), 0xFFFFFFFFu);
+  ctrl_write(&b, WSC_REG_CNT_SLIP, 0x1234u);
+  CHECK_EQ("counter clears on write", ctrl_reg(&b, WSC_REG_CNT_SLIP), 0);
+
+  /* Interrupt for every event bit */
+  ctrl_write(&b, WSC_REG_EVENT, 0xFFFFFFFFu);
+  ctrl_write(&b, WSC_REG_EVENT_MASK, 1u << WSC_EV_FREQ_SAT);
+  ctrl_clock(&b);
+  CHECK_EQ("irq low", b.drive.irq, 0);
+  b.events.freq_sat = 1;
+  ctrl_clock(&b);
+  ctrl_clock(&b);
+  CHECK_EQ("irq from FREQ_SAT", b.drive.irq, 1);
+  CHECK_EQ("mask width", (ctrl_write(&b, WSC_REG_EVENT_MASK, 0xFFFFFFFFu), ctrl_reg(&b, WSC_REG_EVENT_MASK)),
+           0x1FFFFF);
+}
+
+static void test_ctrl_frames(void)
+{
+  ctrl_bench_t b;
+  int i;
+
+  ctrl_open(&b);
+  ctrl_blocks(&b, 10);
+  CHECK_EQ("position 10", ctrl_reg(&b, WSC_REG_FRAME), 10u << 16);
+
+  /* Realignment with a block: step, then add 120 + carry */
+  b.events.align.valid     = 1;
+  b.events.align.pos_delta = 120;
+  b.events.align.num_delta = 0xFFFF;
+  b.pins.in_valid          = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("realigned", ctrl_reg(&b, WSC_REG_FRAME), (3u << 16) | 0u);
+
+  /* Stale after UNLOCK: a target commit waits, a next-boundary commit not */
+  b.events.pilot.unlock = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("FRAME_STALE", (ctrl_reg(&b, WSC_REG_STATUS) >> 6) & 1u, 1);
+  ctrl_write(&b, WSC_REG_FORMAT, 0);
+  ctrl_write(&b, WSC_REG_COMMIT, 1u | 2u | (0u << 16));
+  for (i = 0; i < 300; i++) {
+    ctrl_blocks(&b, 1);
+  }
+  CHECK_EQ("target commit waits while stale", b.ctrl.commit_pending, 1);
+  b.events.align.valid = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("stale cleared by a realignment", b.ctrl.frame_stale, 0);
+  while (b.ctrl.frame_position != 0u) {
+    ctrl_blocks(&b, 1);
+  }
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("passed target applies at the next boundary", b.ctrl.commit_pending, 0);
+  CHECK_EQ("format committed", ctrl_reg(&b, WSC_REG_FORMAT + WSC_ACTIVE_OFFSET), 0);
+}
+
+static void test_ctrl_monitors(void)
+{
+  wsc_cplx_t m[2][2];
+  wsc_cplx_t bank[2][2][WSC_MAX_TAPS];
+  int64_t power;
+  int64_t ref;
+  int pdl;
+  int dgd;
+
+  /* Logarithm */
+  CHECK_EQ("L(1)", wsc_mon_log(1), 0);
+  CHECK_EQ("L(2)", wsc_mon_log(2), 64);
+  CHECK_EQ("L(3)", wsc_mon_log(3), 64 + 37);
+  CHECK_EQ("L(1000)", wsc_mon_log(1000), 64 * 9 + 62);
+
+  /* SNR: 10 dB is 40 quarter-dB steps; no error is 255 */
+  CHECK_EQ("SNR 10 dB", wsc_mon_snr_code(10000, 1000), 40);
+  CHECK_EQ("SNR no error", wsc_mon_snr_code(10000, 0), 255);
+  CHECK_EQ("SNR below 0 dB", wsc_mon_snr_code(1000, 10000), 0);
+  CHECK_EQ("LLR scale QPSK at 0 dB", wsc_mon_llr_scale(0, 0), 6);
+  CHECK_EQ("LLR scale 16-QAM at 10 dB", wsc_mon_llr_scale(1, 40), 26);
+  CHECK_EQ("LLR scale limit", wsc_mon_llr_scale(1, 80), 255);
+
+  /* Singularity terms: identity and a rank-one matrix */
+  memset(m, 0, sizeof(m));
+  m[0][0].re = 1024;
+  m[1][1].re = 1024;
+  wsc_sing_terms(m, &power, &ref);
+  CHECK_EQ("identity D", power, 1 << 24);
+  CHECK_EQ("identity q", ref, 128);
+  m[1][0].re = 1024;
+  m[1][1].re = 0;
+  wsc_sing_terms(m, &power, &ref);
+  CHECK_EQ("rank one D", power, 0);
+
+  /* PDL of a 6 dB row ratio and DGD of one symbol */
+  memset(bank, 0, sizeof(bank));
+  bank[0][0][5].re = 1024;
+  bank[1][1][5].re = 512;
+  CHECK_EQ("taps valid", wsc_mon_taps(bank, 11, &pdl, &dgd), 1);
+  CHECK_EQ("PDL 6.0 dB", pdl, 60);
+  bank[1][1][5].re = 0;
+  bank[1][1][7].re = 1024;
+  wsc_mon_taps(bank, 11, &pdl, &dgd);
+  CHECK_EQ("PDL of equal rows", pdl, 0);
+  CHECK_EQ("DGD of one symbol within 3 %", dgd >= 248 && dgd <= 264, 1);
+  memset(bank, 0, sizeof(bank));
+  CHECK_EQ("zero bank not valid", wsc_mon_taps(bank, 11, &pdl, &dgd), 0);
+}
+
+static void test_ctrl_singularity(void)
+{
+  ctrl_bench_t b;
+  int declared_at = -1;
+  int i;
+
+  ctrl_open(&b);
+
+  /* Rank-one bank with the reset CHECKS of 4: declared at the fourth
+   * decision, each 25 clocks apart */
+  b.view.bank[1][0][5].re = 1024;
+  b.view.bank[1][1][5].re = 0;
+  for (i = 0; i < 200 && declared_at < 0; i++) {
+    ctrl_clock(&b);
+    if (b.ctrl.reinit_pending) {
+      declared_at = i;
+    }
+  }
+  /* The first clock is SEQ_IDLE without adapt; copies at 1, 26, 51, 76 */
+  CHECK_EQ("declared at the fourth decision", declared_at, 76 + 24);
+  CHECK_EQ("SINGULAR counted", ctrl_reg(&b, WSC_REG_CNT_SING), 1);
+  CHECK_EQ("REINIT_PEND", (ctrl_reg(&b, WSC_REG_STATUS) >> 7) & 1u, 1);
+
+  /* An epoch change drops the evaluation and clears the count */
+  b.events.op_ack = WSC_OP_REINIT;
+  ctrl_clock(&b);
+  b.view.acc_epoch = 1;
+  for (i = 0; i < 200; i++) {
+    ctrl_clock(&b);
+  }
+  CHECK_EQ("no check while bank and accumulator epochs differ", b.ctrl.reinit_pending, 0);
+}
+
+/* =============================================================================
+ * Pilot unit alone
+ * ============================================================================= */
+
+/* Transmitted quadrant of symbol n of polarization p for a frame offset; -1
+ * for a data symbol */
+static int tx_pilot_quadrant(int p, long n, int first_frame)
+{
+  long sym   = n % WSC_FRAME_SYMBOLS;
+  int frame  = (int)((n / WSC_FRAME_SYMBOLS + first_frame) & 0xFFFF);
+  int j;
+  int q;
+  int i;
+
+  if (sym % 32 != 0) {
+    return -1;
+  }
+  j = (int)(sym / 32);
+  if (j < 8 || j > 15) {
+    return wsc_pilot_quadrant_of(p, j);
+  }
+  q = wsc_pilot_quadrant_of(p, 7);
+  for (i = 0; i + 8 <= j; i++) {
+    q = (q + 2 * ((frame >> (2 * i + p)) & 1)) & 3;
+  }
+  return q;
+}
+
+static wsc_cplx_t corner(int q, int a)
+{
+  wsc_cplx_t z;
+
+  z.re = (q == 0 || q == 3) ? a : -a;
+  z.im = (q == 0 || q == 1) ? a : -a;
+  return z;
+}
+
+static wsc_cplx_t rotate_quarters(wsc_cplx_t z, int n)
+{
+  wsc_cplx_t o = z;
+  int i;
+
+  for (i = 0; i < (n & 3); i++) {
+    int re = o.re;
+    o.re   = -o.im;
+    o.im   = re;
+  }
+  return o;
+}
+
+/* Feeds blocks of a QPSK stream whose symbol 0 is frame symbol 'lead' of
+ * frame 'first_frame'; the receiver sees lanes exchanged when swap is set
+ * and lane o rotated by rot[o] quarter turns */
+static void test_pilot_stream(int symbols, int lead, int first_frame, int swap, int rot0,
+                              int rot1)
+{
+  wsc_pilot_t *u = wsc_pilot_new(symbols);
+  wsc_pilot_in_t in;
+  wsc_pilot_out_t out;
+  wsc_cplx_t tx[WSC_NUM_POL][WSC_MAX_SYMBOLS];
+  wsc_cplx_t sent[64][WSC_NUM_POL][WSC_MAX_SYMBOLS];
+  long sent_n[64];
+  int rot[2];
+  unsigned rng = 12345u;
+  long n       = 0;
+  int blocks   = 12 * WSC_FRAME_SYMBOLS / symbols;
+  int lock_seen = 0;
+  int number_ok = 0;
+  int phase_ok  = 0;
+  int aligns    = 0;
+  int mismatches = 0;
+  int flags_bad  = 0;
+  int wrong      = 0;
+  int b;
+  int k;
+  int p;
+
+  rot[0] = rot0;
+  rot[1] = rot1;
+  memset(&in, 0, sizeof(in));
+  wsc_cfg_reset(&in.cfg, symbols);
+  in.rst_n = 1;
+  for (b = 0; b < blocks + 4; b++) {
+    int valid = b < blocks && (b % 7) != 3;
+    in.z_valid = valid;
+    memset(in.z, 0, sizeof(in.z));
+    if (valid) {
+      for (k = 0; k < symbols; k++) {
+        for (p = 0; p < WSC_NUM_POL; p++) {
+          long idx = n + lead + k;
+          int q    = tx_pilot_quadrant(p, idx, first_frame);
+          if (q < 0) {
+            rng = rng * 1103515245u + 12345u;
+            q   = (int)((rng >> 16) & 3u);
+          }
+          tx[p][k] = corner(q, 91);
+        }
+        for (p = 0; p < WSC_NUM_POL; p++) {
+          in.z[p][k] = rotate_quarters(tx[p ^ swap][k], rot[p]);
+        }
+      }
+      memcpy(sent[b & 63], tx, sizeof(tx));
+      sent_n[b & 63] = n + lead;
+      n += symbols;
+    }
+    wsc_pilot_step(u, &in, &out);
+
+    /* Output of the block of the previous clock */
+    if (out.zp_valid && out.status.number_valid && out.status.phase_ok) {
+      int prev = (b - 1) & 63;
+      for (p = 0; p < WSC_NUM_POL; p++) {
+        for (k = 0; k < symbols; k++) {
+          int is_pilot = (sent_n[prev] + k) % 32 == 0;
+          if (out.zp[p][k].re != sent[prev][p][k].re || out.zp[p][k].im != sent[prev][p][k].im) {
+            mismatches++;
+          }
+          if (out.zp_pilot[p][k] != is_pilot) {
+            flags_bad++;
+          }
+        }
+      }
+      number_ok++;
+    }
+    lock_seen |= out.events.lock;
+    phase_ok |= out.status.phase_ok;
+    aligns += out.align.valid;
+    wrong += out.events.wrong;
+  }
+  CHECK_EQ("pilot lock", lock_seen, 1);
+  CHECK_EQ("pilot swap", out.status.swap, swap);
+  CHECK_EQ("pilot position", out.status.position, (32 - lead % 32) % 32);
+  CHECK_EQ("quadrant X", out.status.quadrant[0], (4 - rot[swap]) & 3);
+  CHECK_EQ("quadrant Y", out.status.quadrant[1], (4 - rot[1 - swap]) & 3);
+  CHECK_EQ("number valid", out.status.number_valid, 1);
+  CHECK_EQ("phase check passed", phase_ok, 1);
+  CHECK_EQ("no wrong data", wrong, 0);
+  CHECK_EQ("blocks compared after resolution", number_ok > 100, 1);
+  CHECK_EQ("corrected symbols equal the transmitted ones", mismatches, 0);
+  CHECK_EQ("pilot flags", flags_bad, 0);
+  CHECK_EQ("one realignment per frame after the number", aligns >= 5, 1);
+  CHECK_EQ("received frame number", out.status.frame_num,
+           (int)(((n + lead - 1) / WSC_FRAME_SYMBOLS + first_frame) & 0xFFFF));
+  wsc_pilot_free(u);
+}
+
+static void test_pilot(void)
+{
+  CHECK_EQ("sync word X", wsc_pilot_sync_word(0), 0xC790);
+  CHECK_EQ("sync word Y", wsc_pilot_sync_word(1), 0x3020);
+  test_pilot_stream(16, 0, 0, 0, 0, 0);
+  test_pilot_stream(16, 100, 4000, 0, 1, 3);
+  test_pilot_stream(16, 1001, 65533, 1, 2, 1);
+  test_pilot_stream(4, 37, 7, 1, 3, 0);
+  test_pilot_stream(4, 2047, 123, 0, 0, 2);
 }
 
 /* =============================================================================
@@ -1809,8 +2375,8 @@ int main(void)
   test_grad_dpc_and_source();
   test_butterfly();
   test_carrier();
-  test_latency_and_zero_block(16, 11, 28);
-  test_latency_and_zero_block(4, 7, 31);
+  test_latency_and_zero_block(16, 11, 29);
+  test_latency_and_zero_block(4, 7, 32);
   test_registers();
   test_commit();
   test_load_timing();
@@ -1819,6 +2385,12 @@ int main(void)
   test_soft_reset();
   test_seq_init_los();
   test_dpi();
+  test_ctrl_sequencer();
+  test_ctrl_requests();
+  test_ctrl_frames();
+  test_ctrl_monitors();
+  test_ctrl_singularity();
+  test_pilot();
 
   printf("%d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;

@@ -27,6 +27,12 @@ extern "C" {
 #define WSC_REG_EVENT       0x01Cu
 #define WSC_REG_EVENT_MASK  0x020u
 #define WSC_REG_AGC_GAIN    0x024u
+#define WSC_REG_FLS_CMD     0x028u
+#define WSC_REG_PILOT_STAT  0x02Cu
+#define WSC_REG_FREQ_EST    0x030u
+#define WSC_REG_SNR         0x034u
+#define WSC_REG_PDL         0x038u
+#define WSC_REG_DGD         0x03Cu
 #define WSC_REG_FORMAT      0x040u
 #define WSC_REG_ADAPT       0x044u
 #define WSC_REG_PATTERN     0x048u
@@ -44,17 +50,48 @@ extern "C" {
 #define WSC_REG_LOS_TIME    0x078u
 #define WSC_REG_FREQ_WORD   0x07Cu
 #define WSC_REG_CNT_RSAT    0x080u
+#define WSC_REG_CNT_XSAT    0x084u
+#define WSC_REG_CNT_COMMIT  0x088u
+#define WSC_REG_CNT_LOAD    0x08Cu
+#define WSC_REG_CNT_CANCEL  0x090u
+#define WSC_REG_CNT_FLOSS   0x094u
+#define WSC_REG_CNT_LOS     0x098u
+#define WSC_REG_CNT_SEQ     0x09Cu
 #define WSC_REG_CNT_ACCSAT  0x0A0u
+#define WSC_REG_CNT_ROTATE  0x0A4u
+#define WSC_REG_CNT_REINIT  0x0A8u
+#define WSC_REG_CNT_SING    0x0ACu
+#define WSC_REG_CNT_SLIP    0x0B0u
+#define WSC_REG_CNT_UNLOCK  0x0B4u
+#define WSC_REG_CNT_WRONG   0x0B8u
+#define WSC_REG_CNT_ZSAT    0x0BCu
+#define WSC_REG_GAINS       0x0C0u
+#define WSC_REG_ACQ_CMA     0x0C4u
+#define WSC_REG_ACQ_DPC     0x0C8u
+#define WSC_REG_ACQ_HUNT    0x0CCu
+#define WSC_REG_FLS         0x0D0u
+#define WSC_REG_FREQ        0x0D4u
+#define WSC_REG_PILOT       0x0D8u
+#define WSC_REG_SING        0x0DCu
+#define WSC_REG_MON         0x0E0u
 #define WSC_ACTIVE_OFFSET   0x100u
 #define WSC_REG_COEF_STAGE  0x400u
 #define WSC_REG_COEF_SNAP   0x600u
 #define WSC_COEF_WINDOW     0x200u
 
 #define WSC_ID_VALUE        0x57534350u
-#define WSC_VERSION         0x01u
+#define WSC_VERSION         0x02u
 
-#define WSC_SHADOW_REGS     16
-#define WSC_COUNTERS        9
+/* Shadowed registers: 0x040 to 0x07C, then 0x0C0 to 0x0E0 */
+#define WSC_SHADOW_LOW      16
+#define WSC_SHADOW_REGS     25
+#define WSC_COUNTERS        16
+#define WSC_EVENT_BITS      21
+#define WSC_EVENT_MASK_ALL  0x001FFFFFu
+
+/* Clocks from the accumulation of the last block of an SNR window to the
+ * clock that holds its result */
+#define WSC_SNR_RESULT_DELAY 4
 
 /* Event flag bits */
 enum {
@@ -69,31 +106,25 @@ enum {
   WSC_EV_GAIN_RANGE = 8,
   WSC_EV_SEQ        = 9,
   WSC_EV_ACC_SAT    = 10,
-  WSC_EV_COUNT      = 11
+  WSC_EV_ZSAT       = 11,
+  WSC_EV_ROTATE     = 12,
+  WSC_EV_REINIT     = 13,
+  WSC_EV_SINGULAR   = 14,
+  WSC_EV_SLIP       = 15,
+  WSC_EV_LOCK       = 16,
+  WSC_EV_UNLOCK     = 17,
+  WSC_EV_WRONG      = 18,
+  WSC_EV_FREQ_SAT   = 19,
+  WSC_EV_FLS_DONE   = 20,
+  WSC_EV_COUNT      = 21
 };
+
+/* Counter of an event flag bit, -1 for none */
+int wsc_ctrl_counter_of(int event);
 
 /* =============================================================================
  * Build options
  * ============================================================================= */
-
-/* A soft reset that moves the sequencer back to SEQ_IDLE counts as a SEQ
- * event (every change of state is one). */
-#ifndef WSC_SEQ_EVENT_ON_CLEAR
-#define WSC_SEQ_EVENT_ON_CLEAR 1
-#endif
-
-/* GAIN_RANGE fires when a commit moves the CMA gain shift from inside the
- * stable range to outside it (1), or at every commit that leaves it
- * outside (0). */
-#ifndef WSC_GAIN_RANGE_ON_LEAVE
-#define WSC_GAIN_RANGE_ON_LEAVE 1
-#endif
-
-/* STATUS.EPOCH reads the accumulators' epoch, which advances at the end of
- * the operation clock (0), or the epoch of the butterfly's active bank (1). */
-#ifndef WSC_STATUS_EPOCH_OF_BANK
-#define WSC_STATUS_EPOCH_OF_BANK 1
-#endif
 
 /* Clocks from the loss-of-signal step to the clock in which its events
  * count: 0 sets EVENT together with the STATUS flags. */
@@ -105,14 +136,50 @@ enum {
  * Control unit
  * ============================================================================= */
 
+/* Pilot unit state (pilot_status_t) */
+typedef struct {
+  int lock;
+  int number_valid;
+  int swap;
+  int quadrant[WSC_NUM_POL];
+  int position;
+  int wrong_data;
+  int phase_ok;
+  int frame_num;
+} wsc_pilot_status_t;
+
+/* One-clock pilot events (pilot_events_t) */
+typedef struct {
+  int lock;
+  int unlock;
+  int slip;
+  int wrong;
+  int duplicate;
+} wsc_pilot_events_t;
+
+/* Received frame of a block against the counter (frame_align_t) */
+typedef struct {
+  int valid;
+  int pos_delta;
+  int num_delta;
+} wsc_frame_align_t;
+
 /* State of other units held in the clock, seen by reads and snapshots */
 typedef struct {
-  int        fast_loss;
-  int        los;
-  int        acc_epoch;
-  int        agc_gain[WSC_NUM_POL];
-  wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
-  int        bank_epoch;
+  int                fast_loss;
+  int                los;
+  int                acc_epoch;
+  int                agc_gain[WSC_NUM_POL];
+  wsc_cplx_t         bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+  int                bank_epoch;
+  int32_t            freq_word;
+  int                freq_sat;
+  int                fls_busy;
+  wsc_pilot_status_t pilot;
+  /* Block in the pilot output register, read by the SNR monitor */
+  int                zp_valid;
+  int                zp_format;
+  wsc_cplx_t         zp[WSC_NUM_POL][WSC_MAX_SYMBOLS];
 } wsc_ctrl_view_t;
 
 /* APB and input port of the clock */
@@ -132,12 +199,22 @@ typedef struct {
   int        in_accept;
   int        in_format;
   int        in_frame_start;
+  int        in_frame_pos;
+  int        in_frame_num;
   int        commit_now;
   wsc_cfg_t  cfg;
   int        cfg_commit;
   int        agc_en;
   int        adapt;
+  int        err_mode;
+  int        dpc_en;
+  int        freq_fine;
+  int        freeze;
+  int        fls_start;
   int        op_load;
+  int        op_reinit;
+  int        op_rotate;
+  int        rot_angle;
   wsc_cplx_t stage[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        pready;
   uint32_t   prdata;
@@ -147,14 +224,23 @@ typedef struct {
 
 /* Events and responses of the other units in the clock */
 typedef struct {
-  int rsat;
-  int xsat;
-  int acc_sat;
-  int op_ack;
-  int op_cancel;
-  int ev_fast_loss;
-  int ev_los_set;
-  int ev_los_clear;
+  int                rsat;
+  int                xsat;
+  int                zsat;
+  int                acc_sat;
+  int                op_ack;
+  int                op_cancel;
+  int                ev_fast_loss;
+  int                ev_los_set;
+  int                ev_los_clear;
+  int                freq_sat;
+  int                fls_done;
+  int                fls_best;
+  int                rot_req;
+  int                rot_angle;
+  int                rot_epoch;
+  wsc_pilot_events_t pilot;
+  wsc_frame_align_t  align;
 } wsc_ctrl_events_t;
 
 typedef struct {
@@ -178,15 +264,70 @@ typedef struct {
   uint32_t commit_target;
   int      cfg_commit;
 
-  /* Load */
+  /* Coefficient operations */
   int      load_pending;
+  int      load_identity;
+  int      reinit_pending;
+  int      rotate_pending;
+  int      rotate_angle;
+
+  /* False-lock search status */
+  int      fls_start;
+  int      fls_best;
+  int      fls_rotated;
+  int      fls_cancelled;
 
   /* Frame counter */
   uint32_t frame_number;
   uint32_t frame_position;
+  int      frame_aligned;
+  int      frame_stale;
 
   /* Sequencer */
   int      seq_state;
+  uint32_t seq_dwell;
+  uint32_t seq_hunts;
+  uint32_t seq_boundaries;
+  int      los_before;
+
+  /* Singularity check */
+  int      sing_busy;
+  int      sing_age;
+  int      sing_epoch;
+  int      sing_low_count;
+  int      sing_prev_epoch;
+  int64_t  sing_power;
+  int64_t  sing_ref;
+
+  /* SNR monitor: block powers by clock of arrival, window sums, result
+   * stage */
+  int      snr_rec_valid[4];
+  int      snr_rec_format[4];
+  int64_t  snr_rec_err[4][WSC_NUM_POL];
+  int64_t  snr_rec_pow[4][WSC_NUM_POL];
+  int64_t  snr_err[WSC_NUM_POL];
+  int64_t  snr_pow[WSC_NUM_POL];
+  uint32_t snr_count;
+  /* window results on their way to SNR, [0] newest */
+  int      snr_result_valid[WSC_SNR_RESULT_DELAY];
+  int64_t  snr_result_err[WSC_SNR_RESULT_DELAY][WSC_NUM_POL];
+  int64_t  snr_result_pow[WSC_SNR_RESULT_DELAY][WSC_NUM_POL];
+  int      snr_result_format[WSC_SNR_RESULT_DELAY];
+  int      snr_value[WSC_NUM_POL];
+  int      snr_valid;
+  int      snr_scale[WSC_NUM_POL];
+
+  /* PDL and DGD monitor */
+  int      tap_busy;
+  int      tap_age;
+  int      tap_epoch;
+  int      tap_valid_next;
+  int      tap_pdl_next;
+  int      tap_dgd_next;
+  int      pdl;
+  int      dgd;
+  int      tap_result_epoch;
+  int      tap_valid;
 } wsc_ctrl_t;
 
 void wsc_ctrl_init(wsc_ctrl_t *ctrl, int symbols, int taps);
@@ -203,6 +344,29 @@ void wsc_ctrl_tick(wsc_ctrl_t *ctrl, const wsc_ctrl_pins_t *pins, const wsc_ctrl
 /* Register read at a byte address; returns 1 for an error, with zero data */
 int wsc_ctrl_read(const wsc_ctrl_t *ctrl, const wsc_ctrl_view_t *view, uint32_t addr,
                   uint32_t *data);
+
+/* Shadow index of a byte address (either copy), -1 outside the shadowed
+ * registers; *active is set for the active copy */
+int wsc_ctrl_shadow_index(uint32_t addr, int *active);
+
+/* Field mask, reset value and legality of a shadowed register */
+uint32_t wsc_ctrl_shadow_mask(int index);
+uint32_t wsc_ctrl_shadow_reset(int index, int symbols);
+int      wsc_ctrl_shadow_illegal(int index, uint32_t value);
+
+/* Monitor arithmetic (section 14 of the microarchitecture) */
+int      wsc_mon_log(uint64_t x);
+int      wsc_mon_snr_code(int64_t power, int64_t error);
+int      wsc_mon_llr_scale(int format, int snr_code);
+int      wsc_mon_pdl_code(int v);
+int      wsc_mon_dgd_code(int u);
+/* Singularity test of the copied 2x2 matrix m[p][q] (tap sum or centre
+ * tap): the terms D and q of step 4 */
+void     wsc_sing_terms(const wsc_cplx_t m[WSC_NUM_POL][WSC_NUM_POL], int64_t *power,
+                        int64_t *ref);
+/* PDL and DGD codes of a coefficient set; returns 0 when not valid */
+int      wsc_mon_taps(const wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS], int taps,
+                      int *pdl, int *dgd);
 
 /* Configuration of a set of shadowed register words */
 void wsc_ctrl_decode(const uint32_t *words, wsc_cfg_t *cfg);

@@ -146,6 +146,23 @@ void  wsc_dpi_carrier_step(void *stage,
                            int *phase, int *short_valid, int *short_phase,
                            int *short_dec);
 
+/* =============================================================================
+ * Pilot unit stage
+ * ============================================================================= */
+
+/* z, zp and zp_pilot arrays are p*16 + symbol; tags hold format,
+ * frame_start, epoch, frame_pos and frame_num; status holds lock,
+ * number_valid, swap, quad_x, quad_y, position, wrong_data, phase_ok and
+ * frame_num; events lock, unlock, slip, wrong and duplicate; align valid,
+ * pos_delta and num_delta. */
+void *wsc_dpi_pilot_new(int symbols);
+void  wsc_dpi_pilot_free(void *stage);
+void  wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int unlock_frames,
+                         int slip_pilots, int dup_frames, int err_thresh, int phase_thresh,
+                         int z_valid, const int *z_re, const int *z_im, const int *z_tag,
+                         int *zp_valid, int *zp_re, int *zp_im, int *zp_tag, int *zp_pilot,
+                         int *status, int *events, int *align);
+
 #ifdef __cplusplus
 }
 #endif

@@ -38,6 +38,7 @@ extern "C" {
 #define WSC_INGRESS_LAT      6
 #define WSC_BUTTERFLY_LAT    5
 #define WSC_CARRIER_LAT_BASE 13
+#define WSC_PILOT_LAT        1
 #define WSC_DEMAP_LAT        4
 #define WSC_LOS_STEP_LAT     3
 #define WSC_AGC_LAT          10
@@ -63,9 +64,24 @@ enum {
 };
 
 enum {
-  WSC_SEQ_IDLE  = 0,
-  WSC_SEQ_INIT  = 1,
-  WSC_SEQ_BLIND = 2
+  WSC_SEQ_IDLE    = 0,
+  WSC_SEQ_INIT    = 1,
+  WSC_SEQ_CMA_QAM = 2,
+  WSC_SEQ_CMA     = 3,
+  WSC_SEQ_DPC     = 4,
+  WSC_SEQ_SEARCH  = 5,
+  WSC_SEQ_SETTLE  = 6,
+  WSC_SEQ_HUNT    = 7,
+  WSC_SEQ_TRACK   = 8,
+  WSC_SEQ_RESTART = 9,
+  WSC_SEQ_RESUME  = 10
+};
+
+/* Error that drives the gradient engine (err_mode_e) */
+enum {
+  WSC_ERR_CMA     = 0,
+  WSC_ERR_CMA_QAM = 1,
+  WSC_ERR_DD      = 2
 };
 
 /* =============================================================================
@@ -82,6 +98,8 @@ typedef struct {
   int format;
   int frame_start;
   int epoch;
+  int frame_pos;
+  int frame_num;
 } wsc_xtag_t;
 
 /* Active configuration (cfg_t) */
@@ -133,30 +151,58 @@ typedef struct {
   /* Singularity check and monitors */
   int     sing_fraction;
   int     sing_checks;
+  int     sing_tap_sum;
   int     snr_window;
   int     llr_auto;
 } wsc_cfg_t;
 
 /* Flat cfg word layout used by the DPI wrappers (int cfg[WSC_CFG_WORDS]) */
 enum {
-  WSC_CFG_FORMAT        = 0,
-  WSC_CFG_MU_CMA        = 1,
-  WSC_CFG_LEAK          = 2,
-  WSC_CFG_SLOT0         = 3,
-  WSC_CFG_SLOT_STEP     = 7,
-  WSC_CFG_BPS_HALF      = 8,
-  WSC_CFG_LLR_SCALE0    = 9,
-  WSC_CFG_RING_POWER0   = 11,
-  WSC_CFG_AGC_TARGET    = 21,
-  WSC_CFG_AGC_SHIFT     = 22,
-  WSC_CFG_AGC_WINDOW    = 23,
-  WSC_CFG_LOS_THRESH    = 24,
-  WSC_CFG_FAST_TWO      = 25,
-  WSC_CFG_GAP_LIMIT     = 26,
-  WSC_CFG_LOS_DEBOUNCE  = 27,
-  WSC_CFG_RESUME_BLOCKS = 28,
-  WSC_CFG_FREQ_WORD     = 29,
-  WSC_CFG_WORDS         = 32
+  WSC_CFG_FORMAT           = 0,
+  WSC_CFG_MU_CMA           = 1,
+  WSC_CFG_LEAK             = 2,
+  WSC_CFG_SLOT0            = 3,
+  WSC_CFG_SLOT_STEP        = 7,
+  WSC_CFG_BPS_HALF         = 8,
+  WSC_CFG_LLR_SCALE0       = 9,
+  WSC_CFG_RING_POWER0      = 11,
+  WSC_CFG_AGC_TARGET       = 21,
+  WSC_CFG_AGC_SHIFT        = 22,
+  WSC_CFG_AGC_WINDOW       = 23,
+  WSC_CFG_LOS_THRESH       = 24,
+  WSC_CFG_FAST_TWO         = 25,
+  WSC_CFG_GAP_LIMIT        = 26,
+  WSC_CFG_LOS_DEBOUNCE     = 27,
+  WSC_CFG_RESUME_BLOCKS    = 28,
+  WSC_CFG_FREQ_WORD        = 29,
+  WSC_CFG_MU_DD            = 32,
+  WSC_CFG_MU_DPC           = 33,
+  WSC_CFG_DPC_WEIGHT       = 34,
+  WSC_CFG_CMA_BLOCKS       = 35,
+  WSC_CFG_QAM_BLOCKS       = 36,
+  WSC_CFG_DPC_BLOCKS       = 37,
+  WSC_CFG_SETTLE_BLOCKS    = 38,
+  WSC_CFG_HUNT_BLOCKS      = 39,
+  WSC_CFG_RETRIES          = 40,
+  WSC_CFG_CONFIRM_FRAMES   = 41,
+  WSC_CFG_FLS_PAIRS        = 42,
+  WSC_CFG_FLS_MARGIN       = 43,
+  WSC_CFG_FREQ_AUTO        = 44,
+  WSC_CFG_FREQ_ACQ_SHIFT   = 45,
+  WSC_CFG_FREQ_TRACK_SHIFT = 46,
+  WSC_CFG_FREQ_WINDOW      = 47,
+  WSC_CFG_PILOT_LOCK       = 48,
+  WSC_CFG_PILOT_UNLOCK     = 49,
+  WSC_CFG_PILOT_SLIP       = 50,
+  WSC_CFG_PILOT_DUP        = 51,
+  WSC_CFG_PILOT_ERR        = 52,
+  WSC_CFG_PILOT_PHASE      = 53,
+  WSC_CFG_SING_FRACTION    = 54,
+  WSC_CFG_SING_CHECKS      = 55,
+  WSC_CFG_SNR_WINDOW       = 56,
+  WSC_CFG_LLR_AUTO         = 57,
+  WSC_CFG_SING_TAP_SUM     = 58,
+  WSC_CFG_WORDS            = 64
 };
 
 /* Reset value of the active configuration for a build of S symbols */

@@ -11,6 +11,7 @@
 #include "wsc_model_fls.h"
 #include "wsc_model_arith.h"
 #include "wsc_model_carrier.h"
+#include "wsc_model_pilot.h"
 #include "wsc_model_dpi.h"
 
 /* =============================================================================
@@ -644,4 +645,110 @@ void wsc_dpi_carrier_step(void *stage,
       }
     }
   }
+}
+
+/* =============================================================================
+ * Pilot unit stage
+ * ============================================================================= */
+
+typedef struct {
+  wsc_pilot_t *stage;
+  int          symbols;
+} pilot_handle_t;
+
+void *wsc_dpi_pilot_new(int symbols)
+{
+  pilot_handle_t *h;
+  wsc_pilot_t *stage = wsc_pilot_new(symbols);
+
+  if (stage == NULL) {
+    return NULL;
+  }
+  h = (pilot_handle_t *)malloc(sizeof(pilot_handle_t));
+  if (h == NULL) {
+    wsc_pilot_free(stage);
+    return NULL;
+  }
+  h->stage   = stage;
+  h->symbols = symbols;
+  return h;
+}
+
+void wsc_dpi_pilot_free(void *stage)
+{
+  pilot_handle_t *h = (pilot_handle_t *)stage;
+
+  if (h != NULL) {
+    wsc_pilot_free(h->stage);
+    free(h);
+  }
+}
+
+void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int unlock_frames,
+                        int slip_pilots, int dup_frames, int err_thresh, int phase_thresh,
+                        int z_valid, const int *z_re, const int *z_im, const int *z_tag,
+                        int *zp_valid, int *zp_re, int *zp_im, int *zp_tag, int *zp_pilot,
+                        int *status, int *events, int *align)
+{
+  pilot_handle_t *h = (pilot_handle_t *)stage;
+  wsc_pilot_in_t in;
+  wsc_pilot_out_t out;
+  int p;
+  int n;
+
+  memset(&in, 0, sizeof(in));
+  wsc_cfg_reset(&in.cfg, h->symbols);
+  in.rst_n                  = rst_n != 0;
+  in.clear                  = clear != 0;
+  in.cfg.pilot_lock_frames   = lock_frames & 7;
+  in.cfg.pilot_unlock_frames = unlock_frames & 7;
+  in.cfg.pilot_slip_pilots   = slip_pilots & 7;
+  in.cfg.pilot_dup_frames    = dup_frames & 7;
+  in.cfg.pilot_err_thresh    = err_thresh & 0xFF;
+  in.cfg.pilot_phase_thresh  = phase_thresh & 0xFF;
+  in.z_valid                = z_valid != 0;
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (n = 0; n < h->symbols; n++) {
+      in.z[p][n].re = wsc_sign_extend((uint32_t)z_re[p * 16 + n], 12);
+      in.z[p][n].im = wsc_sign_extend((uint32_t)z_im[p * 16 + n], 12);
+    }
+  }
+  in.z_tag.format      = z_tag[0] & 3;
+  in.z_tag.frame_start = z_tag[1] != 0;
+  in.z_tag.epoch       = z_tag[2] & (WSC_EPOCH_MODULO - 1);
+  in.z_tag.frame_pos   = z_tag[3] & 0x1FF;
+  in.z_tag.frame_num   = z_tag[4] & 0xFFFF;
+
+  wsc_pilot_step(h->stage, &in, &out);
+
+  *zp_valid = out.zp_valid;
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (n = 0; n < WSC_MAX_SYMBOLS; n++) {
+      zp_re[p * 16 + n]    = out.zp[p][n].re;
+      zp_im[p * 16 + n]    = out.zp[p][n].im;
+      zp_pilot[p * 16 + n] = out.zp_pilot[p][n];
+    }
+  }
+  zp_tag[0] = out.zp_tag.format;
+  zp_tag[1] = out.zp_tag.frame_start;
+  zp_tag[2] = out.zp_tag.epoch;
+  zp_tag[3] = out.zp_tag.frame_pos;
+  zp_tag[4] = out.zp_tag.frame_num;
+  status[0] = out.status.lock;
+  status[1] = out.status.number_valid;
+  status[2] = out.status.swap;
+  status[3] = out.status.quadrant[0];
+  status[4] = out.status.quadrant[1];
+  status[5] = out.status.position;
+  status[6] = out.status.wrong_data;
+  status[7] = out.status.phase_ok;
+  status[8] = out.status.frame_num;
+  events[0] = out.events.lock;
+  events[1] = out.events.unlock;
+  events[2] = out.events.slip;
+  events[3] = out.events.wrong;
+  events[4] = out.events.duplicate;
+  align[0]  = out.align.valid;
+  align[1]  = out.align.pos_delta;
+  align[2]  = out.align.num_delta;
 }

@@ -209,12 +209,14 @@ module tb_top
   assert property (p_quiet_without_valid)
   else fail("output data not zero without out_valid_o");
 
-  property p_no_pilot;
-    @(posedge clk) disable iff (!reset_seen) out_pilot == '0;
+  // Pilot flags mark the same symbol of both polarizations
+  property p_pilot_pairs;
+    @(posedge clk) disable iff (!reset_seen) (out_valid || out_pilot == '0) &&
+      out_pilot[0] == out_pilot[1];
   endproperty
-  a_no_pilot :
-  assert property (p_no_pilot)
-  else fail("out_pilot_o high in a release without the pilot unit");
+  a_pilot_pairs :
+  assert property (p_pilot_pairs)
+  else fail("out_pilot_o without valid or different between the polarizations");
 
   property p_known;
     @(posedge clk) disable iff (!reset_seen) rst_ni |-> !$isunknown(
@@ -358,6 +360,10 @@ module tb_top
   `include "wsc_tb_tests_commit.svh"
   `include "wsc_tb_tests_chan.svh"
   `include "wsc_tb_tests_targets.svh"
+  `include "wsc_tb_tests_pilot.svh"
+  `include "wsc_tb_tests_acquire.svh"
+  `include "wsc_tb_tests_events.svh"
+  `include "wsc_tb_tests_acq.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -388,6 +394,26 @@ module tb_top
       "carrier_noise":    test_carrier_noise();
       "gain_range":       test_gain_range();
       "loop_latency":     test_loop_latency();
+      "events":           test_events();
+      "pilot_lock":       test_pilot_lock();
+      "pilot_quadrants":  test_pilot_quadrants();
+      "pilot_swap":       test_pilot_swap();
+      "pilot_relock":     test_pilot_relock();
+      "format_target":    test_format_target(0);
+      "format_outage":    test_format_target(1);
+      "dup_sync":         test_dup_sync();
+      "acquire_easy":     test_acquire_easy(0);
+      "acquire_swap":     test_acquire_easy(1);
+      "los_resume":       test_los_resume(0);
+      "los_restart":      test_los_resume(1);
+      "sing_start":       test_sing_start();
+      "op_collide":       test_op_collide();
+      "monitors":         test_monitors();
+      "acq_target":       test_acq_target();
+      "acq_false_lock":   test_acq_false_lock();
+      "acq_slips":        test_acq_slips();
+      "target_accuracy":  test_target_accuracy();
+      "target_tracking":  test_target_tracking();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();

@@ -55,6 +55,11 @@ module wsc_tb_blocks
   int unsigned            position_next = 0;
   logic            [15:0] frame_next = '0;
 
+  // The frame start and format predicted from the port hold only until the
+  // pilot unit locks and realigns the frame counter; tests with pilot lock
+  // clear this and check frames and formats by other means
+  bit                     predict_frames = 1'b1;
+
   // Statistics for the tests
   longint unsigned        blocks_in = 0;
   longint unsigned        blocks_out = 0;
@@ -110,7 +115,7 @@ module wsc_tb_blocks
     if (rst_ni && out_valid_i === 1'b1) begin
       blocks_out++;
       if (out_frame_start_i === 1'b1) frame_starts_out++;
-      if (expected.valid || expected.maybe) begin
+      if ((expected.valid || expected.maybe) && predict_frames) begin
         if (out_frame_start_i !== expected.frame_start) begin
           error($sformatf(
                 "out_frame_start_o %b, expected %b", out_frame_start_i, expected.frame_start));

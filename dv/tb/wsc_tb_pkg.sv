@@ -40,6 +40,18 @@ package wsc_tb_pkg;
     output int     irq
   );
 
+  // Probes of the model state held in the current clock
+  import "DPI-C" function int wsc_dpi_fast_loss(input chandle model);
+  import "DPI-C" function int wsc_dpi_los(input chandle model);
+  import "DPI-C" function int wsc_dpi_agc_gain(
+    input chandle model,
+    input int     pol
+  );
+  import "DPI-C" function int wsc_dpi_reg(
+    input chandle model,
+    input int     paddr
+  );
+
   // ===========================================================================
   // Channel emulator and downstream model
   // ===========================================================================
@@ -131,11 +143,14 @@ package wsc_tb_pkg;
   // pipeline breakdown of the package
   function automatic int unsigned spec_latency(int unsigned symbols);
     case (symbols)
-      16:      return 28;
-      4:       return 31;
+      16:      return 29;
+      4:       return 32;
       default: return slice_lat(symbols);
     endcase
   endfunction
+
+  // State the sequencer leaves SEQ_IDLE for with the reset configuration
+  localparam seq_state_e SEQ_START = SEQ_CMA;
 
   function automatic logic [31:0] pattern_reset(int unsigned symbols);
     return (symbols == 4) ? 32'h0000_3210 : 32'h0001_C840;

@@ -110,8 +110,10 @@ module wsc_tb_scoreboard
     // Control outputs
     if (pready_i !== 1'(pready)) report("pready", 0, 0, 0, pready, pready_i);
     if (psel_i && penable_i) begin
-      if (prdata_i !== prdata) report("prdata", 0, 0, 0, prdata, prdata_i);
-      if (pslverr_i !== 1'(pslverr)) report("pslverr", 0, 0, 0, pslverr, pslverr_i);
+      if (prdata_i !== prdata) report($sformatf("prdata 0x%03h", paddr_i), 0, 0, 0, prdata, prdata_i);
+      if (pslverr_i !== 1'(pslverr)) begin
+        report($sformatf("pslverr 0x%03h", paddr_i), 0, 0, 0, pslverr, pslverr_i);
+      end
     end
     if (irq_i !== 1'(irq)) report("irq", 0, 0, 0, irq, irq_i);
     if (out_valid_i !== 1'(out_valid)) report("out_valid", 0, 0, 0, out_valid, out_valid_i);

@@ -27,7 +27,18 @@ module wsc_tb_source
   gap_e            gap_mode = GAP_IDLE;
   source_e         source = SRC_RANDOM;
   int              amplitude = 48;
+  // Nonzero: every sample of a valid random-source block is this value on
+  // both components
+  int              constant_sample = 0;
   int unsigned     random_idle_permille = 200;
+
+  // Upstream transforms of the channel samples: a delay of whole symbols
+  // (moves the pilots within blocks and frames), a lane exchange, quarter
+  // turns per lane, and lane Y replaced by lane X one symbol later
+  int unsigned     symbol_delay = 0;
+  bit              lane_swap = 1'b0;
+  int unsigned     lane_turns[NUM_POL] = '{0, 0};
+  bit              lane_duplicate = 1'b0;
 
   // Channel emulator and downstream model
   chandle          chan = null;
@@ -46,6 +57,42 @@ module wsc_tb_source
 
   wsc_tb_rng       rng;
   wsc_tb_rng       gap_rng;
+
+  // Samples in flight through the symbol delay, per polarization
+  sample_t delay_line[NUM_POL][$];
+  sample_t last_x[2];
+
+  function automatic sample_t quarter_turn(input sample_t x, input int unsigned turns);
+    sample_t y = x;
+    repeat (turns % 4) begin
+      logic signed [8:0] re = -9'(y.im);
+      if (re > 127) re = 127;
+      y.im = y.re;
+      y.re = 8'(re);
+    end
+    return y;
+  endfunction
+
+  function automatic void transform(ref sample_t [NUM_POL-1:0][2*S-1:0] samples);
+    sample_t [NUM_POL-1:0][2*S-1:0] out;
+    for (int p = 0; p < NUM_POL; p++) begin
+      while (delay_line[p].size() < 2 * symbol_delay) delay_line[p].push_back('0);
+      for (int n = 0; n < 2 * S; n++) delay_line[p].push_back(samples[p][n]);
+      for (int n = 0; n < 2 * S; n++) out[p][n] = delay_line[p].pop_front();
+    end
+    if (lane_duplicate) begin
+      for (int n = 0; n < 2 * S; n++) begin
+        out[1][n] = (n >= 2) ? out[0][n-2] : last_x[n];
+      end
+      last_x[0] = out[0][2*S-2];
+      last_x[1] = out[0][2*S-1];
+    end
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int n = 0; n < 2 * S; n++) begin
+        samples[p][n] = quarter_turn(out[p^int'(lane_swap)][n], lane_turns[p]);
+      end
+    end
+  endfunction
 
   function automatic void seed(int unsigned value);
     rng = new(value, 2);
@@ -145,6 +192,7 @@ module wsc_tb_source
           samples[p][n].im = 8'(in_im[p*SAMPLE_STRIDE+n]);
         end
       end
+      transform(samples);
     end else begin
       // Random samples, also in idle clocks, where the slice must ignore them
       limit = valid ? amplitude : 127;
@@ -152,6 +200,10 @@ module wsc_tb_source
         for (int n = 0; n < 2 * S; n++) begin
           samples[p][n].re = 8'(rng.range(-limit, limit));
           samples[p][n].im = 8'(rng.range(-limit, limit));
+          if (valid && constant_sample != 0) begin
+            samples[p][n].re = 8'(constant_sample);
+            samples[p][n].im = 8'(constant_sample);
+          end
         end
       end
     end

@@ -12,15 +12,15 @@
     logic [31:0]           reset;
   } reg_info_t;
 
-  localparam int unsigned NUM_RW = 18;
+  localparam int unsigned NUM_RW = 27;
   localparam int unsigned FIRST_SHADOW = 2;
 
   function automatic reg_info_t rw_reg(input int unsigned index);
     case (index)
       0:       return '{REG_CTRL, 32'h0000_000F, 32'h0000_0006};
-      1:       return '{REG_EVENT_MASK, 32'h0000_07FF, 32'h0000_0000};
+      1:       return '{REG_EVENT_MASK, 32'h001F_FFFF, 32'h0000_0000};
       2:       return '{REG_FORMAT, 32'h0000_0003, 32'h0000_0001};
-      3:       return '{REG_ADAPT, 32'h0000_1F0F, 32'h0000_000A};
+      3:       return '{REG_ADAPT, 32'h0000_1F0F, 32'h0000_0009};
       4:       return '{REG_PATTERN, 32'h000F_FFFF, pattern_reset(S)};
       5:       return '{REG_BPS, 32'h0000_0007, 32'h0000_0002};
       6:       return '{REG_LLR_SCALE, 32'h0000_FFFF, 32'h0000_2020};
@@ -34,15 +34,31 @@
       14:      return '{REG_LOS, 32'h0001_FFFF, 32'h0001_0040};
       15:      return '{REG_GAP_LIMIT, 32'h0000_FFFF, 32'h0000_1000};
       16:      return '{REG_LOS_TIME, 32'hFFFF_FFFF, 32'h0040_0100};
-      default: return '{REG_FREQ_WORD, 32'h00FF_FFFF, 32'h0000_0000};
+      17:      return '{REG_FREQ_WORD, 32'h00FF_FFFF, 32'h0000_0000};
+      18:      return '{REG_GAINS, 32'h0001_0F0F, 32'h0000_0608};
+      19:      return '{REG_ACQ_CMA, 32'hFFFF_FFFF, {16'(4096 / S), 16'(16384 / S)}};
+      20:      return '{REG_ACQ_DPC, 32'hFFFF_FFFF, {16'(1024 / S), 16'(4096 / S)}};
+      21:      return '{REG_ACQ_HUNT, 32'h00FF_FFFF, {8'h00, 4'd4, 4'd2, 16'(8192 / S)}};
+      22:      return '{REG_FLS, 32'hFFFF_FFFF, 32'h0100_0080};
+      23:      return '{REG_FREQ, 32'h0000_FFF1, 32'h0000_4641};
+      24:      return '{REG_PILOT, 32'hFFFF_7777, 32'h1810_2233};
+      25:      return '{REG_SING, 32'h0000_1FFF, 32'h0000_1420};
+      default: return '{REG_MON, 32'h0000_001F, 32'h0000_0008};
     endcase
+  endfunction
+
+  function automatic bit gain_legal(input logic [3:0] shift);
+    return shift >= MU_SHIFT_MIN && shift <= MU_SHIFT_MAX;
   endfunction
 
   function automatic bit reg_legal(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] value);
     case (addr)
       REG_FORMAT: return value[1:0] != 2'd3;
-      REG_ADAPT:  return value[3:0] >= MU_SHIFT_MIN && value[3:0] <= MU_SHIFT_MAX;
+      REG_ADAPT:  return gain_legal(value[3:0]);
       REG_BPS:    return value[2:0] <= BPS_HALF_MAX;
+      REG_GAINS:  return gain_legal(value[3:0]) && gain_legal(value[11:8]);
+      REG_ACQ_HUNT: return value[23:20] != 4'd0;
+      REG_MON:    return value[3:0] <= 4'd12;
       default:    return 1'b1;
     endcase
   endfunction
@@ -53,6 +69,12 @@
       REG_FORMAT: value[1:0] = 2'(rng.range(0, 2));
       REG_ADAPT:  value[3:0] = 4'(rng.range(MU_SHIFT_MIN, MU_SHIFT_MAX));
       REG_BPS:    value[2:0] = 3'(rng.range(0, BPS_HALF_MAX));
+      REG_GAINS: begin
+        value[3:0]  = 4'(rng.range(MU_SHIFT_MIN, MU_SHIFT_MAX));
+        value[11:8] = 4'(rng.range(MU_SHIFT_MIN, MU_SHIFT_MAX));
+      end
+      REG_ACQ_HUNT: value[23:20] = 4'(rng.range(1, 15));
+      REG_MON:    value[3:0] = 4'(rng.range(0, 12));
       REG_CTRL:   value[0] = 1'b0;
       default:    ;
     endcase
@@ -80,7 +102,7 @@
     longint unsigned blocks = (S == 16) ? 300 : 700;
     start_test();
     expect_reg(REG_CTRL, 32'h6, '1, "CTRL");
-    expect_reg(REG_STATUS, status_value(FMT_QAM16, SEQ_BLIND, 0, 0, 0), '1, "STATUS");
+    expect_reg(REG_STATUS, status_value(FMT_QAM16, SEQ_START, 0, 0, 0), '1, "STATUS");
 
     u_src.amplitude = 40;
     send_blocks(blocks);
@@ -91,7 +113,7 @@
     check_eq("frame starts", u_blocks.frame_starts_out, (blocks + FRAME_BLOCKS - 1) / FRAME_BLOCKS);
     expect_reg(REG_FRAME, {7'b0, 9'(blocks % FRAME_BLOCKS), 16'(blocks / FRAME_BLOCKS)}, '1,
                "FRAME");
-    expect_reg(REG_STATUS, status_value(FMT_QAM16, SEQ_BLIND, 0, 0, 0), 32'h0003_F00F, "STATUS");
+    expect_reg(REG_STATUS, status_value(FMT_QAM16, SEQ_START, 0, 0, 0), 32'h0003_F00F, "STATUS");
     check(u_sb.compared_blocks == blocks, "scoreboard did not compare every block");
   endtask
 
@@ -122,13 +144,13 @@
       if (i >= FIRST_SHADOW)
         expect_reg(info.addr + ACTIVE_OFFSET, info.reset, '1, "active reset value");
     end
-    expect_reg(REG_STATUS, status_value(FMT_QAM16, SEQ_BLIND, 0, 0, 0), '1, "STATUS");
+    expect_reg(REG_STATUS, status_value(FMT_QAM16, SEQ_START, 0, 0, 0), '1, "STATUS");
     expect_reg(REG_COMMIT, 32'h0, 32'h0000_0007, "COMMIT");
     expect_reg(REG_FRAME, 32'h0, '1, "FRAME");
     expect_reg(REG_COEF_CMD, 32'h0, '1, "COEF_CMD");
     expect_reg(REG_EVENT, 32'h1 << EV_SEQ, '1, "EVENT after the sequencer left SEQ_IDLE");
     expect_reg(REG_AGC_GAIN, 32'h0100_0100, '1, "AGC_GAIN");
-    for (logic [APB_ADDR_W-1:0] a = REG_CNT_RSAT; a <= REG_CNT_ACCSAT; a += 4) begin
+    for (logic [APB_ADDR_W-1:0] a = REG_CNT_RSAT; a <= REG_CNT_ZSAT; a += 4) begin
       expect_reg(a, (a == REG_CNT_SEQ) ? 32'h1 : 32'h0, '1, "counter");
     end
     for (int i = 0; i < COEF_WORDS; i++) begin
@@ -137,7 +159,18 @@
     end
 
     // Read-only registers refuse writes and keep their value
-    read_only = '{REG_ID, REG_BUILD, REG_STATUS, REG_FRAME, REG_AGC_GAIN};
+    read_only = '{
+        REG_ID,
+        REG_BUILD,
+        REG_STATUS,
+        REG_FRAME,
+        REG_AGC_GAIN,
+        REG_PILOT_STAT,
+        REG_FREQ_EST,
+        REG_SNR,
+        REG_PDL,
+        REG_DGD
+    };
     for (int i = FIRST_SHADOW; i < NUM_RW; i++) read_only.push_back(rw_reg(i).addr + ACTIVE_OFFSET);
     read_only.push_back(REG_COEF_SNAP);
     read_only.push_back(REG_COEF_SNAP + 12'(4 * (COEF_WORDS - 1)));
@@ -149,10 +182,11 @@
     end
 
     // Unmapped addresses
-    for (logic [APB_ADDR_W-1:0] a = 12'h028; a <= 12'h03C; a += 4) unmapped.push_back(a);
-    for (logic [APB_ADDR_W-1:0] a = 12'h0A4; a <= 12'h0FC; a += 4) unmapped.push_back(a);
+    for (logic [APB_ADDR_W-1:0] a = 12'h0E4; a <= 12'h0FC; a += 4) unmapped.push_back(a);
     for (logic [APB_ADDR_W-1:0] a = 12'h100; a <= 12'h13C; a += 4) unmapped.push_back(a);
-    unmapped.push_back(12'h180);
+    for (logic [APB_ADDR_W-1:0] a = 12'h180; a <= 12'h1BC; a += 4) unmapped.push_back(a);
+    for (logic [APB_ADDR_W-1:0] a = 12'h1E4; a <= 12'h1FC; a += 4) unmapped.push_back(a);
+    unmapped.push_back(12'h200);
     unmapped.push_back(12'h3FC);
     unmapped.push_back(REG_COEF_STAGE + 12'(4 * COEF_WORDS));
     unmapped.push_back(12'h5FC);
@@ -160,7 +194,7 @@
     unmapped.push_back(12'h7FC);
     unmapped.push_back(12'h800);
     unmapped.push_back(12'hFFC);
-    repeat (8) unmapped.push_back(12'(4 * rng.range(12'h180 / 4, 12'h3FC / 4)));
+    repeat (8) unmapped.push_back(12'(4 * rng.range(12'h200 / 4, 12'h3FC / 4)));
     repeat (4) unmapped.push_back(REG_COEF_STAGE + 12'(4 * rng.range(COEF_WORDS, 127)));
     repeat (4) unmapped.push_back(REG_COEF_SNAP + 12'(4 * rng.range(COEF_WORDS, 127)));
     repeat (8) unmapped.push_back(12'(4 * rng.range(12'h800 / 4, 12'hFFC / 4)));
@@ -251,6 +285,35 @@
         wr(REG_ADAPT, 32'h0000_050F, 4'h2);
         expected[i] = 32'h0000_050C;
         expect_reg(REG_ADAPT, expected[i], '1, "ADAPT LEAK written beside an unstrobed MU_CMA");
+      end
+      if (info.addr == REG_GAINS) begin
+        for (int mu = 0; mu < 16; mu++) begin
+          if (!gain_legal(4'(mu))) begin
+            wr(REG_GAINS, (expected[i] & ~32'hF) | 32'(mu), 4'hF, 1'b1);
+            wr(REG_GAINS, (expected[i] & ~32'hF00) | (32'(mu) << 8), 4'hF, 1'b1);
+          end
+        end
+        expect_reg(REG_GAINS, expected[i], '1, "GAINS after illegal gains");
+        wr(REG_GAINS, 32'h0001_0C02);
+        expected[i] = 32'h0001_0C02;
+        expect_reg(REG_GAINS, expected[i], '1, "GAINS at the range ends");
+      end
+      if (info.addr == REG_ACQ_HUNT) begin
+        wr(REG_ACQ_HUNT, expected[i] & ~32'h00F0_0000, 4'hF, 1'b1);
+        wr(REG_ACQ_HUNT, 32'h0, 4'h4, 1'b1);
+        expect_reg(REG_ACQ_HUNT, expected[i], '1, "ACQ_HUNT after CONFIRM 0");
+        wr(REG_ACQ_HUNT, 32'h0, 4'h3);
+        expected[i] = expected[i] & 32'hFFFF_0000;
+        expect_reg(REG_ACQ_HUNT, expected[i], '1, "ACQ_HUNT HUNT written beside CONFIRM");
+      end
+      if (info.addr == REG_MON) begin
+        for (int window = 13; window < 16; window++) begin
+          wr(REG_MON, 32'(window), 4'hF, 1'b1);
+        end
+        expect_reg(REG_MON, expected[i], '1, "MON after illegal windows");
+        wr(REG_MON, 32'h1C);
+        expected[i] = 32'h1C;
+        expect_reg(REG_MON, expected[i], '1, "MON at SNR_WINDOW 12");
       end
       if (info.addr == REG_BPS) begin
         for (int half = 5; half < 8; half++) wr(REG_BPS, 32'(half), 4'hF, 1'b1);
@@ -485,7 +548,7 @@
     expect_reg(REG_CNT_COMMIT, 32'h0, '1, "CNT_COMMIT after hard reset");
     expect_reg(REG_CNT_SEQ, 32'h1, '1, "CNT_SEQ after hard reset");
     expect_reg(REG_EVENT, 32'h1 << EV_SEQ, 32'h0000_07FC, "EVENT after hard reset");
-    expect_reg(REG_STATUS, status_value(FMT_QAM16, SEQ_BLIND, 0, 0, 0), STATUS_CONTROL_MASK,
+    expect_reg(REG_STATUS, status_value(FMT_QAM16, SEQ_START, 0, 0, 0), STATUS_CONTROL_MASK,
                "STATUS after hard reset");
     drain();
     check_block_counts();
@@ -551,7 +614,7 @@
     clear_clock = cycle - 1;
     rd(REG_STATUS, data);
     check_eq("STATUS after soft reset: load and commit applied in its first clock",
-             data & STATUS_CONTROL_MASK, status_value(FMT_QPSK, SEQ_BLIND, 0, 0, 0
+             data & STATUS_CONTROL_MASK, status_value(FMT_QPSK, SEQ_START, 0, 0, 0
              ) & STATUS_CONTROL_MASK);
     rd(REG_STATUS, data);
     check_eq("STATUS.EPOCH once the bank took the load of the first clock", data[11:8], 1);

@@ -44,6 +44,15 @@
     return high;
   endfunction
 
+  // These runs measure the blind path (CMA-QAM, carrier recovery, demapper)
+  // against the double-precision model in its default blind mode, so the
+  // sequencer stays in SEQ_CMA_QAM and the oscillator takes FREQ_WORD; the
+  // whole acquisition is measured by the acquire tests
+  task automatic blind_only();
+    wr(REG_ACQ_CMA, 32'hFFFF_0000);
+    wr(REG_FREQ, 32'h0000_4640);
+  endtask
+
   // Hard reset, the format committed at block 0, then the channel into the
   // slice until the downstream model aligns, then a counted window
   function automatic chandle new_channel(input chan_run_t run);
@@ -66,6 +75,7 @@
     longint unsigned start_blocks;
 
     hard_reset(4);
+    blind_only();
     wr(REG_FORMAT, 32'(run.format));
     commit_next();
 

@@ -259,11 +259,11 @@
     commits++;
     expect_reg(REG_STATUS, 32'h10, 32'h10, "GAIN_RANGE at MU_CMA 6");
     expect_reg(REG_EVENT, 32'h1 << EV_GAIN_RANGE, 32'h1 << EV_GAIN_RANGE, "EVENT.GAIN_RANGE");
-    wr(REG_ADAPT, 32'h0000_0008);
+    wr(REG_ADAPT, 32'h0000_0009);
     commit_next();
     wait_blocks(FRAME_BLOCKS + 2);
     commits++;
-    expect_reg(REG_STATUS, 32'h0, 32'h10, "GAIN_RANGE at MU_CMA 8");
+    expect_reg(REG_STATUS, 32'h0, 32'h10, "GAIN_RANGE at MU_CMA 9");
 
     // The prediction of the block checker saw as many commits as the slice
     rd(REG_CNT_COMMIT, data);

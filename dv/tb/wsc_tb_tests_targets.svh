@@ -101,6 +101,7 @@
     if (max_cycles < needed) max_cycles = needed;
 
     hard_reset(4);
+    blind_only();
     wr(REG_FORMAT, 32'(run.format));
     wr(REG_ADAPT, 32'(run.mu_shift));
     commit_next();
@@ -332,6 +333,7 @@
 
   task automatic test_gain_range();
     logic            [31:0] data;
+    logic            [31:0] accsat_before;
     longint unsigned        commits_before;
     int unsigned            saturated;
     noise_run_t             run;
@@ -343,24 +345,23 @@
     expect_reg(REG_STATUS, 32'h0, STATUS_GAIN_RANGE, "STATUS.GAIN_RANGE at reset");
     expect_reg(REG_EVENT, 32'h0, EVENT_GAIN_RANGE, "EVENT.GAIN_RANGE at reset");
 
-    // 2^-8 is in range: no status, no event
-    wr(REG_ADAPT, 32'h8);
+    // 2^-9 is in range: no status, no event
+    wr(REG_ADAPT, 32'h9);
     commit_next();
     u_src.amplitude = 40;
     source_gap(GAP_NONE);
     wait_blocks(8);
-    expect_reg(REG_ADAPT + ACTIVE_OFFSET, 32'h8, '1, "active ADAPT at MU_CMA 8");
-    expect_reg(REG_STATUS, 32'h0, STATUS_GAIN_RANGE, "STATUS.GAIN_RANGE at MU_CMA 8");
-    expect_reg(REG_EVENT, 32'h0, EVENT_GAIN_RANGE, "EVENT.GAIN_RANGE at MU_CMA 8");
-    check(irq === 1'b0, "irq_o high at MU_CMA 8");
+    expect_reg(REG_ADAPT + ACTIVE_OFFSET, 32'h9, '1, "active ADAPT at MU_CMA 9");
+    expect_reg(REG_STATUS, 32'h0, STATUS_GAIN_RANGE, "STATUS.GAIN_RANGE at MU_CMA 9");
+    expect_reg(REG_EVENT, 32'h0, EVENT_GAIN_RANGE, "EVENT.GAIN_RANGE at MU_CMA 9");
+    check(irq === 1'b0, "irq_o high at MU_CMA 9");
 
     // 2^-2 leaves the stable range
     commit_gain(2, 1'b0, 1'b1, 1'b1);
 
     // Random samples at 2^-2 until coefficients saturate; the scoreboard
     // compares every output on the way
-    rd(REG_CNT_ACCSAT, data);
-    check_eq("CNT_ACCSAT before the traffic at 2^-2", data, 0);
+    rd(REG_CNT_ACCSAT, accsat_before);
     u_src.amplitude = 48;
     wait_blocks((S == 16) ? 400 : 1200);
     saturated_words(saturated);
@@ -372,13 +373,13 @@
          ));
     check(saturated > 0, "no coefficient reached full scale at 2^-2");
     rd(REG_CNT_ACCSAT, data);
-    note($sformatf("CNT_ACCSAT %0d", data));
-    check(data > 0, "no saturated accumulator update at 2^-2");
+    note($sformatf("CNT_ACCSAT %0d, %0d before the traffic", data, accsat_before));
+    check(data > accsat_before, "no saturated accumulator update in the traffic at 2^-2");
     expect_reg(REG_EVENT, 32'h1 << EV_ACC_SAT, 32'h1 << EV_ACC_SAT, "EVENT.ACC_SAT at 2^-2");
-    expect_reg(REG_STATUS, 32'(SEQ_BLIND) << STATUS_SEQ_SHIFT, 32'h0000_F003,
+    expect_reg(REG_STATUS, 32'(SEQ_START) << STATUS_SEQ_SHIFT, 32'h0000_F003,
                "adapting without fast loss or LOS at 2^-2");
 
-    // Clear the flag; a commit that stays below 8 raises no event
+    // Clear the flag; a commit that stays below 9 raises no event
     wr(REG_EVENT, EVENT_GAIN_RANGE);
     wait_clocks(2);
     check(irq === 1'b0, "irq_o high after the GAIN_RANGE flag was cleared");
@@ -387,16 +388,17 @@
     // Back into range: the status clears and no event
     commit_gain(10, 1'b1, 1'b0, 1'b0);
 
-    // The edge of the range: 8 is in, 7 is out
-    commit_gain(8, 1'b0, 1'b0, 1'b0);
-    commit_gain(7, 1'b0, 1'b1, 1'b1);
+    // The edge of the range: 9 is in, 8 is out
+    commit_gain(9, 1'b0, 1'b0, 1'b0);
+    commit_gain(8, 1'b0, 1'b1, 1'b1);
     rd(REG_CNT_COMMIT, data);
     commits_before = u_blocks.commits;
     check_eq("CNT_COMMIT after the gain commits", data, commits_before);
     wr(REG_EVENT, EVENT_GAIN_RANGE);
     drain();
 
-    // Convergence at 2^-8 from the centre tap on the identity channel
+    // Convergence at the largest stable gain from the centre tap on the
+    // identity channel
     run.format = 0;
     run.snr_db = STABLE_SNR;
     run.linewidth = 0.0;
@@ -410,12 +412,12 @@
          noise_summary(run, result),
          $sformatf("; aligned after %0d symbols, bound %.3e", result.aligned_symbols, bound)
          });
-    check(result.aligned, "QPSK at 2^-8: downstream model never aligned");
-    check(result.bits >= 0.9 * 2.0 * 2.0 * 100000.0, "QPSK at 2^-8: too few bits counted");
+    check(result.aligned, "QPSK at the largest stable gain: downstream model never aligned");
+    check(result.bits >= 0.9 * 2.0 * 2.0 * 100000.0, "QPSK at the largest stable gain: too few bits counted");
     check(result.ber < bound, $sformatf(
-          "QPSK at 2^-8: BER %.3e above the bound %.3e", result.ber, bound));
-    expect_reg(REG_STATUS, 32'h0, STATUS_GAIN_RANGE, "STATUS.GAIN_RANGE at 2^-8 from reset");
-    expect_reg(REG_EVENT, 32'h0, EVENT_GAIN_RANGE, "EVENT.GAIN_RANGE at 2^-8 from reset");
+          "QPSK at the largest stable gain: BER %.3e above the bound %.3e", result.ber, bound));
+    expect_reg(REG_STATUS, 32'h0, STATUS_GAIN_RANGE, "STATUS.GAIN_RANGE at the largest stable gain");
+    expect_reg(REG_EVENT, 32'h0, EVENT_GAIN_RANGE, "EVENT.GAIN_RANGE at the largest stable gain");
   endtask
 
   // ===========================================================================
@@ -491,6 +493,10 @@
 
     start_test();
     wr(REG_ADAPT, 32'(LOOP_MU_SHIFT));
+    // Random blocks at this gain can walk the taps close to singular, and a
+    // re-initialization would move the bank without a block; FRACTION 0
+    // keeps the singularity check to exactly singular sets
+    wr(REG_SING, 32'h0000_1F00);
     commit_next();
     u_src.amplitude = 40;
     send_blocks(64);
@@ -503,7 +509,7 @@
         watch_block(L + 16, trace);
         send_blocks(1);
       join
-      expect_reg(REG_STATUS, 32'(SEQ_BLIND) << STATUS_SEQ_SHIFT, 32'h0000_F003,
+      expect_reg(REG_STATUS, 32'(SEQ_START) << STATUS_SEQ_SHIFT, 32'h0000_F003,
                  "adapting without fast loss or LOS");
 
       check_eq("blocks entered in the window", trace.in_blocks, 1);
@@ -543,6 +549,7 @@
       last_block = trace.in_clock;
     end
 
+    expect_reg(REG_CNT_REINIT, 32'h0, '1, "no re-initialization during the measurement");
     check_eq("blocks with a measured loop", measured, $size(gaps));
     $display("MEASURED loop_latency %0d clocks", loop_max);
     $display("MEASURED latency %0d clocks", latency_max);

@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+# =============================================================================
+# acquire_algo.py: acquisition of the double-precision model over seeded channels
+# =============================================================================
+
+import argparse
+import random
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+# Reset configuration of the slice at S = 16, in the model's keys; the CMA
+# gain shift can be overridden
+MU_CMA = "10"
+SLICE_DEFAULTS = [
+    "--cma-mu", MU_CMA, "--cma-blocks", "1024", "--mu", MU_CMA, "--dpc-mu", "6", "--dd-mu", "8",
+    "--seq", "1", "--freq", "1", "--freq-window", "4", "--freq-acq", "4", "--freq-track", "6",
+    "--sing", "2", "--set", "sing_shift=3", "--set", "seq_qam_blocks=256",
+    "--set", "seq_dpc_blocks=256", "--set", "seq_settle_blocks=64",
+    "--set", "seq_hunt_blocks=384",
+]
+
+
+def channel(index, seed):
+    draw = random.Random(seed * 1000 + index)
+    jones = 2 if index == 0 else 1
+    pdl = 0.0 if index == 0 else 3.0 * draw.random()
+    offset = (2.0 * draw.random() - 1.0) * 200e6
+    return jones, pdl, offset
+
+
+def run_one(binary, index, seed, snr, symbols, count_after):
+    jones, pdl, offset = channel(index, seed)
+    command = [binary, "--format", "16qam", "--snr", str(snr), "--seed", str(seed * 1000 + index),
+               "--symbols", str(symbols), "--jones", str(jones), "--pdl", str(pdl),
+               "--foffset", str(offset), "--count-after", str(count_after)] + SLICE_DEFAULTS
+    done = subprocess.run(command, capture_output=True, text=True, check=False)
+    line = [l for l in done.stdout.splitlines() if l.startswith("snr_db")]
+    if not line:
+        return index, jones, pdl, offset, None, None, done.stderr.strip()
+    words = line[-1].split()
+    ber = float(words[words.index("ber") + 1])
+    aligned = int(words[words.index("aligned") + 1])
+    return index, jones, pdl, offset, ber, aligned, ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description="acquisition of the model over seeded channels")
+    parser.add_argument("--binary", required=True)
+    parser.add_argument("--channels", type=int, default=100)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--snr", type=float, default=16.54)
+    parser.add_argument("--symbols", type=int, default=100000)
+    parser.add_argument("--count-after", type=int, default=50000)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--mu-cma", default=MU_CMA)
+    args = parser.parse_args()
+    for k, value in enumerate(SLICE_DEFAULTS):
+        if value == MU_CMA and SLICE_DEFAULTS[k - 1] in ("--cma-mu", "--mu"):
+            SLICE_DEFAULTS[k] = args.mu_cma
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(
+            lambda i: run_one(args.binary, i, args.seed, args.snr, args.symbols, args.count_after),
+            range(args.channels)))
+    misses = 0
+    for index, jones, pdl, offset, ber, aligned, error in results:
+        ok = ber is not None and aligned and ber < 1e-2
+        misses += 0 if ok else 1
+        print("channel %3d %s PDL %.2f dB offset %7.1f MHz: %s BER %s %s" %
+              (index, "example" if jones == 2 else "unitary", pdl, offset / 1e6,
+               "tracking" if ok else "MISS", "%.3e" % ber if ber is not None else "-", error))
+    print("model acquisition, MU_CMA %s: %d of %d channels with BER below 1e-2 from symbol %d on, %d misses" %
+          (args.mu_cma, args.channels - misses, args.channels, args.count_after, misses))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,494 @@
+// =============================================================================
+// wsc_tb_tests_acquire.svh: sequencer, loss of signal, singularity, monitors
+// =============================================================================
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  localparam logic [31:0] STATUS_SEQ_MASK = 32'h0000_F000;
+
+  function automatic logic [31:0] seq_field(input seq_state_e state);
+    return 32'(state) << STATUS_SEQ_SHIFT;
+  endfunction
+
+  // Polls STATUS until the sequencer reads the state
+  task automatic wait_seq(input seq_state_e state, input longint unsigned blocks,
+                          input string what);
+    logic [31:0]     data;
+    longint unsigned limit = u_src.blocks_sent + blocks;
+    rd(REG_STATUS, data);
+    while ((data & STATUS_SEQ_MASK) != seq_field(state) && u_src.blocks_sent < limit) begin
+      wait_blocks(4);
+      @(posedge clk);
+      rd(REG_STATUS, data);
+    end
+    check((data & STATUS_SEQ_MASK) == seq_field(state), $sformatf(
+          "%s: sequencer in state %0d, not %s within %0d blocks", what, data[15:12], state.name(),
+          blocks));
+  endtask
+
+  // Every coefficient word of the snapshot window
+  task automatic snapshot_set(output logic [31:0] words[]);
+    wr(REG_COEF_CMD, 32'h2);
+    words = new[COEF_WORDS];
+    foreach (words[i]) rd(REG_COEF_SNAP + 12'(4 * i), words[i]);
+  endtask
+
+  function automatic int coef_part(input logic [11:0] value);
+    return int'($signed(value));
+  endfunction
+
+  // 256*|det|^2 against the product of the row powers at the centre tap,
+  // in double precision
+  function automatic real centre_ratio(input logic [31:0] words[]);
+    int unsigned c = (T - 1) / 2;
+    real m_re[2][2];
+    real m_im[2][2];
+    real det_re;
+    real det_im;
+    real p0;
+    real p1;
+    for (int p = 0; p < 2; p++) begin
+      for (int q = 0; q < 2; q++) begin
+        m_re[p][q] = real'(coef_part(words[(2*p+q)*T+c][11:0]));
+        m_im[p][q] = real'(coef_part(words[(2*p+q)*T+c][27:16]));
+      end
+    end
+    det_re = m_re[0][0] * m_re[1][1] - m_im[0][0] * m_im[1][1] - m_re[0][1] * m_re[1][0] +
+             m_im[0][1] * m_im[1][0];
+    det_im = m_re[0][0] * m_im[1][1] + m_im[0][0] * m_re[1][1] - m_re[0][1] * m_im[1][0] -
+             m_im[0][1] * m_re[1][0];
+    p0 = m_re[0][0] ** 2 + m_im[0][0] ** 2 + m_re[0][1] ** 2 + m_im[0][1] ** 2;
+    p1 = m_re[1][0] ** 2 + m_im[1][0] ** 2 + m_re[1][1] ** 2 + m_im[1][1] ** 2;
+    if (p0 * p1 == 0.0) return 0.0;
+    return (det_re ** 2 + det_im ** 2) / (p0 * p1);
+  endfunction
+
+  // Full acquisition on a link until SEQ_TRACK
+  task automatic acquire_link(input link_t link, input string what);
+    wr(REG_FORMAT, 32'(link.format));
+    commit_next();
+    link_start(link);
+    wait_seq(SEQ_TRACK, 2 * ACQUIRE_SYMBOLS / S, what);
+  endtask
+
+  // ===========================================================================
+  // acquire_easy
+  // ===========================================================================
+
+  // The whole sequence from reset on an easy channel: a random unitary
+  // matrix at a good SNR, or with 'swap' the identity matrix with the lanes
+  // exchanged upstream. Which output carries which polarization after CMA
+  // depends on the matrix, so SWAP is checked only on the exchanged identity,
+  // where it must be reported with no wrong data at any time.
+  task automatic test_acquire_easy(input bit swap);
+    logic [31:0] data;
+    logic [31:0] wrong;
+    link_t       link;
+
+    start_test();
+    link        = link_default();
+    link.format = 0;
+    link.jones  = swap ? 0 : 1;
+    link.snr_db = 16.0;
+    link.swap   = swap;
+    link.delay  = rng.range(0, 31);
+    acquire_link(link, "acquisition");
+    rd(REG_CNT_SEQ, data);
+    note($sformatf("SEQ_TRACK after %0d blocks and %0d sequencer moves", u_src.blocks_sent, data));
+    rd(REG_CNT_WRONG, wrong);
+    note($sformatf("%0d wrong-data reports on the way to SEQ_TRACK", wrong));
+    rd(REG_PILOT_STAT, data);
+    check((data & PILOT_RESOLVED) == PILOT_RESOLVED, "pilots not resolved in SEQ_TRACK");
+    expect_reg(REG_STATUS, 32'(ERR_DD) << 18, 32'h000C_0000, "MDDA in SEQ_TRACK");
+    expect_reg(REG_EVENT, 32'h1 << EV_FLS_DONE, 32'h1 << EV_FLS_DONE, "a false-lock search ran");
+    link_count_clean(3, "tracking", 1.0e-4);
+    expect_reg(REG_CNT_WRONG, wrong, '1, "no wrong data in SEQ_TRACK");
+    expect_reg(REG_STATUS, seq_field(SEQ_TRACK), STATUS_SEQ_MASK, "still in SEQ_TRACK");
+    if (swap) begin
+      expect_reg(REG_PILOT_STAT, PILOT_SWAP, PILOT_SWAP, "SWAP of the exchanged lanes");
+      check_eq("wrong-data reports on a swapped channel", wrong, 0);
+    end
+    link_stop();
+  endtask
+
+  // ===========================================================================
+  // los_resume
+  // ===========================================================================
+
+  // Loss of signal in SEQ_TRACK. Taps, AGC gain and frequency word at the
+  // end of LOS equal those frozen at the fast loss. With 'restart' the
+  // pilots move during the outage, so they cannot confirm lock within
+  // CONFIRM + 1 frames, and acquisition restarts from the centre tap.
+  task automatic test_los_resume(input bit restart);
+    logic [31:0] taps_before[];
+    logic [31:0] taps_after[];
+    logic [31:0] gain_before;
+    logic [31:0] gain_after;
+    logic [31:0] freq_before;
+    logic [31:0] freq_after;
+    logic [31:0] data;
+    logic [31:0] moves;
+    link_t       link;
+
+    start_test();
+
+    // Short debounce, and a lock that survives a short outage
+    wr(REG_LOS_TIME, {16'd64, 16'd32});
+    wr(REG_PILOT, 32'h1810_2773);
+    if (restart) wr(REG_ACQ_HUNT, {8'h0, 4'd2, 4'd2, 16'(8192 / S)});
+    link        = link_default();
+    link.format = 0;
+    link.jones  = 1;
+    link.snr_db = 18.0;
+    acquire_link(link, "acquisition before the outage");
+    wr(REG_EVENT, 32'hFFFF_FFFF);
+    rd(REG_CNT_SEQ, moves);
+
+    // Outage: frozen from the fast loss on
+    wsc_chan_config(link_chan, "mute", 1.0);
+    do begin
+      @(posedge clk);
+      rd(REG_STATUS, data);
+    end while (data[0] == 1'b0);
+    wait_clocks(8);
+    rd(REG_AGC_GAIN, gain_before);
+    rd(REG_FREQ_EST, freq_before);
+    snapshot_set(taps_before);
+    do begin
+      @(posedge clk);
+      rd(REG_STATUS, data);
+    end while (data[1] == 1'b0);
+    expect_reg(REG_STATUS, seq_field(SEQ_TRACK), STATUS_SEQ_MASK, "state frozen in LOS");
+    if (restart) u_src.symbol_delay = u_src.symbol_delay + 7;
+    wait_blocks(FRAME_BLOCKS / 2);
+    wsc_chan_config(link_chan, "mute", 0.0);
+
+    // The signal is back and LOS still counts good blocks: the values that
+    // the slice resumes from are those frozen at the fast loss. Blocks of
+    // the returned signal adapt from the clock in which LOS ends.
+    wait_blocks(32);
+    rd(REG_STATUS, data);
+    check(data[1] == 1'b1, "LOS ended before RESUME good blocks");
+    // The snapshot takes the bank of the clock of its command, so the slow
+    // read-back of the window may run past the end of LOS
+    rd(REG_AGC_GAIN, gain_after);
+    rd(REG_FREQ_EST, freq_after);
+    snapshot_set(taps_after);
+    foreach (taps_before[i]) check_eq($sformatf("tap word %0d at resume", i), taps_after[i], taps_before[i]);
+    check_eq("AGC gain at resume", gain_after, gain_before);
+    check_eq("frequency word at resume", freq_after, freq_before);
+    do begin
+      @(posedge clk);
+      rd(REG_STATUS, data);
+    end while (data[1] == 1'b1);
+    expect_reg(REG_STATUS, seq_field(SEQ_RESUME), STATUS_SEQ_MASK, "SEQ_RESUME after LOS");
+    expect_reg(REG_EVENT, (32'h1 << EV_LOS_SET) | (32'h1 << EV_LOS_CLEAR),
+               (32'h1 << EV_LOS_SET) | (32'h1 << EV_LOS_CLEAR), "LOS events");
+
+    if (!restart) begin
+      wait_seq(SEQ_TRACK, 6 * FRAME_BLOCKS, "pilots confirm after the outage");
+      rd(REG_CNT_SEQ, data);
+      check_eq("TRACK to RESUME to TRACK", data - moves, 2);
+      link_count_clean(2, "after the outage", 1.0e-4);
+    end else begin
+      // SEQ_RESTART lasts the clock of its load, so it shows in the counts
+      wait_seq(SEQ_CMA, 5 * FRAME_BLOCKS, "acquisition restarts without confirmation");
+      expect_reg(REG_CNT_LOAD, 32'h1, '1, "the identity load of SEQ_RESTART");
+      rd(REG_CNT_SEQ, data);
+      check(data - moves >= 3, "no path TRACK, RESUME, RESTART, CMA");
+      wait_seq(SEQ_TRACK, 2 * ACQUIRE_SYMBOLS / S, "acquisition after the restart");
+    end
+    link_stop();
+  endtask
+
+  // ===========================================================================
+  // sing_start
+  // ===========================================================================
+
+  // Acquisition from staged coefficients with both rows on polarization X,
+  // as CMA can converge. The singularity check declares it after CHECKS
+  // low checks, the re-initialization puts row 1 on the orthogonal
+  // complement, and acquisition goes on to frame lock.
+  task automatic test_sing_start();
+    int unsigned centre = (T - 1) / 2;
+    logic [31:0] words[];
+    logic [31:0] data;
+    real         ratio;
+    link_t       link;
+
+    start_test();
+    wr(REG_CTRL, 32'hF);
+    for (int i = 0; i < COEF_WORDS; i++) begin
+      int unsigned row_col = i / T;
+      int unsigned tap = i % T;
+      wr(REG_COEF_STAGE + 12'(4 * i),
+         ((row_col == 0 || row_col == 2) && tap == centre) ? 32'h0000_02D4 : 32'h0);
+    end
+    wr(REG_FORMAT, 32'h0);
+    commit_next();
+    wr(REG_CTRL, 32'hE);
+    link        = link_default();
+    link.format = 0;
+    link.snr_db = 18.0;
+    link_start(link);
+    wait_seq(SEQ_CMA, 16, "start from the staged set");
+    do begin
+      wait_blocks(2);
+      @(posedge clk);
+      rd(REG_CNT_REINIT, data);
+    end while (data == 0 && u_src.blocks_sent < 400);
+    check(data >= 1, "no re-initialization of a singular start");
+    rd(REG_CNT_SING, data);
+    check(data >= 1, "no singularity counted");
+    expect_reg(REG_EVENT, (32'h1 << EV_SINGULAR) | (32'h1 << EV_REINIT) | (32'h1 << EV_LOAD),
+               (32'h1 << EV_SINGULAR) | (32'h1 << EV_REINIT) | (32'h1 << EV_LOAD),
+               "LOAD, SINGULAR and REINIT flags");
+    wait_clocks(8);
+    snapshot_set(words);
+    ratio = centre_ratio(words);
+    note($sformatf("centre-tap |det|^2 over the row powers after the re-initialization: %.3f",
+                   ratio));
+    check(ratio > 0.5, "centre-tap matrix still singular after the re-initialization");
+    wait_seq(SEQ_TRACK, 2 * ACQUIRE_SYMBOLS / S, "acquisition after the re-initialization");
+    link_count_clean(2, "after the singular start", 1.0e-4);
+    link_stop();
+  endtask
+
+  // ===========================================================================
+  // op_collide
+  // ===========================================================================
+
+  // A software load while a false-lock rotation is being written: the load
+  // is applied, the rotation is abandoned without a CANCEL event, and the
+  // bank goes from the epoch before the rotation straight to that of the
+  // load. The load reacts to the FLS_DONE interrupt, so it lands inside
+  // the T + 3 clocks in which the rotated set is written. Then the same
+  // search again, with a load timed from the first search to be applied
+  // in the clock in which the rotation is requested: the request is
+  // cancelled, with the CANCEL event and FLS_CMD.CANCELLED.
+  task automatic test_op_collide();
+    logic [31:0]     data;
+    logic [31:0]     flags;
+    longint unsigned singular_clock;
+    longint unsigned done_clock;
+    logic            err;
+    longint unsigned start_clock;
+    longint unsigned done_offset;
+    logic [31:0] epoch_before;
+    logic [31:0] cancels;
+    link_t       link;
+
+    start_test();
+    wr(REG_CTRL, 32'h4);
+    wr(REG_ACQ_CMA, 32'hFFFF_0000);
+    wr(REG_FREQ, 32'h0000_4640);
+    wr(REG_FLS, 32'h0000_0010);
+    wr(REG_FORMAT, 32'h1);
+    commit_next();
+    link        = link_default();
+    link.format = 1;
+    link.jones  = 2;
+    link.snr_db = 30.0;
+    link_start(link);
+    wait_blocks(64);
+    wr(REG_EVENT_MASK, 32'h1 << EV_FLS_DONE);
+    rd(REG_STATUS, epoch_before);
+    rd(REG_CNT_CANCEL, cancels);
+    start_clock = cycle + 4;
+    wait_until_clock(start_clock - 1);
+    apb.transfer_now(1'b1, REG_FLS_CMD, 32'h1, 4'hF, data, err);
+    @(negedge clk);
+    for (int i = 0; i < 4 * FRAME_BLOCKS && irq !== 1'b1; i++) @(negedge clk);
+    check(irq === 1'b1, "no FLS_DONE within four frames");
+    done_offset = cycle - 1 - start_clock;
+    @(posedge clk);
+    apb.transfer_now(1'b1, REG_COEF_CMD, 32'h1, 4'hF, data, err);
+    wait_clocks(T + 8);
+    rd(REG_FLS_CMD, data);
+    note($sformatf("FLS_CMD 0x%08h after the first search, done %0d clocks after its start", data,
+                   done_offset));
+    check(data[24] == 1'b1, "the search on the example matrix requested no rotation");
+    check(data[25] == 1'b0, "the rotation was cancelled instead of applied");
+    expect_reg(REG_CNT_ROTATE, 32'h1, '1, "rotation applied");
+    expect_reg(REG_CNT_LOAD, 32'h1, '1, "load applied during the rotation");
+    expect_reg(REG_CNT_CANCEL, cancels, '1, "an abandoned rotation is no CANCEL event");
+    expect_reg(REG_STATUS, 32'((epoch_before[11:8] + 2) % 16) << STATUS_EPOCH_SHIFT, 32'h0000_0F00,
+               "epoch moved by the rotation and the load");
+
+    // The same search from the same set, with the load applied in the clock
+    // of the rotation request
+    wr(REG_EVENT, 32'hFFFF_FFFF);
+    start_clock = cycle + 4;
+    wait_until_clock(start_clock - 1);
+    apb.transfer_now(1'b1, REG_FLS_CMD, 32'h1, 4'hF, data, err);
+    wait_until_clock(start_clock + done_offset - 2);
+    apb.transfer_now(1'b1, REG_COEF_CMD, 32'h1, 4'hF, data, err);
+    wait_clocks(T + 8);
+    rd(REG_FLS_CMD, data);
+    note($sformatf("FLS_CMD 0x%08h after the second search", data));
+    if (data[24]) begin
+      check(data[25] == 1'b1, "FLS_CMD.CANCELLED clear for a request raised in the clock of a load");
+      expect_reg(REG_CNT_CANCEL, cancels + 1, '1, "CANCEL counted");
+      expect_reg(REG_EVENT, 32'h1 << EV_CANCEL, 32'h1 << EV_CANCEL, "CANCEL flag");
+      expect_reg(REG_CNT_ROTATE, 32'h1, '1, "no second rotation");
+    end else begin
+      fail("the second search requested no rotation, so no cancellation was driven");
+    end
+    expect_reg(REG_CNT_LOAD, 32'h2, '1, "second load applied");
+    link_stop();
+
+    // Rotation and re-initialization raised in the same clock: a staged set
+    // whose row 1 is row 0 turned by 28 degrees is singular and holds a
+    // false lock of 16-QAM. With adaptation on, the fourth low check of the
+    // set declares the singularity in clock u + 102 after its load in u
+    // (copies at u + 3, u + 28, u + 53, u + 78, microarchitecture 14.1), and
+    // the search is started so that its request falls in that clock. The
+    // re-initialization is applied and the rotation cancelled.
+    hard_reset(4);
+    wr(REG_CTRL, 32'h6);
+    wr(REG_ACQ_CMA, 32'hFFFF_0000);
+    wr(REG_FREQ, 32'h0000_4640);
+    wr(REG_FLS, 32'h0000_0010);
+    wr(REG_FORMAT, 32'h1);
+    commit_next();
+    for (int i = 0; i < COEF_WORDS; i++) begin
+      logic [31:0] word = 32'h0;
+      if (i == (T - 1) / 2) word = 32'h0000_0400;
+      if (i == 2 * T + (T - 1) / 2) word = {4'h0, 12'(481), 4'h0, 12'(904)};
+      wr(REG_COEF_STAGE + 12'(4 * i), word);
+    end
+    link        = link_default();
+    link.format = 1;
+    link.snr_db = 30.0;
+    link_start(link);
+    wait_blocks(32);
+    rd(REG_CNT_REINIT, data);
+    check_eq("no re-initialization before the load", data, 0);
+    rd(REG_CNT_CANCEL, cancels);
+    rd(REG_STATUS, epoch_before);
+    start_clock = cycle + 4;
+    wait_until_clock(start_clock - 1);
+    apb.transfer_now(1'b1, REG_COEF_CMD, 32'h1, 4'hF, data, err);
+    wait_until_clock(start_clock + 1 + 102 - done_offset - 1);
+    apb.transfer_now(1'b1, REG_FLS_CMD, 32'h1, 4'hF, data, err);
+
+    // Clocks in which the two flags are first held, from the model's EVENT
+    singular_clock = 0;
+    done_clock = 0;
+    repeat (done_offset + T + 8) begin
+      @(negedge clk);
+      flags = wsc_dpi_reg(u_sb.model, int'(REG_EVENT));
+      if (flags[EV_SINGULAR] && singular_clock == 0) singular_clock = cycle;
+      if (flags[EV_FLS_DONE] && done_clock == 0) done_clock = cycle;
+    end
+    note($sformatf("SINGULAR held from clock %0d, FLS_DONE from clock %0d", singular_clock,
+                   done_clock));
+    check(singular_clock != 0 && singular_clock == done_clock,
+          "singularity and rotation request not raised in the same clock");
+    rd(REG_FLS_CMD, data);
+    note($sformatf("FLS_CMD 0x%08h after the search that meets the singularity", data));
+    expect_reg(REG_CNT_REINIT, 32'h1, '1, "re-initialization applied");
+    expect_reg(REG_CNT_SING, 32'h1, '1, "one singularity");
+    expect_reg(REG_CNT_ROTATE, 32'h0, '1, "no rotation applied");
+    if (data[24]) begin
+      check(data[25] == 1'b1, "rotation raised with the re-initialization not cancelled");
+      expect_reg(REG_CNT_CANCEL, cancels + 1, '1, "the rotation counted as cancelled");
+    end else begin
+      fail("the search on the turned row requested no rotation, so nothing met the re-initialization");
+    end
+    expect_reg(REG_STATUS, 32'((epoch_before[11:8] + 2) % 16) << STATUS_EPOCH_SHIFT, 32'h0000_0F00,
+               "epoch moved by the load and the re-initialization");
+    link_stop();
+  endtask
+
+  // ===========================================================================
+  // monitors
+  // ===========================================================================
+
+  // SNR from a noisy identity link with the taps fixed, then PDL from a
+  // staged set whose rows differ by 6.02 dB and DGD from a set whose rows
+  // sit one symbol apart, and last PDL after CMA-QAM converges on a channel
+  // of known PDL. Each reading is compared with the value it stands for,
+  // within the error that the monitor section states plus the channel's own
+  // spread.
+  task automatic test_monitors();
+    int unsigned centre = (T - 1) / 2;
+    real         snr_db = 14.0;
+    real         reading;
+    logic [31:0] data;
+    link_t       link;
+
+    start_test();
+    quiet_slice(0);
+    wr(REG_MON, 32'h6);
+    link        = link_default();
+    link.snr_db = snr_db;
+    link_start(link);
+    wait_blocks(8 * 64 + 16);
+    rd(REG_SNR, data);
+    check(data[31] == 1'b1, "SNR not valid after a full window");
+    for (int p = 0; p < 2; p++) begin
+      reading = real'(data[8*p+:8]) / 4.0;
+      note($sformatf("SNR of polarization %0d: %.2f dB for Es/N0 %.2f dB", p, reading, snr_db));
+      check(reading > snr_db - 2.0 && reading < snr_db + 1.0, $sformatf(
+            "SNR %.2f dB of polarization %0d far from %.2f dB", reading, p, snr_db));
+    end
+    rd(REG_PDL, data);
+    check(data[31] == 1'b1 && data[7:0] == 8'h0, "PDL of the identity taps not 0");
+    link_stop();
+
+    // Rows 6.02 dB apart
+    for (int i = 0; i < COEF_WORDS; i++) begin
+      int unsigned row_col = i / T;
+      int unsigned tap = i % T;
+      logic [31:0] word = 32'h0;
+      if (row_col == 0 && tap == centre) word = 32'h400;
+      if (row_col == 3 && tap == centre) word = 32'h200;
+      wr(REG_COEF_STAGE + 12'(4 * i), word);
+    end
+    wr(REG_COEF_CMD, 32'h1);
+    wait_clocks(2 * (16 * T + 26));
+    rd(REG_PDL, data);
+    note($sformatf("PDL of rows 6.02 dB apart: %0d tenths of a dB", data[7:0]));
+    check(data[31] == 1'b1 && data[7:0] >= 58 && data[7:0] <= 62, "PDL of rows 6.02 dB apart");
+    check_eq("PDL epoch", data[11:8], 1);
+
+    // Rows one symbol apart
+    for (int i = 0; i < COEF_WORDS; i++) begin
+      int unsigned row_col = i / T;
+      int unsigned tap = i % T;
+      logic [31:0] word = 32'h0;
+      if (row_col == 0 && tap == centre - 1) word = 32'h400;
+      if (row_col == 3 && tap == centre + 1) word = 32'h400;
+      wr(REG_COEF_STAGE + 12'(4 * i), word);
+    end
+    wr(REG_COEF_CMD, 32'h1);
+    wait_clocks(2 * (16 * T + 26));
+    rd(REG_DGD, data);
+    note($sformatf("DGD of rows one symbol apart: %0d/256 symbol", data[11:0]));
+    check(data[31] == 1'b1 && data[11:0] >= 248 && data[11:0] <= 264, "DGD of one symbol");
+    rd(REG_PDL, data);
+    check(data[7:0] == 8'h0, "PDL of rows of equal power");
+
+    // Taps converged by CMA-QAM on a channel of known PDL
+    hard_reset(4);
+    blind_only();
+    wr(REG_FORMAT, 32'h0);
+    commit_next();
+    link        = link_default();
+    link.jones  = 1;
+    link.pdl_db = 3.0;
+    link.snr_db = 20.0;
+    link_start(link);
+    for (int i = 0; i < 6; i++) begin
+      wait_blocks((S == 16) ? 1000 : 3000);
+      rd(REG_PDL, data);
+      note($sformatf("PDL after %0d blocks of CMA-QAM on a channel of 3.0 dB PDL: %0d tenths of a dB",
+                     (i + 1) * ((S == 16) ? 1000 : 3000), data[7:0]));
+    end
+    check(data[31] == 1'b1 && data[7:0] >= 20 && data[7:0] <= 40,
+          "PDL of the converged taps more than 1 dB from the channel's 3 dB");
+    link_stop();
+  endtask
