@@ -300,8 +300,6 @@
     ch_ref = new_channel(run);
     wsc_chan_config(ch, "linewidth", linewidth);
     wsc_chan_config(ch_ref, "linewidth", linewidth);
-    wsc_chan_config(ch, "rotation_rad_s", rotation);
-    wsc_chan_config(ch_ref, "rotation_rad_s", rotation);
     wsc_chan_config(ch, "align_after", 1.0e9);
     wsc_chan_config(ch_ref, "align_after", 1.0e9);
     algo = wsc_algo_new(S, T);
@@ -328,6 +326,10 @@
     start_blocks = u_src.blocks_sent;
     wait_track(start_blocks, 2 * TARGET_SYMBOLS, acquired, state);
     if (acquired == 0) wait_blocks(2 * FRAME_BLOCKS);
+    // The rotation starts once the slice tracks, since the target is the
+    // tracking penalty
+    wsc_chan_config(ch, "rotation_rad_s", rotation);
+    wsc_chan_config(ch_ref, "rotation_rad_s", rotation);
     // both from the same block on, once the model has settled too
     wait_blocks(2 * FRAME_BLOCKS);
     wsc_chan_config(ch, "align_after", wsc_chan_stat(ch, "blocks_out") * real'(S));
@@ -374,6 +376,8 @@
     for (int i = 0; i < 5; i++) begin
       snr[i] = ideal - step + step * real'(i);
       required_point(format, snr[i], linewidth, rotation, symbols, rtl[i], ref_ber[i]);
+      check(rtl[i] < 0.1, $sformatf("%s at %.2f dB: the slice lost lock, BER %.3e",
+                                    format_name(format), snr[i], rtl[i]));
     end
     rtl_required = interpolate_required(snr, rtl);
     ref_required = interpolate_required(snr, ref_ber);
