@@ -22,8 +22,14 @@ import time
 SIZES = {"product": (16, 11), "layout": (4, 7)}
 BENCH_TOP = {"top": "tb_top", "adapt": "tb_adapt", "carrier": "tb_carrier", "pilot": "tb_pilot",
              "freq": "tb_freq"}
-BENCH_DUT = {"top": "wsc_slice", "adapt": "wsc_gradient", "carrier": "wsc_carrier",
-             "pilot": "wsc_pilot", "freq": "wsc_freq_est"}
+# Modules that start from a random state in the team simulator
+BENCH_DUT = {
+    "top": ["wsc_slice"],
+    "adapt": ["wsc_gradient", "wsc_blind_error", "wsc_dd_error", "wsc_false_lock"],
+    "carrier": ["wsc_carrier"],
+    "pilot": ["wsc_pilot"],
+    "freq": ["wsc_freq_est"],
+}
 BENCH_LIST = {
     "top": "dv/tb/tb.f",
     "adapt": "dv/unit/adapt/tb_adapt.f",
@@ -74,6 +80,27 @@ def c_sources():
     return sources
 
 
+def random_options(template, seed, modules):
+    """Expand the random-state template; a word naming {dut}, with the option
+    before it, is repeated for every module."""
+    words = shlex.split(template.replace("{seed}", seed))
+    options = []
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if index + 1 < len(words) and words[index + 1] == "{dut}":
+            for module in modules:
+                options += [word, module]
+            index += 2
+            continue
+        if "{dut}" in word:
+            options += [word.replace("{dut}", module) for module in modules]
+        else:
+            options.append(word)
+        index += 1
+    return options
+
+
 def command(args, entry):
     bench, build, test, seed, *extra = entry
     symbols, taps = SIZES[build]
@@ -82,8 +109,7 @@ def command(args, entry):
         binary = os.path.join(args.build, "vl", f"{bench}-{build}", f"V{BENCH_TOP[bench]}")
         return [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
     sim = shlex.split(args.team_cmd)
-    random_init = shlex.split(args.team_random.replace("{seed}", seed)
-                              .replace("{dut}", BENCH_DUT[bench]))
+    random_init = random_options(args.team_random, seed, BENCH_DUT[bench])
     return (sim + ["-f", "rtl/wsc_slice.f", "-f", BENCH_LIST[bench]] + c_sources()
             + [args.team_top, BENCH_TOP[bench], args.team_seed, seed,
                "-G", f"S={symbols}", "-G", f"T={taps}"] + random_init + plusargs)
