@@ -33,6 +33,8 @@ BENCH = {
     "top": ("tb_top", "dv/tb/tb.f"),
     "adapt": ("tb_adapt", "dv/unit/adapt/tb_adapt.f"),
     "carrier": ("tb_carrier", "dv/unit/carrier/tb_carrier.f"),
+    "pilot": ("tb_pilot", "dv/unit/pilot/tb_pilot.f"),
+    "freq": ("tb_freq", "dv/unit/freq/tb_freq.f"),
 }
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "assertion failed", "$fatal")
 BUILD_TIMEOUT_S = 1200
