@@ -65,7 +65,11 @@ watchdog.
 -------------------
 
 The top-level tests are listed in the following table. Each runs in both
-builds unless the table says otherwise.
+builds unless the table says otherwise. The channel tests formats_identity,
+formats_ber, cma_qpsk, cma_qam16, cma_example and carrier_noise run the
+blind path alone, with the sequencer held in CMA-QAM and the oscillator set
+from FREQ_WORD, so that they compare with the double-precision model in its
+blind mode.
 
 ==================  ===========================================================
 Test                What it checks
@@ -88,38 +92,121 @@ coef_load           staging writes, loads in traffic, in a long gap and in LOS,
 los                 power drop mid-traffic, fast loss, LOS, freeze and resume
 formats_identity    the three formats on the emulator with the identity
                     channel, bit-exact, BER against a bound
-formats_ber         the three formats on random unitary Jones matrices
+formats_ber         the three formats on random unitary Jones matrices, product
+                    build
 cma_qpsk            CMA acquisition of QPSK from the centre tap, product build
-cma_qam16           CMA acquisition of 16-QAM from the centre tap, product build
-cma_example         acquisition on the reference document's example matrix
+cma_qam16           CMA acquisition of 16-QAM from the centre tap, product
+                    build
+cma_example         acquisition on the reference document's example matrix,
+                    product build
 carrier_noise       the three formats with Wiener phase noise at 2e-4 on the
                     identity channel, bit-exact, BER against an absolute bound
                     and within twice the double-precision model's BER on the
                     same samples
 gain_range          GAIN_RANGE status, event and interrupt on commits into and
-                    out of the stable range, saturation at 2^-2 without a
-                    wrap, convergence at 2^-8
+                    out of the stable range (2^-9 in, 2^-8 out), saturation at
+                    2^-2 without a wrap, convergence of QPSK at 2^-9
 loop_latency        butterfly output to first use of the updated coefficients,
-                    measured at the top level on single blocks after gaps
+                    14 clocks on the CMA path, and the input-to-output latency
+                    ``L``, measured at the top level on six single blocks after
+                    gaps
+events              one directed stimulus for each event reachable from the
+                    ports, with its flag, its counter, the interrupt through
+                    the mask and the clearing of both
+pilot_lock          lock from several pilot positions with random quarter turns
+                    and gaps, the position following the delay and the quadrant
+                    corrections undoing the turns, with no wrong data
+pilot_quadrants     each of the four quarter turns on each polarization and its
+                    quadrant correction
+pilot_swap          exchanged lanes reported and undone, with no wrong data at
+                    any time
+pilot_relock        pilots moved by a few symbols drop the lock and lock again
+                    at the new position, a common slip reported once, one lane
+                    turned alone reported as wrong data
+format_target       a format change at a frame number chosen by the transmitter
+                    and committed for that frame, every symbol demapped in the
+                    format it was sent in
+format_outage       the same change with an input gap longer than ``L`` and
+                    then a loss of signal between the commit and the target
+                    frame
+dup_sync            both rows on polarization X one symbol apart raise one
+                    singularity, the re-initialization puts row 1 on the
+                    orthogonal complement of row 0, and the pilots then lock
+acquire_easy        the whole acquisition sequence from reset on a random
+                    unitary matrix to SEQ_TRACK with a false-lock search,
+                    resolved pilots, MDDA and clean frames
+acquire_swap        the same sequence on the identity matrix with exchanged
+                    lanes, the swap reported with no wrong-data event
+los_resume          loss of signal in SEQ_TRACK, taps, AGC gain and frequency
+                    word at resume equal to those frozen at the fast loss, and
+                    the pilots confirming the lock again
+los_restart         the same outage with the pilots moved, so acquisition
+                    restarts from the centre tap
+sing_start          acquisition from a staged set with both rows on
+                    polarization X, declared singular, re-initialized and taken
+                    on to frame lock
+op_collide          a software load during a false-lock rotation, a load in the
+                    clock of the rotation request, and a singularity declared
+                    in that clock, each with its cancellation and epochs
+monitors            SNR, PDL and DGD readings from a noisy identity link and
+                    from staged sets, and PDL after CMA-QAM converges on a
+                    channel of known PDL
+acq_target          16-QAM acquisition from the centre tap at the SNR of BER
+                    1e-3, within 50,000 symbols, with the right assignment and
+                    quadrant, over two channels in these runs
+acq_false_lock      escape from a DPC false lock of 31 degrees by the
+                    false-lock search, and no clean tracking with the search
+                    made powerless, product build
+acq_slips           QPSK with a linewidth of 1e-3 near the BER 1e-3 SNR, cycle
+                    slips corrected, the right quadrant kept and the BER within
+                    five times that of ideal detection 1 dB lower
 ==================  ===========================================================
 
 2.2 Unit tests
 --------------
 
-The unit tests are listed in the following table. Each runs in both builds.
+The unit tests of the four unit benches (adapt, carrier, pilot and freq)
+are listed in the following table. Each runs in both builds. The freq bench
+compares the frequency estimator of the tracking unit with its stage model
+in every clock.
 
 ====================  =========================================================
 Test                  What it checks
 ====================  =========================================================
-adapt loop_timing     an update from the block at clock 0 reaches the bank load
-                      strobe at clock 11, the scaling of every gain shift and
-                      leakage, the gating by freeze, adapt and operations
-adapt random          random X and R with gaps, all formats, gains and commits
-adapt coef_ops        loads, re-initializations and rotations alone and meeting,
-                      priority, cancellation, a load that abandons a rotation
+adapt loop_timing     an update from the block at clock 0 is written at the end
+                      of clock 11 and reaches the bank load strobe at clock 13,
+                      the scaling of every gain shift and leakage, the gating
+                      by freeze, adapt and loads, and every coefficient
+                      operation alone and during a rotation
+adapt random          random X and R with gaps, all formats, gains and commits,
+                      error modes, DPC and false-lock searches
+adapt coef_ops        loads, re-initializations and rotations alone and
+                      meeting, priority, cancellation, a load that abandons a
+                      rotation
 adapt full_scale      accumulators driven to full scale at both signs, then
                       re-initialization and rotation, with no wrap
-adapt resets          hard and soft resets in mid-stream
+adapt resets          hard and soft resets in mid-stream and during searches,
+                      with requests in the first clock after each
+adapt cma_start       plain CMA in every format, the modulus cost of QPSK on a
+                      mixing channel falling from the centre tap, 16-QAM going
+                      on from plain CMA to CMA-QAM
+adapt dpc             the DPC loop latency of 15 clocks, static differential
+                      phases of QPSK and 16-QAM removed by DPC and the search,
+                      64-QAM false locks of DPC at about plus and minus 0.35
+                      rad held and then left by the search
+adapt false_lock      the best offset of the search within one step at static
+                      differential phases in every format, the rotation with a
+                      new epoch, saturating sums, and searches meeting loads,
+                      holds, restarts and soft resets
+adapt dd_error        the MDDA loop latency of 16 clocks, random traffic in
+                      every format with random and estimated phases, MDDA
+                      tracking a slightly mixed 16-QAM channel
+adapt mode_switch     every coefficient step equal to one blind or one MDDA
+                      update across switches of the error mode, one of them in
+                      a gap
+adapt gain_timing     commits of gain shift, leakage and DPC gain every few
+                      clocks with an update in every clock, in every error mode
+                      with and without DPC
 carrier random        random blocks, every window, every format, gaps
 carrier static_phase  constellations at static phases, estimate within one step
 carrier phase_noise   Wiener phase noise at 2e-4 and 1e-3 and frequency offset
@@ -129,8 +216,8 @@ pilot acquire         acquisition in every format, with and without swap, at
                       random quarter turns and gaps, frame numbers across the
                       wrap, no wrong-data event
 pilot slips           common cycle slips of one and three quarter turns, each
-                      reported once, one polarization turned alone reported
-                      as wrong data and resolved again by a new epoch
+                      reported once, one polarization turned alone reported as
+                      wrong data and resolved again by a new epoch
 pilot phase           a static 28 degree error on one output raises wrong data,
                       5 degrees pass, 10 degrees fail at a threshold of 16 and
                       pass at 32, pilot errors against the error threshold
@@ -145,32 +232,74 @@ pilot resets          hard and soft resets in mid-traffic, a block in the first
                       clock after each, acquisition after each
 pilot random          random thresholds (zero included), noise, channels,
                       slips, epochs, counter offsets and resets
+freq offsets          coarse pull-in from one offset to the next up to 200 MHz
+                      in QPSK, then 16-QAM and 64-QAM over longer windows
+freq saturation       offsets beyond the range hold the word at the limit with
+                      SAT set and never wrap to the other sign
+freq drift            a slow drift across the range followed by the loop
+freq hold             hold pulses and commits, and a long hold standing for a
+                      loss of signal that keeps the word
+freq manual           manual words, auto mode from a manual word, soft and hard
+                      resets in mid-traffic
+freq fine             the fine path on the carrier phase with phase noise and
+                      slips, and the switch back to coarse
+freq random           gaps, formats, commits, holds, configuration moves, soft
+                      resets and fine switches at random
 ====================  =========================================================
 
-2.3 Cases for units to come
----------------------------
+2.3 Design review cases
+-----------------------
 
-The plan reviews gave cases for units that are not built yet. Their tests
-join the plan with those units: a singularity during a false-lock search, a
-rotation and a re-initialization requested in the same clock at the top
-level, a swapped channel that acquires with no wrong-data event, a
-false-lock rotation while frame-locked, a DPC false lock of about 28 degrees
-that the pilot phase error must reveal, two rows converged on one
-polarization one symbol apart, and a format change at a frame number chosen
-by the transmitter. The pilot unit's own part of the cases of swap,
-epochs, the 28 degree error and the duplicate rows is covered by the pilot
-unit bench, and the top-level cases still wait for the sequencer and the
-acquisition units.
+The cases raised in the design reviews are mapped to the tests that cover
+them in the following table. Top-level tests are named alone and unit tests
+by bench and name.
+
+==============================  ===============================================
+Case                            Covering tests
+==============================  ===============================================
+a singularity during a          op_collide, with the singularity declared in
+false-lock search               the clock of the rotation request, and adapt
+                                resets, whose random re-initialization requests
+                                can fall inside a search
+a rotation and a                op_collide, adapt full_scale and adapt
+re-initialization requested in  loop_timing
+the same clock
+a software load during a        op_collide, adapt coef_ops and adapt
+rotation                        loop_timing
+a swapped channel that          acquire_swap, pilot_swap and pilot acquire
+acquires with no wrong-data
+event
+a false-lock rotation while     not covered at the top level, and pilot epochs
+frame-locked                    for the pilot unit's part (new epochs and
+                                quadrants while locked)
+a DPC false lock of about 28    not covered at the top level, and pilot phase
+degrees revealed by the pilot   for the pilot unit's part (acq_false_lock
+phase error                     starts at 31 degrees and checks the escape by
+                                the search, not the pilot phase error)
+two rows converged on one       dup_sync and pilot duplicate
+polarization one symbol apart
+a format change at a frame      format_target
+number chosen by the
+transmitter
+the same change with a gap      format_outage
+longer than ``L`` and a LOS
+before the target
+loss of signal mid-track and    los_resume, and los_restart with the pilots
+resume                          moved during the outage
+==============================  ===============================================
 
 3 Mutants
 =========
 
 One-line faults are drawn with ``shuf`` from the units' RTL lines, half in
 control logic, and kept in ``dv/mutants/mutants.tsv`` as old text, new text
-and the test that must catch each. They are deliberate test bugs, applied
-only to a copy of the RTL. ``make mutants`` runs the rows of the units that
-``dv/mutants/enabled_units.list`` names, which are the units whose own tests
-pass. A build error or a time-out counts as an error, never as a kill.
+and the test that must catch each. The table holds 30 rows across the
+units, 15 in control logic and 15 in the data path. They are deliberate
+test bugs, applied only to a copy of the RTL. ``make mutants`` runs the rows
+of the units that ``dv/mutants/enabled_units.list`` names, which are the
+units whose own tests pass. The pilot and freq benches run the rows of
+their own units. A build error or a time-out counts as an error, never as a
+kill.
 
 4 Results
 =========
