@@ -20,8 +20,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 EQUIVALENT = os.path.join(HERE, "equivalent.list")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
-PACKAGES = ["rtl/pkg/wsc_pkg.sv", "rtl/adapt/wsc_adapt_pkg.sv",
-            "rtl/carrier/wsc_carrier_tables_pkg.sv"]
+FILE_LIST = os.path.join("rtl", "wsc_slice.f")
 TIMEOUT_S = 1800
 
 
@@ -65,13 +64,18 @@ def prove(build, jobs, row):
               encoding="utf-8") as handle:
         handle.writelines(lines)
 
-    packages = " ".join(os.path.join(ROOT, path) for path in PACKAGES)
+    # Every other file of the design is read as it is, so the unit's
+    # submodules and packages are found
+    with open(os.path.join(ROOT, FILE_LIST), encoding="utf-8") as handle:
+        others = [os.path.join(ROOT, path.strip()) for path in handle
+                  if path.strip() and not path.startswith("+") and path.strip() != row["file"]]
     include = os.path.join(ROOT, "rtl", "include")
     sections = []
     for side in ("gold", "gate"):
+        sources = " ".join(others + [f"{side}/{os.path.basename(source)}"])
         sections.append(
             f"[{side}]\n"
-            f"read_slang -I {include} {packages} {side}/{os.path.basename(source)} --top {module}\n"
+            f"read_slang -I {include} {sources} --top {module}\n"
             f"prep -top {module}\nflatten\n")
     config = "\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 2\n"
     with open(os.path.join(work, "mutant.eqy"), "w", encoding="utf-8") as handle:
