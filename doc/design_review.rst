@@ -33,10 +33,11 @@ exist yet says so.
        and counted. A polarization swap is no coefficient operation. The
        W_f sums, the singularity check and the determinant restart on a
        new epoch.
-     - Unit test ``adapt coef_ops`` (operations alone and meeting,
-       priority, cancellation). The top-level tests of a singularity during
-       a false-lock search do not exist yet, because those units are not
-       built.
+     - Top-level test ``op_collide`` (a singularity declared in the clock
+       of a rotation request, a rotation and a re-initialization in one
+       clock, a load during a rotation, each with its epoch, cancellation
+       flag and counters). Unit tests ``adapt coef_ops`` and ``adapt
+       resets``.
    * - A swap or rotation lands about 17 blocks before its effect reaches
        the pilots, so a part of a frame is judged against the wrong
        sequence and trips wrong-data.
@@ -45,8 +46,9 @@ exist yet says so.
        quadrant resolution and error counting on a new epoch.
      - Unit tests ``pilot acquire`` (swapped channels acquire with no
        wrong-data event) and ``pilot epochs`` (epochs and a swap while
-       locked, without loss of lock). The top-level tests need the
-       sequencer and the false-lock search.
+       locked, without loss of lock), and top-level tests
+       ``acquire_swap`` and ``pilot_swap``. A false-lock rotation while
+       frame-locked has no top-level test.
    * - A 30 dB drop of input power is hidden by the AGC, which raises its
        gain while the decision-directed loop walks the taps on noise.
      - high
@@ -77,24 +79,31 @@ exist yet says so.
    * - A format change at the next frame boundary cannot be matched by the
        far end, because frames carry no identity.
      - medium
-     - A commit may name a target frame number. The pilots that carry the
-       number are not built yet, so the frame counter counts from reset.
-     - Top-level test ``commit_boundary`` for the local side. The test with
-       a transmitter that switches at its own frame number needs the pilot
-       unit.
+     - A commit may name a target frame number. Eight pilots of every
+       frame carry the number, and the control unit moves its frame
+       counter to the received frame once the pilot unit is locked.
+     - Top-level tests ``commit_boundary`` for the local side and
+       ``format_target``, in which the emulated transmitter switches at a
+       frame number of its own. The switch happens at the block that holds
+       the first symbol of the frame, so up to S - 1 symbols before it are
+       demapped in the new format (a known issue).
    * - The layout build is near 300,000 cells, far past the size at which
        a block would be laid out in parts.
      - medium
      - None. The layout build is fixed at 4 symbols per clock and 7 taps,
        and the layout tools take blocks of that size.
-     - ``make synth-layout`` (626,593 cells at the layout build, well over
-       the expected 300,000). ``make pnr`` does not exist yet.
+     - ``make synth-layout`` (624,840 cells, well over the expected
+       300,000) and ``make synth`` (2,175,166 cells). ``make pnr`` does not
+       exist yet.
    * - The plain fourth-power frequency estimate needs about 45,000
        symbols on 16-QAM, which overruns the acquisition budget.
      - medium
      - QPSK partitioning with per-ring normalization, running from reset
-       beside CMA, and fine tracking from the carrier phase.
-     - None yet, the frequency estimator is not built.
+       beside CMA, and fine tracking from the carrier phase. The inner
+       16-QAM ring is scaled to half modulus and only the outer 64-QAM ring
+       is used, which lowers the noise of the estimate.
+     - ``make acquire`` (100 of 100 channels with offsets up to 200 MHz)
+       and the unit tests of the frequency estimator bench.
    * - An input gap of L clocks, or a short LOS, makes a commit scheduled
        for a later frame take effect at once, so the slice demaps the old
        format as the new one.
@@ -112,7 +121,9 @@ exist yet says so.
        a threshold well below the smallest false-lock angle (10.6 degrees
        by default), and the sequencer requires this check before tracking.
      - Unit test ``pilot phase`` (28 degrees on one output raise
-       wrong-data). The top-level test needs the sequencer and DPC.
+       wrong-data). No top-level test holds a 28 degree false lock, because
+       DPC left no static 16-QAM false lock in the runs of
+       ``acq_false_lock``.
    * - Both rows converge on one polarization with different delays, so
        the centre-tap determinant looks orthogonal and no
        re-initialization follows.
@@ -121,5 +132,16 @@ exist yet says so.
        of positions, the pilot unit reports a singularity, which requests
        the re-initialization.
      - Unit test ``pilot duplicate`` (one polarization on both outputs at
-       six offsets up to more than half a frame). The top-level test needs
-       the singularity request of the control unit.
+       six offsets up to more than half a frame) and top-level test
+       ``dup_sync``.
+   * - CMA-QAM ring selection started from the centre tap mis-assigns rings
+       while the outputs are still mixed, and neither the RTL nor the
+       double-precision model settled on most random unitary matrices.
+     - medium
+     - Acquisition starts with plain CMA for a programmable number of
+       blocks, then switches to ring selection. The double-precision model
+       also showed singular results that the centre-tap determinant misses,
+       so the singularity check works on the sum of the taps by default.
+     - ``make acquire`` (100 of 100 channels within 50,000 symbols) and
+       top-level tests ``acquire_easy`` and ``acq_target``, with a
+       polarization-isolation measure in the double-precision model.
