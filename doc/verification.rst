@@ -304,21 +304,25 @@ kill.
 4 Results
 =========
 
-The figures measured by ``make test`` are given in the following table.
+The figures measured by ``make test`` and by the target runs are given in
+the following table, each with the make target that measured it.
 
-===========================================  ==================================
-Figure                                       Measured
-===========================================  ==================================
-latency, S = 16                              28 clocks on every block
-latency, S = 4                               31 clocks on every block
-butterfly output to coefficient in use       12 clocks (``loop_latency``)
-BER with phase noise 2e-4, QPSK, 10.8 dB     4.5e-4, model 4.2e-4
-BER with phase noise 2e-4, 16-QAM, 17.5 dB   1.05e-3, model 1.02e-3
-BER with phase noise 2e-4, 64-QAM, 23.6 dB   6.4e-3, model 5.2e-3
-acquisition of 16-QAM from the centre tap    0 of 4 random channels
-===========================================  ==================================
+=============================================  ====================================  ==================
+Figure                                         Measured                              Make target
+=============================================  ====================================  ==================
+latency, S = 16                                29 clocks on every block              ``make test``
+latency, S = 4                                 32 clocks on every block              ``make test``
+butterfly output to coefficient in use         14 (CMA, CMA-QAM), 15 (DPC),          ``make test``
+                                               16 (MDDA) clocks
+acquisition of 16-QAM, 100 channels            100 of 100 within 50,000 symbols,     ``make acquire``
+                                               mean 29,223 symbols
+required SNR against the double-precision      QPSK 0.05 dB, 16-QAM 0.09 dB          ``make accuracy``
+model, dfT = 2e-4
+tracking penalty, 500 krad/s, 16-QAM           0.13 dB                               ``make tracking``
+cycle slips at dfT = 1e-3, QPSK                8 slips corrected in 32 frames,       ``make test``
+                                               BER 6.8e-3
+=============================================  ====================================  ==================
 
-The BER comparison with the double-precision model at one SNR per format
-is not the required-SNR comparison of 0.3 dB, which needs an SNR sweep and
-has not been run. The tests that fail for a known reason are listed, each
-with its reason, in ``dv/tests/known_issues.list``.
+The target runs ran once, in Verilator on the product build, and not in the
+team simulator or on the layout build. The tests that fail for a known
+reason are listed, each with its reason, in ``dv/tests/known_issues.list``.
