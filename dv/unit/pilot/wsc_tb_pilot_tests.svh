@@ -241,10 +241,12 @@ endtask
 // ===========================================================================
 
 task automatic test_epochs();
-  int          rounds = 6;
-  int unsigned unlocks;
+  int              rounds = 6;
+  int unsigned     unlocks;
+  longint unsigned swap_at;
 
   start_test();
+  first_number = 16'hFFC0;
   format = 2;
   noise = 2.0;
   acquire_once(1'b1, "before the epochs");
@@ -291,6 +293,16 @@ task automatic test_epochs();
   source[1] = 0;
   run_frames(4.0);
   expect_acquired("after the swap returns without an epoch");
+
+  // Swap in the middle of frame 0xFFFF, so that the swap is found on the
+  // sync of frame 0 and frame 1 is the first number decoded after it
+  swap_at = longint'(16'hFFFF - first_number) * FRAME_SYMBOLS + FRAME_SYMBOLS / 2;
+  check(tx_next < swap_at, $sformatf("frame 0xFFFF already sent at symbol %0d", tx_next));
+  while (tx_next < swap_at) @(posedge clk);
+  source[0] = 0;
+  source[1] = 1;
+  run_frames(4.0);
+  expect_acquired("after a swap found on the sync of frame 0");
   check(event_count[1] == unlocks, "frame lock lost across swaps");
   check(event_count[4] == 0, "duplicate events across epochs and swaps");
 endtask
