@@ -65,7 +65,8 @@ def prove(build, jobs, row):
         handle.writelines(lines)
 
     # Every other file of the design is read as it is, so the unit's
-    # submodules and packages are found
+    # packages are found. Its submodules, which the fault does not touch,
+    # become black boxes whose outputs are the same free inputs on both sides.
     with open(os.path.join(ROOT, FILE_LIST), encoding="utf-8") as handle:
         others = [os.path.join(ROOT, path.strip()) for path in handle
                   if path.strip() and not path.startswith("+") and path.strip() != row["file"]]
@@ -75,7 +76,8 @@ def prove(build, jobs, row):
         sources = " ".join(others + [f"{side}/{os.path.basename(source)}"])
         sections.append(
             f"[{side}]\n"
-            f"read_slang -I {include} {sources} --top {module}\n"
+            f"read_slang -I {include} {sources} --top {module} --keep-hierarchy\n"
+            f"hierarchy -top {module}\nblackbox =* {module} %d\n"
             f"prep -top {module}\nflatten\n")
     config = "\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 2\n"
     with open(os.path.join(work, "mutant.eqy"), "w", encoding="utf-8") as handle:
