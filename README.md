@@ -159,8 +159,9 @@ wired in the top level, so they leave out that part of the gradient engine
   in `dv/tests/known_issues.list`.
 - The stable gain ranges of section 5.3 of the microarchitecture come from
   the double-precision model (`make gain-sweep`). The RTL was not swept.
-- Mutants 21 and 25 of `dv/mutants/mutants.tsv` survive their tests and are
-  waived with a reason in `dv/mutants/waived.list`.
+- Mutants 25 and 29 of `dv/mutants/mutants.tsv` survive their tests and are
+  waived with a reason in `dv/mutants/waived.list`. Mutants 13, 15, 28 and
+  30 survive and are proved equivalent by `make mutant-proofs`.
 - Coverage and formal targets are not written yet.
 - ZSAT is never raised, because the carrier recovery reports no
   saturation of Z.
