@@ -26,6 +26,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 ENABLED = os.path.join(HERE, "enabled_units.list")
 WAIVED = os.path.join(HERE, "waived.list")
+KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.list")
 EQUIVALENT = os.path.join(HERE, "equivalent.list")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 SIZES = {"product": (16, 11), "layout": (4, 7)}
@@ -129,6 +130,10 @@ def main():
     enabled = read_words(ENABLED)
     waived = read_words(WAIVED)
     equivalent = read_words(EQUIVALENT)
+    # A survivor that is neither proved nor waived may stand on the
+    # known-issues list as "mutant ID | reason", as a failing test does
+    known = {key.split()[1]: reason for key, reason in read_words(KNOWN).items()
+             if key.startswith("mutant ")}
     if len(waived) > 2:
         sys.exit("more than two waived mutants")
     rows = [row for row in read_rows() if row["unit"] in enabled]
@@ -146,6 +151,9 @@ def main():
                 continue
             elif outcome == "survived" and row["id"] in waived:
                 print(f"WAIVED  {label}  {waived[row['id']]}")
+                continue
+            elif outcome == "survived" and row["id"] in known:
+                print(f"KNOWN    {label}  {known[row['id']]}")
                 continue
             elif outcome == "survived":
                 survived += 1

@@ -161,7 +161,9 @@ wired in the top level, so they leave out that part of the gradient engine
   the double-precision model (`make gain-sweep`). The RTL was not swept.
 - Mutants 25 and 29 of `dv/mutants/mutants.tsv` survive their tests and are
   waived with a reason in `dv/mutants/waived.list`. Mutants 13, 15, 28 and
-  30 survive and are proved equivalent by `make mutant-proofs`.
+  30 survive and are proved equivalent by `make mutant-proofs`. Mutant 21
+  survives and is neither proved nor waived: it looks equivalent, but its
+  proof runs out of memory, so it stands on the known-issues list.
 - Coverage and formal targets are not written yet.
 - ZSAT is never raised, because the carrier recovery reports no
   saturation of Z.
