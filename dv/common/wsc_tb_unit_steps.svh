@@ -1,9 +1,25 @@
 // =============================================================================
-// wsc_tb_unit_steps.svh: watchdog and common steps of the unit benches
+// wsc_tb_unit_steps.svh: clock, watchdog and common steps of the unit benches
 // =============================================================================
 
   // The including bench declares clk, rst_ni, cycle, max_cycles, test_name,
   // test_done and rng, and a task drive_reset.
+
+  // ===========================================================================
+  // Clock
+  // ===========================================================================
+
+  // The clock counter advances with each rising edge
+  initial begin
+    #5 clk = 1'b1;
+    forever begin
+      #5 clk = 1'b0;
+      #5 begin
+        cycle++;
+        clk = 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Watchdog

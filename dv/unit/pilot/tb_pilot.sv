@@ -42,17 +42,6 @@ module tb_pilot
   longint unsigned cycle = 0;
   bit              test_done = 1'b0;
 
-  initial begin
-    #5 clk = 1'b1;
-    forever begin
-      #5 clk = 1'b0;
-      #5 begin
-        cycle++;
-        clk = 1'b1;
-      end
-    end
-  end
-
   // ===========================================================================
   // Unit under test
   // ===========================================================================
