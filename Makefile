@@ -83,6 +83,7 @@ VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
                 -CFLAGS -O1 -LDFLAGS -lm
 TB_F         := dv/tb/tb.f
+COMMON_TB    := $(wildcard dv/common/*)
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
 CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
@@ -90,28 +91,28 @@ FREQ_F       := dv/unit/freq/tb_freq.f
 TRACK_F      := rtl/track/wsc_track.f
 
 # Top-level testbench, one binary per build
-$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(DPI_OBJ)
+$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(COMMON_TB) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(TB_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_top -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_top
 
 # Unit testbenches
-$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(DPI_OBJ)
+$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(COMMON_TB) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(ADAPT_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_adapt -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_adapt
 
-$(BUILD)/vl/carrier-%/Vtb_carrier: $(RTL_SRC) $(wildcard dv/unit/carrier/*) $(DPI_OBJ)
+$(BUILD)/vl/carrier-%/Vtb_carrier: $(RTL_SRC) $(wildcard dv/unit/carrier/*) $(COMMON_TB) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(CARRIER_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_carrier -GS=$(S_$*) -Mdir $(dir $@) -o Vtb_carrier
 
-$(BUILD)/vl/pilot-%/Vtb_pilot: $(RTL_SRC) $(wildcard dv/unit/pilot/*) $(DPI_OBJ)
+$(BUILD)/vl/pilot-%/Vtb_pilot: $(RTL_SRC) $(wildcard dv/unit/pilot/*) $(COMMON_TB) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(PILOT_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_pilot -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_pilot
 
-$(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(DPI_OBJ)
+$(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(COMMON_TB) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(TRACK_F) -f $(FREQ_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_freq -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_freq
