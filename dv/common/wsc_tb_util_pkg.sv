@@ -37,6 +37,16 @@ package wsc_tb_util_pkg;
     $display("NOTE  %0t: %s", $time, msg);
   endfunction
 
+  // Prints the verdict of a unit bench and ends the simulation
+  task automatic report_verdict(string bench, string test_name);
+    if (fail_count != 0) begin
+      $display("TEST FAILED: %0d errors, first: %s", fail_count, first_failure);
+      $fatal(1, "%s %s failed", bench, test_name);
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
   // ===========================================================================
   // Random numbers
   // ===========================================================================

@@ -1133,12 +1133,7 @@ module tb_adapt
              ops_seen[OP_LOAD], ops_seen[OP_REINIT], ops_seen[OP_ROTATE], cancels_seen, sat_seen);
     $display("tb_adapt %s seed %0d S=%0d T=%0d: %0d checks, %0d clocks, %0d clocks with mismatches",
              test_name, seed, S, T, check_count, cycle, mismatch_clocks);
-    if (fail_count != 0) begin
-      $display("TEST FAILED: %0d errors, first: %s", fail_count, first_failure);
-      $fatal(1, "tb_adapt %s failed", test_name);
-    end
-    $display("TEST PASSED");
-    $finish;
+    report_verdict("tb_adapt", test_name);
   endtask
 
   // ===========================================================================

@@ -505,12 +505,7 @@ module tb_carrier
     end
     $display("tb_carrier %s seed %0d S=%0d T=%0d A=%0d: %0d checks, %0d clocks, %0d clocks with mismatches",
              test_name, seed, S, T, A, check_count, cycle, mismatch_clocks);
-    if (fail_count != 0) begin
-      $display("TEST FAILED: %0d errors, first: %s", fail_count, first_failure);
-      $fatal(1, "tb_carrier %s failed", test_name);
-    end
-    $display("TEST PASSED");
-    $finish;
+    report_verdict("tb_carrier", test_name);
   endtask
 
   // ===========================================================================

@@ -398,12 +398,7 @@ module tb_freq
     $display("tb_freq %s seed %0d S=%0d T=%0d: %0d checks, %0d clocks compared, %0d blocks in, %0d word changes, %0d saturation events, %0d clocks with mismatches",
              test_name, seed, S, T, check_count, clocks_compared, blocks_in, word_changes,
              sat_events, mismatch_clocks);
-    if (fail_count != 0) begin
-      $display("TEST FAILED: %0d errors, first: %s", fail_count, first_failure);
-      $fatal(1, "tb_freq %s failed", test_name);
-    end
-    $display("TEST PASSED");
-    $finish;
+    report_verdict("tb_freq", test_name);
   endtask
 
   // ===========================================================================
