@@ -160,7 +160,47 @@ acq_false_lock      escape from a DPC false lock of 31 degrees by the
 acq_slips           QPSK with a linewidth of 1e-3 near the BER 1e-3 SNR, cycle
                     slips corrected, the right quadrant kept and the BER within
                     five times that of ideal detection 1 dB lower
+dpc_false_lock      64-QAM from a staged set with row 1 turned by 20 degrees,
+                    held in SEQ_DPC with no search: the differential phase of
+                    the centre taps stays in the DPC false lock; a short DPC
+                    duration then lets the search rotate out of it, and the
+                    slice tracks with the right assignment and quadrant
+dpc_phase_wrong     16-QAM with 28 degrees left after a search of no pairs,
+                    adaptation off: the pilots lock, the phase check raises
+                    WRONG and PILOT_STATUS.WRONG_DATA and keeps the sequencer
+                    out of SEQ_TRACK; the search run again by the hunt rotates
+                    the set and the slice tracks with clean frames
+dpc_lock_rotate     a search started by FLS_CMD in SEQ_TRACK turns the
+                    differential phase by about 82 degrees while the pilots
+                    hold frame lock: the quadrant is resolved again with no
+                    WRONG, UNLOCK or LOCK event, the sequencer stays in
+                    SEQ_TRACK and the frames after it are clean
+formats_acquire     QPSK, 16-QAM and 64-QAM from the centre tap through the
+                    whole sequence into SEQ_TRACK, on a random unitary matrix
+                    with 2 dB PDL at each format's BER 1e-3 SNR, with the right
+                    assignment and quadrant, and the BER within the bound below
+                    of the double-precision model's on the same window
 ==================  ===========================================================
+
+The tests dpc_false_lock, dpc_phase_wrong and dpc_lock_rotate run on the
+identity channel with no frequency offset, so that the differential phase
+of the slice can be read from its centre taps. The common carrier recovery
+leaves each output half of the differential phase away from its ideal
+point, so the phase check sees 14 degrees for a difference of 28 degrees.
+
+The double-precision model in formats_acquire runs its timed sequence
+with the reset durations and gains of the slice, and tracks after a fixed
+hunt instead of pilots, so its downstream model resolves the quadrants.
+Both downstream models count the same window of blocks, which starts two
+frames after the slice reaches SEQ_TRACK. The slice passes when
+
+``BER_slice <= 1.5 * BER_model + 20 / bits``,
+
+where ``bits`` is the number of bits that the slice's window counted. A
+required SNR 0.3 dB higher raises the BER by a factor of 1.37 to 1.42 at
+1e-3 in the three formats, so the factor of 1.5 holds the 0.3 dB accuracy
+target with a small allowance for the spread of the counts, and the 20
+errors cover windows with few errors.
 
 2.2 Unit tests
 --------------

@@ -364,6 +364,7 @@ module tb_top
   `include "wsc_tb_tests_acquire.svh"
   `include "wsc_tb_tests_events.svh"
   `include "wsc_tb_tests_acq.svh"
+  `include "wsc_tb_tests_dpc.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -412,6 +413,10 @@ module tb_top
       "acq_target":       test_acq_target();
       "acq_false_lock":   test_acq_false_lock();
       "acq_slips":        test_acq_slips();
+      "dpc_false_lock":   test_dpc_false_lock();
+      "dpc_phase_wrong":  test_dpc_phase_wrong();
+      "dpc_lock_rotate":  test_dpc_lock_rotate();
+      "formats_acquire":  test_formats_acquire();
       "target_accuracy":  test_target_accuracy();
       "target_tracking":  test_target_tracking();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
