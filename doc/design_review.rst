@@ -47,8 +47,11 @@ exist yet says so.
      - Unit tests ``pilot acquire`` (swapped channels acquire with no
        wrong-data event) and ``pilot epochs`` (epochs and a swap while
        locked, without loss of lock), and top-level tests
-       ``acquire_swap`` and ``pilot_swap``. A false-lock rotation while
-       frame-locked has no top-level test.
+       ``acquire_swap`` and ``pilot_swap``, and top-level test
+       ``dpc_lock_rotate`` (a false-lock rotation of about 82 degrees of
+       differential phase in SEQ_TRACK while frame-locked, after which the
+       quadrant of one output is resolved again with no WRONG, UNLOCK or
+       LOCK event and the frames stay clean).
    * - A 30 dB drop of input power is hidden by the AGC, which raises its
        gain while the decision-directed loop walks the taps on noise.
      - high
@@ -121,9 +124,18 @@ exist yet says so.
        a threshold well below the smallest false-lock angle (10.6 degrees
        by default), and the sequencer requires this check before tracking.
      - Unit test ``pilot phase`` (28 degrees on one output raise
-       wrong-data). No top-level test holds a 28 degree false lock, because
-       DPC left no static 16-QAM false lock in the runs of
-       ``acq_false_lock``.
+       wrong-data) and top-level test ``dpc_phase_wrong`` (16-QAM with 28
+       degrees left after a search of no pairs raises WRONG and
+       PILOT_STATUS.WRONG_DATA, keeps the sequencer in SEQ_HUNT, and the
+       search run again by the hunt leads to clean tracking). The 28
+       degrees are staged with adaptation off, because DPC left no static
+       16-QAM false lock in the runs of ``acq_false_lock``. Top-level test
+       ``dpc_false_lock`` holds the 64-QAM false lock of DPC with no search
+       and leaves it by the search. Top-level test ``dpc_false_missed``
+       fails (a known issue): that 64-QAM false lock, 15 to 17 degrees,
+       passes the phase check, because the common carrier recovery leaves
+       each output half the difference away, below the 10.6 degree
+       threshold, and the sequencer enters SEQ_TRACK in it.
    * - Both rows converge on one polarization with different delays, so
        the centre-tap determinant looks orthogonal and no
        re-initialization follows.

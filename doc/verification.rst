@@ -160,11 +160,15 @@ acq_false_lock      escape from a DPC false lock of 31 degrees by the
 acq_slips           QPSK with a linewidth of 1e-3 near the BER 1e-3 SNR, cycle
                     slips corrected, the right quadrant kept and the BER within
                     five times that of ideal detection 1 dB lower
-dpc_false_lock      64-QAM from a staged set with row 1 turned by 20 degrees,
-                    held in SEQ_DPC with no search: the differential phase of
-                    the centre taps stays in the DPC false lock; a short DPC
-                    duration then lets the search rotate out of it, and the
-                    slice tracks with the right assignment and quadrant
+dpc_false_lock      64-QAM from a staged set with row 0 turned by 20 degrees
+                    against row 1, held in SEQ_DPC at a DPC gain of 2^-8 with
+                    no search: the differential phase of the centre taps stays
+                    in the DPC false lock; a short DPC duration then lets the
+                    search rotate out of it, and the slice tracks with the
+                    right assignment and quadrant
+dpc_false_missed    the same false lock, then a search of no pairs and the
+                    hunt: the phase check must keep the sequencer out of
+                    SEQ_TRACK while the false lock lasts
 dpc_phase_wrong     16-QAM with 28 degrees left after a search of no pairs,
                     adaptation off: the pilots lock, the phase check raises
                     WRONG and PILOT_STATUS.WRONG_DATA and keeps the sequencer
@@ -175,24 +179,25 @@ dpc_lock_rotate     a search started by FLS_CMD in SEQ_TRACK turns the
                     hold frame lock: the quadrant is resolved again with no
                     WRONG, UNLOCK or LOCK event, the sequencer stays in
                     SEQ_TRACK and the frames after it are clean
-formats_acquire     QPSK, 16-QAM and 64-QAM from the centre tap through the
-                    whole sequence into SEQ_TRACK, on a random unitary matrix
-                    with 2 dB PDL at each format's BER 1e-3 SNR, with the right
-                    assignment and quadrant, and the BER within the bound below
-                    of the double-precision model's on the same window
+acquire_qpsk,       QPSK, 16-QAM and 64-QAM, one test each, from the centre
+acquire_qam16,      tap through the whole sequence into SEQ_TRACK, on a random
+acquire_qam64       unitary matrix with 2 dB PDL at the format's BER 1e-3 SNR,
+                    with the right assignment and quadrant, and the BER within
+                    the bound below of the double-precision model's on the
+                    same window
 ==================  ===========================================================
 
-The tests dpc_false_lock, dpc_phase_wrong and dpc_lock_rotate run on the
-identity channel with no frequency offset, so that the differential phase
-of the slice can be read from its centre taps. The common carrier recovery
-leaves each output half of the differential phase away from its ideal
-point, so the phase check sees 14 degrees for a difference of 28 degrees.
+The dpc tests run on the identity channel with no frequency offset, so
+that the differential phase of the slice can be read from its centre taps.
+The common carrier recovery leaves each output half of the differential
+phase away from its ideal point, so the phase check sees 14 degrees for a
+difference of 28 degrees.
 
-The double-precision model in formats_acquire runs its timed sequence
+The double-precision model in the acquire tests runs its timed sequence
 with the reset durations and gains of the slice, and tracks after a fixed
 hunt instead of pilots, so its downstream model resolves the quadrants.
 Both downstream models count the same window of blocks, which starts two
-frames after the slice reaches SEQ_TRACK. The slice passes when
+frames after both the slice and the model track. The slice passes when
 
 ``BER_slice <= 1.5 * BER_model + 20 / bits``,
 
@@ -309,13 +314,13 @@ rotation                        loop_timing
 a swapped channel that          acquire_swap, pilot_swap and pilot acquire
 acquires with no wrong-data
 event
-a false-lock rotation while     not covered at the top level, and pilot epochs
-frame-locked                    for the pilot unit's part (new epochs and
-                                quadrants while locked)
-a DPC false lock of about 28    not covered at the top level, and pilot phase
-degrees revealed by the pilot   for the pilot unit's part (acq_false_lock
-phase error                     starts at 31 degrees and checks the escape by
-                                the search, not the pilot phase error)
+a false-lock rotation while     dpc_lock_rotate, and pilot epochs for the
+frame-locked                    pilot unit's part (new epochs and quadrants
+                                while locked)
+a DPC false lock of about 28    dpc_phase_wrong (28 degrees staged with
+degrees revealed by the pilot   adaptation off) and pilot phase;
+phase error                     dpc_false_missed for the 64-QAM false lock of
+                                DPC, which fails (a known issue)
 two rows converged on one       dup_sync and pilot duplicate
 polarization one symbol apart
 a format change at a frame      format_target

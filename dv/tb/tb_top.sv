@@ -414,9 +414,12 @@ module tb_top
       "acq_false_lock":   test_acq_false_lock();
       "acq_slips":        test_acq_slips();
       "dpc_false_lock":   test_dpc_false_lock();
+      "dpc_false_missed": test_dpc_false_lock_missed();
       "dpc_phase_wrong":  test_dpc_phase_wrong();
       "dpc_lock_rotate":  test_dpc_lock_rotate();
-      "formats_acquire":  test_formats_acquire();
+      "acquire_qpsk":     test_acquire_format(0);
+      "acquire_qam16":    test_acquire_format(1);
+      "acquire_qam64":    test_acquire_format(2);
       "target_accuracy":  test_target_accuracy();
       "target_tracking":  test_target_tracking();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);

@@ -72,21 +72,26 @@
   // dpc_false_lock
   // ===========================================================================
 
-  // 64-QAM keeps a static DPC false lock near 0.35 rad, 16-QAM none (the
-  // acq_false_lock runs). The staged start turns row 1 by FL64_ANGLE degrees
-  // and the sequencer stays in SEQ_DPC (ACQ_DPC.DPC at its largest), so no
-  // search runs while DPC adapts. The differential phase of the centre taps
+  // 64-QAM keeps a static DPC false lock near 0.3 rad, 16-QAM none (the
+  // acq_false_lock runs). The staged start turns row 0 by 20 degrees
+  // against row 1 (FL_ANGLE), and the sequencer stays in SEQ_DPC
+  // (ACQ_DPC.DPC at its largest), so no search runs while DPC adapts. The
+  // DPC gain is 2^-8, because at the reset 2^-6 the layout build left the
+  // false lock for the true one within two frames in every run from 17 to
+  // 22 degrees of either sign. The differential phase of the centre taps
   // must stay in the false lock over the hold. A commit of a short DPC
   // duration then lets the sequencer run the search, which must rotate the
   // set out of the false lock and reach SEQ_TRACK with the right assignment
   // and quadrant.
-  localparam real FL64_LEFT = 12.0;
+  localparam real FL64_LEFT = 10.0;
   localparam real FL64_TRUE = 4.0;
+  localparam int unsigned FL64_MU_DPC = 8;
 
   task automatic test_dpc_false_lock();
     int          angle_deg = -20;
     int unsigned hold_frames = (S == 16) ? 12 : 8;
     real         snr_db = 30.0;
+    int unsigned mu_dpc = FL64_MU_DPC;
     real         degrees;
     real         start_degrees;
     logic [31:0] data;
@@ -100,12 +105,14 @@
     if ($value$plusargs("FL_SNR_DB=%f", snr_db)) begin
     end
     if (!$value$plusargs("FL_FRAMES=%d", hold_frames)) hold_frames = (S == 16) ? 12 : 8;
+    if (!$value$plusargs("FL_MU_DPC=%d", mu_dpc)) mu_dpc = FL64_MU_DPC;
 
     start_test();
     link = still_link(2, snr_db);
     wr(REG_FORMAT, 32'h2);
     wr(REG_ACQ_CMA, {16'(1024 / S), 16'(1024 / S)});
     wr(REG_ACQ_DPC, {16'(1024 / S), 16'hFFFF});
+    wr(REG_GAINS, {20'h0, 4'(mu_dpc), 8'h8});
     commit_next();
     stage_turned(real'(angle_deg));
     read_difference(start_degrees);
@@ -153,6 +160,78 @@
                    wsc_chan_stat(link_chan, "quad_y")));
     check(clean, "assignment or quadrant wrong in tracking after the escape");
     check(ber < 1.0e-3, $sformatf("BER %.3e in tracking after the escape", ber));
+    link_stop();
+  endtask
+
+  // ===========================================================================
+  // dpc_false_missed
+  // ===========================================================================
+
+  // The 64-QAM false lock of dpc_false_lock, held in SEQ_DPC, then a search
+  // that finds nothing (FLS.PAIRS 0) and the hunt. The phase check must
+  // report wrong data and keep the sequencer out of SEQ_TRACK, as it does
+  // for 28 degrees in 16-QAM, because MDDA would hold the false state.
+  task automatic test_dpc_false_lock_missed();
+    int          angle_deg = -20;
+    real         degrees;
+    logic [31:0] data;
+    logic [31:0] pilots;
+    logic [31:0] status;
+    logic [31:0] wrong;
+    real         ber;
+    real         bits;
+    bit          clean;
+    longint unsigned limit;
+    link_t       link;
+
+    if (!$value$plusargs("FL_ANGLE=%d", angle_deg)) angle_deg = -20;
+    start_test();
+    link = still_link(2, 30.0);
+    wr(REG_FORMAT, 32'h2);
+    wr(REG_ACQ_CMA, {16'(1024 / S), 16'(1024 / S)});
+    wr(REG_ACQ_DPC, {16'(1024 / S), 16'hFFFF});
+    wr(REG_ACQ_HUNT, {8'h0, 4'd4, 4'd2, 16'(8 * FRAME_BLOCKS)});
+    wr(REG_FLS, {16'd256, 16'd0});
+    wr(REG_GAINS, {20'h0, 4'(FL64_MU_DPC), 8'h8});
+    commit_next();
+    stage_turned(real'(angle_deg));
+    link_start(link);
+    wr(REG_CTRL, 32'hE);
+    wait_seq(SEQ_DPC, 8 * 1024 / S, "staged start to SEQ_DPC");
+    wait_blocks(6 * FRAME_BLOCKS);
+    read_difference(degrees);
+    note($sformatf("false lock held at %.1f degrees", degrees));
+    check(magnitude(quarter_difference(degrees)) > FL64_LEFT, $sformatf(
+          "64-QAM left the false lock without a search: %.1f degrees", degrees));
+
+    // A search of no pairs, settling and the hunt, watched in every other
+    // clock until SEQ_TRACK, where the differential phase is read
+    wr(REG_ACQ_DPC, {16'(1024 / S), 16'h1});
+    commit_next();
+    limit = u_src.blocks_sent + 12 * FRAME_BLOCKS;
+    do begin
+      rd(REG_STATUS, status);
+    end while (status[15:12] != 4'(SEQ_TRACK) && u_src.blocks_sent < limit);
+    read_difference(degrees);
+    rd(REG_PILOT_STAT, pilots);
+    rd(REG_CNT_WRONG, wrong);
+    rd(REG_CNT_ROTATE, data);
+    note($sformatf("first SEQ_TRACK after the missed search: state %0d, differential phase %.1f degrees, %s, CNT_WRONG %0d, %0d rotations",
+                   status[15:12], degrees, pilot_words(pilots), wrong, data));
+    check(data == 0, "a search of no pairs rotated");
+    check(status[15:12] != 4'(SEQ_TRACK) || magnitude(quarter_difference(degrees)) < FL64_LEFT,
+          $sformatf("SEQ_TRACK entered in the 64-QAM false lock at %.1f degrees", degrees));
+
+    // What MDDA makes of it
+    if (status[15:12] == 4'(SEQ_TRACK)) begin
+      wait_blocks(4 * FRAME_BLOCKS);
+      read_difference(degrees);
+      rd(REG_STATUS, status);
+      rd(REG_CNT_WRONG, wrong);
+      count_frames(2, ber, bits, clean);
+      note($sformatf("four frames later: state %0d, differential phase %.1f degrees, CNT_WRONG %0d, then BER %.3e over %.0f bits",
+                     status[15:12], degrees, wrong, ber, bits));
+    end
     link_stop();
   endtask
 
@@ -344,31 +423,29 @@
   endtask
 
   // ===========================================================================
-  // formats_acquire
+  // acquire_qpsk, acquire_qam16, acquire_qam64
   // ===========================================================================
 
-  // Every format from the centre tap through the whole sequence into
+  // One format from the centre tap through the whole sequence into
   // SEQ_TRACK, on a random unitary matrix with PDL at the SNR at which
   // ideal detection gives a BER of 1e-3. The double-precision model runs
   // its timed sequence on the same samples with the slice's reset gains and
   // durations. Both count the same window of blocks once both track, and
   // the slice must keep the right assignment and quadrant and meet
   //   BER_slice <= FA_RATIO * BER_model + FA_FLOOR_ERRORS / bits.
-  // FA_SYMBOLS sets the counted symbols per polarization (FA_FORMAT picks
-  // one format, FA_PDL_DB the PDL).
+  // FA_SYMBOLS sets the counted symbols per polarization, FA_PDL_DB the
+  // PDL and FA_CHAN_SEED the channel.
   localparam real FA_RATIO = 1.5;
   localparam real FA_FLOOR_ERRORS = 20.0;
 
-  task automatic test_formats_acquire();
+  task automatic test_acquire_format(input int unsigned format);
     longint unsigned symbols = (S == 16) ? 65536 : 32768;
-    int              only = -1;
     real             pdl_db = 2.0;
 
     if (!$value$plusargs("FA_SYMBOLS=%d", symbols)) symbols = (S == 16) ? 65536 : 32768;
-    if (!$value$plusargs("FA_FORMAT=%d", only)) only = -1;
     if ($value$plusargs("FA_PDL_DB=%f", pdl_db)) begin
     end
-    for (int format = 0; format < 3; format++) begin
+    begin
       chan_run_t       run;
       chandle          ch;
       chandle          ch_ref;
@@ -383,9 +460,10 @@
       real             ref_bits;
       real             bound;
       logic [31:0]     pilots;
+      logic [31:0]     rotations;
+      logic [31:0]     freq;
       bit              clean;
 
-      if (only >= 0 && only != format) continue;
       start_test();
       wr(REG_FORMAT, 32'(format));
       commit_next();
@@ -394,6 +472,8 @@
       run.pdl_db = pdl_db;
       run.snr_db = snr_for_ber(format, TARGET_BER);
       run.chan_seed = seed * 100 + 40 + format;
+      if ($value$plusargs("FA_CHAN_SEED=%d", run.chan_seed)) begin
+      end
       ch = new_channel(run);
       ch_ref = new_channel(run);
       wsc_chan_config(ch, "align_after", 1.0e9);
@@ -430,10 +510,18 @@
               "%s: pilots not resolved in SEQ_TRACK", format_name(format)));
       end
 
-      // The model's hunt is a fixed dwell; both settle for two frames
-      wait_blocks(2 * FRAME_BLOCKS);
+      // The model's hunt is a fixed dwell, so it may track later than the
+      // slice; both then settle for two frames
+      while (wsc_algo_stat(algo, "seq_state") != ALGO_SEQ_TRACK &&
+             u_src.blocks_sent - start_blocks < 2 * TARGET_SYMBOLS / S) begin
+        wait_blocks(4);
+      end
       check(wsc_algo_stat(algo, "seq_state") == ALGO_SEQ_TRACK, $sformatf(
-            "%s: double-precision model not tracking", format_name(format)));
+            "%s: double-precision model not tracking within %0d symbols", format_name(format),
+            2 * TARGET_SYMBOLS));
+      $display("ACQUIRE %s: double-precision model tracking after %0d symbols", format_name(format),
+               (u_src.blocks_sent - start_blocks) * S);
+      wait_blocks(2 * FRAME_BLOCKS);
       observed = wsc_chan_stat(ch, "blocks_out") * real'(S);
       wsc_chan_config(ch, "align_after", observed);
       wsc_chan_config(ch, "track_quadrant", 0.0);
@@ -447,8 +535,15 @@
       clean = wsc_chan_stat(ch, "aligned") != 0.0 && wsc_chan_stat(ch, "swap") == 0.0 &&
               wsc_chan_stat(ch, "quad_x") == 0.0 && wsc_chan_stat(ch, "quad_y") == 0.0;
       bound = FA_RATIO * ref_ber + FA_FLOOR_ERRORS / ((rtl_bits > 0.0) ? rtl_bits : 1.0);
+      rd(REG_CNT_ROTATE, rotations);
+      rd(REG_FREQ_EST, freq);
       $display(
-          "FORMATS %s PDL %.1f dB Es/N0 %.2f dB: slice %s after %0d symbols, BER %.4e over %.0f bits; double-precision model BER %.4e over %.0f bits; bound %.4e",
+          "ACQUIRE %s: slice %0d rotations, frequency word %0d; double-precision model %0.0f searches, %0.0f rotations, %0.0f re-initializations, frequency word %0.0f",
+          format_name(format), rotations, $signed(freq[23:0]), wsc_algo_stat(algo, "fls_searches"),
+          wsc_algo_stat(algo, "fls_rotations"), wsc_algo_stat(algo, "reinits"),
+          wsc_algo_stat(algo, "freq_word"));
+      $display(
+          "ACQUIRE %s PDL %.1f dB Es/N0 %.2f dB: slice %s after %0d symbols, BER %.4e over %.0f bits; double-precision model BER %.4e over %.0f bits; bound %.4e",
           format_name(format), pdl_db, run.snr_db, (acquired != 0) ? "SEQ_TRACK" : "NOT TRACKING",
           acquired, rtl_ber, rtl_bits, ref_ber, ref_bits, bound);
       check(clean, $sformatf("%s: assignment or quadrant wrong in tracking", format_name(format)));
