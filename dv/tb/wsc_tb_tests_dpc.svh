@@ -253,6 +253,7 @@
     logic [31:0]     pilots;
     logic [31:0]     wrong;
     logic [31:0]     status;
+    logic [31:0]     search;
     longint unsigned limit;
     real             ber;
     real             bits;
@@ -305,6 +306,9 @@
             "SEQ_TRACK reached with the 28 degree state");
     end while (data == 0 && u_src.blocks_sent < limit);
     check(data >= 1, "no rotation from the search after the wrong data");
+    rd(REG_FLS_CMD, search);
+    note($sformatf("rotation seen in sequencer state %0d, FLS_CMD 0x%08h, %0d blocks after the commit",
+                   status[15:12], search, u_src.blocks_sent - (limit - 12 * FRAME_BLOCKS)));
     wr(REG_CTRL, 32'hE);
     wait_seq(SEQ_TRACK, 16 * FRAME_BLOCKS, "tracking after the search");
     read_difference(degrees);
