@@ -366,6 +366,15 @@ model, dfT = 2e-4
 tracking penalty, 500 krad/s, 16-QAM           0.13 dB                               ``make tracking``
 cycle slips at dfT = 1e-3, QPSK                8 slips corrected in 32 frames,       ``make test``
                                                BER 6.8e-3
+BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.45e-3     ``make test``
+1e-3 SNR, S = 16, one channel per format       and 2.37e-3, 16-QAM 2.45e-3 and
+                                               2.29e-3, 64-QAM 4.30e-3 and no
+                                               alignment of the model (known issue)
+BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.04e-3     ``make test``
+1e-3 SNR, S = 4, one channel per format        and 1.95e-3, 16-QAM 2.08e-3 and
+                                               1.96e-3, 64-QAM 3.11e-3 and 2.26e-3
+64-QAM DPC false lock held with no search      14 to 15 degrees over 8 frames        ``make test``
+(S = 4) and over 12 frames (S = 16)            (S = 4), 17 to 18 degrees (S = 16)
 =============================================  ====================================  ==================
 
 The target runs ran once, in Verilator on the product build, and not in the
