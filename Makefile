@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile: lint, test, elaboration and mutants of the slice
+# Makefile: lint, test, elaboration, proofs and mutants of the slice
 # =============================================================================
 
 include tools/tools.mk
@@ -183,6 +183,19 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 	  $(TEAM_SYNTH_LIBS) > $(dir $@)synth.log 2>&1
 	$(TEAM_SYNTH_SUMMARY) $(dir $@)synth.log > $(dir $@)summary.txt
 	cat $(dir $@)summary.txt
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+
+# Every proof of dv/formal/proofs.list by SymbiYosys; an undecided or
+# timed-out proof fails
+FORMAL_TIMEOUT ?= 240
+
+.PHONY: formal
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD) --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # =============================================================================
 # Mutants

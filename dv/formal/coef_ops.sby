@@ -1,0 +1,32 @@
+# =============================================================================
+# coef_ops.sby: coefficient operations, unbounded by abc pdr
+# =============================================================================
+# Requests of the control unit, the load window, the event counters and the
+# arbitration of the gradient engine at T = 3, wired as in the slice.
+# Unbounded: abc pdr proves every assertion for all reachable states.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DFORMAL --top wsc_fv_coef_ops wsc_pkg.sv wsc_adapt_pkg.sv wsc_rotation_rom.sv wsc_grad_rotate.sv wsc_grad_accum.sv wsc_coef_window.sv wsc_coef_ops.sv wsc_event_counters.sv wsc_coef_arb_checker.sv wsc_coef_request_checker.sv wsc_fv_coef_ops.sv
+prep -top wsc_fv_coef_ops
+memory_map
+opt -fast
+
+[files]
+../../rtl/include/wsc_assert.svh
+../../rtl/pkg/wsc_pkg.sv
+../../rtl/adapt/wsc_adapt_pkg.sv
+../../rtl/adapt/wsc_rotation_rom.sv
+../../rtl/adapt/wsc_grad_rotate.sv
+../../rtl/adapt/wsc_grad_accum.sv
+../../rtl/ctrl/wsc_coef_window.sv
+../../rtl/ctrl/wsc_coef_ops.sv
+../../rtl/ctrl/wsc_event_counters.sv
+wsc_coef_arb_checker.sv
+wsc_coef_request_checker.sv
+wsc_fv_coef_ops.sv

@@ -1,0 +1,213 @@
+// =============================================================================
+// wsc_fv_coef_ops.sv: formal bench of the coefficient operations
+// =============================================================================
+
+module wsc_fv_coef_ops
+  import wsc_pkg::*;
+  import wsc_adapt_pkg::*;
+#(
+    parameter  int unsigned T              = 3,
+    localparam int unsigned NUM_COUNTERS   = 16,
+    localparam int unsigned WINDOW_INDEX_W = 7
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic soft_reset,
+
+    // Register writes
+    input logic                      load_write,
+    input logic                      snapshot_write,
+    input logic                      stage_write,
+    input logic [WINDOW_INDEX_W-1:0] coef_index,
+    input logic [    APB_DATA_W-1:0] write_data,
+    input logic [    APB_STRB_W-1:0] write_strobe,
+    input logic                      mask_write,
+    input logic [       EVENT_W-1:0] event_clear,
+    input logic [  NUM_COUNTERS-1:0] counter_clear,
+
+    // Sequencer loads
+    input logic seq_load,
+    input logic seq_identity,
+
+    // Request sources
+    input logic                   singular,
+    input logic                   duplicate,
+    input logic                   rot_req,
+    input logic [ROT_ANGLE_W-1:0] rot_req_angle,
+    input logic [    EPOCH_W-1:0] rot_req_epoch,
+
+    // Gradient updates and other events
+    input logic                                       adapt,
+    input logic                                       freeze,
+    input logic                                       inc_valid,
+    input inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0]     inc,
+    input logic [EVENT_W-1:0]                         other_events,
+    input logic                                       fls_start,
+    input logic                                       fls_done,
+    input logic [FLS_OFFSET_W-1:0]                    fls_best
+);
+
+  // ===========================================================================
+  // Reset in the first clock
+  // ===========================================================================
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+  end
+
+  // ===========================================================================
+  // Control unit and gradient engine, wired as in the slice
+  // ===========================================================================
+
+  logic                                           load_pending;
+  coef_t      [NUM_POL-1:0][NUM_POL-1:0][T-1:0]   stage;
+  coef_op_e                                       op_ack;
+  logic                                           op_cancel;
+  logic                                           load_ack;
+  logic                                           reinit_pending;
+  logic                                           rotate_pending;
+  logic       [ROT_ANGLE_W-1:0]                   rot_angle;
+  logic                                           op_dropped;
+  logic       [EPOCH_W-1:0]                       acc_epoch;
+  logic       [EPOCH_W-1:0]                       coef_epoch;
+  coef_t      [NUM_POL-1:0][NUM_POL-1:0][T-1:0]   active_coef;
+  logic       [EVENT_W-1:0]                       events;
+  logic       [NUM_COUNTERS-1:0][COUNT_W-1:0]     counters;
+
+  assign load_ack = (op_ack == OP_LOAD);
+
+  wsc_coef_window #(
+      .T(T)
+  ) u_coef_window (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .stage_write_i   (stage_write),
+      .coef_index_i    (coef_index),
+      .write_data_i    (write_data),
+      .write_strobe_i  (write_strobe),
+      .stage_word_o    (),
+      .snap_word_o     (),
+      .snapshot_write_i(snapshot_write),
+      .active_coef_i   (active_coef),
+      .active_epoch_i  (coef_epoch),
+      .snap_epoch_o    (),
+      .load_write_i    (load_write),
+      .seq_load_i      (seq_load),
+      .seq_identity_i  (seq_identity),
+      .load_ack_i      (load_ack),
+      .load_pending_o  (load_pending),
+      .stage_o         (stage)
+  );
+
+  wsc_coef_ops u_coef_ops (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .soft_reset_i    (soft_reset),
+      .singular_i      (singular),
+      .duplicate_i     (duplicate),
+      .rot_req_i       (rot_req),
+      .rot_angle_i     (rot_req_angle),
+      .rot_epoch_i     (rot_req_epoch),
+      .acc_epoch_i     (acc_epoch),
+      .op_ack_i        (op_ack),
+      .reinit_pending_o(reinit_pending),
+      .rotate_pending_o(rotate_pending),
+      .rotate_angle_o  (rot_angle),
+      .dropped_o       (op_dropped),
+      .fls_start_i     (fls_start),
+      .fls_done_i      (fls_done),
+      .fls_best_i      (fls_best),
+      .fls_best_o      (),
+      .fls_rotated_o   (),
+      .fls_cancelled_o ()
+  );
+
+  wsc_grad_accum #(
+      .T(T)
+  ) u_accum (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (soft_reset),
+      .adapt_i     (adapt),
+      .freeze_i    (freeze),
+      .inc_valid_i (inc_valid),
+      .inc_i       (inc),
+      .op_load_i   (load_pending),
+      .stage_i     (stage),
+      .op_reinit_i (reinit_pending),
+      .op_rotate_i (rotate_pending),
+      .rot_angle_i (rot_angle),
+      .op_ack_o    (op_ack),
+      .op_cancel_o (op_cancel),
+      .acc_sat_o   (),
+      .acc_o       (),
+      .epoch_o     (acc_epoch),
+      .epoch_next_o(),
+      .coef_o      (active_coef),
+      .coef_epoch_o(coef_epoch),
+      .coef_load_o ()
+  );
+
+  always_comb begin
+    events              = other_events;
+    events[EV_LOAD]     = load_ack;
+    events[EV_ROTATE]   = (op_ack == OP_ROTATE);
+    events[EV_REINIT]   = (op_ack == OP_REINIT);
+    events[EV_CANCEL]   = op_cancel || op_dropped;
+  end
+
+  wsc_event_counters u_event_counters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .events_i       (events),
+      .mask_write_i   (mask_write),
+      .write_data_i   (write_data),
+      .write_strobe_i (write_strobe),
+      .event_clear_i  (event_clear),
+      .counter_clear_i(counter_clear),
+      .flags_o        (),
+      .mask_o         (),
+      .counters_o     (counters),
+      .irq_o          ()
+  );
+
+  // ===========================================================================
+  // Checkers
+  // ===========================================================================
+
+  localparam int unsigned CNT_LOAD = (32'(REG_CNT_LOAD) - 32'(REG_CNT_RSAT)) / 4;
+  localparam int unsigned CNT_CANCEL = (32'(REG_CNT_CANCEL) - 32'(REG_CNT_RSAT)) / 4;
+
+  wsc_coef_request_checker u_request_checker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .soft_reset    (soft_reset),
+      .load_raise    (load_write || seq_load),
+      .reinit_raise  (singular || duplicate),
+      .rotate_raise  (rot_req),
+      .rotate_epoch  (rot_req_epoch),
+      .acc_epoch     (acc_epoch),
+      .load_pending  (load_pending),
+      .reinit_pending(reinit_pending),
+      .rotate_pending(rotate_pending),
+      .op_ack        (op_ack),
+      .load_event    (events[EV_LOAD]),
+      .reinit_event  (events[EV_REINIT]),
+      .rotate_event  (events[EV_ROTATE]),
+      .cancel_event  (events[EV_CANCEL]),
+      .load_clear    (counter_clear[CNT_LOAD]),
+      .cancel_clear  (counter_clear[CNT_CANCEL]),
+      .load_count    (counters[CNT_LOAD]),
+      .cancel_count  (counters[CNT_CANCEL])
+  );
+
+endmodule
+
+bind wsc_grad_accum wsc_coef_arb_checker u_coef_arb_checker (.*);
