@@ -1,0 +1,81 @@
+// =============================================================================
+// wsc_fv_commit.sv: formal bench of the frame counter and commit
+// =============================================================================
+
+module wsc_fv_commit
+  import wsc_pkg::*;
+#(
+    parameter int unsigned S = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic soft_reset,
+    input logic in_valid,
+
+    input logic                   commit_request,
+    input logic                   commit_cancel,
+    input logic                   commit_at_frame,
+    input logic [FRAME_NUM_W-1:0] commit_target,
+    input format_e                shadow_format,
+    input format_e                active_format,
+
+    input frame_align_t frame_align,
+    input logic         ev_unlock,
+    input logic         ev_los_set
+);
+
+  localparam int unsigned FRAME_BLOCKS = FRAME_SYMBOLS / S;
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  // Reset first, and a realignment delta inside one frame as the pilot
+  // unit gives it
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    if (frame_align.valid) assume (32'(frame_align.pos_delta) < FRAME_BLOCKS);
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+
+  wsc_commit #(
+      .S(S)
+  ) u_commit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .soft_reset_i     (soft_reset),
+      .in_valid_i       (in_valid),
+      .in_accept_o      (),
+      .in_tag_o         (),
+      .commit_request_i (commit_request),
+      .commit_cancel_i  (commit_cancel),
+      .commit_at_frame_i(commit_at_frame),
+      .commit_target_i  (commit_target),
+      .shadow_format_i  (shadow_format),
+      .active_format_i  (active_format),
+      .frame_align_i    (frame_align),
+      .ev_unlock_i      (ev_unlock),
+      .ev_los_set_i     (ev_los_set),
+      .frame_stale_o    (),
+      .commit_apply_o   (),
+      .cfg_commit_o     (),
+      .commit_pending_o (),
+      .commit_at_frame_o(),
+      .commit_target_o  (),
+      .frame_number_o   (),
+      .frame_position_o ()
+  );
+
+endmodule
+
+bind wsc_commit wsc_commit_checker #(.S(S)) u_commit_checker (.*);
