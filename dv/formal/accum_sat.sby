@@ -1,0 +1,30 @@
+# =============================================================================
+# accum_sat.sby: accumulator, coefficient and rotation saturation
+# =============================================================================
+# Accumulators of the gradient engine with the rotation at T = 3 and free
+# increments, staging words, operations and angles. Unbounded: k-induction
+# by smtbmc with bitwuzla, which closes at depth 2.
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL --top wsc_fv_accum wsc_pkg.sv wsc_adapt_pkg.sv wsc_rotation_rom.sv wsc_grad_rotate.sv wsc_grad_accum.sv wsc_accum_sat_checker.sv wsc_rotate_sat_checker.sv wsc_fv_accum.sv
+prep -top wsc_fv_accum
+memory_map
+opt -fast
+
+[files]
+../../rtl/include/wsc_assert.svh
+../../rtl/pkg/wsc_pkg.sv
+../../rtl/adapt/wsc_adapt_pkg.sv
+../../rtl/adapt/wsc_rotation_rom.sv
+../../rtl/adapt/wsc_grad_rotate.sv
+../../rtl/adapt/wsc_grad_accum.sv
+wsc_accum_sat_checker.sv
+wsc_rotate_sat_checker.sv
+wsc_fv_accum.sv
