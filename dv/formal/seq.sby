@@ -2,7 +2,9 @@
 # seq.sby: acquisition sequencer, unbounded by abc pdr
 # =============================================================================
 # Sequencer with its load request, acknowledged as the gradient engine does.
-# Unbounded: abc pdr proves every assertion for all reachable states.
+# Unbounded: abc pdr proves every assertion for all reachable states. The
+# task progress holds every assertion but the hunt retry bound, and the task
+# retries holds that bound alone, which fails with a counterexample.
 
 [tasks]
 progress
