@@ -37,7 +37,9 @@ exist yet says so.
        of a rotation request, a rotation and a re-initialization in one
        clock, a load during a rotation, each with its epoch, cancellation
        flag and counters). Unit tests ``adapt coef_ops`` and ``adapt
-       resets``.
+       resets``, and the formal proof ``coef_ops`` (one operation a clock,
+       load first, every request applied or cancelled and counted, one
+       epoch step per operation, at T = 3), run by ``make formal``.
    * - A swap or rotation lands about 17 blocks before its effect reaches
        the pilots, so a part of a frame is judged against the wrong
        sequence and trips wrong-data.
@@ -68,8 +70,11 @@ exist yet says so.
      - Saturation is symmetric and applied after every rounding, negation
        and rotation, with an assertion at each point.
      - Unit test ``adapt full_scale`` (full scale at both signs followed by
-       re-initialization and rotation, with the no-wrap assertions on). The
-       formal proof does not exist yet.
+       re-initialization and rotation, with the no-wrap assertions on), and
+       the formal proofs ``accum_sat`` (accumulators, coefficients, the
+       negations of a re-initialization and the rounding and saturation of
+       a rotation, at T = 3) and ``counters`` (the event counters), run by
+       ``make formal``.
    * - With the block update and a loop delay of about 17 blocks, gains
        above about 0.09 per block diverge.
      - medium
@@ -111,7 +116,10 @@ exist yet says so.
      - Commits are never completed by idle time or LOS. They wait for the
        boundary they name, and a target that passed applies at the next
        boundary.
-     - Top-level test ``commit_gap``.
+     - Top-level test ``commit_gap``, and the formal proofs ``commit_s4``
+       and ``commit_s16`` (a commit applies once, only at the boundary or
+       target frame it names, and never early after a gap or LOS), run by
+       ``make formal``.
    * - Corner pilots judged by quadrant cannot reveal a DPC false lock of
        about 28 degrees, so tracking holds a state in which most symbols
        are wrong.

@@ -301,7 +301,260 @@ units whose own tests pass. The pilot and freq benches run the rows of
 their own units. A build error or a time-out counts as an error, never as a
 kill.
 
-4 Results
+4 Formal proofs
+===============
+
+4.1 Proofs
+----------
+
+The properties that simulation reaches least easily are proved with
+SymbiYosys on small builds of the units. Each proof has a formal bench in
+``dv/formal`` that instantiates the unit, or the units wired as in the
+slice where several take part, and leaves every other input free. The
+properties sit in one checker module per unit, written twice: as immediate
+assertions, which yosys reads through ``read_slang``, and as concurrent SVA
+with the project's assertion macros. The testbenches bind the checkers
+into the units (``wsc_ctrl_bind.sv`` in the top-level bench,
+``wsc_adapt_bind.sv`` in the top-level and adaptation benches), so every
+proved property is also checked in every test of both simulators.
+
+The formal benches assume a reset in the first clock and nothing else,
+with three exceptions. The commit bench takes a realignment delta inside
+one frame, as the pilot unit gives it. The sequencer bench takes a
+boundary only with an accepted block and a CONFIRM other than 0, which the
+register file refuses, and treats a pending load as applied in every
+clock outside soft reset, which the coefficient proof shows. Yosys turns
+some case statements into ROMs, whose contents are free state in an
+induction step, so every proof maps memories to logic before its engine
+runs.
+
+``make formal`` runs the proofs of ``dv/formal/proofs.list``, ``JOBS`` at a
+time, each with a limit of ``FORMAL_TIMEOUT`` seconds (240 by default). A
+proof passes only when sby ends in PASS and its model holds the number of
+assertions that the list gives. FAIL, UNKNOWN, ERROR, a missing status and
+a time-out fail the target. A proof listed in ``dv/tests/known_issues.list``
+may end in FAIL with a counterexample. The proofs are given in the
+following table, with the run time of each measured by ``make formal``
+with ``JOBS=2`` on an 8-core machine shared with other runs, whose load
+average stood at about 45.
+
+==============  ====================================  ================  ======================  ======  ======
+Proof           Units and size                        Engine            Bound                   Result  Time
+==============  ====================================  ================  ======================  ======  ======
+coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    24 s
+                wsc_grad_accum, wsc_event_counters,
+                T = 3
+commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    7 s
+commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    8 s
+seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    16 s
+seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               fail    31 s
+accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    104 s
+                T = 3                                                   at depth 2)
+counters        wsc_event_counters                    smtbmc yices      unbounded (k-induction  pass    7 s
+                                                                        at depth 2)
+apb             wsc_apb_regs, S = 4, T = 3            smtbmc yices      unbounded (k-induction  pass    66 s
+                                                                        at depth 2)
+==============  ====================================  ================  ======================  ======  ======
+
+The whole run took 135 s with ``JOBS=2`` and 125 s with ``JOBS=8`` at that
+load. A k-induction proof that passes holds in every reachable state, like one
+by abc pdr. The seq_retries proof fails with a counterexample at step 101
+and is listed as a known issue: the failed-hunt count also counts a
+re-initialization applied in SEQ_HUNT and wraps after 32 of them, so the
+hunt is then retried more often than ACQ_HUNT.RETRIES allows.
+
+4.2 Properties
+--------------
+
+The properties of each proof are given in the following table under the
+names of their assertions. Each holds in every clock outside reset, and a
+property of two clocks compares the clock with the one before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Property
+     - Proof
+     - Rule
+   * - one_writer_a
+     - coef_ops
+     - at most one of an operation, a rotation write and an update writes the
+       accumulators in a clock
+   * - ack_of_request_a
+     - coef_ops
+     - an operation is applied only when requested, never in soft reset
+   * - load_first_a
+     - coef_ops
+     - a pending load outside soft reset is applied in that clock
+   * - rotation_idle_a
+     - coef_ops
+     - no re-initialization or rotation starts while a rotation is in flight
+   * - epoch_step_a
+     - coef_ops
+     - the epoch advances by exactly one per applied operation and clears in
+       soft reset
+   * - reinit_kept_a, rotate_kept_a, load_kept_a
+     - coef_ops
+     - a raised request is pending in the next clock, or its clock raises
+       CANCEL (outside soft reset), and a load request is always pending in
+       the next clock
+   * - reinit_left_a, rotate_left_a, load_left_a
+     - coef_ops
+     - a pending request leaves only when applied, cancelled (with CANCEL) or
+       cleared by soft reset, and a pending load only when applied
+   * - ack_pending_a
+     - coef_ops
+     - an acknowledge names a pending request
+   * - applied_once_a, load_once_a
+     - coef_ops
+     - no request is pending in the clock after an operation, and a load is
+       not pending after its application unless requested again
+   * - cancel_real_a
+     - coef_ops
+     - CANCEL is raised only in a clock that cancels or drops a request
+   * - events_match_a
+     - coef_ops
+     - LOAD, REINIT and ROTATE are raised exactly in the clock of their
+       operation
+   * - load_counted_a, cancel_counted_a
+     - coef_ops
+     - CNT_LOAD and CNT_CANCEL step by one per event, saturate and follow the
+       clear rule
+   * - at_boundary_a
+     - commit
+     - a commit applies only with an accepted block at position 0
+   * - on_time_a
+     - commit
+     - a commit applies only when pending and, with AT_FRAME, only while the
+       frame number is not stale and meets the target
+   * - not_late_a
+     - commit
+     - a pending commit applies at the first boundary that meets its rule
+   * - once_a, registered_a
+     - commit
+     - an applied commit is no longer pending, unless requested in the same
+       clock, and the copy to the active registers follows one clock later
+   * - kept_a, taken_a, dropped_a
+     - commit
+     - a pending commit stays pending through gaps and loss of signal, a
+       request takes AT_FRAME and TARGET, a cancel drops it
+   * - counter_step_a, counter_hold_a, counter_cleared_a
+     - commit
+     - the frame counter steps once per accepted block, holds in a gap and
+       clears in soft reset
+   * - position_range_a
+     - commit
+     - the position stays below 2048/S
+   * - stale_rule_a
+     - commit
+     - the frame number becomes stale on UNLOCK or LOS while aligned and only
+       a realignment or soft reset clears it
+   * - format_tag_a
+     - commit
+     - the boundary block of a commit carries the shadow format
+   * - legal_a
+     - seq_progress
+     - the state is one of the eleven states
+   * - idle_left_a, load_left_a
+     - seq_progress
+     - SEQ_IDLE is left in the first clock without LOS, SEQ_INIT and
+       SEQ_RESTART in the first such clock once no load is pending
+   * - dwell_left_a, hunt_left_a
+     - seq_progress
+     - SEQ_CMA, SEQ_CMA_QAM, SEQ_DPC, SEQ_SETTLE and SEQ_HUNT are left at the
+       latest with the counted block that brings the count to the duration
+       register (at least one)
+   * - search_left_a, search_started_a
+     - seq_progress
+     - SEQ_SEARCH starts a search in the clock after entry and is left when
+       the search completes
+   * - resume_left_a
+     - seq_progress
+     - SEQ_RESUME is left at the boundary whose count exceeds CONFIRM
+   * - dwell_count_a, boundary_count_a
+     - seq_progress
+     - the dwell count equals the counted blocks since entry, and the
+       boundary count those of SEQ_RESUME since entry or LOS
+   * - retries_bounded_a
+     - seq_retries
+     - a hunt timeout retries the search only while fewer timeouts than
+       RETRIES have occurred since the last entry to SEQ_IDLE, SEQ_RESTART or
+       SEQ_TRACK
+   * - acc_no_wrap_a
+     - accum_sat
+     - no accumulator part holds the most negative code
+   * - coef_no_wrap_a
+     - accum_sat
+     - no coefficient part holds -2048
+   * - sum_exact_a
+     - accum_sat
+     - an update writes acc + inc, computed exactly and saturated
+       symmetrically
+   * - negate_exact_a
+     - accum_sat
+     - the negations of a re-initialization are exact
+   * - coef_exact_a
+     - accum_sat
+     - a coefficient is the accumulator rounded at bit 14 and saturated,
+       computed exactly
+   * - round_exact_a, write_exact_a
+     - accum_sat
+     - the rotation sums round without overflow, and a rotation writes the
+       rounded sum saturated symmetrically
+   * - counts_step_a
+     - counters
+     - every counter steps by one per event of its own, sticks at all ones
+       and follows the clear rule
+   * - flags_step_a
+     - counters
+     - a flag is set by its event, cleared by W1C, and an event wins
+   * - irq_level_a
+     - counters
+     - ``irq_o`` is the OR of the masked flags
+   * - ready_rule_a
+     - apb
+     - ``pready_o`` is low in hard reset and high outside it
+   * - reset_blocks_a
+     - apb
+     - a clock in hard reset changes no register
+   * - error_rule_a
+     - apb
+     - ``pslverr_o`` is raised exactly in the access phase of an unmapped,
+       misaligned, read-only or out-of-range access
+   * - read_zero_a, read_shadow_a
+     - apb
+     - read data is zero outside a successful read, and a read of a shadow or
+       active register returns it
+   * - no_commands_a, no_effect_a
+     - apb
+     - a failed write gives no command and changes no register
+   * - active_rule_a
+     - apb
+     - the active copies change only in the clock after a commit, to the
+       shadows of the commit clock
+   * - fields_legal_a
+     - apb
+     - no range-checked field holds an illegal value
+
+4.3 Fault checks
+----------------
+
+Each property was shown able to fail. For each, a one-line fault was applied to
+a scratch copy of the RTL (for events_match_a, to the formal bench's copy
+of the event wiring) and its proof was run. These faults are deliberate
+test bugs and were never committed. Each proof failed on its property: 42
+with a counterexample from reset found by abc pdr (coef_ops, commit_s16,
+seq_progress), 17 with a counterexample from reset found by smtbmc (the
+base case, or BMC to depth 8 where the base case of depth 2 was too short),
+and two in the induction step alone. These two are counts_step_a, whose
+fault removes the saturation of a counter, which wraps only after 2^32
+events, and write_exact_a, whose fault lets a rotation result one below
+ACC_MIN through, which BMC to depth 8 did not reach within 600 s. An
+induction step that fails leaves the proof undecided, which fails
+``make formal``. The failing property of seq_retries needed no fault.
+
+5 Results
 =========
 
 The figures measured by ``make test`` and by the target runs are given in
