@@ -15,6 +15,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -71,12 +72,21 @@ def run_proof(proof, build, timeout):
     env = dict(os.environ, TMPDIR="/tmp")
     start = time.time()
     with open(workdir + ".log", "w", encoding="utf-8") as log:
+        # sby runs in a session of its own, so that a time-out also ends
+        # the solvers that it started
         try:
-            subprocess.run(command, cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT, env=env,
-                           timeout=timeout, check=False)
-            status = None
-        except subprocess.TimeoutExpired:
-            status = "TIMEOUT"
+            process = subprocess.Popen(command, cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT,
+                                       env=env, start_new_session=True)
+            try:
+                process.wait(timeout=timeout)
+                status = None
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                status = "TIMEOUT"
+        except OSError as error:
+            log.write(f"cannot run sby: {error}\n")
+            status = "NO SBY"
     seconds = time.time() - start
     if status is None:
         status_path = os.path.join(workdir, "status")
@@ -114,21 +124,22 @@ def main():
         for future in concurrent.futures.as_completed(results):
             name, _, _, expected = results[future]
             status, seconds, count = future.result()
-            if count != expected:
-                verdict = "FAILED"
-                note = f"{count} assertions in the model, {expected} listed"
-            elif status == "PASS":
+            note = ""
+            if status == "PASS" and count == expected:
                 verdict = "PASSED"
-                note = "on the known-issues list, now passes" if name in known else ""
-            elif status == "FAIL" and name in known:
+                if name in known:
+                    note = "on the known-issues list, now passes"
+            elif status == "FAIL" and count == expected and name in known:
                 verdict = "KNOWN"
                 note = known[name]
             else:
                 verdict = "FAILED"
-                note = ""
+                if count is not None and count != expected:
+                    note = f"{count} assertions in the model, {expected} listed"
             if verdict == "FAILED":
                 failed += 1
-            print(f"{verdict:6} {name:14} {status:9} {seconds:6.1f} s  {count} assertions  {note}",
+            found = "no" if count is None else str(count)
+            print(f"{verdict:6} {name:14} {status:9} {seconds:6.1f} s  {found} assertions  {note}",
                   flush=True)
 
     print(f"{len(proofs) - failed} of {len(proofs)} proofs passed or known")
