@@ -1,0 +1,71 @@
+// =============================================================================
+// wsc_fv_increment.sv: formal bench of the gain shift and increment
+// =============================================================================
+
+module wsc_fv_increment
+  import wsc_pkg::*;
+  import wsc_adapt_pkg::*;
+#(
+    parameter int unsigned T = 3
+) (
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   clear,
+    input logic [MU_SHIFT_W-1:0]                  mu_cma,
+    input logic [MU_SHIFT_W-1:0]                  mu_dd,
+    input logic [    LEAK_W-1:0]                  leak,
+    input logic                                   grad_valid,
+    input logic [   EPOCH_W-1:0]                  grad_epoch,
+    input logic                                   grad_dd,
+    input grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad,
+    input logic                                   dpc_valid,
+    input logic [   EPOCH_W-1:0]                  dpc_epoch,
+    input acc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0] dpc_term,
+    input acc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc,
+    input logic [   EPOCH_W-1:0]                  epoch_next
+);
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  // Accumulators and DPC terms come saturated from their units
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          assume (acc[p][q][t].re != ACC_WRAP && acc[p][q][t].im != ACC_WRAP);
+          assume (dpc_term[p][q][t].re != ACC_WRAP && dpc_term[p][q][t].im != ACC_WRAP);
+        end
+      end
+    end
+  end
+
+  wsc_grad_increment #(
+      .T(T)
+  ) u_increment (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .mu_cma_i    (mu_cma),
+      .mu_dd_i     (mu_dd),
+      .leak_i      (leak),
+      .grad_valid_i(grad_valid),
+      .grad_epoch_i(grad_epoch),
+      .grad_dd_i   (grad_dd),
+      .grad_i      (grad),
+      .dpc_valid_i (dpc_valid),
+      .dpc_epoch_i (dpc_epoch),
+      .dpc_term_i  (dpc_term),
+      .acc_i       (acc),
+      .epoch_next_i(epoch_next),
+      .inc_valid_o (),
+      .inc_o       ()
+  );
+
+endmodule
+
+bind wsc_grad_increment wsc_increment_sat_checker #(.T(T)) u_increment_sat_checker (.*);
