@@ -15,5 +15,6 @@ dv/formal/wsc_counter_checker.sv
 dv/formal/wsc_apb_checker.sv
 dv/formal/wsc_accum_sat_checker.sv
 dv/formal/wsc_rotate_sat_checker.sv
+dv/formal/wsc_increment_sat_checker.sv
 dv/formal/wsc_ctrl_bind.sv
 dv/formal/wsc_adapt_bind.sv

@@ -7,4 +7,5 @@ dv/unit/adapt/tb_adapt.sv
 dv/formal/wsc_coef_arb_checker.sv
 dv/formal/wsc_accum_sat_checker.sv
 dv/formal/wsc_rotate_sat_checker.sv
+dv/formal/wsc_increment_sat_checker.sv
 dv/formal/wsc_adapt_bind.sv
