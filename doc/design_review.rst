@@ -73,8 +73,9 @@ exist yet says so.
        re-initialization and rotation, with the no-wrap assertions on), and
        the formal proofs ``accum_sat`` (accumulators, coefficients, the
        negations of a re-initialization and the rounding and saturation of
-       a rotation, at T = 3) and ``counters`` (the event counters), run by
-       ``make formal``.
+       a rotation, at T = 3), ``increment_sat`` (the gain shift, leakage
+       and increment, at T = 3) and ``counters`` (the event counters), run
+       by ``make formal``.
    * - With the block update and a loop delay of about 17 blocks, gains
        above about 0.09 per block diverge.
      - medium

@@ -323,7 +323,10 @@ with three exceptions. The commit bench takes a realignment delta inside
 one frame, as the pilot unit gives it. The sequencer bench takes a
 boundary only with an accepted block and a CONFIRM other than 0, which the
 register file refuses, and treats a pending load as applied in every
-clock outside soft reset, which the coefficient proof shows. Yosys turns
+clock outside soft reset, which the coefficient proof shows. The increment
+bench takes accumulators and DPC terms without the most negative code, as
+the accumulators (accum_sat) and the saturation of the DPC unit give them;
+the DPC unit itself has no proof. Yosys turns
 some case statements into ROMs, whose contents are free state in an
 induction step, so every proof maps memories to logic before its engine
 runs.
@@ -341,22 +344,24 @@ average stood at about 45.
 ==============  ====================================  ================  ======================  ======  ======
 Proof           Units and size                        Engine            Bound                   Result  Time
 ==============  ====================================  ================  ======================  ======  ======
-coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    24 s
+coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    12 s
                 wsc_grad_accum, wsc_event_counters,
                 T = 3
-commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    7 s
-commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    8 s
-seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    16 s
-seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               fail    31 s
-accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    104 s
+commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    3 s
+commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    3 s
+seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    5 s
+seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               fail    21 s
+accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    31 s
                 T = 3                                                   at depth 2)
-counters        wsc_event_counters                    smtbmc yices      unbounded (k-induction  pass    7 s
+increment_sat   wsc_grad_increment, T = 3             smtbmc bitwuzla   unbounded (k-induction  pass    48 s
                                                                         at depth 2)
-apb             wsc_apb_regs, S = 4, T = 3            smtbmc yices      unbounded (k-induction  pass    66 s
+counters        wsc_event_counters                    smtbmc yices      unbounded (k-induction  pass    3 s
+                                                                        at depth 2)
+apb             wsc_apb_regs, S = 4, T = 3            smtbmc yices      unbounded (k-induction  pass    17 s
                                                                         at depth 2)
 ==============  ====================================  ================  ======================  ======  ======
 
-The whole run took 135 s with ``JOBS=2`` and 125 s with ``JOBS=8`` at that
+The whole run took 93 s with ``JOBS=2`` and 69 s with ``JOBS=8`` at that
 load. A k-induction proof that passes holds in every reachable state, like one
 by abc pdr. The seq_retries proof fails with a counterexample at step 101
 and is listed as a known issue: the failed-hunt count also counts a
@@ -502,6 +507,24 @@ property of two clocks compares the clock with the one before.
      - accum_sat
      - the rotation sums round without overflow, and a rotation writes the
        rounded sum saturated symmetrically
+   * - shift_range_a
+     - increment_sat
+     - the gain shift never exceeds 12
+   * - shift_exact_a
+     - increment_sat
+     - the shifted gradient is the gradient times 2^shift, computed exactly
+       and saturated symmetrically
+   * - leak_exact_a
+     - increment_sat
+     - the leakage is the accumulator divided by 2^LEAK, truncated toward
+       zero, and zero for a LEAK of 0
+   * - net_exact_a
+     - increment_sat
+     - the shifted gradient less the leakage is computed without a wrap
+   * - inc_exact_a
+     - increment_sat
+     - an increment is the sum of the terms that count, computed exactly and
+       saturated symmetrically
    * - counts_step_a
      - counters
      - every counter steps by one per event of its own, sticks at all ones
@@ -545,8 +568,9 @@ a scratch copy of the RTL (for events_match_a, to the formal bench's copy
 of the event wiring) and its proof was run. These faults are deliberate
 test bugs and were never committed. Each proof failed on its property: 42
 with a counterexample from reset found by abc pdr (coef_ops, commit_s16,
-seq_progress), 17 with a counterexample from reset found by smtbmc (the
-base case, or BMC to depth 8 where the base case of depth 2 was too short),
+seq_progress), 22 with a counterexample from reset found by smtbmc (the
+base case, or BMC to depth 6 or 8 where the base case of depth 2 was too
+short),
 and two in the induction step alone. These two are counts_step_a, whose
 fault removes the saturation of a counter, which wraps only after 2^32
 events, and write_exact_a, whose fault lets a rotation result one below
