@@ -139,9 +139,9 @@ module wsc_commit_checker
               || (pending_q && (at_frame_q == at_frame_write_q) && (target_q == target_write_q));
   assign dropped = !checked_q || !cancel_q || !pending_q;
   assign counter_step = !checked_q || !step_q
-      || ((position_prev_q == LAST_POSITION) ? (position_q == '0 && number_q == number_prev_q + 1'b1)
-                                             : (position_q == position_prev_q + 1'b1
-                                                && number_q == number_prev_q));
+      || ((position_prev_q == LAST_POSITION)
+          ? (position_q == '0 && number_q == number_prev_q + 1'b1)
+          : (position_q == position_prev_q + 1'b1 && number_q == number_prev_q));
   assign counter_hold = !checked_q || !hold_q
                      || (position_q == position_prev_q && number_q == number_prev_q);
   assign counter_cleared = !checked_q || !soft_q || (position_q == '0 && number_q == '0);

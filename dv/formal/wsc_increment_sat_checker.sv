@@ -59,7 +59,8 @@ module wsc_increment_sat_checker
   logic net_exact;
   logic inc_exact;
 
-  assign shift_range = (32'(shift_cma_q) <= GRAD_SHIFT_BASE) && (32'(shift_dd_q) <= GRAD_SHIFT_BASE);
+  assign shift_range = (32'(shift_cma_q) <= GRAD_SHIFT_BASE)
+                    && (32'(shift_dd_q) <= GRAD_SHIFT_BASE);
 
   always_comb begin
     shift_exact = 1'b1;
