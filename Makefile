@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile: lint, test, elaboration and mutants of the slice
+# Makefile: lint, test, elaboration, proofs and mutants of the slice
 # =============================================================================
 
 include tools/tools.mk
@@ -89,15 +89,16 @@ CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
 FREQ_F       := dv/unit/freq/tb_freq.f
 TRACK_F      := rtl/track/wsc_track.f
+CHECKERS     := $(wildcard dv/formal/*_checker.sv dv/formal/*_bind.sv)
 
 # Top-level testbench, one binary per build
-$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(COMMON_TB) $(DPI_OBJ)
+$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(COMMON_TB) $(CHECKERS) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(TB_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_top -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_top
 
 # Unit testbenches
-$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(COMMON_TB) $(DPI_OBJ)
+$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(COMMON_TB) $(CHECKERS) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(ADAPT_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_adapt -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_adapt
@@ -183,6 +184,19 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 	  $(TEAM_SYNTH_LIBS) > $(dir $@)synth.log 2>&1
 	$(TEAM_SYNTH_SUMMARY) $(dir $@)synth.log > $(dir $@)summary.txt
 	cat $(dir $@)summary.txt
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+
+# Every proof of dv/formal/proofs.list by SymbiYosys; an undecided or
+# timed-out proof fails
+FORMAL_TIMEOUT ?= 240
+
+.PHONY: formal
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD) --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # =============================================================================
 # Mutants
