@@ -9,6 +9,7 @@ JOBS         ?= $(shell nproc)
 PYTHON       ?= python3
 CC           ?= gcc
 VERILATOR    ?= verilator
+VERILATOR_COV ?= verilator_coverage
 SLANG        ?= slang
 
 # Product and layout builds
@@ -58,8 +59,8 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # Lint and elaboration
 # =============================================================================
 
-.PHONY: ci lint elab test mutants mutant-proofs clean gain-sweep algo-acquire acquire accuracy \
-        tracking
+.PHONY: ci lint elab test coverage mutants mutant-proofs clean gain-sweep algo-acquire acquire \
+        accuracy tracking
 
 ci: lint elab test mutants mutant-proofs
 
@@ -79,11 +80,12 @@ elab-%:
 # =============================================================================
 
 VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-                --x-assign unique --x-initial unique \
+                --x-assign unique --x-initial unique --coverage-line --coverage-user \
+                dv/coverage/coverage.vlt \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
                 -CFLAGS -O1 -LDFLAGS -lm
 TB_F         := dv/tb/tb.f
-COMMON_TB    := $(wildcard dv/common/*)
+COMMON_TB    := $(wildcard dv/common/*) dv/coverage/coverage.vlt
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
 CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
@@ -127,11 +129,40 @@ VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
 
 RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
                 --known dv/tests/known_issues.list
+TEST_LISTS   := dv/tests/unit.list dv/tests/top.list
+COV_DIR      := $(BUILD)/coverage
+VL_DONE      := $(COV_DIR)/tests.done
 
-test: test-models $(VL_BINS)
-	$(RUN_TESTS) --sim verilator --list dv/tests/unit.list dv/tests/top.list
+# The Verilator runs write the coverage data that make coverage merges. They
+# run again only when a binary, a test list or the known-issues list changed.
+$(VL_DONE): $(VL_BINS) $(TEST_LISTS) dv/tests/known_issues.list
+	@rm -f $@
+	$(RUN_TESTS) --sim verilator --list $(TEST_LISTS) --coverage $(COV_DIR)/data
+	@touch $@
+
+test: test-models $(VL_DONE)
 	$(RUN_TESTS) --sim team --list dv/tests/unit.list dv/tests/top.list --team-cmd='$(TEAM_SIM)' \
 	  --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' --team-random='$(TEAM_SIM_RANDOM)'
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+COV_LINE_MIN   := 90
+COV_BRANCH_MIN := 90
+
+.PHONY: $(addprefix coverage-,$(BUILDS))
+
+coverage: $(addprefix coverage-,$(BUILDS))
+
+coverage-%: $(VL_DONE)
+	@rm -rf $(COV_DIR)/$* $(COV_DIR)/$*.dat
+	@ls $(COV_DIR)/data/*-$*-*.dat > /dev/null
+	$(VERILATOR_COV) --write $(COV_DIR)/$*.dat $(COV_DIR)/data/*-$*-*.dat
+	$(VERILATOR_COV) --annotate $(COV_DIR)/$* --annotate-min 1 $(COV_DIR)/$*.dat > /dev/null
+	$(PYTHON) dv/bin/coverage_check.py --build $* --data $(COV_DIR)/$*.dat \
+	  --manifest $(COV_DIR)/data/manifest.txt --exclusions dv/coverage/exclusions.list \
+	  --plan doc/verification.rst --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN)
 
 # Stable gain per mode and acquisition from the centre tap in the
 # double-precision model, outside CI (about 15 minutes at JOBS=3)
@@ -149,7 +180,8 @@ TARGET_CYCLES := +MAX_CYCLES=200000000
 
 define target_run
 	@mkdir -p $(BUILD)/targets
-	$(TARGET_BIN) +TEST=$(1) +SEED=1 $(TARGET_CYCLES) $(2) > $(BUILD)/targets/$(1).log 2>&1; \
+	$(TARGET_BIN) +TEST=$(1) +SEED=1 $(TARGET_CYCLES) $(2) \
+	  +verilator+coverage+file+$(BUILD)/targets/$(1).dat > $(BUILD)/targets/$(1).log 2>&1; \
 	  status=$$?; grep -E "$(3)|TEST (PASSED|FAILED)" $(BUILD)/targets/$(1).log; exit $$status
 endef
 

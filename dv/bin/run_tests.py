@@ -9,6 +9,10 @@ adapt, carrier, pilot or freq, and the build is product or layout. A test passes
 the simulator exits with 0 and its log holds "TEST PASSED" and no failure
 line. A test on the known-issues list may fail without failing the run,
 and is reported as a known failure.
+
+With --coverage, every Verilator run writes its coverage data to a file of
+its own in that folder, and the run ends with a manifest of every test, its
+outcome and its data file, which dv/bin/coverage_check.py reads.
 """
 
 import argparse
@@ -40,6 +44,7 @@ BENCH_LIST = {
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "assertion failed",
               "$fatal", "FATAL")
 TIMEOUT_S = 1800
+MANIFEST = "manifest.txt"
 
 
 def read_list(path):
@@ -101,13 +106,19 @@ def random_options(template, seed, modules):
     return options
 
 
+def coverage_file(args, entry):
+    return os.path.join(args.coverage, "-".join(entry[:4]) + ".dat")
+
+
 def command(args, entry):
     bench, build, test, seed, *extra = entry
     symbols, taps = SIZES[build]
     plusargs = [f"+TEST={test}", f"+SEED={seed}"] + extra
     if args.sim == "verilator":
         binary = os.path.join(args.build, "vl", f"{bench}-{build}", f"V{BENCH_TOP[bench]}")
-        return [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
+        coverage = ([f"+verilator+coverage+file+{coverage_file(args, entry)}"]
+                    if args.coverage else [])
+        return [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + coverage + plusargs
     sim = shlex.split(args.team_cmd)
     random_init = random_options(args.team_random, seed, BENCH_DUT[bench])
     return (sim + ["-f", "rtl/wsc_slice.f", "-f", BENCH_LIST[bench]] + c_sources()
@@ -147,19 +158,33 @@ def main():
     parser.add_argument("--team-top", default="")
     parser.add_argument("--team-seed", default="")
     parser.add_argument("--team-random", default="")
+    parser.add_argument("--coverage", help="folder for the coverage data of every Verilator run")
     args = parser.parse_args()
     if args.sim == "team" and not (args.team_cmd and args.team_top and args.team_seed):
         sys.exit("the team simulator needs --team-cmd, --team-top and --team-seed")
+    if args.coverage and args.sim != "verilator":
+        sys.exit("coverage data is written by the Verilator runs only")
 
     entries = [entry for path in args.list for entry in read_list(path)]
     if not entries:
         sys.exit("no test in " + " ".join(args.list))
     known = read_known(args.known)
 
+    # Stale data of an earlier run must never stand in for a missing file
+    manifest = []
+    if args.coverage:
+        os.makedirs(args.coverage, exist_ok=True)
+        for name in os.listdir(args.coverage):
+            if name.endswith(".dat") or name == MANIFEST:
+                os.remove(os.path.join(args.coverage, name))
+
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for entry, ok, code, seconds, log_path in pool.map(lambda e: run_one(args, e), entries):
             key = " ".join(entry[:4])
+            if args.coverage:
+                outcome = "pass" if ok else "known" if key in known else "fail"
+                manifest.append(f"{outcome} {coverage_file(args, entry)} {key}")
             if ok:
                 passed += 1
                 note = " (on the known-issues list, now passes)" if key in known else ""
@@ -171,6 +196,10 @@ def main():
                 failed += 1
                 print(f"FAIL  {args.sim:9} {key}  {seconds:6.1f} s  exit {code}, log {log_path}",
                       flush=True)
+
+    if args.coverage:
+        with open(os.path.join(args.coverage, MANIFEST), "w", encoding="utf-8") as handle:
+            handle.write("\n".join(manifest) + "\n")
 
     print(f"{known_failed} known failures, listed in the known-issues list")
     print(f"{passed} passed, {failed} failed")

@@ -1,0 +1,246 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage_check.py: line, branch and cover point limits of one build
+# =============================================================================
+"""Check the merged Verilator coverage of one build against the limits.
+
+Only points in rtl/ count. A source line is hit when any line point that
+holds it has a count above zero in any instance, and a branch (one arm of an
+if or a case, at one place in the source) is hit when its count summed over
+the instances is above zero. Lines and branches on the exclusion list are
+left out of both sums. Every cover point of the test plan must be hit, and a
+cover property of the RTL that the plan does not list fails the check as well.
+"""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+HEADER = "# SystemC::Coverage-3"
+PLAN_TITLE = "Cover points"
+
+
+def fail(message):
+    sys.exit(f"coverage: {message}")
+
+
+def read_points(path):
+    if not os.path.exists(path):
+        fail(f"missing coverage file {path}")
+    points = []
+    with open(path, encoding="utf-8", errors="strict") as handle:
+        lines = handle.read().splitlines()
+    if not lines or lines[0] != HEADER:
+        fail(f"{path}: not a Verilator coverage file")
+    for number, line in enumerate(lines[1:], start=2):
+        match = POINT.match(line)
+        if not match:
+            fail(f"{path}:{number}: cannot parse: {line[:120]}")
+        fields = {}
+        for item in match.group(1).split("\001")[1:]:
+            key, sep, value = item.partition("\002")
+            if not sep:
+                fail(f"{path}:{number}: cannot parse field {item!r}")
+            fields[key] = value
+        for key in ("f", "l", "t"):
+            if key not in fields:
+                fail(f"{path}:{number}: point without field {key}")
+        points.append((fields, int(match.group(2))))
+    if not points:
+        fail(f"{path}: no coverage points")
+    return points
+
+
+def line_numbers(span, fallback):
+    numbers = set()
+    for part in (span or fallback).split(","):
+        first, _, last = part.partition("-")
+        numbers.update(range(int(first), int(last or first) + 1))
+    return numbers
+
+
+def read_exclusions(path, build):
+    """Lines "build | file | first[-last] | reason", build being product,
+    layout or both."""
+    excluded = collections.defaultdict(set)
+    entries = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, start=1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            words = [word.strip() for word in text.split("|", 3)]
+            if len(words) != 4 or not words[3] or words[0] not in ("product", "layout", "both"):
+                fail(f"{path}:{number}: expected build | file | lines | reason")
+            if not re.fullmatch(r"\d+(-\d+)?", words[2]):
+                fail(f"{path}:{number}: cannot parse lines {words[2]!r}")
+            if not os.path.exists(words[1]):
+                fail(f"{path}:{number}: no file {words[1]}")
+            if words[0] in (build, "both"):
+                excluded[words[1]] |= line_numbers(words[2], words[2])
+                entries.append((words[1], words[2], words[3]))
+    return excluded, entries
+
+
+def read_plan(path):
+    """Rows "module name description" of the cover point table."""
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    titles = [index for index, line in enumerate(lines)
+              if re.fullmatch(r"[\d.]+ " + PLAN_TITLE, line.strip())]
+    if len(titles) != 1:
+        fail(f"{path}: expected one section titled '{PLAN_TITLE}'")
+    rules = []
+    for index in range(titles[0] + 2, len(lines)):
+        if re.fullmatch(r"=+( +=+)+", lines[index]):
+            rules.append(index)
+            if len(rules) == 3:
+                break
+        elif re.fullmatch(r"[\d.]+ .+", lines[index]) and index + 1 < len(lines) \
+                and re.fullmatch(r"[-=]+", lines[index + 1]):
+            break
+    if len(rules) != 3:
+        fail(f"{path}: the cover point table is missing or malformed")
+    plan = []
+    for line in lines[rules[1] + 1:rules[2]]:
+        words = line.split()
+        if not words or line.startswith(" "):
+            continue
+        if len(words) < 2 or not words[0].startswith("wsc_"):
+            fail(f"{path}: cannot parse cover point row: {line}")
+        plan.append((words[0], words[1]))
+    if not plan:
+        fail(f"{path}: the cover point table is empty")
+    return plan
+
+
+def check_manifest(path, build):
+    if not os.path.exists(path):
+        fail(f"missing test manifest {path}; run the Verilator tests first")
+    count = 0
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) < 6 or words[0] not in ("pass", "known", "fail"):
+                fail(f"{path}: cannot parse: {line.rstrip()}")
+            outcome, data, key = words[0], words[1], " ".join(words[2:])
+            if words[3] != build:
+                continue
+            if outcome == "fail":
+                fail(f"test failed, so its coverage does not count: {key}")
+            if outcome == "known":
+                note = "data written" if os.path.exists(data) else "ended early, no data"
+                print(f"  known failure, {note}: {key}")
+                continue
+            if not os.path.exists(data):
+                fail(f"missing coverage file of a passing test: {data}")
+            with open(data, encoding="utf-8") as handle_data:
+                if handle_data.readline().rstrip("\n") != HEADER:
+                    fail(f"{data}: not a Verilator coverage file")
+            count += 1
+    if not count:
+        fail(f"no passing test of the {build} build in {path}")
+    return count
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True, choices=("product", "layout"))
+    parser.add_argument("--data", required=True, help="merged coverage file of the build")
+    parser.add_argument("--manifest", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--line-min", type=float, required=True)
+    parser.add_argument("--branch-min", type=float, required=True)
+    parser.add_argument("--misses", type=int, default=40, help="missed lines to print")
+    args = parser.parse_args()
+
+    print(f"Coverage of the {args.build} build")
+    tests = check_manifest(args.manifest, args.build)
+    excluded, entries = read_exclusions(args.exclusions, args.build)
+    plan = read_plan(args.plan)
+    points = read_points(args.data)
+
+    line_hits = collections.defaultdict(int)
+    branch_hits = collections.defaultdict(int)
+    cover_hits = collections.defaultdict(int)
+    used_exclusions = set()
+    for fields, count in points:
+        source = fields["f"]
+        if not source.startswith("rtl/"):
+            continue
+        kind = fields["t"]
+        if kind == "line":
+            for number in line_numbers(fields.get("S"), fields["l"]):
+                if number in excluded[source]:
+                    used_exclusions.add((source, number))
+                    continue
+                line_hits[(source, number)] += count
+        elif kind == "branch":
+            number = int(fields["l"])
+            if number in excluded[source]:
+                used_exclusions.add((source, number))
+                continue
+            key = (source, number, fields.get("n", ""), fields.get("o", ""))
+            branch_hits[key] += count
+        elif kind == "user":
+            # The page names the module with its parameter suffix (wsc_commit__S4)
+            module = fields.get("page", "").rpartition("/")[2].split("__")[0]
+            cover_hits[(module, fields.get("o", ""))] += count
+        else:
+            fail(f"{args.data}: unknown point type {kind} at {source}:{fields['l']}")
+
+    lines_hit = sum(1 for count in line_hits.values() if count)
+    branches_hit = sum(1 for count in branch_hits.values() if count)
+    if not line_hits or not branch_hits:
+        fail(f"{args.data}: no line or branch point of rtl/")
+    line_pct = 100.0 * lines_hit / len(line_hits)
+    branch_pct = 100.0 * branches_hit / len(branch_hits)
+
+    print(f"  tests with data: {tests}")
+    print(f"  exclusions: {len(entries)} entries, {len(used_exclusions)} lines with points")
+    for source, span, _ in entries:
+        if not any((source, number) in used_exclusions for number in line_numbers(span, span)):
+            fail(f"exclusion {source} {span} matches no point of the {args.build} build")
+    print(f"  lines:    {lines_hit:6d} of {len(line_hits):6d}  {line_pct:5.1f} %"
+          f"  (limit {args.line_min:g} %)")
+    print(f"  branches: {branches_hit:6d} of {len(branch_hits):6d}  {branch_pct:5.1f} %"
+          f"  (limit {args.branch_min:g} %)")
+
+    missed = sorted(key for key, count in line_hits.items() if not count)
+    if missed:
+        print(f"  first missed lines ({len(missed)} in all):")
+        for source, number in missed[:args.misses]:
+            print(f"    {source}:{number}")
+
+    failures = []
+    print("  cover points:")
+    for module, name in plan:
+        count = cover_hits.pop((module, name), None)
+        if count is None:
+            print(f"    {module:22} {name:28} not in the data")
+            failures.append(f"cover point {module}.{name} not in the data")
+        else:
+            print(f"    {module:22} {name:28} {count:10d}")
+            if not count:
+                failures.append(f"cover point {module}.{name} never hit")
+    for (module, name), count in sorted(cover_hits.items()):
+        print(f"    {module:22} {name:28} {count:10d}  not in the test plan")
+        failures.append(f"cover point {module}.{name} not in the test plan")
+
+    if line_pct < args.line_min:
+        failures.append(f"line coverage {line_pct:.1f} % below {args.line_min:g} %")
+    if branch_pct < args.branch_min:
+        failures.append(f"branch coverage {branch_pct:.1f} % below {args.branch_min:g} %")
+    for message in failures:
+        print(f"FAIL  {args.build}: {message}")
+    if failures:
+        sys.exit(1)
+    print(f"PASS  {args.build}: line, branch and cover point limits met")
+
+
+if __name__ == "__main__":
+    main()
