@@ -162,7 +162,8 @@ coverage-%: $(VL_DONE)
 	$(VERILATOR_COV) --annotate $(COV_DIR)/$* --annotate-min 1 $(COV_DIR)/$*.dat > /dev/null
 	$(PYTHON) dv/bin/coverage_check.py --build $* --data $(COV_DIR)/$*.dat \
 	  --manifest $(COV_DIR)/data/manifest.txt --exclusions dv/coverage/exclusions.list \
-	  --plan doc/verification.rst --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN)
+	  --plan doc/verification.rst --known dv/tests/known_issues.list \
+	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN)
 
 # Stable gain per mode and acquisition from the centre tap in the
 # double-precision model, outside CI (about 15 minutes at JOBS=3)

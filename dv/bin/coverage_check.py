@@ -10,6 +10,10 @@ if or a case, at one place in the source) is hit when its count summed over
 the instances is above zero. Lines and branches on the exclusion list are
 left out of both sums. Every cover point of the test plan must be hit, and a
 cover property of the RTL that the plan does not list fails the check as well.
+
+A shortfall on the known-issues list, as "cover BUILD MODULE.NAME" or
+"coverage BUILD lines" (or branches), is printed with its reason and does
+not fail the check, as a failing test on that list does not.
 """
 
 import argparse
@@ -117,6 +121,21 @@ def read_plan(path):
     return plan
 
 
+def read_known(path, build):
+    known = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            key, _, reason = line.partition("|")
+            words = key.split()
+            if len(words) == 3 and words[0] in ("cover", "coverage") and words[1] == build:
+                if not reason.strip():
+                    fail(f"{path}: known issue without a reason: {line.rstrip()}")
+                known[f"{words[0]} {words[2]}"] = reason.strip()
+    return known
+
+
 def check_manifest(path, build):
     if not os.path.exists(path):
         fail(f"missing test manifest {path}; run the Verilator tests first")
@@ -153,6 +172,7 @@ def main():
     parser.add_argument("--manifest", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
+    parser.add_argument("--known", required=True, help="known-issues list")
     parser.add_argument("--line-min", type=float, required=True)
     parser.add_argument("--branch-min", type=float, required=True)
     parser.add_argument("--misses", type=int, default=40, help="missed lines to print")
@@ -162,6 +182,7 @@ def main():
     tests = check_manifest(args.manifest, args.build)
     excluded, entries = read_exclusions(args.exclusions, args.build)
     plan = read_plan(args.plan)
+    known = read_known(args.known, args.build)
     points = read_points(args.data)
 
     line_hits = collections.defaultdict(int)
@@ -217,29 +238,42 @@ def main():
             print(f"    {source}:{number}")
 
     failures = []
+    shortfalls = []
     print("  cover points:")
     for module, name in plan:
         count = cover_hits.pop((module, name), None)
+        key = f"cover {module}.{name}"
         if count is None:
             print(f"    {module:22} {name:28} not in the data")
             failures.append(f"cover point {module}.{name} not in the data")
+        elif count:
+            note = "  (on the known-issues list, now hit)" if key in known else ""
+            print(f"    {module:22} {name:28} {count:10d}{note}")
         else:
             print(f"    {module:22} {name:28} {count:10d}")
-            if not count:
-                failures.append(f"cover point {module}.{name} never hit")
+            shortfalls.append((key, f"cover point {module}.{name} never hit"))
     for (module, name), count in sorted(cover_hits.items()):
         print(f"    {module:22} {name:28} {count:10d}  not in the test plan")
         failures.append(f"cover point {module}.{name} not in the test plan")
 
     if line_pct < args.line_min:
-        failures.append(f"line coverage {line_pct:.1f} % below {args.line_min:g} %")
+        shortfalls.append(("coverage lines",
+                           f"line coverage {line_pct:.1f} % below {args.line_min:g} %"))
     if branch_pct < args.branch_min:
-        failures.append(f"branch coverage {branch_pct:.1f} % below {args.branch_min:g} %")
+        shortfalls.append(("coverage branches",
+                           f"branch coverage {branch_pct:.1f} % below {args.branch_min:g} %"))
+    for key, message in shortfalls:
+        if key in known:
+            print(f"KNOWN {args.build}: {message}: {known[key]}")
+        else:
+            failures.append(message)
     for message in failures:
         print(f"FAIL  {args.build}: {message}")
     if failures:
         sys.exit(1)
-    print(f"PASS  {args.build}: line, branch and cover point limits met")
+    known_count = sum(1 for key, _ in shortfalls if key in known)
+    print(f"PASS  {args.build}: line, branch and cover point limits met"
+          + (f", {known_count} known shortfalls" if known_count else ""))
 
 
 if __name__ == "__main__":
