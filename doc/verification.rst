@@ -224,8 +224,9 @@ pilot phase           a static 28 degree error on one output raises wrong data,
 pilot epochs          single epochs, epochs in consecutive clocks, new
                       quadrants at an epoch and a swap while locked, without
                       loss of lock
-pilot duplicate       one polarization on both outputs 0, 1, S/2 and S symbols
-                      apart raises duplicate events and never locks
+pilot duplicate       one polarization on both outputs at six offsets from 0 to
+                      more than half a frame raises duplicate events and never
+                      locks
 pilot unlock          shifted pilots drop the lock and lock again, pilots
                       switched off drop the lock
 pilot resets          hard and soft resets in mid-traffic, a block in the first
