@@ -7,10 +7,18 @@
 The module that holds the mutated line is read twice, as written and with
 the mutant applied, and eqy compares the two flattened designs. An
 undecided or failed proof fails the run.
+
+A mutant with a bench of its own in proofs/ (tb_mutant_ID.sv) is proved
+instead by driving every input word through the module and its mutant in
+Verilator. This is exhaustive only for a module without feedback, whose
+outputs are a function of its inputs a fixed number of clocks earlier, and
+its bench says why that holds. The mutant copy is renamed with the suffix
+_gate so that both designs sit in one simulation.
 """
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -21,6 +29,7 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 EQUIVALENT = os.path.join(HERE, "equivalent.list")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 FILE_LIST = os.path.join("rtl", "wsc_slice.f")
+PROOF_BENCHES = os.path.join(HERE, "proofs")
 TIMEOUT_S = 1800
 
 
@@ -45,6 +54,38 @@ def listed_ids():
     return ids
 
 
+def prove_exhaustive(work, jobs, module, bench):
+    """Build the bench over the design, the renamed mutant and the bench, and
+    run it; it passes only with its own pass line and exit code 0."""
+    gate = os.path.join(work, "gate", module + ".sv")
+    with open(gate, encoding="utf-8") as handle:
+        text = handle.read()
+    renamed = re.sub(rf"^module {module}$", f"module {module}_gate", text, flags=re.M)
+    if renamed == text:
+        return False, f"module {module} not found in the mutant copy"
+    with open(gate, "w", encoding="utf-8") as handle:
+        handle.write(renamed)
+    top = os.path.splitext(os.path.basename(bench))[0]
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+             "-Wno-style", "-f", os.path.join(ROOT, FILE_LIST), gate, bench, "--top-module", top,
+             "--build-jobs", str(jobs), "-Mdir", os.path.join(work, "obj"), "-o", top]
+    try:
+        with open(os.path.join(work, "build.log"), "w", encoding="utf-8") as log:
+            built = subprocess.run(build, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   timeout=TIMEOUT_S, check=False)
+        if built.returncode != 0:
+            return False, "bench build failed, see " + work
+        with open(os.path.join(work, "run.log"), "w", encoding="utf-8") as log:
+            ran = subprocess.run([os.path.join(work, "obj", top)], cwd=work, stdout=log,
+                                 stderr=subprocess.STDOUT, timeout=TIMEOUT_S, check=False)
+    except subprocess.TimeoutExpired:
+        return False, "proof timed out"
+    with open(os.path.join(work, "run.log"), encoding="utf-8") as log:
+        text = log.read()
+    proved = ran.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    return proved, "(every input word)" if proved else "not proved, see " + work
+
+
 def prove(build, jobs, row):
     work = os.path.join(os.path.abspath(build), "proofs", f"mutant-{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
@@ -63,6 +104,10 @@ def prove(build, jobs, row):
     with open(os.path.join(work, "gate", os.path.basename(source)), "w",
               encoding="utf-8") as handle:
         handle.writelines(lines)
+
+    bench = os.path.join(PROOF_BENCHES, f"tb_mutant_{row['id']}.sv")
+    if os.path.exists(bench):
+        return prove_exhaustive(work, jobs, module, bench)
 
     # Every other file of the design is read as it is, so the unit's
     # packages are found. Its submodules, which the fault does not touch,
