@@ -155,7 +155,7 @@ COV_BRANCH_MIN := 90
 
 coverage: $(addprefix coverage-,$(BUILDS))
 
-coverage-%: $(VL_DONE)
+$(addprefix coverage-,$(BUILDS)): coverage-%: $(VL_DONE)
 	@rm -rf $(COV_DIR)/$* $(COV_DIR)/$*.dat
 	@ls $(COV_DIR)/data/*-$*-*.dat > /dev/null
 	$(VERILATOR_COV) --write $(COV_DIR)/$*.dat $(COV_DIR)/data/*-$*-*.dat
