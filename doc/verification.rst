@@ -376,6 +376,13 @@ units whose own tests pass. The pilot and freq benches run the rows of
 their own units. A build error or a time-out counts as an error, never as a
 kill.
 
+A surviving mutant is proved equivalent by ``make mutant-proofs``, with the
+proofs listed in ``dv/mutants/equivalent.list``. Each proof compares the
+module that holds the fault with and without it in eqy. A module without
+feedback and with few input bits can instead be proved by a bench in
+``dv/mutants/proofs`` that drives every input word through both designs in
+Verilator, which is how the false-lock grid is proved.
+
 4 Results
 =========
 
@@ -401,3 +408,43 @@ cycle slips at dfT = 1e-3, QPSK                8 slips corrected in 32 frames,  
 The target runs ran once, in Verilator on the product build, and not in the
 team simulator or on the layout build. The tests that fail for a known
 reason are listed, each with its reason, in ``dv/tests/known_issues.list``.
+
+5 Coverage
+==========
+
+Line and branch coverage of the RTL is measured by Verilator on the runs of
+``make test``. The Verilator binaries are built with coverage on the RTL
+files only, and every run writes its own data file. ``make coverage``
+merges the data of each build with ``verilator_coverage``, writes an
+annotated copy of the sources to ``build/coverage/product`` and
+``build/coverage/layout``, and checks each build on its own against the
+limits of 90 % of lines and 90 % of branches. When called alone, it builds
+and runs what it needs first.
+
+A source line counts as hit when a block that holds it ran in any instance.
+A branch is one arm of an ``if`` or a ``case`` at one place in the source,
+hit when it was taken in any instance. A test that stops at a failure
+writes no data, so the known failures add nothing to the figures. Lines of
+functions that Verilator evaluates only at elaboration, such as the level
+count of the carry-save tree and the identity sets of the coefficient
+banks, never count as run and stay in the figures.
+
+Exclusions are kept in ``dv/coverage/exclusions.list``, each with its build,
+its lines and its reason. Three kinds are allowed: the entries of a
+generated constant table, a line that cannot be reached at the parameters
+of one build, and code that only serves an assertion. An exclusion that
+matches no coverage point of its build fails the check. A cover property
+never hit, or a limit missed, fails the check unless it stands on the
+known-issues list with its reason.
+
+The coverage measured by ``make coverage`` is given in the following table.
+
+=======  =======================  =====================  ================  =========================
+Build    Lines                    Branches               Cover properties  Excluded
+=======  =======================  =====================  ================  =========================
+product  2,879 of 3,005 (95.8 %)  699 of 742 (94.2 %)    38 of 46 hit      1,024 lines, sine tables
+layout   2,879 of 3,006 (95.8 %)  699 of 742 (94.2 %)    38 of 46 hit      1,024 lines, sine tables
+=======  =======================  =====================  ================  =========================
+
+Eight cover properties are never hit in each build, six of them in both.
+They are listed, each with its reason, in ``dv/tests/known_issues.list``.
