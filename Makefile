@@ -59,10 +59,10 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # Lint and elaboration
 # =============================================================================
 
-.PHONY: ci lint elab test coverage mutants mutant-proofs clean gain-sweep algo-acquire acquire \
+.PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
         accuracy tracking
 
-ci: lint elab test mutants mutant-proofs
+ci: lint elab test coverage formal mutants mutant-proofs
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -224,7 +224,7 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 
 # Every proof of dv/formal/proofs.list by SymbiYosys; an undecided or
 # timed-out proof fails
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal
 
