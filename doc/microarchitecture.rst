@@ -1519,8 +1519,10 @@ H3     ``t+2``   tracker, frame lock, loss of lock, swap, duplicate; hunt state
                  held from ``t+3``
 J1     ``t+1``   pilot phase terms
 J2     ``t+2``   window sums and error count
-J3     ``t+3``   threshold products
-J4     ``t+4``   frame check; status held from ``t+5``
+J3     ``t+3``   products of the frame check
+J4     ``t+4``   cross and dot terms
+J5     ``t+5``   threshold products
+J6     ``t+6``   frame check; status held from ``t+7``
 =====  ========  ===================================================================
 
 Step P in clock ``t`` uses the lock, alignment ``P7`` and swap held by the
@@ -1710,8 +1712,9 @@ Each known pilot of a locked block gives, per output ``o``, the pilot
 rotated into the first quadrant, ``(x, y) = rot(z, (C[o] - PQ_o[j]) mod 4)``
 with ``C[o]`` before the pilot, where ``z`` is the pilot symbol of output
 ``o`` after the exchange and before the correction, and the terms ``d = y -
-x`` and ``s = x + y``. For a pilot at angle ``theta`` from its ideal point,
-``d / s = tan(theta)``. The window of a received frame runs from its frame
+x`` and ``s = x + y``. For a pilot of amplitude ``A`` at angle ``theta``
+from its ideal point, ``d = sqrt(2)*A*sin(theta)`` and ``s =
+sqrt(2)*A*cos(theta)``. The window of a received frame runs from its frame
 start block up to the next one, and holds per output the sums ``DS[o]`` and
 ``AS[o]`` of ``d`` and ``s`` (19 bits) and the pilot error count ``E`` of
 both outputs (7 bits, which hold the at most 112 errors of a window).
@@ -1725,28 +1728,78 @@ the block, so a frame start block that restarts starts an incomplete window.
 Last the block's own pilot, if any, is added. The frame start block's pilot
 is pilot 0 of the new window.
 
-The evaluation takes ``ERR_THRESH`` and ``PHASE_THRESH`` held in clock
-``t + 3``, and in clock ``t + 4`` decides
+The check judges the differential phase between the two outputs. A DPC
+false lock turns one output against the other, and the common carrier
+recovery then splits the angle between them, so each output alone sees only
+half of it while the difference sees all of it. The difference is also free
+of the common phase error of the carrier recovery. With the sums as vectors
+``(AS[o], DS[o])`` at the mean angles ``theta[o]``, the cross term ``V =
+DS[0]*AS[1] - DS[1]*AS[0]`` is proportional to ``sin(theta[0] -
+theta[1])`` and the dot term ``U = AS[0]*AS[1] + DS[0]*DS[1]`` to
+``cos(theta[0] - theta[1])``, with the same factor, so ``V / U`` is the
+tangent of the differential mean phase. An evaluated window steps through
+the following stages, all in signed arithmetic.
 
-* ``err_bad = E > ERR_THRESH``,
-* ``phase_bad[o] = |DS[o]| * 128 > PHASE_THRESH * AS[o]``, in signed
-  arithmetic, so a negative ``AS`` fails.
+=====  ========  ===================================================================
+Step   Clock     Work on the window
+=====  ========  ===================================================================
+J3     ``t+3``   operands ``ds[o] = DS[o] >>> 3`` and ``as[o] = AS[o] >>> 3``
+                 (16 bits), and the four products ``ds[0]*as[1]``, ``ds[1]*as[0]``,
+                 ``as[0]*as[1]`` and ``ds[0]*ds[1]`` (32 bits)
+J4     ``t+4``   ``v = ds[0]*as[1] - ds[1]*as[0]``, its magnitude ``|v|``, and
+                 ``u = as[0]*as[1] + ds[0]*ds[1]`` (33 bits)
+J5     ``t+5``   ``excess = |v| * 128`` and ``limit = L * u``, with
+                 ``L = PHASE_THRESH`` in 16-QAM and 64-QAM and
+                 ``L = 2 * PHASE_THRESH`` in QPSK; ``err_bad = E > ERR_THRESH``
+J6     ``t+6``   ``phase_bad = excess > limit``; window result held from ``t+7``
+=====  ========  ===================================================================
 
-The phase measure is therefore the ratio of the sums, the tangent of the
-mean pilot phase error weighted by the pilot amplitude, and
-``PHASE_THRESH`` is in units of 2^-7 of that tangent (the default 24 is
-about 10.6 degrees, well below the 28 degrees of the smallest 16-QAM false
-lock). The window result is held from ``t + 5``: ``WRONG_DATA`` is
-``err_bad or phase_bad[0] or phase_bad[1]``, ``PHASE_OK`` is
-``not (phase_bad[0] or phase_bad[1])``, and a ``wrong`` event is raised
-when ``WRONG_DATA`` is set. A restart block or a block processed without
-lock clears ``WRONG_DATA`` and ``PHASE_OK`` from ``t + 5`` on.
+``ERR_THRESH``, ``PHASE_THRESH`` and FORMAT.FORMAT are the values held in
+clock ``t + 5``. A sum is at most ``56 * 2 * 2047`` in magnitude, so the
+shift by 3 keeps every product within 16 by 16 bits. At the nominal level
+(``AS`` near 10,000 for a QPSK pilot) its error in the tangent is about
+2^-9, a quarter of a step of the threshold. A negative ``u``, a difference
+beyond 90 degrees, fails. ``PHASE_THRESH`` is in units of 2^-7 of the tangent of the
+differential phase, and the window result is held from ``t + 7``:
+``WRONG_DATA`` is ``err_bad or phase_bad``, ``PHASE_OK`` is ``not
+phase_bad``, and a ``wrong`` event is raised when ``WRONG_DATA`` is set. A
+restart block or a block processed without lock clears ``WRONG_DATA`` and
+``PHASE_OK`` from ``t + 7`` on.
+
+The default of 24 (10.6 degrees, 20.6 degrees in QPSK) is set between
+the noise of the check at the lowest operating SNR and the smallest DPC
+false lock of each format. A pilot is a corner point, with an SNR above
+Es/N0 by the ratio of the corner power to the mean power, and its phase
+error has a standard deviation of ``1 / sqrt(2 * SNR)`` radians. Each
+output's mean over the 56 known pilots divides it by ``sqrt(56)``, and the
+difference of two independent means multiplies it by ``sqrt(2)``. The
+following table gives this deviation at the Es/N0 of a BER of 1e-3 and the
+distance of the threshold from it and from the smallest false lock.
+
+==========  ==========  ============  =============  =============  ===============
+Format      Es/N0 (dB)  Corner (dB)   Deviation      Threshold      Smallest false
+                                      (degrees)      (deviations)   lock (degrees)
+==========  ==========  ============  =============  =============  ===============
+QPSK        9.8         0.0           2.48           8.3            none
+16-QAM      16.5        2.55          0.85           12.5           28
+64-QAM      22.6        3.68          0.37           28             15 to 17
+==========  ==========  ============  =============  =============  ===============
+
+The QPSK threshold is doubled because a single threshold of 10.6 degrees
+is only 4.3 deviations from the QPSK noise, which would raise wrong data in
+about one frame in 10^5 and return a tracking slice to blind mode many
+times a second. QPSK has no DPC false lock short of a quarter turn, which
+the quadrant resolution handles, so the higher threshold costs nothing. In
+64-QAM the threshold is 4.5 degrees, 12 deviations, below the 15.1 degrees
+at which the top-level test ``dpc_false_missed`` holds the false lock in
+the layout build. With 2 dB of PDL, one output
+2 dB worse, every distance from the noise shrinks by about 12 percent.
 
 A judged window therefore holds all 56 known pilots of both polarizations
 of one received frame, all resolved, from one coefficient epoch and one
 swap. After lock, the first judged window is the first frame that starts
 with both polarizations resolved, and its result is held from clock
-``t + 5`` of the frame start block that ends it.
+``t + 7`` of the frame start block that ends it.
 
 13.6 Outputs
 ------------
@@ -1768,8 +1821,8 @@ Output                                   Clock    Contents
 ``NUMBER_VALID``, ``FN``                 ``t+1``  section 13.4
 ``lock``, ``unlock``, ``duplicate``      ``t+3``  one clock each
 ``LOCK``, ``SWAP``, ``POSITION``         ``t+3``  hunt lock flag, swap flag, ``P7[4:0]``
-``wrong`` event                          ``t+5``  one clock
-``WRONG_DATA``, ``PHASE_OK``             ``t+5``  section 13.5
+``wrong`` event                          ``t+7``  one clock
+``WRONG_DATA``, ``PHASE_OK``             ``t+7``  section 13.5
 =======================================  =======  =============================================
 
 ``POSITION`` is the received symbol index of the pilots modulo 32, which is
