@@ -159,6 +159,7 @@ void *wsc_dpi_pilot_new(int symbols);
 void  wsc_dpi_pilot_free(void *stage);
 void  wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int unlock_frames,
                          int slip_pilots, int dup_frames, int err_thresh, int phase_thresh,
+                         int format,
                          int z_valid, const int *z_re, const int *z_im, const int *z_tag,
                          int *zp_valid, int *zp_re, int *zp_im, int *zp_tag, int *zp_pilot,
                          int *status, int *events, int *align);

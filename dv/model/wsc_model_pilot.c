@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "wsc_model_arith.h"
 #include "wsc_model_pilot.h"
 
 #define FRAME_PILOTS  64
@@ -86,15 +87,22 @@ typedef struct {
   int errors;
 } prec_t;
 
-/* Window result on its way through J3 and J4 */
+/* Window result on its way through J3 to J6 */
 typedef struct {
-  int valid;
-  int clear;
-  int e;
-  int ds[WSC_NUM_POL];
-  int as[WSC_NUM_POL];
-  int err_bad;
-  int phase_bad[WSC_NUM_POL];
+  int       valid;
+  int       clear;
+  int       e;
+  int       ds[WSC_NUM_POL];
+  int       as[WSC_NUM_POL];
+  long long cross_first;
+  long long cross_second;
+  long long dot_span;
+  long long dot_diff;
+  long long cross;
+  long long dot;
+  long long excess;
+  long long limit;
+  int       err_bad;
 } jrec_t;
 
 typedef struct {
@@ -149,6 +157,8 @@ struct wsc_pilot {
   int             win_e;
   jrec_t          j3;
   jrec_t          j4;
+  jrec_t          j5;
+  jrec_t          j6;
   int             wrong_data;
   int             phase_ok;
 };
@@ -665,27 +675,57 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
   memset(&rec, 0, sizeof(rec));
   hunt_now = u->hunt;
 
-  /* J4: decision of the window result of two clocks ago */
-  if (u->j4.clear) {
+  /* J6: decision of the window result of four clocks ago */
+  if (u->j6.clear) {
     u->wrong_data = 0;
     u->phase_ok   = 0;
   }
-  if (u->j4.valid) {
-    u->wrong_data = u->j4.err_bad || u->j4.phase_bad[0] || u->j4.phase_bad[1];
-    u->phase_ok   = !(u->j4.phase_bad[0] || u->j4.phase_bad[1]);
+  if (u->j6.valid) {
+    int phase_bad = u->j6.excess > u->j6.limit;
+
+    u->wrong_data = u->j6.err_bad || phase_bad;
+    u->phase_ok   = !phase_bad;
     if (u->wrong_data) {
       next.events.wrong = 1;
     }
   }
 
-  /* J3: threshold products with the thresholds of this clock */
+  /* J5: threshold products with the thresholds and format of this clock */
+  u->j6 = u->j5;
+  if (u->j6.valid) {
+    long long scale = in->cfg.pilot_phase_thresh;
+
+    if (in->cfg.format == WSC_FMT_QPSK) {
+      scale *= 2;
+    }
+    u->j6.limit   = scale * u->j6.dot;
+    u->j6.excess  = u->j6.cross * 128;
+    u->j6.err_bad = u->j6.e > in->cfg.pilot_err_thresh;
+  }
+
+  /* J4: cross and dot terms */
+  u->j5 = u->j4;
+  if (u->j5.valid) {
+    long long cross = u->j5.cross_first - u->j5.cross_second;
+
+    u->j5.cross = cross < 0 ? -cross : cross;
+    u->j5.dot   = u->j5.dot_span + u->j5.dot_diff;
+  }
+
+  /* J3: products of the window sums, shifted down to 16 bits */
   u->j4 = u->j3;
   if (u->j4.valid) {
+    long long ds[WSC_NUM_POL];
+    long long as[WSC_NUM_POL];
+
     for (o = 0; o < WSC_NUM_POL; o++) {
-      long long mag = u->j4.ds[o] < 0 ? -(long long)u->j4.ds[o] : u->j4.ds[o];
-      u->j4.phase_bad[o] = mag * 128 > (long long)in->cfg.pilot_phase_thresh * u->j4.as[o];
+      ds[o] = wsc_floor_pow2(u->j4.ds[o], 3);
+      as[o] = wsc_floor_pow2(u->j4.as[o], 3);
     }
-    u->j4.err_bad = u->j4.e > in->cfg.pilot_err_thresh;
+    u->j4.cross_first  = ds[0] * as[1];
+    u->j4.cross_second = ds[1] * as[0];
+    u->j4.dot_span     = as[0] * as[1];
+    u->j4.dot_diff     = ds[0] * ds[1];
   }
 
   /* H3 and J2 of the block worked two clocks ago */

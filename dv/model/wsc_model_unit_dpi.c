@@ -686,6 +686,7 @@ void wsc_dpi_pilot_free(void *stage)
 
 void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int unlock_frames,
                         int slip_pilots, int dup_frames, int err_thresh, int phase_thresh,
+                        int format,
                         int z_valid, const int *z_re, const int *z_im, const int *z_tag,
                         int *zp_valid, int *zp_re, int *zp_im, int *zp_tag, int *zp_pilot,
                         int *status, int *events, int *align)
@@ -706,6 +707,7 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   in.cfg.pilot_dup_frames    = dup_frames & 7;
   in.cfg.pilot_err_thresh    = err_thresh & 0xFF;
   in.cfg.pilot_phase_thresh  = phase_thresh & 0xFF;
+  in.cfg.format              = format & 3;
   in.z_valid                = z_valid != 0;
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (n = 0; n < h->symbols; n++) {

@@ -11,7 +11,7 @@ module wsc_pilot_check
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    clear_i,
-    // Only the error and phase thresholds are read here
+    // Only the format and the error and phase thresholds are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,12 +33,19 @@ module wsc_pilot_check
   localparam int unsigned ERRORS_W = PILOT_IDX_W + 1;
   localparam int unsigned THRESH_W = 8;
   localparam int unsigned PHASE_SHIFT = 7;
-  localparam int unsigned PRODUCT_W = SUM_W + THRESH_W + 1;
+  localparam int unsigned OPERAND_W = 16;
+  localparam int unsigned OPERAND_SHIFT = SUM_W - OPERAND_W;
+  localparam int unsigned PRODUCT_W = 2 * OPERAND_W;
+  localparam int unsigned CROSS_W = PRODUCT_W + 1;
+  localparam int unsigned LIMIT_W = CROSS_W + THRESH_W + 2;
   localparam int unsigned KNOWN_PILOTS = FRAME_PILOTS - NUMBER_PILOTS;
 
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [OPERAND_W-1:0] operand_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [CROSS_W-1:0] cross_t;
+  typedef logic signed [LIMIT_W-1:0] limit_t;
 
   // ===========================================================================
   // Phase terms of the pilot
@@ -182,22 +189,111 @@ module wsc_pilot_check
   end
 
   // ===========================================================================
+  // Cross products
+  // ===========================================================================
+
+  logic product_judge_q;
+  logic product_wipe_q;
+  logic [ERRORS_W-1:0] product_errors_q;
+  product_t cross_first_d, cross_first_q;
+  product_t cross_second_d, cross_second_q;
+  product_t dot_span_d, dot_span_q;
+  product_t dot_diff_d, dot_diff_q;
+
+  always_comb begin
+    operand_t [NUM_POL-1:0] diff;
+    operand_t [NUM_POL-1:0] span;
+    for (int o = 0; o < NUM_POL; o++) begin
+      diff[o] = operand_t'(judge_diff_q[o] >>> OPERAND_SHIFT);
+      span[o] = operand_t'(judge_span_q[o] >>> OPERAND_SHIFT);
+    end
+    cross_first_d  = diff[0] * span[1];
+    cross_second_d = diff[1] * span[0];
+    dot_span_d     = span[0] * span[1];
+    dot_diff_d     = diff[0] * diff[1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_judge_q  <= 1'b0;
+      product_wipe_q   <= 1'b0;
+      product_errors_q <= '0;
+    end else if (clear_i) begin
+      product_judge_q  <= 1'b0;
+      product_wipe_q   <= 1'b0;
+      product_errors_q <= '0;
+    end else begin
+      product_judge_q  <= judge_q;
+      product_wipe_q   <= wipe_q;
+      product_errors_q <= judge_errors_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cross_first_q  <= cross_first_d;
+    cross_second_q <= cross_second_d;
+    dot_span_q     <= dot_span_d;
+    dot_diff_q     <= dot_diff_d;
+  end
+
+  // ===========================================================================
+  // Cross and dot terms
+  // ===========================================================================
+
+  logic cross_judge_q;
+  logic cross_wipe_q;
+  logic [ERRORS_W-1:0] cross_errors_q;
+  cross_t cross_up, cross_down;
+  cross_t cross_d, cross_q;
+  cross_t dot_d, dot_q;
+
+  // Both differences in parallel, so the magnitude is a select
+  always_comb begin
+    cross_up   = cross_t'(cross_first_q) - cross_t'(cross_second_q);
+    cross_down = cross_t'(cross_second_q) - cross_t'(cross_first_q);
+    cross_d    = cross_up < 0 ? cross_down : cross_up;
+    dot_d      = cross_t'(dot_span_q) + cross_t'(dot_diff_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cross_judge_q        <= 1'b0;
+      cross_wipe_q         <= 1'b0;
+      cross_errors_q <= '0;
+    end else if (clear_i) begin
+      cross_judge_q        <= 1'b0;
+      cross_wipe_q         <= 1'b0;
+      cross_errors_q <= '0;
+    end else begin
+      cross_judge_q        <= product_judge_q;
+      cross_wipe_q         <= product_wipe_q;
+      cross_errors_q <= product_errors_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cross_q <= cross_d;
+    dot_q   <= dot_d;
+  end
+
+  // ===========================================================================
   // Threshold products
   // ===========================================================================
 
   logic compare_judge_q;
   logic compare_wipe_q;
   logic error_bad_q;
-  product_t [NUM_POL-1:0] limit_d, limit_q;
-  product_t [NUM_POL-1:0] excess_d, excess_q;
+  logic [THRESH_W:0] scale;
+  limit_t limit_d, limit_q;
+  limit_t excess_d, excess_q;
 
+  // QPSK pilots are the noisiest and QPSK has no DPC false lock short of a
+  // quarter turn, so its limit is twice the threshold
   always_comb begin
-    for (int o = 0; o < NUM_POL; o++) begin
-      sum_t magnitude;
-      magnitude   = judge_diff_q[o] < 0 ? -judge_diff_q[o] : judge_diff_q[o];
-      limit_d[o]  = $signed({1'b0, cfg_i.pilot_phase_thresh}) * judge_span_q[o];
-      excess_d[o] = PRODUCT_W'(magnitude) <<< PHASE_SHIFT;
-    end
+    scale    = (cfg_i.format == FMT_QPSK) ? {cfg_i.pilot_phase_thresh, 1'b0}
+                                          : {1'b0, cfg_i.pilot_phase_thresh};
+    limit_d  = $signed({1'b0, scale}) * dot_q;
+    excess_d = limit_t'(cross_q) <<< PHASE_SHIFT;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,9 +306,9 @@ module wsc_pilot_check
       compare_wipe_q  <= 1'b0;
       error_bad_q     <= 1'b0;
     end else begin
-      compare_judge_q <= judge_q;
-      compare_wipe_q  <= wipe_q;
-      error_bad_q     <= THRESH_W'(judge_errors_q) > cfg_i.pilot_err_thresh;
+      compare_judge_q <= cross_judge_q;
+      compare_wipe_q  <= cross_wipe_q;
+      error_bad_q     <= THRESH_W'(cross_errors_q) > cfg_i.pilot_err_thresh;
     end
   end
 
@@ -225,15 +321,13 @@ module wsc_pilot_check
   // Frame result
   // ===========================================================================
 
-  logic [NUM_POL-1:0] phase_bad;
+  logic phase_bad;
   logic wrong_data_d, wrong_data_q;
   logic phase_ok_d, phase_ok_q;
   logic ev_wrong_d, ev_wrong_q;
 
   always_comb begin
-    for (int o = 0; o < NUM_POL; o++) begin
-      phase_bad[o] = excess_q[o] > limit_q[o];
-    end
+    phase_bad    = excess_q > limit_q;
 
     wrong_data_d = wrong_data_q;
     phase_ok_d   = phase_ok_q;
@@ -242,8 +336,8 @@ module wsc_pilot_check
       wrong_data_d = 1'b0;
       phase_ok_d   = 1'b0;
     end else if (compare_judge_q) begin
-      wrong_data_d = error_bad_q || phase_bad != '0;
-      phase_ok_d   = phase_bad == '0;
+      wrong_data_d = error_bad_q || phase_bad;
+      phase_ok_d   = !phase_bad;
       ev_wrong_d   = wrong_data_d;
     end
   end
@@ -276,6 +370,7 @@ module wsc_pilot_check
   localparam sum_t SUM_LIMIT = sum_t'(KNOWN_PILOTS * 2 * (2 ** (X_W - 1) - 1));
 
   `WSC_ASSERT_STATIC(s_errors_width, ERRORS_W <= THRESH_W)
+  `WSC_ASSERT_STATIC(s_operand_width, (SUM_LIMIT >>> OPERAND_SHIFT) < 2 ** (OPERAND_W - 1))
   `WSC_ASSERT_KNOWN(a_valid_known, valid_i, clk_i, rst_ni)
   `WSC_ASSERT(a_errors_bounded, errors_q <= ERRORS_W'(NUM_POL * KNOWN_PILOTS), clk_i, rst_ni)
   for (genvar o = 0; o < NUM_POL; o++) begin : g_bounds
@@ -286,5 +381,6 @@ module wsc_pilot_check
   end
   `WSC_ASSERT(a_judge_or_wipe, !(judge_q && wipe_q), clk_i, rst_ni)
   `WSC_ASSERT(a_wrong_event, ev_wrong_q |-> wrong_data_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_cross_positive, cross_judge_q |-> cross_q >= 0, clk_i, rst_ni)
 
 endmodule

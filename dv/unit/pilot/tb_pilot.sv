@@ -275,9 +275,9 @@ module tb_pilot
     if (clear && !clear_first) valid = 1'b0;
 
     // Other fields of the configuration move at random, since the unit
-    // reads only its own
+    // reads only its own and the format
     cfg = '0;
-    cfg.format = format_e'(rng.range(0, 2));
+    cfg.format = format_e'(format);
     cfg.llr_scale = NUM_POL * LLR_SCALE_W'(rng.word());
     cfg.pilot_lock_frames = 3'(lock_frames);
     cfg.pilot_unlock_frames = 3'(unlock_frames);
@@ -348,9 +348,9 @@ module tb_pilot
     wsc_dpi_pilot_step(model, int'(rst_ni), int'(clear), int'(cfg.pilot_lock_frames),
                        int'(cfg.pilot_unlock_frames), int'(cfg.pilot_slip_pilots),
                        int'(cfg.pilot_dup_frames), int'(cfg.pilot_err_thresh),
-                       int'(cfg.pilot_phase_thresh), int'(z_valid), m_z_re, m_z_im, m_z_tag,
-                       m_zp_valid, m_zp_re, m_zp_im, m_zp_tag, m_zp_pilot, m_status, m_events,
-                       m_align);
+                       int'(cfg.pilot_phase_thresh), int'(cfg.format), int'(z_valid), m_z_re,
+                       m_z_im, m_z_tag, m_zp_valid, m_zp_re, m_zp_im, m_zp_tag, m_zp_pilot,
+                       m_status, m_events, m_align);
   endfunction
 
   function automatic void compare_model();

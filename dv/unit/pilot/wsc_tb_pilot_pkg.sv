@@ -29,6 +29,7 @@ package wsc_tb_pilot_pkg;
     input  int     dup_frames,
     input  int     err_thresh,
     input  int     phase_thresh,
+    input  int     format,
     input  int     z_valid,
     input  int     z_re      [SYMBOL_WORDS],
     input  int     z_im      [SYMBOL_WORDS],

@@ -191,19 +191,56 @@ task automatic test_phase();
   angle[1] = 5.0 * PI / 180.0;
   angle[0] = -4.0 * PI / 180.0;
   run_frames(2.5);
-  expect_acquired("5 degrees");
+  expect_acquired("9 degrees apart");
 
-  // The threshold is in steps of 2^-7 of the tangent: 10 degrees fail at 16
-  // and pass at 32
+  // A common angle is left to the carrier recovery and passes
   @(posedge clk);
-  angle[0] = 10.0 * PI / 180.0;
+  angle[0] = 24.0 * PI / 180.0;
+  angle[1] = 24.0 * PI / 180.0;
+  run_frames(2.5);
+  expect_acquired("both outputs 24 degrees off");
+
+  // The threshold is in steps of 2^-7 of the tangent of the difference: 10
+  // degrees fail at 16 and pass at 32
+  @(posedge clk);
+  angle[0] = 5.0 * PI / 180.0;
+  angle[1] = -5.0 * PI / 180.0;
   phase_thresh = 16;
   run_frames(2.5);
   idle(8);
-  check(status.phase_ok === 1'b0, "10 degrees passed a threshold of 16");
+  check(status.phase_ok === 1'b0 && status.wrong_data === 1'b1,
+        "10 degrees apart passed a threshold of 16");
   phase_thresh = 32;
   run_frames(2.5);
-  expect_acquired("10 degrees at a threshold of 32");
+  expect_acquired("10 degrees apart at a threshold of 32");
+
+  // The 64-QAM false lock, split by the carrier recovery into half the
+  // angle on each output
+  @(posedge clk);
+  format = 2;
+  phase_thresh = 24;
+  angle[0] = 7.5 * PI / 180.0;
+  angle[1] = -7.5 * PI / 180.0;
+  run_frames(2.5);
+  idle(8);
+  check(status.wrong_data === 1'b1 && status.phase_ok === 1'b0,
+        $sformatf("64-QAM 15 degrees apart: wrong data %0b, phase ok %0b", status.wrong_data,
+                  status.phase_ok));
+  check(status.lock === 1'b1, "64-QAM 15 degrees apart: frame lock lost");
+
+  // QPSK has twice the limit: 15 degrees pass, 25 fail
+  @(posedge clk);
+  format = 0;
+  run_frames(2.5);
+  expect_acquired("QPSK 15 degrees apart");
+  @(posedge clk);
+  angle[0] = 12.5 * PI / 180.0;
+  angle[1] = -12.5 * PI / 180.0;
+  run_frames(2.5);
+  idle(8);
+  check(status.wrong_data === 1'b1 && status.phase_ok === 1'b0,
+        $sformatf("QPSK 25 degrees apart: wrong data %0b, phase ok %0b", status.wrong_data,
+                  status.phase_ok));
 
   // Pilot errors of a noisy QPSK channel against a small threshold
   @(posedge clk);
