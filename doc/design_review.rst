@@ -129,22 +129,25 @@ exist yet says so.
        are wrong.
      - high
      - The pilot unit averages the pilot phase error of each
-       polarization after quadrant correction and raises wrong-data above
-       a threshold well below the smallest false-lock angle (10.6 degrees
-       by default), and the sequencer requires this check before tracking.
-     - Unit test ``pilot phase`` (28 degrees on one output raise
-       wrong-data) and top-level test ``dpc_phase_wrong`` (16-QAM with 28
+       polarization after quadrant correction and raises wrong-data when
+       the differential phase of the two means exceeds a threshold well
+       below the smallest false-lock angle (10.6 degrees by default, 20.6
+       degrees in QPSK), and the sequencer requires this check before
+       tracking. Judging each output alone missed the 64-QAM false lock,
+       because the common carrier recovery leaves each output only half the
+       difference away.
+     - Unit test ``pilot phase`` (28 degrees on one output and 15 degrees
+       split over both outputs in 64-QAM raise wrong-data, a common angle
+       passes) and top-level test ``dpc_phase_wrong`` (16-QAM with 28
        degrees left after a search of no pairs raises WRONG and
        PILOT_STATUS.WRONG_DATA, keeps the sequencer in SEQ_HUNT, and the
        search run again by the hunt leads to clean tracking). The 28
        degrees are staged with adaptation off, because DPC left no static
        16-QAM false lock in the runs of ``acq_false_lock``. Top-level test
        ``dpc_false_lock`` holds the 64-QAM false lock of DPC with no search
-       and leaves it by the search. Top-level test ``dpc_false_missed``
-       fails (a known issue): that 64-QAM false lock, 15 to 17 degrees,
-       passes the phase check, because the common carrier recovery leaves
-       each output half the difference away, below the 10.6 degree
-       threshold, and the sequencer enters SEQ_TRACK in it.
+       and leaves it by the search, and ``dpc_false_missed`` holds that
+       false lock, 15 to 17 degrees, through a search of no pairs and the
+       hunt, and the sequencer must not enter SEQ_TRACK in it.
    * - Both rows converge on one polarization with different delays, so
        the centre-tap determinant looks orthogonal and no
        re-initialization follows.

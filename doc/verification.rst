@@ -190,8 +190,8 @@ acquire_qam64       unitary matrix with 2 dB PDL at the format's BER 1e-3 SNR,
 The dpc tests run on the identity channel with no frequency offset, so
 that the differential phase of the slice can be read from its centre taps.
 The common carrier recovery leaves each output half of the differential
-phase away from its ideal point, so the phase check sees 14 degrees for a
-difference of 28 degrees.
+phase away from its ideal point, and the phase check judges the difference
+between the two outputs, so it sees the whole 28 degrees.
 
 The double-precision model in the acquire tests runs its timed sequence
 with the reset durations and gains of the slice, and tracks after a fixed
@@ -264,8 +264,11 @@ pilot slips           common cycle slips of one and three quarter turns, each
                       reported once, one polarization turned alone reported as
                       wrong data and resolved again by a new epoch
 pilot phase           a static 28 degree error on one output raises wrong data,
-                      5 degrees pass, 10 degrees fail at a threshold of 16 and
-                      pass at 32, pilot errors against the error threshold
+                      9 degrees between the outputs pass and a common 24
+                      degrees pass, 10 degrees apart fail at a threshold of 16
+                      and pass at 32, 15 degrees apart fail in 64-QAM and pass
+                      in QPSK, 25 apart fail in QPSK, pilot errors against the
+                      error threshold
 pilot epochs          single epochs, epochs in consecutive clocks, new
                       quadrants at an epoch and a swap while locked, without
                       loss of lock
@@ -321,7 +324,7 @@ frame-locked                    pilot unit's part (new epochs and quadrants
 a DPC false lock of about 28    dpc_phase_wrong (28 degrees staged with
 degrees revealed by the pilot   adaptation off) and pilot phase;
 phase error                     dpc_false_missed for the 64-QAM false lock of
-                                DPC, which fails (a known issue)
+                                DPC
 two rows converged on one       dup_sync and pilot duplicate
 polarization one symbol apart
 a format change at a frame      format_target
