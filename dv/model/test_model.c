@@ -1539,6 +1539,10 @@ static void test_ctrl_monitors(void)
   wsc_cplx_t bank[2][2][WSC_MAX_TAPS];
   int64_t power;
   int64_t ref;
+  static const int unity[2] = {256, 256};
+  static const int apart[2] = {256, 362};
+  static const int half[2]  = {256, 512};
+  static const int zero[2]  = {0, 0};
   int pdl;
   int dgd;
 
@@ -1572,15 +1576,43 @@ static void test_ctrl_monitors(void)
   memset(bank, 0, sizeof(bank));
   bank[0][0][5].re = 1024;
   bank[1][1][5].re = 512;
-  CHECK_EQ("taps valid", wsc_mon_taps(bank, 11, &pdl, &dgd), 1);
+  CHECK_EQ("taps valid", wsc_mon_taps(bank, 11, unity, &pdl, &dgd), 1);
   CHECK_EQ("PDL 6.0 dB", pdl, 60);
   bank[1][1][5].re = 0;
   bank[1][1][7].re = 1024;
-  wsc_mon_taps(bank, 11, &pdl, &dgd);
+  wsc_mon_taps(bank, 11, unity, &pdl, &dgd);
   CHECK_EQ("PDL of equal rows", pdl, 0);
   CHECK_EQ("DGD of one symbol within 3 %", dgd >= 248 && dgd <= 264, 1);
+
+  /* Identity taps behind AGC gains 3.01 dB apart, then gains that undo a
+   * 6.02 dB column ratio */
   memset(bank, 0, sizeof(bank));
-  CHECK_EQ("zero bank not valid", wsc_mon_taps(bank, 11, &pdl, &dgd), 0);
+  bank[0][0][5].re = 1024;
+  bank[1][1][5].re = 1024;
+  CHECK_EQ("gains valid", wsc_mon_taps(bank, 11, apart, &pdl, &dgd), 1);
+  CHECK_EQ("PDL of the gains alone 3.0 dB", pdl, 30);
+  CHECK_EQ("DGD of the gains alone", dgd, 0);
+  bank[1][1][5].re = 512;
+  wsc_mon_taps(bank, 11, apart, &pdl, &dgd);
+  CHECK_EQ("PDL of taps and gains 3.0 dB within 0.1 dB", pdl >= 29 && pdl <= 31, 1);
+  bank[1][1][5].re = 724;
+  wsc_mon_taps(bank, 11, apart, &pdl, &dgd);
+  CHECK_EQ("PDL of taps that undo the gains", pdl, 0);
+  CHECK_EQ("zero gains not valid", wsc_mon_taps(bank, 11, zero, &pdl, &dgd), 0);
+
+  /* PDL at 45 degrees: the cross entry scales by g0*g1 */
+  memset(bank, 0, sizeof(bank));
+  bank[0][0][5].re = 1024;
+  bank[0][1][5].re = 512;
+  bank[1][0][5].re = 512;
+  bank[1][1][5].re = 1024;
+  wsc_mon_taps(bank, 11, unity, &pdl, &dgd);
+  CHECK_EQ("PDL 9.5 dB at 45 degrees", pdl, 95);
+  wsc_mon_taps(bank, 11, half, &pdl, &dgd);
+  CHECK_EQ("PDL 11.8 dB at 45 degrees behind gains 2:1 within 0.1 dB", pdl >= 117 && pdl <= 119,
+           1);
+  memset(bank, 0, sizeof(bank));
+  CHECK_EQ("zero bank not valid", wsc_mon_taps(bank, 11, unity, &pdl, &dgd), 0);
 }
 
 static void test_ctrl_singularity(void)

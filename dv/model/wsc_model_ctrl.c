@@ -997,7 +997,7 @@ static void tap_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
   }
   if (c->tap_busy) {
     c->tap_age++;
-    if (c->tap_age == 16 * c->taps + 24) {
+    if (c->tap_age == 16 * c->taps + 30) {
       c->tap_busy         = 0;
       c->tap_valid        = c->tap_valid_next;
       c->pdl              = c->tap_pdl_next;
@@ -1006,7 +1006,8 @@ static void tap_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
     }
     return;
   }
-  c->tap_valid_next = wsc_mon_taps(view->bank, c->taps, &c->tap_pdl_next, &c->tap_dgd_next);
+  c->tap_valid_next =
+      wsc_mon_taps(view->bank, c->taps, view->agc_gain, &c->tap_pdl_next, &c->tap_dgd_next);
   c->tap_epoch      = view->bank_epoch & 15;
   c->tap_busy       = 1;
   c->tap_age        = 0;

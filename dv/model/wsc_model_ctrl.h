@@ -364,9 +364,10 @@ int      wsc_mon_dgd_code(int u);
  * tap): the terms D and q of step 4 */
 void     wsc_sing_terms(const wsc_cplx_t m[WSC_NUM_POL][WSC_NUM_POL], int64_t *power,
                         int64_t *ref);
-/* PDL and DGD codes of a coefficient set; returns 0 when not valid */
+/* PDL and DGD codes of a coefficient set behind the AGC gains (unity 256);
+ * returns 0 when not valid */
 int      wsc_mon_taps(const wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS], int taps,
-                      int *pdl, int *dgd);
+                      const int gain[WSC_NUM_POL], int *pdl, int *dgd);
 
 /* Configuration of a set of shadowed register words */
 void wsc_ctrl_decode(const uint32_t *words, wsc_cfg_t *cfg);

@@ -187,19 +187,33 @@ typedef struct {
   int64_t h_im;
 } herm_t;
 
-static void herm_norm(const herm_t *s, int *k, int64_t *s2, int64_t *r2)
+static int herm_shift(const herm_t *s, int bits)
 {
   uint64_t all = (uint64_t)abs64(s->a) | (uint64_t)abs64(s->b) | (uint64_t)abs64(s->h_re) |
                  (uint64_t)abs64(s->h_im);
+  int k = all == 0u ? 0 : msb64(all) - (bits - 1);
+
+  return k < 0 ? 0 : k;
+}
+
+/* Entry (q, r) scaled by g_q*g_r, after the sums are cut to 16 bits */
+static void herm_scale(const herm_t *s, const int64_t weight[3], int *k, herm_t *out)
+{
+  *k          = herm_shift(s, 15);
+  out->a      = wsc_floor_pow2(s->a, *k) * weight[0];
+  out->b      = wsc_floor_pow2(s->b, *k) * weight[1];
+  out->h_re   = wsc_floor_pow2(s->h_re, *k) * weight[2];
+  out->h_im   = wsc_floor_pow2(s->h_im, *k) * weight[2];
+}
+
+static void herm_norm(const herm_t *s, int *k, int64_t *s2, int64_t *r2)
+{
   int64_t as;
   int64_t bs;
   int64_t cr;
   int64_t ci;
 
-  *k = all == 0u ? 0 : msb64(all) - 13;
-  if (*k < 0) {
-    *k = 0;
-  }
+  *k  = herm_shift(s, 14);
   as  = wsc_floor_pow2(s->a, *k);
   bs  = wsc_floor_pow2(s->b, *k);
   cr  = wsc_floor_pow2(s->h_re, *k);
@@ -209,16 +223,23 @@ static void herm_norm(const herm_t *s, int *k, int64_t *s2, int64_t *r2)
 }
 
 int wsc_mon_taps(const wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS], int taps,
-                 int *pdl, int *dgd)
+                 const int gain[WSC_NUM_POL], int *pdl, int *dgd)
 {
   herm_t plain  = {0, 0, 0, 0};
   herm_t weight = {0, 0, 0, 0};
+  herm_t scaled;
+  herm_t scaled_w;
+  int64_t product[3];
+  int64_t factor[3];
   int64_t s2;
   int64_t r2;
   int64_t s2w;
   int64_t r2w;
   int k;
   int kw;
+  int pre;
+  int prew;
+  int shift;
   int centre = (taps - 1) / 2;
   int p;
   int t;
@@ -241,8 +262,28 @@ int wsc_mon_taps(const wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS], 
       weight.h_im += (t - centre) * hi;
     }
   }
-  herm_norm(&plain, &k, &s2, &r2);
-  herm_norm(&weight, &kw, &s2w, &r2w);
+
+  /* Gain products g0^2, g1^2 and g0*g1 cut to 15 bits together */
+  product[0] = (int64_t)(gain[0] & 0xFFF) * (gain[0] & 0xFFF);
+  product[1] = (int64_t)(gain[1] & 0xFFF) * (gain[1] & 0xFFF);
+  product[2] = (int64_t)(gain[0] & 0xFFF) * (gain[1] & 0xFFF);
+  {
+    uint64_t all = (uint64_t)(product[0] | product[1] | product[2]);
+    shift = all == 0u ? 0 : msb64(all) - 14;
+    if (shift < 0) {
+      shift = 0;
+    }
+  }
+  for (p = 0; p < 3; p++) {
+    factor[p] = product[p] >> shift;
+  }
+
+  herm_scale(&plain, factor, &pre, &scaled);
+  herm_scale(&weight, factor, &prew, &scaled_w);
+  herm_norm(&scaled, &k, &s2, &r2);
+  herm_norm(&scaled_w, &kw, &s2w, &r2w);
+  k += pre;
+  kw += prew;
   *pdl = 0;
   *dgd = 0;
   if (s2 == 0) {

@@ -438,6 +438,7 @@ module wsc_ctrl
       .clear_i       (soft_reset),
       .active_coef_i (active_coef_i),
       .active_epoch_i(active_epoch_i),
+      .agc_gain_i    (agc_gain_i),
       .pdl_word_o    (pdl_word),
       .dgd_word_o    (dgd_word)
   );

@@ -16,25 +16,31 @@ module wsc_mon_taps
 
     input coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] active_coef_i,
     input logic  [EPOCH_W-1:0]                     active_epoch_i,
+    input logic  [NUM_POL-1:0][GAIN_W-1:0]         agc_gain_i,
 
     output logic [APB_DATA_W-1:0] pdl_word_o,
     output logic [APB_DATA_W-1:0] dgd_word_o
 );
 
-  localparam int unsigned STEP_W = 8;
+  localparam int unsigned STEP_W = 9;
   localparam int unsigned PRODUCTS = 16 * T;
+  localparam int unsigned STEP_GAIN = PRODUCTS + 1;
   localparam int unsigned STEP_CENTRE = PRODUCTS + 5;
-  localparam int unsigned STEP_NORM = PRODUCTS + 6;
-  localparam int unsigned STEP_SQUARE = PRODUCTS + 7;
-  localparam int unsigned STEP_PARTS = PRODUCTS + 15;
-  localparam int unsigned STEP_LOG = PRODUCTS + 16;
-  localparam int unsigned STEP_RATIO = PRODUCTS + 17;
-  localparam int unsigned STEP_TABLE = PRODUCTS + 18;
+  localparam int unsigned STEP_PRE = PRODUCTS + 6;
+  localparam int unsigned STEP_SCALE = PRODUCTS + 7;
+  localparam int unsigned STEP_NORM = PRODUCTS + 17;
+  localparam int unsigned STEP_SQUARE = PRODUCTS + 18;
+  localparam int unsigned STEP_PARTS = PRODUCTS + 26;
+  localparam int unsigned STEP_LOG = PRODUCTS + 27;
+  localparam int unsigned STEP_RATIO = PRODUCTS + 28;
+  localparam int unsigned STEP_TABLE = PRODUCTS + 29;
   localparam int unsigned CENTRE_TAP = (T - 1) / 2;
-  localparam int unsigned STEP_WRITE = PRODUCTS + 24;
+  localparam int unsigned STEP_WRITE = PRODUCTS + 30;
   localparam int unsigned MUL_W = 16;
   localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned SUM_W = 34;
+  localparam int unsigned GAIN_PROD_W = 2 * GAIN_W;
+  localparam int unsigned PRE_BITS = 15;
   localparam int unsigned NORM_BITS = 14;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned LOG_W = 12;
@@ -58,6 +64,7 @@ module wsc_mon_taps
   logic  [ STEP_W-1:0]                           step_q;
   logic  [EPOCH_W-1:0]                           epoch_q;
   coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0]       bank_q;
+  logic  [NUM_POL-1:0][GAIN_W-1:0]               gain_q;
   logic                                          start;
 
   assign start = !busy_q && !clear_i;
@@ -68,6 +75,7 @@ module wsc_mon_taps
       step_q  <= '0;
       epoch_q <= '0;
       bank_q  <= '0;
+      gain_q  <= '0;
     end else if (clear_i) begin
       busy_q <= 1'b0;
       step_q <= '0;
@@ -76,6 +84,7 @@ module wsc_mon_taps
       step_q  <= STEP_W'(1);
       epoch_q <= active_epoch_i;
       bank_q  <= active_coef_i;
+      gain_q  <= agc_gain_i;
     end else if (32'(step_q) == STEP_WRITE) begin
       busy_q <= 1'b0;
       step_q <= '0;
@@ -99,8 +108,13 @@ module wsc_mon_taps
   operand_t              operand_b_q;
   logic signed [PROD_W-1:0] product_q;
 
-  // Normalized pair terms for the squares
+  // Normalized pair terms for the squares, sums and gain products for the scaling
   operand_t [1:0][2:0] square_terms_q;
+  operand_t [1:0][3:0] pre_terms_q;
+  operand_t [2:0]      weight_q;
+  logic     [2:0]      scale_index;
+
+  assign scale_index = 3'(32'(step_q) - STEP_SCALE);
 
   // Product j = step - 1 is term j mod 16 of tap T-1-j/16
   assign select_index = step_q - 1'b1;
@@ -131,6 +145,19 @@ module wsc_mon_taps
         3'd5: {operand_a_d, operand_b_d} = {operand_t'(m0.im), operand_t'(m1.im)};
         3'd6: {operand_a_d, operand_b_d} = {operand_t'(m0.re), operand_t'(m1.im)};
         default: {operand_a_d, operand_b_d} = {operand_t'(m0.im), operand_t'(m1.re)};
+      endcase
+    end else if (busy_q && (32'(step_q) >= STEP_GAIN) && (32'(step_q) < STEP_GAIN + 3)) begin
+      unique case (2'(32'(step_q) - STEP_GAIN))
+        2'd0: {operand_a_d, operand_b_d} = {operand_t'(gain_q[0]), operand_t'(gain_q[0])};
+        2'd1: {operand_a_d, operand_b_d} = {operand_t'(gain_q[1]), operand_t'(gain_q[1])};
+        default: {operand_a_d, operand_b_d} = {operand_t'(gain_q[0]), operand_t'(gain_q[1])};
+      endcase
+    end else if (busy_q && (32'(step_q) >= STEP_SCALE) && (32'(step_q) < STEP_SCALE + 8)) begin
+      operand_a_d = pre_terms_q[scale_index[2]][scale_index[1:0]];
+      unique case (scale_index[1:0])
+        2'd0: operand_b_d = weight_q[0];
+        2'd1: operand_b_d = weight_q[1];
+        default: operand_b_d = weight_q[2];
       endcase
     end else if (busy_q && (32'(step_q) >= STEP_SQUARE) && (32'(step_q) < STEP_SQUARE + 6)) begin
       unique case (3'(32'(step_q) - STEP_SQUARE))
@@ -177,7 +204,7 @@ module wsc_mon_taps
   logic                  running_valid_q;
   logic     [       3:0] running_index_q;
 
-  assign sum_index = step_q - 8'd3;
+  assign sum_index = step_q - STEP_W'(3);
   assign sum_term = sum_index[2:0];
   assign sum_active = busy_q && (step_q >= 3) && (32'(step_q) < PRODUCTS + 3);
   assign tap_last = (sum_index[3:0] == 4'd15);
@@ -265,11 +292,11 @@ module wsc_mon_taps
     return value[SUM_W-1] ? -value : value;
   endfunction
 
-  function automatic logic [SHIFT_W-1:0] norm_shift(gram_t gram);
+  function automatic logic [SHIFT_W-1:0] norm_shift(gram_t gram, int unsigned bits);
     logic [SHIFT_W-1:0] msb;
     msb = msb_of(magnitude(gram.a) | magnitude(gram.b) | magnitude(gram.h_re)
                | magnitude(gram.h_im));
-    return (32'(msb) > NORM_BITS - 1) ? SHIFT_W'(32'(msb) - (NORM_BITS - 1)) : '0;
+    return (32'(msb) > bits - 1) ? SHIFT_W'(32'(msb) - (bits - 1)) : '0;
   endfunction
 
   // Weights t - (T-1)/2 centre the delays on the centre tap, so a matrix
@@ -287,6 +314,76 @@ module wsc_mon_taps
     end
   end
 
+  // ===========================================================================
+  // AGC gain scaling
+  // ===========================================================================
+
+  // Entry (q, r) of both sums is scaled by g_q*g_r, so the estimates see the
+  // taps together with the AGC gains that precede them.
+  logic [2:0][GAIN_PROD_W-1:0] gain_product_q;
+  logic [1:0][SHIFT_W-1:0]     pre_shift_q;
+  gram_t [1:0]                 scaled_q;
+  logic [2:0]                  capture_index;
+
+  assign capture_index = 3'(32'(step_q) - STEP_SCALE - 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_product_q <= '0;
+    end else if (busy_q && (32'(step_q) >= STEP_GAIN + 2) && (32'(step_q) < STEP_GAIN + 5)) begin
+      gain_product_q[2'(32'(step_q) - STEP_GAIN - 2)] <= GAIN_PROD_W'(unsigned'(product_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_shift_q <= '0;
+      pre_terms_q <= '0;
+      weight_q    <= '0;
+    end else if (busy_q && (32'(step_q) == STEP_PRE)) begin
+      logic [GAIN_PROD_W-1:0] gain_all;
+      logic [    SHIFT_W-1:0] gain_shift;
+      logic [    SHIFT_W-1:0] gain_msb;
+      gain_all = gain_product_q[0] | gain_product_q[1] | gain_product_q[2];
+      gain_msb = msb_of(SUM_W'(gain_all));
+      gain_shift = (32'(gain_msb) > PRE_BITS - 1) ? SHIFT_W'(32'(gain_msb) - (PRE_BITS - 1)) : '0;
+      for (int i = 0; i < 3; i++) begin
+        weight_q[i] <= MUL_W'(gain_product_q[i] >> gain_shift);
+      end
+      for (int g = 0; g < 2; g++) begin
+        gram_t              gram;
+        logic [SHIFT_W-1:0] shift;
+        gram = (g == 0) ? plain_q : centred_q;
+        shift = norm_shift(gram, PRE_BITS);
+        pre_shift_q[g]    <= shift;
+        pre_terms_q[g][0] <= MUL_W'(gram.a >>> shift);
+        pre_terms_q[g][1] <= MUL_W'(gram.b >>> shift);
+        pre_terms_q[g][2] <= MUL_W'(gram.h_re >>> shift);
+        pre_terms_q[g][3] <= MUL_W'(gram.h_im >>> shift);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scaled_q <= '0;
+    end else if (busy_q && (32'(step_q) >= STEP_SCALE + 2) && (32'(step_q) < STEP_SCALE + 10))
+        begin
+      logic signed [SUM_W-1:0] product;
+      product = SUM_W'(product_q);
+      unique case (capture_index[1:0])
+        2'd0: scaled_q[capture_index[2]].a <= product;
+        2'd1: scaled_q[capture_index[2]].b <= product;
+        2'd2: scaled_q[capture_index[2]].h_re <= product;
+        default: scaled_q[capture_index[2]].h_im <= product;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Eigenvalue sum and difference
+  // ===========================================================================
+
   logic     [1:0][SHIFT_W-1:0] shift_q;
   logic          [ MUL_W-1:0]  sum2_q;
   logic     [1:0][PROD_W+1:0]  diff2_q;
@@ -303,11 +400,11 @@ module wsc_mon_taps
         logic  [    SHIFT_W-1:0] shift;
         logic signed [SUM_W-1:0] a_shifted;
         logic signed [SUM_W-1:0] b_shifted;
-        gram = (g == 0) ? plain_q : centred_q;
-        shift = norm_shift(gram);
+        gram = scaled_q[g];
+        shift = norm_shift(gram, NORM_BITS);
         a_shifted = gram.a >>> shift;
         b_shifted = gram.b >>> shift;
-        shift_q[g] <= shift;
+        shift_q[g] <= shift + pre_shift_q[g];
         if (g == 0) sum2_q <= MUL_W'(a_shifted + b_shifted);
         square_terms_q[g][0] <= MUL_W'(a_shifted - b_shifted);
         square_terms_q[g][1] <= MUL_W'((gram.h_re >>> shift) <<< 1);
@@ -450,6 +547,10 @@ module wsc_mon_taps
               rst_ni)
   `WSC_ASSERT(energies_positive_a, !plain_q.a[SUM_W-1] && !plain_q.b[SUM_W-1]
               && !weighted_q.a[SUM_W-1] && !weighted_q.b[SUM_W-1], clk_i, rst_ni)
+  `WSC_ASSERT(scaled_energies_positive_a, !scaled_q[0].a[SUM_W-1] && !scaled_q[0].b[SUM_W-1],
+              clk_i, rst_ni)
+  `WSC_ASSERT(weights_in_range_a, !weight_q[0][MUL_W-1] && !weight_q[1][MUL_W-1]
+              && !weight_q[2][MUL_W-1], clk_i, rst_ni)
 
   `WSC_COVER(written_c, busy_q && (32'(step_q) == STEP_WRITE), clk_i, rst_ni)
   `WSC_COVER(pdl_nonzero_c, pdl_word_o[7:0] != '0, clk_i, rst_ni)
