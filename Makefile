@@ -59,7 +59,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # =============================================================================
 
 .PHONY: ci lint elab test mutants mutant-proofs clean gain-sweep algo-acquire acquire accuracy \
-        tracking
+        tracking monitor-accuracy monitors-long
 
 ci: lint elab test mutants mutant-proofs
 
@@ -137,6 +137,10 @@ test: test-models $(VL_BINS)
 # double-precision model, outside CI (about 15 minutes at JOBS=3)
 gain-sweep: $(BUILD)/bin/run_algo
 	sh dv/algo/gain_sweep.sh $(BUILD)/bin/run_algo $(JOBS)
+
+# Expected readings of the monitors on the emulated channel
+monitor-accuracy:
+	$(PYTHON) dv/algo/monitor_accuracy.py
 
 algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10

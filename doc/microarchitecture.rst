@@ -1915,12 +1915,14 @@ the pipeline, SNR, VALID and the automatic scale.
 ------------------------
 
 The tap monitor estimates the polarization-dependent loss and the
-differential group delay that the butterfly compensates. In a clock ``c``
-in which it is idle and SOFT_RESET reads 0, it copies the whole active bank
-held at ``c`` with its epoch. It writes PDL and DGD, with that epoch, at the
-end of clock ``c + 16T + 24`` and is idle again from the next clock, so it
-starts a new copy there. A soft reset drops an evaluation in progress. With
-``x`` running over taps ``t`` and rows ``p``, it forms the two Hermitian sums
+differential group delay that the AGC and the butterfly together
+compensate. In a clock ``c`` in which it is idle and SOFT_RESET reads 0, it
+copies the whole active bank held at ``c`` with its epoch and the AGC gains
+``g0`` and ``g1`` (section 3.2) held at ``c``. It writes PDL and DGD, with
+that epoch, at the end of clock ``c + 16T + 30`` and is idle again from the
+next clock, so it starts a new copy there. A soft reset drops an evaluation
+in progress. With ``x`` running over taps ``t`` and rows ``p``, it forms the
+two Hermitian sums
 
 * ``a = sum |M_p0[t]|^2``, ``b = sum |M_p1[t]|^2``, ``h = sum conj(M_p0[t])*M_p1[t]``,
 * ``a', b', h'``, the same sums with each term weighted by ``t - (T-1)/2``,
@@ -1930,10 +1932,23 @@ which are the entries of ``sum M[t]^H*M[t]`` and ``sum (t - (T-1)/2)*M[t]^H*M[t]
 products of each tap in turn, from tap ``T-1`` down to tap 0, and the
 weighted sums are built from running sums, so no product by ``t`` is
 needed. The weights are centred on the centre tap, so that a matrix with
-PDL but no DGD gives no spread, wherever its common delay lies. Each
-triple of sums is then normalized: with ``k = max(0, msb(|a| | |b| | |h.re| | |h.im|) - 13)``
-(0 when all four are 0), ``as = a >>> k``, ``bs = b >>> k``, ``cr = h.re >>> k``,
-``ci = h.im >>> k``, where ``>>>`` is the arithmetic shift (floor), and
+PDL but no DGD gives no spread, wherever its common delay lies.
+
+The butterfly sees the channel behind the AGC gains ``G = diag(g0, g1)``,
+so the response that the estimates describe is ``M[t]*G``, and both sums
+are taken as ``G*S*G``: entry ``(q, r)`` is scaled by ``g_q*g_r``. The same
+multiplier forms ``w0 = g0^2``, ``w1 = g1^2`` and ``w2 = g0*g1`` while the
+last sums settle. With ``j = max(0, msb(w0 | w1 | w2) - 14)`` (0 when all
+are 0) the factors become ``w_i >>> j``. Each triple of sums is cut to 16
+bits with ``k0 = max(0, msb(|a| | |b| | |h.re| | |h.im|) - 14)`` and then
+multiplied, in eight more products, as ``(a >>> k0)*(w0 >>> j)``,
+``(b >>> k0)*(w1 >>> j)``, ``(h.re >>> k0)*(w2 >>> j)`` and
+``(h.im >>> k0)*(w2 >>> j)``, where ``>>>`` is the arithmetic shift (floor).
+The common factor ``2^-j`` cancels in both ratios. Each scaled triple
+``a, b, h`` is then normalized: with
+``k1 = max(0, msb(|a| | |b| | |h.re| | |h.im|) - 13)`` (0 when all four are
+0), ``as = a >>> k1``, ``bs = b >>> k1``, ``cr = h.re >>> k1``,
+``ci = h.im >>> k1``, ``k = k0 + k1``, and
 
 ``S2 = as + bs``, ``R2 = (as - bs)^2 + (2*cr)^2 + (2*ci)^2``.
 
@@ -1956,22 +1971,88 @@ six squares go through the same multiplier. The results are:
   sum over the mean eigenvalue of the plain sum, in units of 1/256 symbol
   because the taps are spaced by half a symbol.
 
-The PDL estimate is the eigenvalue ratio of the summed tap energies. It is
-the PDL that the butterfly compensates, which is the channel PDL, for a
-channel flat over the band, only when the AGC leaves both polarizations at
-the same gain. The AGC gains of section 3.2 are per polarization and
-already remove the part of the PDL that lies along the X and Y axes, so on
-a channel whose lossy axis is not at 45 degrees to them the estimate reads
-low. The estimate does not include the AGC gains. The DGD
-estimate is the spread of the energy centroids of the two principal states.
+The PDL estimate is the eigenvalue ratio of the summed tap energies behind
+the AGC gains. The AGC removes the part of the channel PDL that lies along
+the X and Y axes before the butterfly, and the gains bring that part back
+into the estimate. The DGD estimate is the spread of the energy centroids of the two principal states.
 It normalizes by the mean eigenvalue instead of each state's own energy, so
 with PDL it adds about ``2*d*(r - 1)/(r + 1)`` symbols, where ``r`` is the
 eigenvalue ratio and ``d`` the offset of the common delay from the centre
 tap in symbols. Both carry the error of ``L``, within 3 % of the ratio, and
 DGD is meaningful up to the tap span of ``(T-1)/2`` symbols. The arithmetic
 was checked against a direct evaluation of these formulas on random and
-constructed coefficient sets (one symbol of DGD reads 254/256), but neither
-estimate has been measured against an emulated channel.
+constructed coefficient sets (one symbol of DGD reads 254/256). Section
+14.4 gives the accuracy of both estimates against a channel.
+
+14.4 Monitor accuracy against a channel
+---------------------------------------
+
+The accuracy of the three monitors on the channel emulator of the
+verification bench follows from their arithmetic and the tap span, under
+these assumptions:
+
+* the taps start from the identity at the centre tap and converge to the
+  least-squares solution nearest to that start. The emulated signal and its
+  noise have no power outside ``|f| <= 0.55`` of the symbol rate (roll-off
+  0.1), while the T/2-spaced taps span twice the symbol rate, so the part of
+  the start outside the signal band receives no gradient and stays in the
+  taps. The fraction ``phi`` of the start that adapts is 0.49 to 0.65 at
+  ``T = 7`` and 0.49 to 0.58 at ``T = 11``, counting the eigenvectors of the
+  tap-input correlation above 10 % and above 1 % of the largest;
+* the taps have settled, and gradient noise is neglected;
+* the AGC gains are exact to 1/256, and the AGC power includes the noise,
+  which together move a PDL reading on the X and Y axes by up to 0.1 dB;
+* the SNR is read with the taps held at the identity, on an identity
+  channel without pilots, so the AGC sets the power of signal and noise
+  together to TARGET (1024), the power gain from R to Z is 16, and the
+  input is quantized in steps of 1.
+
+With the lossy axis along X or Y, the AGC gains carry the whole PDL and the
+taps stay at the identity, so the reading is the channel PDL within the
+error of ``L`` and the table (0.05 dB at 0 dB to 0.17 dB at 3 dB) and the
+0.1 dB of the AGC. With the lossy axis at 45 degrees, the AGC gains are
+equal and the adapted part of the taps inverts the channel ``J``, while the
+rest stays at the identity. The sum is then ``phi*J^-H*J^-1 + (1 - phi)*I``,
+whose eigenvalue ratio gives about half of the channel PDL in dB. The DGD
+estimate sees the same split: each row delays by half the channel DGD in
+its adapted part and not at all in the rest, and the energy centroids
+spread by about ``phi`` times the channel DGD, less where the delayed part
+of a row reaches the end of the tap span. The SNR reading is
+``10*log10(P/E)`` of decisions against the demapper levels. At the SNR of
+BER 10^-3 the decision errors, the scale of the AGC against the levels and
+the input quantization move it from Es/N0 as the table shows, and the
+arithmetic (0.2 dB) and three standard deviations of a window of 2^10
+blocks (0.2 dB) bound it.
+
+The expected readings and their bounds are given in the following table.
+The first column is the channel, the others the readings of the two
+builds. They are printed by ``make monitor-accuracy`` and were computed
+before any measurement against the channel.
+
+==============================  ======================  ======================
+Channel                         T = 7                   T = 11
+==============================  ======================  ======================
+PDL 0 dB, X/Y axes              0.00 +- 0.15 dB         0.00 +- 0.15 dB
+PDL 1 dB, X/Y axes              1.00 +- 0.19 dB         1.00 +- 0.19 dB
+PDL 2 dB, X/Y axes              2.00 +- 0.22 dB         2.00 +- 0.22 dB
+PDL 3 dB, X/Y axes              3.00 +- 0.27 dB         3.00 +- 0.27 dB
+PDL 0 dB, 45 degrees            0.00 to 0.05 dB         0.00 to 0.05 dB
+PDL 1 dB, 45 degrees            0.43 to 0.72 dB         0.43 to 0.65 dB
+PDL 2 dB, 45 degrees            0.91 to 1.40 dB         0.91 to 1.27 dB
+PDL 3 dB, 45 degrees            1.42 to 2.10 dB         1.42 to 1.90 dB
+DGD 0 symbol                    0.000 to 0.004 symbol   0.000 to 0.004 symbol
+DGD 0.25 symbol                 0.054 to 0.186 symbol   0.060 to 0.155 symbol
+DGD 0.5 symbol                  0.092 to 0.364 symbol   0.093 to 0.317 symbol
+DGD 0.75 symbol                 0.112 to 0.536 symbol   0.095 to 0.495 symbol
+DGD 1 symbol                    0.147 to 0.706 symbol   0.109 to 0.686 symbol
+QPSK, Es/N0 9.80 dB             10.16 +- 0.40 dB        10.16 +- 0.40 dB
+16-QAM, Es/N0 16.54 dB          16.53 +- 0.40 dB        16.53 +- 0.40 dB
+64-QAM, Es/N0 22.55 dB          22.43 +- 0.40 dB        22.43 +- 0.40 dB
+==============================  ======================  ======================
+
+The part of the start outside the signal band makes the PDL at 45 degrees
+and the DGD read low, whatever the arithmetic. Leakage (ADAPT.LEAK) lets
+that part decay, and the estimates then approach the channel values.
 
 15 Cell budget
 ==============

@@ -39,8 +39,9 @@ static const setting_t settings[] = {
   SET_INT(first_frame, 0, 65535, 1),
   SET_INT(pilots, 0, 1, 1),
   SET_REAL(snr_db, -20.0, 1000.0, 0),
-  SET_INT(jones, 0, 2, 0),
+  SET_INT(jones, 0, 3, 0),
   SET_REAL(pdl_db, 0.0, 20.0, 0),
+  SET_REAL(pdl_axis_deg, -90.0, 90.0, 0),
   SET_REAL(dgd, -4.0, 4.0, 0),
   SET_REAL(linewidth, 0.0, 0.1, 0),
   SET_REAL(freq_offset_hz, -200e6, 200e6, 0),
@@ -175,6 +176,17 @@ static void build_jones(wsc_chan_t *ch) {
         ch->jones_im[i][j] = sum_im;
       }
     }
+  } else if (ch->set.jones == 3) {
+    /* Loss along the axis at pdl_axis_deg from X, with no rotation */
+    double loss  = pow(10.0, -ch->set.pdl_db / 20.0);
+    double angle = ch->set.pdl_axis_deg * PI / 180.0;
+    double c     = cos(angle);
+    double s     = sin(angle);
+    memset(ch->jones_im, 0, sizeof(ch->jones_im));
+    ch->jones_re[0][0] = c * c + loss * s * s;
+    ch->jones_re[0][1] = (1.0 - loss) * c * s;
+    ch->jones_re[1][0] = (1.0 - loss) * c * s;
+    ch->jones_re[1][1] = s * s + loss * c * c;
   } else {
     /* Example matrix (33), "Electronic Polarization Control Algorithms for
      * Coherent Optical Transmission", section IV.A */

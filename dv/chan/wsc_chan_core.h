@@ -37,6 +37,7 @@ typedef struct {
   double snr_db;
   int    jones;
   double pdl_db;
+  double pdl_axis_deg;
   double dgd;
   double linewidth;
   double freq_offset_hz;
