@@ -88,6 +88,7 @@ ADAPT_F      := dv/unit/adapt/tb_adapt.f
 CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
 FREQ_F       := dv/unit/freq/tb_freq.f
+EVENTS_F     := dv/unit/events/tb_events.f
 TRACK_F      := rtl/track/wsc_track.f
 
 # Top-level testbench, one binary per build
@@ -117,9 +118,15 @@ $(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(COMMON_TB) 
 	$(VERILATOR) $(VL_FLAGS) -f $(TRACK_F) -f $(FREQ_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_freq -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_freq
 
+$(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMON_TB)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
+	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
+
 VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
              $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
-             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq)
+             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq \
+             $(BUILD)/vl/events-$(b)/Vtb_events)
 
 # =============================================================================
 # Tests
@@ -165,6 +172,15 @@ accuracy: $(TARGET_BIN)
 
 tracking: $(TARGET_BIN)
 	$(call target_run,target_tracking,,^REQUIRED|^TRACKING)
+
+# Every channel point of the monitors test, both builds, outside CI
+monitors-long: $(BUILD)/vl/top-layout/Vtb_top $(BUILD)/vl/top-product/Vtb_top
+	@mkdir -p $(BUILD)/targets
+	status=0; for build in layout product; do \
+	  $(BUILD)/vl/top-$$build/Vtb_top +TEST=monitors +SEED=1 +MON_FULL=1 \
+	    > $(BUILD)/targets/monitors_long_$$build.log 2>&1 || status=1; \
+	  grep -E "reads|SNR of|TEST (PASSED|FAILED)" $(BUILD)/targets/monitors_long_$$build.log; \
+	done; exit $$status
 
 test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan $(BUILD)/bin/test_freq
 	$(BUILD)/bin/test_model

@@ -5,8 +5,8 @@
 """Run the tests of one or more test lists and print a summary.
 
 A list line is "bench build test seed [plusarg ...]". The bench is top,
-adapt, carrier, pilot or freq, and the build is product or layout. A test passes when
-the simulator exits with 0 and its log holds "TEST PASSED" and no failure
+adapt, carrier, pilot, freq or events, and the build is product or layout.
+A test passes when the simulator exits with 0 and its log holds "TEST PASSED" and no failure
 line. A test on the known-issues list may fail without failing the run,
 and is reported as a known failure.
 """
@@ -21,7 +21,7 @@ import time
 
 SIZES = {"product": (16, 11), "layout": (4, 7)}
 BENCH_TOP = {"top": "tb_top", "adapt": "tb_adapt", "carrier": "tb_carrier", "pilot": "tb_pilot",
-             "freq": "tb_freq"}
+             "freq": "tb_freq", "events": "tb_events"}
 # Modules that start from a random state in the team simulator
 BENCH_DUT = {
     "top": ["wsc_slice"],
@@ -29,6 +29,7 @@ BENCH_DUT = {
     "carrier": ["wsc_carrier"],
     "pilot": ["wsc_pilot"],
     "freq": ["wsc_freq_est"],
+    "events": ["wsc_event_counters"],
 }
 BENCH_LIST = {
     "top": "dv/tb/tb.f",
@@ -36,6 +37,7 @@ BENCH_LIST = {
     "carrier": "dv/unit/carrier/tb_carrier.f",
     "pilot": "dv/unit/pilot/tb_pilot.f",
     "freq": "dv/unit/freq/tb_freq.f",
+    "events": "dv/unit/events/tb_events.f",
 }
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "assertion failed",
               "$fatal", "FATAL")

@@ -7,6 +7,7 @@
 module wsc_event_counters
   import wsc_pkg::*;
 #(
+    parameter  int unsigned WIDTH        = COUNT_W,
     localparam int unsigned NUM_COUNTERS = (32'(REG_CNT_ZSAT) - 32'(REG_CNT_RSAT)) / 4 + 1
 ) (
     input logic clk_i,
@@ -22,7 +23,7 @@ module wsc_event_counters
     input  logic [NUM_COUNTERS-1:0]              counter_clear_i,
     output logic [     EVENT_W-1:0]              flags_o,
     output logic [     EVENT_W-1:0]              mask_o,
-    output logic [NUM_COUNTERS-1:0][COUNT_W-1:0] counters_o,
+    output logic [NUM_COUNTERS-1:0][  WIDTH-1:0] counters_o,
 
     output logic irq_o
 );
@@ -91,14 +92,14 @@ module wsc_event_counters
   // Saturating counters
   // ===========================================================================
 
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_d;
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_q;
+  logic [NUM_COUNTERS-1:0][WIDTH-1:0] count_d;
+  logic [NUM_COUNTERS-1:0][WIDTH-1:0] count_q;
 
   // A clear in the clock of an event leaves a count of one
   always_comb begin
     for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
       if (counter_clear_i[k]) begin
-        count_d[k] = COUNT_W'(events_i[COUNTER_EVENT[k]]);
+        count_d[k] = WIDTH'(events_i[COUNTER_EVENT[k]]);
       end else if (events_i[COUNTER_EVENT[k]] && !(&count_q[k])) begin
         count_d[k] = count_q[k] + 1'b1;
       end else begin
@@ -120,6 +121,8 @@ module wsc_event_counters
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  `WSC_ASSERT_STATIC(width_check, (WIDTH >= 2) && (WIDTH <= APB_DATA_W))
 
   `WSC_ASSERT_KNOWN(events_known_a, events_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_ni)
