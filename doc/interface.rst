@@ -201,8 +201,10 @@ Offset      Name            Access  Shadowed  Contents
 0x0D8       PILOT           RW      yes       pilot unit thresholds
 0x0DC       SING            RW      yes       singularity check
 0x0E0       MON             RW      yes       monitors and LLR scale source
+0x0E4       CMA_MOD_A       RW      yes       plain-CMA modulus of QPSK and 16-QAM
+0x0E8       CMA_MOD_B       RW      yes       plain-CMA modulus of 64-QAM
 0x140-17C   ACTIVE_*        RO      no        active copies of 0x040 to 0x07C
-0x1C0-1E0   ACTIVE_*        RO      no        active copies of 0x0C0 to 0x0E0
+0x1C0-1E8   ACTIVE_*        RO      no        active copies of 0x0C0 to 0x0E8
 0x400-      COEF_STAGE      RW      no        staging coefficients, 4T words
 0x600-      COEF_SNAP       RO      no        snapshot coefficients, 4T words
 ==========  ==============  ======  ========  =========================================
@@ -331,6 +333,9 @@ SING            11:8     CHECKS        4                         consecutive low
 SING            12       TAP_SUM       1                         1: test the sum over the taps, 0: the centre tap
 MON             3:0      SNR_WINDOW    8                         SNR over 2^SNR_WINDOW blocks
 MON             4        LLR_AUTO      0                         1: the SNR monitor sets the LLR scale
+CMA_MOD_A       15:0     QPSK          16384                     plain-CMA modulus of QPSK, unity 16384, 0 to 65535
+CMA_MOD_A       31:16    QAM16         21627                     plain-CMA modulus of 16-QAM
+CMA_MOD_B       15:0     QAM64         22626                     plain-CMA modulus of 64-QAM
 CNT_*           31:0     COUNT         0                         saturating count
 COEF_STAGE      11:0     RE            identity                  real part of a staging coefficient
 COEF_STAGE      27:16    IM            identity                  imaginary part

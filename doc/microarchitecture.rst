@@ -246,12 +246,13 @@ For each selected symbol ``X`` of polarization ``p``:
 4. ``dP = sat(rnd(d, 4), 12)``, with unity at 1024.
 5. ``e = (sat(rnd(dP*X.re, 10), 12), sat(rnd(dP*X.im, 10), 12))``.
 
-The modulus is ``E|a|^4 / E|a|^2`` of the constellation scaled to unit mean
-power, as a constant with unity at 2^14. Its values are given in the
-following table.
+The modulus ``Rcma_f`` is the active value of CMA_MOD_A or CMA_MOD_B for
+the format of the block (interface document, section 5), with unity at
+2^14. Its reset value is ``E|a|^4 / E|a|^2`` of the constellation scaled to
+unit mean power, as given in the following table.
 
 ======  ===================  =========
-Format  ``E|a|^4/E|a|^2``    ``Rcma``
+Format  ``E|a|^4/E|a|^2``    Reset
 ======  ===================  =========
 QPSK    1                    16384
 16-QAM  1.32                 21627

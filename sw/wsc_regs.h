@@ -52,6 +52,8 @@
 #define WSC_PILOT                    0x0D8u
 #define WSC_SING                     0x0DCu
 #define WSC_MON                      0x0E0u
+#define WSC_CMA_MOD_A                0x0E4u
+#define WSC_CMA_MOD_B                0x0E8u
 
 /* Read-only active copy of a shadowed register */
 #define WSC_ACTIVE_OFFSET            0x100u
@@ -415,6 +417,14 @@
 #define WSC_MON_LLR_AUTO_SHIFT       4u
 #define WSC_MON_LLR_AUTO_MASK        0x00000010u
 
+/* CMA_MOD_A and CMA_MOD_B, plain-CMA modulus, unity 16384 */
+#define WSC_CMA_MOD_A_QPSK_SHIFT     0u
+#define WSC_CMA_MOD_A_QPSK_MASK      0x0000FFFFu
+#define WSC_CMA_MOD_A_QAM16_SHIFT    16u
+#define WSC_CMA_MOD_A_QAM16_MASK     0xFFFF0000u
+#define WSC_CMA_MOD_B_QAM64_SHIFT    0u
+#define WSC_CMA_MOD_B_QAM64_MASK     0x0000FFFFu
+
 /* Coefficient window words, 12-bit two's complement, unity 1024 */
 #define WSC_COEF_RE_SHIFT            0u
 #define WSC_COEF_RE_MASK             0x00000FFFu
@@ -468,6 +478,8 @@
 #define WSC_PILOT_RESET              0x18102233u
 #define WSC_SING_RESET               0x00001420u
 #define WSC_MON_RESET                0x00000008u
+#define WSC_CMA_MOD_A_RESET          0x547B4000u
+#define WSC_CMA_MOD_B_RESET          0x00005862u
 #define WSC_CNT_RESET                0x00000000u
 #define WSC_COEF_SNAP_RESET          0x00000000u
 

@@ -760,7 +760,7 @@ static void test_registers(void)
 
   /* Errors */
   CHECK_EQ("unaligned", bench_write(&b, 0x042, 0, 0xF), 1);
-  CHECK_EQ("unmapped", bench_write(&b, 0x0E4, 0, 0xF), 1);
+  CHECK_EQ("unmapped", bench_write(&b, 0x0EC, 0, 0xF), 1);
   CHECK_EQ("read-only", bench_write(&b, WSC_REG_ID, 0, 0xF), 1);
   CHECK_EQ("active copy read-only", bench_write(&b, 0x140, 0, 0xF), 1);
   CHECK_EQ("format 3", bench_write(&b, WSC_REG_FORMAT, 3, 0xF), 1);
@@ -1811,6 +1811,8 @@ static void test_pilot(void)
 static void test_blind_modes(void)
 {
   int rings[WSC_RINGS_TOTAL] = {16384, 3277, 16384, 29491, 780, 4941, 11703, 20753, 28867, 38229};
+  int moduli[3] = {16384, 21627, 22626};
+  int programmed[3] = {16384, 16384, 22626};
   wsc_cplx_t x;
   wsc_cplx_t e;
   int ring;
@@ -1822,26 +1824,30 @@ static void test_blind_modes(void)
   /* Plain CMA: dP = rnd(16384 - 4096, 4) = 768, e = rnd(768*64, 10) */
   x.re = 64;
   x.im = 0;
-  e = wsc_blind_symbol(WSC_FMT_QPSK, WSC_ADAPT_ERR_CMA, rings, x, &ring);
+  e = wsc_blind_symbol(WSC_FMT_QPSK, WSC_ADAPT_ERR_CMA, rings, moduli, x, &ring);
   CHECK_EQ("plain cma qpsk", e.re, 48);
 
   /* 16-QAM on the middle ring: CMA-QAM gives zero, plain CMA pulls out */
   x.re = 128;
-  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_CMA_QAM, rings, x, &ring);
+  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_CMA_QAM, rings, moduli, x, &ring);
   CHECK_EQ("cma-qam middle ring", e.re, 0);
   CHECK_EQ("middle ring class", ring, 1);
-  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_CMA, rings, x, &ring);
+  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_CMA, rings, moduli, x, &ring);
   CHECK_EQ("plain cma 16-QAM", e.re, 41);
   CHECK_EQ("class found in plain cma", ring, 1);
-  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_DD, rings, x, &ring);
+
+  /* A programmed 16-QAM modulus of 16384: dP = rnd(16384 - 16384, 4) = 0 */
+  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_CMA, rings, programmed, x, &ring);
+  CHECK_EQ("plain cma 16-QAM with the modulus of QPSK", e.re, 0);
+  e = wsc_blind_symbol(WSC_FMT_QAM16, WSC_ADAPT_ERR_DD, rings, moduli, x, &ring);
   CHECK_EQ("dd mode gives cma-qam", e.re, 0);
-  e = wsc_blind_symbol(WSC_FMT_QAM16, 3, rings, x, &ring);
+  e = wsc_blind_symbol(WSC_FMT_QAM16, 3, rings, moduli, x, &ring);
   CHECK_EQ("mode 3 gives cma-qam", e.re, 0);
 
   /* 64-QAM outer class */
   x.re = 170;
   x.im = 100;
-  wsc_blind_symbol(WSC_FMT_QAM64, WSC_ADAPT_ERR_CMA_QAM, rings, x, &ring);
+  wsc_blind_symbol(WSC_FMT_QAM64, WSC_ADAPT_ERR_CMA_QAM, rings, moduli, x, &ring);
   CHECK_EQ("64-QAM class of power 38900", ring, 5);
 }
 

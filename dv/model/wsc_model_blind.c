@@ -170,8 +170,8 @@ int wsc_dpc_cordic_step(int i)
  * Arithmetic
  * ============================================================================= */
 
-wsc_cplx_t wsc_blind_symbol(int format, int err_mode, const int *ring_power, wsc_cplx_t x,
-                            int *ring)
+wsc_cplx_t wsc_blind_symbol(int format, int err_mode, const int *ring_power,
+                            const int *cma_mod, wsc_cplx_t x, int *ring)
 {
   int f = format_of(format);
   int64_t power = (int64_t)x.re * x.re + (int64_t)x.im * x.im;
@@ -195,7 +195,7 @@ wsc_cplx_t wsc_blind_symbol(int format, int err_mode, const int *ring_power, wsc
   }
 
   /* Error */
-  d     = (err_mode == 0) ? (int64_t)cma_modulus[f] - power : best;
+  d     = (err_mode == 0) ? (int64_t)cma_mod[f] - power : best;
   delta = wsc_sat(wsc_rnd(d, 4), 12);
   e.re  = (int)wsc_sat(wsc_rnd(delta * x.re, 10), 12);
   e.im  = (int)wsc_sat(wsc_rnd(delta * x.im, 10), 12);
@@ -351,8 +351,8 @@ static void block_of(const wsc_blind_t *s, const wsc_blind_in_t *in, block_recor
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
     int k = in->sel_slot[i] % s->symbols;
     for (p = 0; p < WSC_NUM_POL; p++) {
-      b->e[p][i] = wsc_blind_symbol(f, in->err_mode & 3, in->cfg.ring_power, in->x[p][k],
-                                    &ring[p][i]);
+      b->e[p][i] = wsc_blind_symbol(f, in->err_mode & 3, in->cfg.ring_power, in->cfg.cma_modulus,
+                                    in->x[p][k], &ring[p][i]);
     }
   }
 

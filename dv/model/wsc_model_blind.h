@@ -75,11 +75,12 @@ void wsc_blind_held(const wsc_blind_t *stage, wsc_blind_out_t *out);
  * Arithmetic of the stage, for direct checks
  * ============================================================================= */
 
-/* Error of one symbol in an error mode, with its ring class in *ring */
-wsc_cplx_t wsc_blind_symbol(int format, int err_mode, const int *ring_power, wsc_cplx_t x,
-                            int *ring);
+/* Error of one symbol in an error mode, with the plain-CMA modulus of each
+ * format in cma_mod and the ring class in *ring */
+wsc_cplx_t wsc_blind_symbol(int format, int err_mode, const int *ring_power,
+                            const int *cma_mod, wsc_cplx_t x, int *ring);
 
-/* Plain CMA modulus of a format, unity 2^14 */
+/* Reset value of the plain-CMA modulus of a format, unity 2^14 */
 int wsc_cma_modulus(int format);
 
 /* Angle A of x1*conj(x2) by the vectoring CORDIC, 12-bit binary angle */

@@ -20,7 +20,7 @@ static const uint32_t shadow_mask[WSC_SHADOW_REGS] = {
   0x0001FFFFu, 0x0000FFFFu, 0xFFFFFFFFu, 0x00FFFFFFu,
   0x00010F0Fu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x00FFFFFFu,
   0xFFFFFFFFu, 0x0000FFF1u, 0xFFFF7777u, 0x00001FFFu,
-  0x0000001Fu
+  0x0000001Fu, 0xFFFFFFFFu, 0x0000FFFFu
 };
 
 static const int event_counter[WSC_EV_COUNT] = {
@@ -48,7 +48,7 @@ int wsc_ctrl_shadow_index(uint32_t addr, int *active)
   if (base >= WSC_REG_FORMAT && base <= WSC_REG_FREQ_WORD) {
     return (int)((base - WSC_REG_FORMAT) / 4u);
   }
-  if (base >= WSC_REG_GAINS && base <= WSC_REG_MON) {
+  if (base >= WSC_REG_GAINS && base <= WSC_REG_CMA_MOD_B) {
     return WSC_SHADOW_LOW + (int)((base - WSC_REG_GAINS) / 4u);
   }
   return -1;
@@ -89,6 +89,8 @@ uint32_t wsc_ctrl_shadow_reset(int index, int symbols)
     case 22: return 3u | (3u << 4) | (2u << 8) | (2u << 12) | (16u << 16) | (24u << 24);
     case 23: return 32u | (4u << 8) | (1u << 12);
     case 24: return 8u;
+    case 25: return 16384u | (21627u << 16);
+    case 26: return 22626u;
     default: return 0u;
   }
 }
@@ -173,6 +175,9 @@ void wsc_ctrl_decode(const uint32_t *w, wsc_cfg_t *cfg)
   cfg->sing_tap_sum        = (int)((w[23] >> 12) & 1u);
   cfg->snr_window          = (int)(w[24] & 15u);
   cfg->llr_auto            = (int)((w[24] >> 4) & 1u);
+  cfg->cma_modulus[0]      = (int)(w[25] & 0xFFFFu);
+  cfg->cma_modulus[1]      = (int)(w[25] >> 16);
+  cfg->cma_modulus[2]      = (int)(w[26] & 0xFFFFu);
 }
 
 /* =============================================================================
@@ -245,6 +250,9 @@ void wsc_cfg_from_words(wsc_cfg_t *cfg, const int *words)
   cfg->sing_tap_sum        = words[WSC_CFG_SING_TAP_SUM];
   cfg->snr_window          = words[WSC_CFG_SNR_WINDOW];
   cfg->llr_auto            = words[WSC_CFG_LLR_AUTO];
+  cfg->cma_modulus[0]      = words[WSC_CFG_CMA_MOD_QPSK];
+  cfg->cma_modulus[1]      = words[WSC_CFG_CMA_MOD_QAM16];
+  cfg->cma_modulus[2]      = words[WSC_CFG_CMA_MOD_QAM64];
 }
 
 void wsc_cfg_to_words(const wsc_cfg_t *cfg, int *words)
@@ -302,6 +310,9 @@ void wsc_cfg_to_words(const wsc_cfg_t *cfg, int *words)
   words[WSC_CFG_SING_TAP_SUM]     = cfg->sing_tap_sum;
   words[WSC_CFG_SNR_WINDOW]       = cfg->snr_window;
   words[WSC_CFG_LLR_AUTO]         = cfg->llr_auto;
+  words[WSC_CFG_CMA_MOD_QPSK]     = cfg->cma_modulus[0];
+  words[WSC_CFG_CMA_MOD_QAM16]    = cfg->cma_modulus[1];
+  words[WSC_CFG_CMA_MOD_QAM64]    = cfg->cma_modulus[2];
 }
 
 /* =============================================================================

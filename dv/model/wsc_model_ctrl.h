@@ -74,6 +74,8 @@ extern "C" {
 #define WSC_REG_PILOT       0x0D8u
 #define WSC_REG_SING        0x0DCu
 #define WSC_REG_MON         0x0E0u
+#define WSC_REG_CMA_MOD_A   0x0E4u
+#define WSC_REG_CMA_MOD_B   0x0E8u
 #define WSC_ACTIVE_OFFSET   0x100u
 #define WSC_REG_COEF_STAGE  0x400u
 #define WSC_REG_COEF_SNAP   0x600u
@@ -82,9 +84,9 @@ extern "C" {
 #define WSC_ID_VALUE        0x57534350u
 #define WSC_VERSION         0x02u
 
-/* Shadowed registers: 0x040 to 0x07C, then 0x0C0 to 0x0E0 */
+/* Shadowed registers: 0x040 to 0x07C, then 0x0C0 to 0x0E8 */
 #define WSC_SHADOW_LOW      16
-#define WSC_SHADOW_REGS     25
+#define WSC_SHADOW_REGS     27
 #define WSC_COUNTERS        16
 #define WSC_EVENT_BITS      21
 #define WSC_EVENT_MASK_ALL  0x001FFFFFu

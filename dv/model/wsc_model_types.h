@@ -154,6 +154,8 @@ typedef struct {
   int     sing_tap_sum;
   int     snr_window;
   int     llr_auto;
+  /* Plain-CMA modulus by format */
+  int     cma_modulus[3];
 } wsc_cfg_t;
 
 /* Flat cfg word layout used by the DPI wrappers (int cfg[WSC_CFG_WORDS]) */
@@ -202,6 +204,9 @@ enum {
   WSC_CFG_SNR_WINDOW       = 56,
   WSC_CFG_LLR_AUTO         = 57,
   WSC_CFG_SING_TAP_SUM     = 58,
+  WSC_CFG_CMA_MOD_QPSK     = 59,
+  WSC_CFG_CMA_MOD_QAM16    = 60,
+  WSC_CFG_CMA_MOD_QAM64    = 61,
   WSC_CFG_WORDS            = 64
 };
 

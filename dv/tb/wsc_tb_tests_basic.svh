@@ -12,7 +12,7 @@
     logic [31:0]           reset;
   } reg_info_t;
 
-  localparam int unsigned NUM_RW = 27;
+  localparam int unsigned NUM_RW = 29;
   localparam int unsigned FIRST_SHADOW = 2;
 
   function automatic reg_info_t rw_reg(input int unsigned index);
@@ -43,7 +43,9 @@
       23:      return '{REG_FREQ, 32'h0000_FFF1, 32'h0000_4641};
       24:      return '{REG_PILOT, 32'hFFFF_7777, 32'h1810_2233};
       25:      return '{REG_SING, 32'h0000_1FFF, 32'h0000_1420};
-      default: return '{REG_MON, 32'h0000_001F, 32'h0000_0008};
+      26:      return '{REG_MON, 32'h0000_001F, 32'h0000_0008};
+      27:      return '{REG_CMA_MOD_A, 32'hFFFF_FFFF, 32'h547B_4000};
+      default: return '{REG_CMA_MOD_B, 32'h0000_FFFF, 32'h0000_5862};
     endcase
   endfunction
 
@@ -182,10 +184,10 @@
     end
 
     // Unmapped addresses
-    for (logic [APB_ADDR_W-1:0] a = 12'h0E4; a <= 12'h0FC; a += 4) unmapped.push_back(a);
+    for (logic [APB_ADDR_W-1:0] a = 12'h0EC; a <= 12'h0FC; a += 4) unmapped.push_back(a);
     for (logic [APB_ADDR_W-1:0] a = 12'h100; a <= 12'h13C; a += 4) unmapped.push_back(a);
     for (logic [APB_ADDR_W-1:0] a = 12'h180; a <= 12'h1BC; a += 4) unmapped.push_back(a);
-    for (logic [APB_ADDR_W-1:0] a = 12'h1E4; a <= 12'h1FC; a += 4) unmapped.push_back(a);
+    for (logic [APB_ADDR_W-1:0] a = 12'h1EC; a <= 12'h1FC; a += 4) unmapped.push_back(a);
     unmapped.push_back(12'h200);
     unmapped.push_back(12'h3FC);
     unmapped.push_back(REG_COEF_STAGE + 12'(4 * COEF_WORDS));

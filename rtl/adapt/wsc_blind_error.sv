@@ -163,21 +163,21 @@ module wsc_blind_error
   always_comb begin
     rings   = '0;
     ring_en = '0;
-    modulus = CMA_MODULUS[0];
+    modulus = cfg_i.cma_modulus[FMT_QPSK];
     unique case (x_tag_i.tag.format)
       FMT_QAM16: begin
         for (int h = 0; h < RINGS_QAM16; h++) begin
           rings[h]   = cfg_i.ring_power[RING_BASE_QAM16+h];
           ring_en[h] = 1'b1;
         end
-        modulus = CMA_MODULUS[1];
+        modulus = cfg_i.cma_modulus[FMT_QAM16];
       end
       FMT_QAM64: begin
         for (int h = 0; h < RINGS_QAM64; h++) begin
           rings[h]   = cfg_i.ring_power[RING_BASE_QAM64+h];
           ring_en[h] = 1'b1;
         end
-        modulus = CMA_MODULUS[2];
+        modulus = cfg_i.cma_modulus[FMT_QAM64];
       end
       default: begin
         rings[0]   = cfg_i.ring_power[RING_BASE_QPSK];

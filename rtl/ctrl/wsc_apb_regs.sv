@@ -104,7 +104,7 @@ module wsc_apb_regs
   // ===========================================================================
 
   localparam int unsigned NUM_SHADOW = (32'(REG_FREQ_WORD) - 32'(REG_FORMAT)) / 4 + 1;
-  localparam int unsigned NUM_SHADOW2 = (32'(REG_MON) - 32'(REG_GAINS)) / 4 + 1;
+  localparam int unsigned NUM_SHADOW2 = (32'(REG_CMA_MOD_B) - 32'(REG_GAINS)) / 4 + 1;
   localparam int unsigned COEF_WORDS = NUM_POL * NUM_POL * T;
   localparam int unsigned LATENCY = slice_lat(S);
 
@@ -139,6 +139,8 @@ module wsc_apb_regs
   localparam int unsigned W_PILOT = (32'(REG_PILOT) - 32'(REG_GAINS)) / 4;
   localparam int unsigned W_SING = (32'(REG_SING) - 32'(REG_GAINS)) / 4;
   localparam int unsigned W_MON = (32'(REG_MON) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_CMA_MOD_A = (32'(REG_CMA_MOD_A) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_CMA_MOD_B = (32'(REG_CMA_MOD_B) - 32'(REG_GAINS)) / 4;
 
   // CTRL fields
   localparam int unsigned CTRL_SOFT_RESET = 0;
@@ -266,7 +268,9 @@ module wsc_apb_regs
       W_FREQ:     return 32'h0000_FFF1;
       W_PILOT:    return 32'hFFFF_7777;
       W_SING:     return 32'h0000_1FFF;
-      W_MON:      return 32'h0000_001F;
+      W_MON:       return 32'h0000_001F;
+      W_CMA_MOD_A: return 32'hFFFF_FFFF;
+      W_CMA_MOD_B: return 32'h0000_FFFF;
       default:    return '0;
     endcase
   endfunction
@@ -281,7 +285,9 @@ module wsc_apb_regs
       W_FREQ:     return 32'h0000_4641;
       W_PILOT:    return 32'h1810_2233;
       W_SING:     return 32'h0000_1420;
-      W_MON:      return 32'h0000_0008;
+      W_MON:       return 32'h0000_0008;
+      W_CMA_MOD_A: return {16'd21627, 16'd16384};
+      W_CMA_MOD_B: return {16'd0, 16'd22626};
       default:    return '0;
     endcase
   endfunction
@@ -360,6 +366,9 @@ module wsc_apb_regs
     cfg.sing_tap_sum        = words2[W_SING][12];
     cfg.snr_window          = words2[W_MON][3:0];
     cfg.llr_auto            = words2[W_MON][4];
+    cfg.cma_modulus[FMT_QPSK]  = words2[W_CMA_MOD_A][15:0];
+    cfg.cma_modulus[FMT_QAM16] = words2[W_CMA_MOD_A][31:16];
+    cfg.cma_modulus[FMT_QAM64] = words2[W_CMA_MOD_B][15:0];
     return cfg;
   endfunction
 

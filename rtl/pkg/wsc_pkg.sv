@@ -357,6 +357,8 @@ package wsc_pkg;
     logic                             sing_tap_sum;
     logic [3:0]                       snr_window;
     logic                             llr_auto;
+    // Plain-CMA modulus by format
+    logic [2:0][RING_W-1:0]           cma_modulus;
   } cfg_t;
 
   // ===========================================================================
@@ -406,6 +408,8 @@ package wsc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PILOT       = 12'h0D8;
   localparam logic [APB_ADDR_W-1:0] REG_SING        = 12'h0DC;
   localparam logic [APB_ADDR_W-1:0] REG_MON         = 12'h0E0;
+  localparam logic [APB_ADDR_W-1:0] REG_CMA_MOD_A   = 12'h0E4;
+  localparam logic [APB_ADDR_W-1:0] REG_CMA_MOD_B   = 12'h0E8;
   localparam logic [APB_ADDR_W-1:0] ACTIVE_OFFSET   = 12'h100;
 
   // Saturating event counters, cleared by any write

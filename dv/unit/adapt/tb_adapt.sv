@@ -289,6 +289,8 @@ module tb_adapt
   // Commits at accepted blocks, and the ranges of the committed fields
   int unsigned commit_num = 0;
   int unsigned commit_den = 1000;
+  // Random commits also draw the plain-CMA moduli
+  bit          modulus_random = 1'b0;
   int          mu_lo = MU_SHIFT_MIN;
   int          mu_hi = MU_SHIFT_MAX;
   int unsigned leak_num = 1;

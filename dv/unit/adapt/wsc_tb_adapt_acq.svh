@@ -202,10 +202,12 @@ task automatic test_cma_start();
   adapt_q = 1'b1;
   freeze_q = 1'b0;
 
-  // Every format in plain CMA on random traffic, with gaps and commits
+  // Every format in plain CMA on random traffic, with gaps and commits that
+  // also change the moduli
   err_mode_q = ERR_CMA;
   commit_num = 1;
   commit_den = 150;
+  modulus_random = 1'b1;
   mu_lo = 6;
   mu_hi = 12;
   for (int f = 0; f < 3; f++) begin
@@ -215,6 +217,7 @@ task automatic test_cma_start();
     wait_clocks(700);
   end
   commit_num = 0;
+  modulus_random = 1'b0;
   format_fixed = -1;
 
   // QPSK on a mixing channel from the centre tap: the modulus error falls
@@ -225,6 +228,7 @@ task automatic test_cma_start();
   c = cfg_q;
   c.mu_cma = MU_SHIFT_W'(9);
   c.leak = '0;
+  c.cma_modulus = cfg_reset(S).cma_modulus;
   commit(c);
   channel(FMT_QPSK, 0.35, 0.6, 0.0, 0.5);
   measure_start();

@@ -284,6 +284,9 @@ package wsc_tb_adapt_pkg;
     cfg.dpc_weight = 1'b0;
     cfg.fls_pairs = 16'd128;
     cfg.fls_margin = 16'd256;
+    cfg.cma_modulus[FMT_QPSK] = 16'd16384;
+    cfg.cma_modulus[FMT_QAM16] = 16'd21627;
+    cfg.cma_modulus[FMT_QAM64] = 16'd22626;
     return cfg;
   endfunction
 
@@ -313,6 +316,7 @@ package wsc_tb_adapt_pkg;
     words[34] = int'(cfg.dpc_weight);
     words[42] = int'(cfg.fls_pairs);
     words[43] = int'(cfg.fls_margin);
+    for (int f = 0; f < 3; f++) words[59+f] = int'(cfg.cma_modulus[f]);
   endfunction
 
 endpackage

@@ -71,6 +71,12 @@ function automatic cfg_t random_cfg();
   c.dpc_weight = rng.chance(1, 2);
   c.fls_pairs = 16'(rng.chance(1, 8) ? rng.range(0, 3) : rng.range(4, 200));
   c.fls_margin = 16'(rng.chance(1, 4) ? 0 : rng.range(0, 400));
+  if (modulus_random) begin
+    for (int f = 0; f < 3; f++) begin
+      int v = int'(cfg_reset(S).cma_modulus[f]) + rng.range(-6000, 6000);
+      c.cma_modulus[f] = rng.chance(1, 8) ? RING_W'(rng.range(0, 65535)) : RING_W'(v);
+    end
+  end
   return c;
 endfunction
 
