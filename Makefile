@@ -176,11 +176,11 @@ tracking: $(TARGET_BIN)
 # Every channel point of the monitors test, both builds, outside CI
 monitors-long: $(BUILD)/vl/top-layout/Vtb_top $(BUILD)/vl/top-product/Vtb_top
 	@mkdir -p $(BUILD)/targets
-	status=0; for build in layout product; do \
-	  $(BUILD)/vl/top-$$build/Vtb_top +TEST=monitors +SEED=1 +MON_FULL=1 \
-	    > $(BUILD)/targets/monitors_long_$$build.log 2>&1 || status=1; \
-	  grep -E "reads|SNR of|TEST (PASSED|FAILED)" $(BUILD)/targets/monitors_long_$$build.log; \
-	done; exit $$status
+	status=0; for build in layout product; do for test in monitors monitors_dgd; do \
+	  $(BUILD)/vl/top-$$build/Vtb_top +TEST=$$test +SEED=1 +MON_FULL=1 \
+	    > $(BUILD)/targets/$${test}_long_$$build.log 2>&1 || status=1; \
+	  grep -E "reads|SNR of|TEST (PASSED|FAILED)" $(BUILD)/targets/$${test}_long_$$build.log; \
+	done; done; exit $$status
 
 test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan $(BUILD)/bin/test_freq
 	$(BUILD)/bin/test_model

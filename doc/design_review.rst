@@ -145,3 +145,12 @@ exist yet says so.
      - ``make acquire`` (100 of 100 channels within 50,000 symbols) and
        top-level tests ``acquire_easy`` and ``acq_target``, with a
        polarization-isolation measure in the double-precision model.
+   * - With 3 dB PDL along the X and Y axes the AGC gains are 1 and
+       1.41 and the taps converge to the identity. Scaling only the
+       columns of the tap sums by the gains reads 1.5 dB.
+     - medium
+     - The PDL and DGD estimates work on ``G*S*G``, which scales entry
+       ``(q, r)`` of the Hermitian tap sums by ``g_q*g_r``.
+     - Top-level test ``monitors`` (PDL of 0 to 3 dB along the X and Y
+       axes and at 45 degrees, DGD of 0 to 1 symbol; the points other
+       than 3 dB and 1 symbol run in ``make monitors-long``).

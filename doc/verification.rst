@@ -148,9 +148,17 @@ sing_start          acquisition from a staged set with both rows on
 op_collide          a software load during a false-lock rotation, a load in the
                     clock of the rotation request, and a singularity declared
                     in that clock, each with its cancellation and epochs
-monitors            SNR, PDL and DGD readings from a noisy identity link and
-                    from staged sets, and PDL after CMA-QAM converges on a
-                    channel of known PDL
+monitors            SNR at the BER 1e-3 point of each format with the taps at
+                    the identity, PDL and DGD of staged sets, and PDL of 3 dB
+                    along the Y axis and at 45 degrees after CMA, each against
+                    the monitor accuracy of the microarchitecture; with
+                    ``+MON_FULL=1`` (``make monitors-long``) PDL of 0 to 3 dB
+monitors_dgd        DGD of 0.5 and 1 symbol between X and Y after CMA against
+                    the monitor accuracy; with ``+MON_FULL=1`` every quarter
+                    symbol from 0 to 1
+cma_modulus         plain CMA with the reset QPSK modulus and with a committed
+                    modulus of 12000, bit-exact, the centre taps settling in
+                    the ratio of the square roots of the moduli
 acq_target          16-QAM acquisition from the centre tap at the SNR of BER
                     1e-3, within 50,000 symbols, with the right assignment and
                     quadrant, over two channels in these runs
@@ -165,10 +173,12 @@ acq_slips           QPSK with a linewidth of 1e-3 near the BER 1e-3 SNR, cycle
 2.2 Unit tests
 --------------
 
-The unit tests of the four unit benches (adapt, carrier, pilot and freq)
-are listed in the following table. Each runs in both builds. The freq bench
-compares the frequency estimator of the tracking unit with its stage model
-in every clock.
+The unit tests of the five unit benches (adapt, carrier, pilot, freq and
+events) are listed in the following table. Each runs in both builds. The
+freq bench compares the frequency estimator of the tracking unit with its
+stage model in every clock. The events bench runs the event counters with a
+width of 4 bits, so that saturation is reached, against a reference of its
+own.
 
 ====================  =========================================================
 Test                  What it checks
@@ -187,9 +197,10 @@ adapt full_scale      accumulators driven to full scale at both signs, then
                       re-initialization and rotation, with no wrap
 adapt resets          hard and soft resets in mid-stream and during searches,
                       with requests in the first clock after each
-adapt cma_start       plain CMA in every format, the modulus cost of QPSK on a
-                      mixing channel falling from the centre tap, 16-QAM going
-                      on from plain CMA to CMA-QAM
+adapt cma_start       plain CMA in every format with commits of random moduli,
+                      the modulus cost of QPSK on a mixing channel falling
+                      from the centre tap, 16-QAM going on from plain CMA to
+                      CMA-QAM
 adapt dpc             the DPC loop latency of 15 clocks, static differential
                       phases of QPSK and 16-QAM removed by DPC and the search,
                       64-QAM false locks of DPC at about plus and minus 0.35
@@ -245,6 +256,9 @@ freq fine             the fine path on the carrier phase with phase noise and
                       slips, and the switch back to coarse
 freq random           gaps, formats, commits, holds, configuration moves, soft
                       resets and fine switches at random
+events saturation     flags, mask, interrupt and 4-bit counters against a
+                      reference in every clock, every counter held at 15 under
+                      further events, clears in the clock of an event
 ====================  =========================================================
 
 2.3 Design review cases

@@ -409,6 +409,8 @@ module tb_top
       "sing_start":       test_sing_start();
       "op_collide":       test_op_collide();
       "monitors":         test_monitors();
+      "monitors_dgd":     test_monitors_dgd();
+      "cma_modulus":      test_cma_modulus();
       "acq_target":       test_acq_target();
       "acq_false_lock":   test_acq_false_lock();
       "acq_slips":        test_acq_slips();

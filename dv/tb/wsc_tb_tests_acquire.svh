@@ -407,39 +407,114 @@
   // monitors
   // ===========================================================================
 
-  // SNR from a noisy identity link with the taps fixed, then PDL from a
-  // staged set whose rows differ by 6.02 dB and DGD from a set whose rows
-  // sit one symbol apart, and last PDL after CMA-QAM converges on a channel
-  // of known PDL. Each reading is compared with the value it stands for,
-  // within the error that the monitor section states plus the channel's own
-  // spread.
+  // Expected readings of the monitor accuracy section, T = 7 then T = 11:
+  // PDL at 45 degrees (tenths of a dB) and DGD (1/256 symbol), low and high
+  localparam int PDL_45_LOW[2][4] = '{'{0, 4, 9, 14}, '{0, 4, 9, 14}};
+  localparam int PDL_45_HIGH[2][4] = '{'{1, 8, 14, 21}, '{1, 7, 13, 19}};
+  localparam int DGD_LOW[2][5] = '{'{0, 13, 23, 28, 37}, '{0, 15, 23, 24, 27}};
+  localparam int DGD_HIGH[2][5] = '{'{1, 48, 94, 138, 181}, '{1, 40, 82, 127, 176}};
+  localparam real PDL_AXES_BOUND[4] = '{0.15, 0.19, 0.22, 0.27};
+  localparam real SNR_EXPECTED[3] = '{10.16, 16.53, 22.43};
+  localparam real SNR_BOUND = 0.40;
+
+  // Mean PDL and DGD codes of four evaluations after CMA on a channel
+  task automatic monitor_point(input int jones, input real pdl_db, input real axis_deg,
+                               input real dgd, output real pdl, output real dgd_code);
+    link_t       link;
+    logic [31:0] data;
+    hard_reset(4);
+    blind_only();
+    wr(REG_FORMAT, 32'h0);
+    commit_next();
+    link        = link_default();
+    link.jones  = jones;
+    link.pdl_db = pdl_db;
+    link.dgd    = dgd;
+    link.snr_db = 20.0;
+    link_start(link);
+    wsc_chan_config(link_chan, "pdl_axis_deg", axis_deg);
+    wait_blocks((S == 16) ? 1500 : 3000);
+    pdl      = 0.0;
+    dgd_code = 0.0;
+    for (int i = 0; i < 4; i++) begin
+      wait_clocks(16 * T + 32);
+      rd(REG_PDL, data);
+      check(data[31] == 1'b1, "PDL not valid");
+      pdl += real'(data[7:0]) / 40.0;
+      rd(REG_DGD, data);
+      check(data[31] == 1'b1, "DGD not valid");
+      dgd_code += real'(data[11:0]) / 4.0;
+    end
+
+    // Tap energies of the two diagonal entries, for the log
+    wr(REG_COEF_CMD, 32'h2);
+    for (int p = 0; p < 2; p++) begin
+      string line = "";
+      for (int t = 0; t < T; t++) begin
+        rd(REG_COEF_SNAP + 12'(4 * ((3 * p) * T + t)), data);
+        line = {line, $sformatf(" %0d", ($signed(data[11:0]) * $signed(data[11:0])
+                                        + $signed(data[27:16]) * $signed(data[27:16])) / 1024)};
+      end
+      note($sformatf("tap energies of M%0d%0d in 1/1024:%s", p, p, line));
+    end
+    link_stop();
+  endtask
+
+  // SNR at the BER 1e-3 point of each format with the taps held at the
+  // identity, PDL and DGD of staged sets, then PDL after CMA on
+  // emulated channels, each against the expected reading of the monitor
+  // accuracy section: 3 dB, or with +MON_FULL=1 every PDL from 0 to 3 dB
   task automatic test_monitors();
     int unsigned centre = (T - 1) / 2;
-    real         snr_db = 14.0;
+    int unsigned build = (T == 7) ? 0 : 1;
+    bit          full = 1'b0;
+    real         snr_db;
     real         reading;
+    real         gains;
+    real         pdl;
+    real         dgd_code;
     logic [31:0] data;
     link_t       link;
 
-    start_test();
-    quiet_slice(0);
-    wr(REG_MON, 32'h6);
-    link        = link_default();
-    link.snr_db = snr_db;
-    link_start(link);
-    wait_blocks(8 * 64 + 16);
-    rd(REG_SNR, data);
-    check(data[31] == 1'b1, "SNR not valid after a full window");
-    for (int p = 0; p < 2; p++) begin
-      reading = real'(data[8*p+:8]) / 4.0;
-      note($sformatf("SNR of polarization %0d: %.2f dB for Es/N0 %.2f dB", p, reading, snr_db));
-      check(reading > snr_db - 2.0 && reading < snr_db + 1.0, $sformatf(
-            "SNR %.2f dB of polarization %0d far from %.2f dB", reading, p, snr_db));
-    end
-    rd(REG_PDL, data);
-    check(data[31] == 1'b1 && data[7:0] == 8'h0, "PDL of the identity taps not 0");
-    link_stop();
+    void'($value$plusargs("MON_FULL=%d", full));
 
-    // Rows 6.02 dB apart
+    // SNR of each format
+    for (int unsigned format = 0; format < 3; format++) begin
+      start_test();
+      quiet_slice(format);
+      wr(REG_MON, 32'hA);
+      snr_db      = snr_for_ber(format, 1.0e-3);
+      link        = link_default();
+      link.format = format;
+      link.snr_db = snr_db;
+      link_start(link);
+      wsc_chan_config(link_chan, "pilots", 0.0);
+      wait_blocks(2 * 1024 + 16);
+      rd(REG_SNR, data);
+      check(data[31] == 1'b1, "SNR not valid after a full window");
+      for (int p = 0; p < 2; p++) begin
+        reading = real'(data[8*p+:8]) / 4.0;
+        note($sformatf("SNR of %s, polarization %0d: %.2f dB at Es/N0 %.2f dB, expected %.2f +- %.2f dB",
+                       format_name(format), p, reading, snr_db, SNR_EXPECTED[format], SNR_BOUND));
+        check(reading >= SNR_EXPECTED[format] - SNR_BOUND
+              && reading <= SNR_EXPECTED[format] + SNR_BOUND, $sformatf(
+              "SNR %.2f dB of %s polarization %0d outside its accuracy", reading,
+              format_name(format), p));
+      end
+      // Identity taps read the PDL of the AGC gains alone
+      rd(REG_AGC_GAIN, data);
+      gains = 20.0 * $log10(real'(data[11:0]) / real'(data[27:16]));
+      rd(REG_PDL, data);
+      reading = real'(data[7:0]) / 10.0;
+      note($sformatf("PDL of the identity taps %.1f dB, of the AGC gains %.2f dB", reading, gains));
+      check(data[31] == 1'b1 && reading <= ((gains < 0.0) ? -gains : gains) + 0.15,
+            "PDL of the identity taps beyond that of the AGC gains");
+      link_stop();
+    end
+
+    // Rows 6.02 dB apart, with the AGC held at unity gain
+    hard_reset(4);
+    wr(REG_CTRL, 32'h0);
     for (int i = 0; i < COEF_WORDS; i++) begin
       int unsigned row_col = i / T;
       int unsigned tap = i % T;
@@ -449,11 +524,11 @@
       wr(REG_COEF_STAGE + 12'(4 * i), word);
     end
     wr(REG_COEF_CMD, 32'h1);
-    wait_clocks(2 * (16 * T + 26));
+    wait_clocks(2 * (16 * T + 32));
+    expect_reg(REG_AGC_GAIN, 32'h0100_0100, '1, "AGC gains at unity for the staged sets");
     rd(REG_PDL, data);
     note($sformatf("PDL of rows 6.02 dB apart: %0d tenths of a dB", data[7:0]));
     check(data[31] == 1'b1 && data[7:0] >= 58 && data[7:0] <= 62, "PDL of rows 6.02 dB apart");
-    check_eq("PDL epoch", data[11:8], 1);
 
     // Rows one symbol apart
     for (int i = 0; i < COEF_WORDS; i++) begin
@@ -465,30 +540,100 @@
       wr(REG_COEF_STAGE + 12'(4 * i), word);
     end
     wr(REG_COEF_CMD, 32'h1);
-    wait_clocks(2 * (16 * T + 26));
+    wait_clocks(2 * (16 * T + 32));
     rd(REG_DGD, data);
     note($sformatf("DGD of rows one symbol apart: %0d/256 symbol", data[11:0]));
     check(data[31] == 1'b1 && data[11:0] >= 248 && data[11:0] <= 264, "DGD of one symbol");
     rd(REG_PDL, data);
     check(data[7:0] == 8'h0, "PDL of rows of equal power");
 
-    // Taps converged by CMA-QAM on a channel of known PDL
-    hard_reset(4);
-    blind_only();
-    wr(REG_FORMAT, 32'h0);
-    commit_next();
-    link        = link_default();
-    link.jones  = 1;
-    link.pdl_db = 3.0;
-    link.snr_db = 20.0;
-    link_start(link);
-    for (int i = 0; i < 6; i++) begin
-      wait_blocks((S == 16) ? 1000 : 3000);
-      rd(REG_PDL, data);
-      note($sformatf("PDL after %0d blocks of CMA-QAM on a channel of 3.0 dB PDL: %0d tenths of a dB",
-                     (i + 1) * ((S == 16) ? 1000 : 3000), data[7:0]));
+    // PDL along the X/Y axes and at 45 degrees
+    for (int level = 0; level < 4; level++) begin
+      if (!full && level != 3) continue;
+      for (int at_45 = 0; at_45 < 2; at_45++) begin
+        monitor_point(3, real'(level), at_45 ? 45.0 : 0.0, 0.0, pdl, dgd_code);
+        if (at_45) begin
+          note($sformatf("PDL %0d dB at 45 degrees reads %.2f dB, expected %.1f to %.1f dB", level,
+                         pdl, real'(PDL_45_LOW[build][level]) / 10.0,
+                         real'(PDL_45_HIGH[build][level]) / 10.0));
+          check(pdl >= real'(PDL_45_LOW[build][level]) / 10.0
+                && pdl <= real'(PDL_45_HIGH[build][level]) / 10.0, $sformatf(
+                "PDL %0d dB at 45 degrees outside its accuracy", level));
+        end else begin
+          note($sformatf("PDL %0d dB on the Y axis reads %.2f dB, expected %0d +- %.2f dB", level,
+                         pdl, level, PDL_AXES_BOUND[level]));
+          check(pdl >= real'(level) - PDL_AXES_BOUND[level]
+                && pdl <= real'(level) + PDL_AXES_BOUND[level], $sformatf(
+                "PDL %0d dB on the Y axis outside its accuracy", level));
+        end
+      end
     end
-    check(data[31] == 1'b1 && data[7:0] >= 20 && data[7:0] <= 40,
-          "PDL of the converged taps more than 1 dB from the channel's 3 dB");
-    link_stop();
+
+  endtask
+
+  // DGD between X and Y after CMA, against the expected reading of the
+  // monitor accuracy section: half and one symbol, or with +MON_FULL=1 every
+  // quarter symbol from 0 to 1
+  task automatic test_monitors_dgd();
+    int unsigned build = (T == 7) ? 0 : 1;
+    bit          full = 1'b0;
+    real         pdl;
+    real         dgd_code;
+
+    void'($value$plusargs("MON_FULL=%d", full));
+    for (int step = 0; step < 5; step++) begin
+      if (!full && step != 2 && step != 4) continue;
+      monitor_point(0, 0.0, 0.0, 0.25 * real'(step), pdl, dgd_code);
+      note($sformatf("DGD %.2f symbol reads %.3f symbol, expected %.3f to %.3f symbol",
+                     0.25 * real'(step), dgd_code / 256.0, real'(DGD_LOW[build][step]) / 256.0,
+                     real'(DGD_HIGH[build][step]) / 256.0));
+      check(dgd_code >= real'(DGD_LOW[build][step]) && dgd_code <= real'(DGD_HIGH[build][step]),
+            $sformatf("DGD %.2f symbol outside its accuracy", 0.25 * real'(step)));
+    end
+  endtask
+
+  // ===========================================================================
+  // cma_modulus
+  // ===========================================================================
+
+  // Plain CMA on a clean QPSK link, once with the reset modulus and once
+  // with a committed QPSK modulus of 12000; the scoreboard compares every
+  // output and register read with the model, and the tap gain settles in
+  // the ratio sqrt(12000/16384)
+  task automatic test_cma_modulus();
+    real         gain[2];
+    logic [31:0] data;
+    link_t       link;
+
+    for (int run = 0; run < 2; run++) begin
+      start_test();
+      wr(REG_ACQ_CMA, 32'h0000_FFFF);
+      wr(REG_FREQ, 32'h0000_4640);
+      wr(REG_FORMAT, 32'h0);
+      if (run == 1) wr(REG_CMA_MOD_A, 32'h547B_2EE0);
+      commit_next();
+      link        = link_default();
+      link.snr_db = 25.0;
+      link_start(link);
+      wait_blocks((S == 16) ? 1500 : 6000);
+      expect_reg(REG_CMA_MOD_A + ACTIVE_OFFSET, (run == 1) ? 32'h547B_2EE0 : 32'h547B_4000, '1,
+                 "active CMA_MOD_A");
+      expect_reg(REG_STATUS, 32'(ERR_CMA) << 18, 32'h000C_0000, "plain CMA drives adaptation");
+
+      // Root of the mean row energy of the taps
+      wr(REG_COEF_CMD, 32'h2);
+      gain[run] = 0.0;
+      for (int i = 0; i < COEF_WORDS; i++) begin
+        rd(REG_COEF_SNAP + 12'(4 * i), data);
+        gain[run] += real'($signed(data[11:0]) * $signed(data[11:0])
+                          + $signed(data[27:16]) * $signed(data[27:16]));
+      end
+      gain[run] = $sqrt(gain[run] / 2.0);
+      note($sformatf("tap gain %.1f with the QPSK modulus %0d", gain[run],
+                     (run == 1) ? 12000 : 16384));
+      link_stop();
+    end
+    check(gain[1] / gain[0] > 0.80 && gain[1] / gain[0] < 0.91, $sformatf(
+          "tap gains %.1f and %.1f not in the ratio of the roots of the moduli", gain[0],
+          gain[1]));
   endtask
