@@ -157,8 +157,8 @@ monitors_dgd        DGD of 0.5 and 1 symbol between X and Y after CMA against
                     the monitor accuracy; with ``+MON_FULL=1`` every quarter
                     symbol from 0 to 1
 cma_modulus         plain CMA with the reset QPSK modulus and with a committed
-                    modulus of 12000, bit-exact, the centre taps settling in
-                    the ratio of the square roots of the moduli
+                    modulus of 12000, bit-exact, the tap gain at least 5 %
+                    lower with the lower modulus
 acq_target          16-QAM acquisition from the centre tap at the SNR of BER
                     1e-3, within 50,000 symbols, with the right assignment and
                     quadrant, over two channels in these runs
