@@ -16,14 +16,14 @@ module wsc_event_counters
     input logic [EVENT_W-1:0] events_i,
 
     // Register access
-    input  logic                                 mask_write_i,
-    input  logic [  APB_DATA_W-1:0]              write_data_i,
-    input  logic [  APB_STRB_W-1:0]              write_strobe_i,
-    input  logic [     EVENT_W-1:0]              event_clear_i,
-    input  logic [NUM_COUNTERS-1:0]              counter_clear_i,
-    output logic [     EVENT_W-1:0]              flags_o,
-    output logic [     EVENT_W-1:0]              mask_o,
-    output logic [NUM_COUNTERS-1:0][  WIDTH-1:0] counters_o,
+    input  logic                               mask_write_i,
+    input  logic [  APB_DATA_W-1:0]            write_data_i,
+    input  logic [  APB_STRB_W-1:0]            write_strobe_i,
+    input  logic [     EVENT_W-1:0]            event_clear_i,
+    input  logic [NUM_COUNTERS-1:0]            counter_clear_i,
+    output logic [     EVENT_W-1:0]            flags_o,
+    output logic [     EVENT_W-1:0]            mask_o,
+    output logic [NUM_COUNTERS-1:0][WIDTH-1:0] counters_o,
 
     output logic irq_o
 );

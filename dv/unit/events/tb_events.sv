@@ -39,30 +39,30 @@ module tb_events
   // Clock and reset
   // ===========================================================================
 
-  string           test_name = "";
-  int unsigned     seed = 1;
-  longint unsigned max_cycles = 100000;
-  wsc_tb_rng       rng;
+  string                                         test_name = "";
+  int unsigned                                   seed = 1;
+  longint unsigned                               max_cycles = 100000;
+  wsc_tb_rng                                     rng;
 
-  logic            clk = 1'b0;
-  logic            rst_ni = 1'b0;
-  longint unsigned cycle = 0;
-  bit              test_done = 1'b0;
+  logic                                          clk = 1'b0;
+  logic                                          rst_ni = 1'b0;
+  longint unsigned                               cycle = 0;
+  bit                                            test_done = 1'b0;
 
   // ===========================================================================
   // Unit under test
   // ===========================================================================
 
-  logic [     EVENT_W-1:0]            events;
-  logic                               mask_write;
-  logic [  APB_DATA_W-1:0]            write_data;
-  logic [  APB_STRB_W-1:0]            write_strobe;
-  logic [     EVENT_W-1:0]            event_clear;
-  logic [NUM_COUNTERS-1:0]            counter_clear;
-  logic [     EVENT_W-1:0]            flags;
-  logic [     EVENT_W-1:0]            mask;
-  logic [NUM_COUNTERS-1:0][WIDTH-1:0] counters;
-  logic                               irq;
+  logic            [     EVENT_W-1:0]            events;
+  logic                                          mask_write;
+  logic            [  APB_DATA_W-1:0]            write_data;
+  logic            [  APB_STRB_W-1:0]            write_strobe;
+  logic            [     EVENT_W-1:0]            event_clear;
+  logic            [NUM_COUNTERS-1:0]            counter_clear;
+  logic            [     EVENT_W-1:0]            flags;
+  logic            [     EVENT_W-1:0]            mask;
+  logic            [NUM_COUNTERS-1:0][WIDTH-1:0] counters;
+  logic                                          irq;
 
   wsc_event_counters #(
       .WIDTH(WIDTH)
@@ -86,17 +86,17 @@ module tb_events
   // ===========================================================================
 
   // Event and clear probabilities in 1/256
-  int unsigned event_rate = 0;
-  int unsigned clear_rate = 0;
-  int unsigned mask_rate = 0;
+  int unsigned                               event_rate = 0;
+  int unsigned                               clear_rate = 0;
+  int unsigned                               mask_rate = 0;
 
-  logic [     EVENT_W-1:0]            ref_flags;
-  logic [     EVENT_W-1:0]            ref_mask;
-  logic                               ref_irq;
-  logic [NUM_COUNTERS-1:0][WIDTH-1:0] ref_count;
-  int unsigned                        clocks_compared = 0;
-  int unsigned                        held_at_full[NUM_COUNTERS];
-  int unsigned                        clears_with_event = 0;
+  logic        [     EVENT_W-1:0]            ref_flags;
+  logic        [     EVENT_W-1:0]            ref_mask;
+  logic                                      ref_irq;
+  logic        [NUM_COUNTERS-1:0][WIDTH-1:0] ref_count;
+  int unsigned                               clocks_compared = 0;
+  int unsigned                               held_at_full          [NUM_COUNTERS];
+  int unsigned                               clears_with_event = 0;
 
   task automatic drive_reset();
     events        = '0;
@@ -185,8 +185,9 @@ module tb_events
   task automatic finish_test();
     test_done = 1'b1;
     check(clocks_compared > 0, "no clock was compared");
-    $display("tb_events %s seed %0d WIDTH=%0d: %0d checks, %0d clocks compared, %0d clears in an event clock",
-             test_name, seed, WIDTH, check_count, clocks_compared, clears_with_event);
+    $display(
+        "tb_events %s seed %0d WIDTH=%0d: %0d checks, %0d clocks compared, %0d clears in an event clock",
+        test_name, seed, WIDTH, check_count, clocks_compared, clears_with_event);
     report_verdict("tb_events", test_name);
   endtask
 
