@@ -335,7 +335,33 @@ model, dfT = 2e-4
 tracking penalty, 500 krad/s, 16-QAM           0.13 dB                               ``make tracking``
 cycle slips at dfT = 1e-3, QPSK                8 slips corrected in 32 frames,       ``make test``
                                                BER 6.8e-3
+SNR monitor at BER 1e-3, X and Y, S = 4        QPSK 10.00 and 10.00 dB, 16-QAM       ``make test``
+                                               16.50 and 16.50 dB, 64-QAM 22.50
+                                               and 22.50 dB
+SNR monitor at BER 1e-3, X and Y, S = 16       QPSK 10.00 and 10.25 dB, 16-QAM       ``make test``
+                                               16.25 and 16.50 dB, 64-QAM 22.50
+                                               and 22.50 dB
+PDL monitor, 0, 1, 2, 3 dB on the Y axis       S = 4: 0.15, 0.92, 1.92, 2.93 dB,     ``make monitors-long``
+                                               S = 16: 0.10, 1.00, 1.90, 2.90 dB
+PDL monitor, 0, 1, 2, 3 dB at 45 degrees       S = 4: 0.15, 0.62, 1.27, 1.92 dB,     ``make monitors-long``
+                                               S = 16: 0.10, 0.60, 1.12, 1.72 dB
+DGD monitor, 0 to 1 symbol in quarters         S = 4: 0, 0.006, 0.056, 0.186,        ``make monitors-long``
+                                               0.008 symbol, S = 16: 0, 0.002,
+                                               0.023, 0.082, 0.008 symbol
 =============================================  ====================================  ==================
+
+The monitor readings are those of the team simulator with ``+MON_FULL=1``
+(the points that ``make monitors-long`` runs), and the CI points (3 dB, 0.5
+and 1 symbol, every SNR) read the same in ``make test``. Against the
+expected readings of section 14.4 of the microarchitecture, the SNR
+readings and every PDL reading lie within their bounds, except 0 dB at 45
+degrees in the layout build, which reads 0.15 dB against at most 0.05 dB
+because that bound leaves out the AGC term of the X/Y bound. The DGD
+readings lie below their bounds from 0.25 to 1 symbol, except 0.75 symbol
+in the layout build. The adapted taps keep most of their energy on the
+centre tap, and a DGD of one symbol is met by shifting both rows the same
+way, which a blind equalizer cannot tell from a one-symbol offset of one
+output, so ``monitors_dgd`` fails and is on the known-issues list.
 
 The target runs ran once, in Verilator on the product build, and not in the
 team simulator or on the layout build. The tests that fail for a known
