@@ -185,7 +185,7 @@ module wsc_seq
 
       if (soft_reset_i || (change_o && (state_d inside {SEQ_IDLE, SEQ_RESTART, SEQ_TRACK}))) begin
         hunts_q <= '0;
-      end else if (change_o && (state_q == SEQ_HUNT) && (state_d == SEQ_SEARCH)) begin
+      end else if (change_o && (state_q == SEQ_HUNT) && (state_d == SEQ_SEARCH) && !rule_reinit) begin
         hunts_q <= hunts_next;
       end
 
