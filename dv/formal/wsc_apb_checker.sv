@@ -9,7 +9,7 @@ module wsc_apb_checker
 #(
     parameter  int unsigned T              = TAPS_PRODUCT,
     localparam int unsigned NUM_SHADOW     = 16,
-    localparam int unsigned NUM_SHADOW2    = 9,
+    localparam int unsigned NUM_SHADOW2    = 11,
     localparam int unsigned NUM_COUNTERS   = 16
 ) (
     input logic clk_i,
@@ -62,15 +62,15 @@ module wsc_apb_checker
   assign aligned = (paddr_i[1:0] == 2'b00);
   assign address = 32'(paddr_i);
 
-  assign mapped = (address <= 'h0E0) || (address >= 'h140 && address <= 'h17C)
-               || (address >= 'h1C0 && address <= 'h1E0)
+  assign mapped = (address <= 'h0E8) || (address >= 'h140 && address <= 'h17C)
+               || (address >= 'h1C0 && address <= 'h1E8)
                || (address >= 'h400 && address < 'h400 + WINDOW_BYTES)
                || (address >= 'h600 && address < 'h600 + WINDOW_BYTES);
 
   assign read_only = (address inside {'h000, 'h004, 'h00C, 'h014, 'h024, 'h02C, 'h030, 'h034,
                                       'h038, 'h03C})
                   || (address >= 'h140 && address <= 'h17C)
-                  || (address >= 'h1C0 && address <= 'h1E0)
+                  || (address >= 'h1C0 && address <= 'h1E8)
                   || (address >= 'h600 && address < 'h600 + WINDOW_BYTES);
 
   // Range checks of the fields whose byte is strobed; a field that is not
