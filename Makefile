@@ -60,7 +60,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # =============================================================================
 
 .PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
-        accuracy tracking
+        accuracy tracking monitor-accuracy monitors-long
 
 ci: lint elab test coverage formal mutants mutant-proofs
 
@@ -90,6 +90,7 @@ ADAPT_F      := dv/unit/adapt/tb_adapt.f
 CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
 FREQ_F       := dv/unit/freq/tb_freq.f
+EVENTS_F     := dv/unit/events/tb_events.f
 TRACK_F      := rtl/track/wsc_track.f
 CHECKERS     := $(wildcard dv/formal/*_checker.sv dv/formal/*_bind.sv)
 
@@ -120,9 +121,15 @@ $(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(COMMON_TB) 
 	$(VERILATOR) $(VL_FLAGS) -f $(TRACK_F) -f $(FREQ_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_freq -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_freq
 
+$(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMON_TB)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
+	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
+
 VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
              $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
-             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq)
+             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq \
+             $(BUILD)/vl/events-$(b)/Vtb_events)
 
 # =============================================================================
 # Tests
@@ -171,6 +178,10 @@ $(addprefix coverage-,$(BUILDS)): coverage-%: $(VL_DONE)
 gain-sweep: $(BUILD)/bin/run_algo
 	sh dv/algo/gain_sweep.sh $(BUILD)/bin/run_algo $(JOBS)
 
+# Expected readings of the monitors on the emulated channel
+monitor-accuracy:
+	$(PYTHON) dv/algo/monitor_accuracy.py
+
 algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9
@@ -195,6 +206,15 @@ accuracy: $(TARGET_BIN)
 
 tracking: $(TARGET_BIN)
 	$(call target_run,target_tracking,,^REQUIRED|^TRACKING)
+
+# Every channel point of the monitors test, both builds, outside CI
+monitors-long: $(BUILD)/vl/top-layout/Vtb_top $(BUILD)/vl/top-product/Vtb_top
+	@mkdir -p $(BUILD)/targets
+	status=0; for build in layout product; do for test in monitors monitors_dgd; do \
+	  $(BUILD)/vl/top-$$build/Vtb_top +TEST=$$test +SEED=1 +MON_FULL=1 \
+	    > $(BUILD)/targets/$${test}_long_$$build.log 2>&1 || status=1; \
+	  grep -E "reads|SNR of|TEST (PASSED|FAILED)" $(BUILD)/targets/$${test}_long_$$build.log; \
+	done; done; exit $$status
 
 test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan $(BUILD)/bin/test_freq
 	$(BUILD)/bin/test_model

@@ -148,9 +148,17 @@ sing_start          acquisition from a staged set with both rows on
 op_collide          a software load during a false-lock rotation, a load in the
                     clock of the rotation request, and a singularity declared
                     in that clock, each with its cancellation and epochs
-monitors            SNR, PDL and DGD readings from a noisy identity link and
-                    from staged sets, and PDL after CMA-QAM converges on a
-                    channel of known PDL
+monitors            SNR at the BER 1e-3 point of each format with the taps at
+                    the identity, PDL and DGD of staged sets, and PDL of 3 dB
+                    along the Y axis and at 45 degrees after CMA, each against
+                    the monitor accuracy of the microarchitecture; with
+                    ``+MON_FULL=1`` (``make monitors-long``) PDL of 0 to 3 dB
+monitors_dgd        DGD of 0.5 and 1 symbol between X and Y after CMA against
+                    the monitor accuracy; with ``+MON_FULL=1`` every quarter
+                    symbol from 0 to 1
+cma_modulus         plain CMA with the reset QPSK modulus and with a committed
+                    modulus of 12000, bit-exact, the tap gain at least 5 %
+                    lower with the lower modulus
 acq_target          16-QAM acquisition from the centre tap at the SNR of BER
                     1e-3, within 50,000 symbols, with the right assignment and
                     quadrant, over two channels in these runs
@@ -210,10 +218,12 @@ errors cover windows with few errors.
 2.2 Unit tests
 --------------
 
-The unit tests of the four unit benches (adapt, carrier, pilot and freq)
-are listed in the following table. Each runs in both builds. The freq bench
-compares the frequency estimator of the tracking unit with its stage model
-in every clock.
+The unit tests of the five unit benches (adapt, carrier, pilot, freq and
+events) are listed in the following table. Each runs in both builds. The
+freq bench compares the frequency estimator of the tracking unit with its
+stage model in every clock. The events bench runs the event counters with a
+width of 4 bits, so that saturation is reached, against a reference of its
+own.
 
 ====================  =========================================================
 Test                  What it checks
@@ -232,9 +242,10 @@ adapt full_scale      accumulators driven to full scale at both signs, then
                       re-initialization and rotation, with no wrap
 adapt resets          hard and soft resets in mid-stream and during searches,
                       with requests in the first clock after each
-adapt cma_start       plain CMA in every format, the modulus cost of QPSK on a
-                      mixing channel falling from the centre tap, 16-QAM going
-                      on from plain CMA to CMA-QAM
+adapt cma_start       plain CMA in every format with commits of random moduli,
+                      the modulus cost of QPSK on a mixing channel falling
+                      from the centre tap, 16-QAM going on from plain CMA to
+                      CMA-QAM
 adapt dpc             the DPC loop latency of 15 clocks, static differential
                       phases of QPSK and 16-QAM removed by DPC and the search,
                       64-QAM false locks of DPC at about plus and minus 0.35
@@ -294,6 +305,9 @@ freq fine             the fine path on the carrier phase with phase noise and
                       slips, and the switch back to coarse
 freq random           gaps, formats, commits, holds, configuration moves, soft
                       resets and fine switches at random
+events saturation     flags, mask, interrupt and 4-bit counters against a
+                      reference in every clock, every counter held at 15 under
+                      further events, clears in the clock of an event
 ====================  =========================================================
 
 2.3 Design review cases
@@ -737,7 +751,33 @@ BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.04e-3
                                                1.96e-3, 64-QAM 3.11e-3 and 2.26e-3
 64-QAM DPC false lock held with no search      14 to 15 degrees over 8 frames        ``make test``
 (S = 4) and over 12 frames (S = 16)            (S = 4), 17 to 18 degrees (S = 16)
+SNR monitor at BER 1e-3, X and Y, S = 4        QPSK 10.00 and 10.00 dB, 16-QAM       ``make test``
+                                               16.50 and 16.50 dB, 64-QAM 22.50
+                                               and 22.50 dB
+SNR monitor at BER 1e-3, X and Y, S = 16       QPSK 10.00 and 10.25 dB, 16-QAM       ``make test``
+                                               16.25 and 16.50 dB, 64-QAM 22.50
+                                               and 22.50 dB
+PDL monitor, 0, 1, 2, 3 dB on the Y axis       S = 4: 0.15, 0.92, 1.92, 2.93 dB,     ``make monitors-long``
+                                               S = 16: 0.10, 1.00, 1.90, 2.90 dB
+PDL monitor, 0, 1, 2, 3 dB at 45 degrees       S = 4: 0.15, 0.62, 1.27, 1.92 dB,     ``make monitors-long``
+                                               S = 16: 0.10, 0.60, 1.12, 1.72 dB
+DGD monitor, 0 to 1 symbol in quarters         S = 4: 0, 0.006, 0.056, 0.186,        ``make monitors-long``
+                                               0.008 symbol, S = 16: 0, 0.002,
+                                               0.023, 0.082, 0.008 symbol
 =============================================  ====================================  ==================
+
+The monitor readings are those of the team simulator with ``+MON_FULL=1``
+(the points that ``make monitors-long`` runs), and the CI points (3 dB, 0.5
+and 1 symbol, every SNR) read the same in ``make test``. Against the
+expected readings of section 14.4 of the microarchitecture, the SNR
+readings and every PDL reading lie within their bounds, except 0 dB at 45
+degrees in the layout build, which reads 0.15 dB against at most 0.05 dB
+because that bound leaves out the AGC term of the X/Y bound. The DGD
+readings lie below their bounds from 0.25 to 1 symbol, except 0.75 symbol
+in the layout build. The adapted taps keep most of their energy on the
+centre tap, and a DGD of one symbol is met by shifting both rows the same
+way, which a blind equalizer cannot tell from a one-symbol offset of one
+output, so ``monitors_dgd`` fails and is on the known-issues list.
 
 The target runs ran once, in Verilator on the product build, and not in the
 team simulator or on the layout build. The tests that fail for a known
