@@ -1748,15 +1748,15 @@ J3     ``t+3``   operands ``ds[o] = DS[o] >>> 3`` and ``as[o] = AS[o] >>> 3``
                  (16 bits), and the four products ``ds[0]*as[1]``, ``ds[1]*as[0]``,
                  ``as[0]*as[1]`` and ``ds[0]*ds[1]`` (32 bits)
 J4     ``t+4``   ``v = ds[0]*as[1] - ds[1]*as[0]``, its magnitude ``|v|``, and
-                 ``u = as[0]*as[1] + ds[0]*ds[1]`` (33 bits)
-J5     ``t+5``   ``excess = |v| * 128`` and ``limit = L * u``, with
+                 ``u = as[0]*as[1] + ds[0]*ds[1]`` (33 bits); the limit factor
                  ``L = PHASE_THRESH`` in 16-QAM and 64-QAM and
                  ``L = 2 * PHASE_THRESH`` in QPSK; ``err_bad = E > ERR_THRESH``
+J5     ``t+5``   ``excess = |v| * 128`` and ``limit = L * u``
 J6     ``t+6``   ``phase_bad = excess > limit``; window result held from ``t+7``
 =====  ========  ===================================================================
 
 ``ERR_THRESH``, ``PHASE_THRESH`` and FORMAT.FORMAT are the values held in
-clock ``t + 5``. A sum is at most ``56 * 2 * 2047`` in magnitude, so the
+clock ``t + 4``. A sum is at most ``56 * 2 * 2047`` in magnitude, so the
 shift by 3 keeps every product within 16 by 16 bits. At the nominal level
 (``AS`` near 10,000 for a QPSK pilot) its error in the tangent is about
 2^-9, a quarter of a step of the threshold. A negative ``u``, a difference

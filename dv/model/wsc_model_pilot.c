@@ -100,6 +100,7 @@ typedef struct {
   long long dot_diff;
   long long cross;
   long long dot;
+  long long scale;
   long long excess;
   long long limit;
   int       err_bad;
@@ -690,26 +691,25 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
     }
   }
 
-  /* J5: threshold products with the thresholds and format of this clock */
+  /* J5: threshold products */
   u->j6 = u->j5;
   if (u->j6.valid) {
-    long long scale = in->cfg.pilot_phase_thresh;
-
-    if (in->cfg.format == WSC_FMT_QPSK) {
-      scale *= 2;
-    }
-    u->j6.limit   = scale * u->j6.dot;
-    u->j6.excess  = u->j6.cross * 128;
-    u->j6.err_bad = u->j6.e > in->cfg.pilot_err_thresh;
+    u->j6.limit  = u->j6.scale * u->j6.dot;
+    u->j6.excess = u->j6.cross * 128;
   }
 
-  /* J4: cross and dot terms */
+  /* J4: cross and dot terms, with the thresholds and format of this clock */
   u->j5 = u->j4;
   if (u->j5.valid) {
     long long cross = u->j5.cross_first - u->j5.cross_second;
 
-    u->j5.cross = cross < 0 ? -cross : cross;
-    u->j5.dot   = u->j5.dot_span + u->j5.dot_diff;
+    u->j5.cross   = cross < 0 ? -cross : cross;
+    u->j5.dot     = u->j5.dot_span + u->j5.dot_diff;
+    u->j5.scale   = in->cfg.pilot_phase_thresh;
+    if (in->cfg.format == WSC_FMT_QPSK) {
+      u->j5.scale *= 2;
+    }
+    u->j5.err_bad = u->j5.e > in->cfg.pilot_err_thresh;
   }
 
   /* J3: products of the window sums, shifted down to 16 bits */

@@ -242,7 +242,8 @@ module wsc_pilot_check
 
   logic cross_judge_q;
   logic cross_wipe_q;
-  logic [ERRORS_W-1:0] cross_errors_q;
+  logic cross_error_bad_q;
+  logic [THRESH_W:0] scale_d, scale_q;
   cross_t cross_up, cross_down;
   cross_t cross_d, cross_q;
   cross_t dot_d, dot_q;
@@ -255,25 +256,33 @@ module wsc_pilot_check
     dot_d      = cross_t'(dot_span_q) + cross_t'(dot_diff_q);
   end
 
+  // QPSK pilots are the noisiest and QPSK has no DPC false lock short of a
+  // quarter turn, so its limit is twice the threshold
+  always_comb begin
+    scale_d = (cfg_i.format == FMT_QPSK) ? {cfg_i.pilot_phase_thresh, 1'b0}
+                                         : {1'b0, cfg_i.pilot_phase_thresh};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cross_judge_q        <= 1'b0;
-      cross_wipe_q         <= 1'b0;
-      cross_errors_q <= '0;
+      cross_judge_q     <= 1'b0;
+      cross_wipe_q      <= 1'b0;
+      cross_error_bad_q <= 1'b0;
     end else if (clear_i) begin
-      cross_judge_q        <= 1'b0;
-      cross_wipe_q         <= 1'b0;
-      cross_errors_q <= '0;
+      cross_judge_q     <= 1'b0;
+      cross_wipe_q      <= 1'b0;
+      cross_error_bad_q <= 1'b0;
     end else begin
-      cross_judge_q        <= product_judge_q;
-      cross_wipe_q         <= product_wipe_q;
-      cross_errors_q <= product_errors_q;
+      cross_judge_q     <= product_judge_q;
+      cross_wipe_q      <= product_wipe_q;
+      cross_error_bad_q <= THRESH_W'(product_errors_q) > cfg_i.pilot_err_thresh;
     end
   end
 
   always_ff @(posedge clk_i) begin
     cross_q <= cross_d;
     dot_q   <= dot_d;
+    scale_q <= scale_d;
   end
 
   // ===========================================================================
@@ -283,16 +292,11 @@ module wsc_pilot_check
   logic compare_judge_q;
   logic compare_wipe_q;
   logic error_bad_q;
-  logic [THRESH_W:0] scale;
   limit_t limit_d, limit_q;
   limit_t excess_d, excess_q;
 
-  // QPSK pilots are the noisiest and QPSK has no DPC false lock short of a
-  // quarter turn, so its limit is twice the threshold
   always_comb begin
-    scale    = (cfg_i.format == FMT_QPSK) ? {cfg_i.pilot_phase_thresh, 1'b0}
-                                          : {1'b0, cfg_i.pilot_phase_thresh};
-    limit_d  = $signed({1'b0, scale}) * dot_q;
+    limit_d  = $signed({1'b0, scale_q}) * dot_q;
     excess_d = limit_t'(cross_q) <<< PHASE_SHIFT;
   end
 
@@ -308,7 +312,7 @@ module wsc_pilot_check
     end else begin
       compare_judge_q <= cross_judge_q;
       compare_wipe_q  <= cross_wipe_q;
-      error_bad_q     <= THRESH_W'(cross_errors_q) > cfg_i.pilot_err_thresh;
+      error_bad_q     <= cross_error_bad_q;
     end
   end
 
