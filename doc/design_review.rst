@@ -146,7 +146,7 @@ exist yet says so.
        16-QAM false lock in the runs of ``acq_false_lock``. Top-level test
        ``dpc_false_lock`` holds the 64-QAM false lock of DPC with no search
        and leaves it by the search, and ``dpc_false_missed`` holds that
-       false lock, 15 to 17 degrees, through a search of no pairs and the
+       false lock, 14 to 17 degrees, through a search of no pairs and the
        hunt, and the sequencer must not enter SEQ_TRACK in it.
    * - Both rows converge on one polarization with different delays, so
        the centre-tap determinant looks orthogonal and no

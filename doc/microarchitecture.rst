@@ -1783,7 +1783,7 @@ Format      Es/N0 (dB)  Corner (dB)   Deviation      Threshold      Smallest fal
 ==========  ==========  ============  =============  =============  ===============
 QPSK        9.8         0.0           2.48           8.3            none
 16-QAM      16.5        2.55          0.85           12.5           28
-64-QAM      22.6        3.68          0.37           28             15 to 17
+64-QAM      22.6        3.68          0.37           28             14 to 17
 ==========  ==========  ============  =============  =============  ===============
 
 The QPSK threshold is doubled because a single threshold of 10.6 degrees
@@ -1791,9 +1791,9 @@ is only 4.3 deviations from the QPSK noise, which would raise wrong data in
 about one frame in 10^5 and return a tracking slice to blind mode many
 times a second. QPSK has no DPC false lock short of a quarter turn, which
 the quadrant resolution handles, so the higher threshold costs nothing. In
-64-QAM the threshold is 4.5 degrees, 12 deviations, below the 15.1 degrees
-at which the top-level test ``dpc_false_missed`` holds the false lock in
-the layout build. With 2 dB of PDL, one output
+64-QAM the threshold lies 3.7 degrees, 10 deviations, below 14.3 degrees,
+the smallest angle at which the top-level test ``dpc_false_missed`` has
+held the false lock (layout build). With 2 dB of PDL, one output
 2 dB worse, every distance from the noise shrinks by about 12 percent.
 
 A judged window therefore holds all 56 known pilots of both polarizations
