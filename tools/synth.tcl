@@ -41,7 +41,12 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-read_rtl -top $top -parameter S=$symbols -parameter T=$taps {*}$sources
+# A unit without taps takes "-" for T
+set parameters [list -parameter S=$symbols]
+if {$taps ne "-"} {
+  lappend parameters -parameter T=$taps
+}
+read_rtl -top $top {*}$parameters {*}$sources
 if {$top eq "wsc_slice"} {
   set_keep_hierarchy {*}$units
 }
