@@ -1,0 +1,19 @@
+# =============================================================================
+# wsc_unit.sdc: clock and port constraints of a unit synthesized alone
+# =============================================================================
+
+# Inside the slice a unit port is a register of a neighbouring unit or of
+# the top level, so the port delays stand for a clock-to-output and wiring
+set clock_period 1667
+set io_max       150
+set io_min       30
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# Data ports only: the reset tree is not buffered before placement
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+
+set_input_delay  -clock clk -max $io_max $data_inputs
+set_input_delay  -clock clk -min $io_min $data_inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $io_min [all_outputs]
