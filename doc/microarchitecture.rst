@@ -43,11 +43,11 @@ carrier recovery is ``ceil(16/S)`` blocks (1 at ``S = 16``, 4 at
 Register                   Clock                 S = 16  S = 4
 =========================  ====================  ======  =====
 ingress input register     c + 1                 1       1
-ingress output (R)         c + 6                 6       6
-butterfly output (X)       c + 11                11      11
-carrier output (Z)         c + 11 + 12 + A       24      27
-pilot output               c + 12 + 12 + A       25      28
-slice output               c + 29 + A - 1        29      32
+ingress output (R)         c + 11                11      11
+butterfly output (X)       c + 16                16      16
+carrier output (Z)         c + 16 + 12 + A       29      32
+pilot output               c + 17 + 12 + A       30      33
+slice output               c + 34 + A - 1        34      37
 =========================  ====================  ======  =====
 
 The measured latency is checked on every block by ``make test``.
@@ -92,6 +92,30 @@ and the output sample is ``R = (sat(rnd(P.re, 11), 8), sat(rnd(P.im, 11), 8))``
 with ``P = x*C``, where ``x`` is the input sample. A block in which any
 component of ``R`` saturated is an RSAT event.
 
+The registers of a block that is held in the ingress input register at
+clock ``c + 1`` are given in the following table. Every multiplier of a
+signal by a signal has a clock to itself, and the products of the scale and
+of the sample are each split into two narrower products whose sum is exact.
+
+========  ===============  ===================================================
+Clock     Register         Contents
+========  ===============  ===================================================
+c + 2     step             copies of ``FW`` for every sample, and of ``PA``
+c + 3     offset           ``n*FW`` of every sample
+c + 4     index            ``i_n``
+c + 5     table part       the four quarter-wave parts of each table
+c + 6     phasor           ``cos_tab[i_n]`` and ``-sin_tab[i_n]``, with copies
+                           of ``G_p`` for every sample
+c + 7     scale product    ``G_p`` times the upper (signed) and lower
+                           (unsigned) six bits of each phasor component
+c + 8     scale            ``C``
+c + 9     sample product   ``x`` times the upper (signed) and lower
+                           (unsigned) byte of each component of ``C``
+c + 10    partial sum      the sums of the upper and of the lower products
+                           of each component of ``P``, with the rounding half
+c + 11    output           ``R`` and RSAT, with the valid bit
+========  ===============  ===================================================
+
 3.2 AGC
 -------
 
@@ -103,9 +127,9 @@ gain register ``GA`` is 20 bits, unsigned, with ``G = floor(GA / 256)``.
 The update is ``GA = min(max(GA + floor(E / 2^SHIFT), 0), 2^20 - 1)``.
 
 The window whose last block entered at clock ``c`` writes ``GA`` at the end
-of clock ``c + 10``, so blocks that enter from clock ``c + 10`` on use the new
+of clock ``c + 15``, so blocks that enter from clock ``c + 15`` on use the new
 gain. The update is skipped when AGC_EN is clear or the fast-loss flag is
-held at clock ``c + 10``. Window membership is decided as blocks enter. The
+held at clock ``c + 15``. Window membership is decided as blocks enter. The
 first block after reset or soft reset and the boundary block of every
 commit start a new window, and a partial window before them is discarded.
 A window uses the WINDOW, TARGET and SHIFT held while its blocks are in the
@@ -1442,7 +1466,7 @@ clocks, and the angle engine is idle again before the next window ends.
 
 Each applied coarse step removes the fraction ``2^-ACQ_SHIFT`` of the offset
 measured over one window. A block that enters the ingress at clock ``c`` is
-added to a window in clock ``c + 29``, and its step reaches ``FW`` 19 clocks
+added to a window in clock ``c + 34``, and its step reaches ``FW`` 19 clocks
 after that, so the loop sees its own steps about three windows late at
 WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and more, and
 unstable at 1 and 0.

@@ -63,6 +63,7 @@ module wsc_agc
 
   logic [NUM_POL-1:0][NUM_SQUARES-1:0][SQUARE_W-1:0] square_d, square_q;
   logic [NUM_POL-1:0][BLOCK_POWER_W-1:0] sum_d, sum_q, carry_d, carry_q;
+  logic signed [WINDOW_ACC_W-1:0] base_d, base_q;
   logic signed [NUM_POL-1:0][WINDOW_ACC_W-1:0] acc_d, acc_q;
   logic signed [NUM_POL-1:0][STEP_W-1:0] step_d, step_q;
   logic last_step_q;
@@ -165,12 +166,19 @@ module wsc_agc
   // The accumulator starts at TARGET*2^k + 2^k - 1 and counts the power
   // down, so that a single arithmetic shift by k + SHIFT at the end of the
   // window gives floor((TARGET - floor(sum/2^k)) / 2^SHIFT) exactly.
+  // The start value is shifted a clock ahead, off the accumulator path
+  always_comb begin
+    base_d = WINDOW_ACC_W'(window_q[STAGE_ACC-1].target) << window_q[STAGE_ACC-1].mean_shift;
+    base_d = base_d | ((WINDOW_ACC_W'(1) << window_q[STAGE_ACC-1].mean_shift) - 1'b1);
+  end
+
+  always_ff @(posedge clk_i) begin
+    base_q <= base_d;
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
-      logic signed [WINDOW_ACC_W-1:0] base;
-      base = WINDOW_ACC_W'(window_q[STAGE_ACC].target) << window_q[STAGE_ACC].mean_shift;
-      base = base | ((WINDOW_ACC_W'(1) << window_q[STAGE_ACC].mean_shift) - 1'b1);
-      acc_d[p] = (window_q[STAGE_ACC].first ? base : acc_q[p]) - WINDOW_ACC_W'(sum_q[p]) -
+      acc_d[p] = (window_q[STAGE_ACC].first ? base_q : acc_q[p]) - WINDOW_ACC_W'(sum_q[p]) -
           WINDOW_ACC_W'(carry_q[p]);
     end
   end

@@ -164,18 +164,22 @@ module wsc_ingress
   `WSC_ASSERT(a_los_flags, los_o |-> fast_loss_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Clocks since reset or soft reset, to check the latency from the port
+  // Clocks since reset or soft reset and the port valid, to check the
+  // latency from the port
   logic [INGRESS_LAT-1:0] cleared_q;
+  logic [INGRESS_LAT-1:0] in_valid_past_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cleared_q <= '1;
+      cleared_q       <= '1;
+      in_valid_past_q <= '0;
     end else begin
-      cleared_q <= {cleared_q[INGRESS_LAT-2:0], clear_i};
+      cleared_q       <= {cleared_q[INGRESS_LAT-2:0], clear_i};
+      in_valid_past_q <= {in_valid_past_q[INGRESS_LAT-2:0], in_valid_i};
     end
   end
 
-  `WSC_ASSERT(a_latency, r_valid_o == ($past(in_valid_i, INGRESS_LAT) && cleared_q == '0), clk_i,
+  `WSC_ASSERT(a_latency, r_valid_o == (in_valid_past_q[INGRESS_LAT-1] && cleared_q == '0), clk_i,
               rst_ni)
 `endif
 

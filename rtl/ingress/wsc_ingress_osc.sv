@@ -21,10 +21,20 @@ module wsc_ingress_osc
   localparam int unsigned BLOCK_SHIFT = $clog2(2 * S);
   localparam int unsigned INDEX_SHIFT = PHASE_W - PHASOR_ADDR_W;
   localparam logic [PHASE_W-1:0] INDEX_HALF = PHASE_W'(1) << (INDEX_SHIFT - 1);
+  // The quarter-wave table is read in parts, chosen in the next clock
+  localparam int unsigned PART_SELECT_W = 2;
+  localparam int unsigned TABLE_PARTS = 1 << PART_SELECT_W;
+  localparam int unsigned PART_ADDR_W = PHASOR_ADDR_W - 2 - PART_SELECT_W;
 
   logic [PHASE_W-1:0] phase_d, phase_q;
   logic [PHASE_W-1:0] step;
+  logic [PHASE_W-1:0] phase_step_q, phase_offset_q;
+  (* keep *) logic [2*S-1:0][PHASE_W-1:0] step_q;
+  logic [2*S-1:0][PHASE_W-1:0] offset_d, offset_q;
   logic [2*S-1:0][PHASOR_ADDR_W-1:0] index_d, index_q;
+  logic [2*S-1:0][PART_SELECT_W-1:0] part_select_q;
+  logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] cos_part_d, cos_part_q;
+  logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] neg_sin_part_d, neg_sin_part_q;
   logic signed [2*S-1:0][PHASOR_W-1:0] cos_d, cos_q, neg_sin_d, neg_sin_q;
 
   // ===========================================================================
@@ -54,10 +64,31 @@ module wsc_ingress_osc
   // Phasor index per sample
   // ===========================================================================
 
+  // The word is copied for every sample, and the copies are kept, as
+  // synthesis would otherwise join equal registers. The sample offsets n*FW
+  // then take a clock of their own, beside copies of the phase.
+  always_ff @(posedge clk_i) begin
+    phase_step_q <= phase_q;
+    for (int n = 0; n < 2 * S; n++) begin
+      step_q[n] <= step;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < 2 * S; n++) begin
+      offset_d[n] = PHASE_W'(n) * step_q[n];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    phase_offset_q <= phase_step_q;
+    offset_q       <= offset_d;
+  end
+
   // The rounding half is added before the wrap, so index 1024 wraps to 0
   always_comb begin
     for (int n = 0; n < 2 * S; n++) begin
-      index_d[n] = PHASOR_ADDR_W'((phase_q + PHASE_W'(n) * step + INDEX_HALF) >> INDEX_SHIFT);
+      index_d[n] = PHASOR_ADDR_W'((phase_offset_q + offset_q[n] + INDEX_HALF) >> INDEX_SHIFT);
     end
   end
 
@@ -69,12 +100,32 @@ module wsc_ingress_osc
   // Tables
   // ===========================================================================
 
+  // Every part holds the entries of one value of the top bits of the
+  // quarter-wave address, so each table is a quarter of the full size
   for (genvar n = 0; n < 2 * S; n++) begin : g_rom
-    wsc_phasor_rom u_rom (
-        .index_i  (index_q[n]),
-        .cos_o    (cos_d[n]),
-        .neg_sin_o(neg_sin_d[n])
-    );
+    for (genvar part = 0; part < TABLE_PARTS; part++) begin : g_part
+      wsc_phasor_rom u_rom (
+          .index_i  ({index_q[n][PHASOR_ADDR_W-1-:2], PART_SELECT_W'(part),
+                      index_q[n][PART_ADDR_W-1:0]}),
+          .cos_o    (cos_part_d[n][part]),
+          .neg_sin_o(neg_sin_part_d[n][part])
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cos_part_q     <= cos_part_d;
+    neg_sin_part_q <= neg_sin_part_d;
+    for (int n = 0; n < 2 * S; n++) begin
+      part_select_q[n] <= index_q[n][PART_ADDR_W+:PART_SELECT_W];
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < 2 * S; n++) begin
+      cos_d[n]     = cos_part_q[n][part_select_q[n]];
+      neg_sin_d[n] = neg_sin_part_q[n][part_select_q[n]];
+    end
   end
 
   always_ff @(posedge clk_i) begin
