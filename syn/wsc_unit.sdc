@@ -7,6 +7,7 @@
 set clock_period 1667
 set io_max       150
 set io_min       30
+set setup_margin 150
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
@@ -17,3 +18,8 @@ set_input_delay  -clock clk -max $io_max $data_inputs
 set_input_delay  -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
+
+# Setup margin for what synthesis does not see: clock skew and jitter, and
+# the delay of the wires after placement. It tightens the clock for the
+# synthesis of every path and counts in every reported slack.
+set_clock_uncertainty -setup $setup_margin [get_clocks clk]
