@@ -43,11 +43,11 @@ carrier recovery is ``ceil(16/S)`` blocks (1 at ``S = 16``, 4 at
 Register                   Clock                 S = 16  S = 4
 =========================  ====================  ======  =====
 ingress input register     c + 1                 1       1
-ingress output (R)         c + 11                11      11
-butterfly output (X)       c + 16                16      16
-carrier output (Z)         c + 16 + 12 + A       29      32
-pilot output               c + 17 + 12 + A       30      33
-slice output               c + 34 + A - 1        34      37
+ingress output (R)         c + 8                 8       8
+butterfly output (X)       c + 13                13      13
+carrier output (Z)         c + 13 + 12 + A       26      29
+pilot output               c + 14 + 12 + A       27      30
+slice output               c + 31 + A - 1        31      34
 =========================  ====================  ======  =====
 
 The measured latency is checked on every block by ``make test``.
@@ -94,26 +94,21 @@ component of ``R`` saturated is an RSAT event.
 
 The registers of a block that is held in the ingress input register at
 clock ``c + 1`` are given in the following table. Every multiplier of a
-signal by a signal has a clock to itself, and the products of the scale and
-of the sample are each split into two narrower products whose sum is exact.
+signal by a signal has a clock to itself, and the word and the gain are
+copied for every sample a clock before they are used, so that no single
+register drives all the samples.
 
 ========  ===============  ===================================================
 Clock     Register         Contents
 ========  ===============  ===================================================
 c + 2     step             copies of ``FW`` for every sample, and of ``PA``
-c + 3     offset           ``n*FW`` of every sample
-c + 4     index            ``i_n``
-c + 5     table part       the four quarter-wave parts of each table
-c + 6     phasor           ``cos_tab[i_n]`` and ``-sin_tab[i_n]``, with copies
+c + 3     index            ``i_n``
+c + 4     table part       the four quarter-wave parts of each table
+c + 5     phasor           ``cos_tab[i_n]`` and ``-sin_tab[i_n]``, with copies
                            of ``G_p`` for every sample
-c + 7     scale product    ``G_p`` times the upper (signed) and lower
-                           (unsigned) six bits of each phasor component
-c + 8     scale            ``C``
-c + 9     sample product   ``x`` times the upper (signed) and lower
-                           (unsigned) byte of each component of ``C``
-c + 10    partial sum      the sums of the upper and of the lower products
-                           of each component of ``P``, with the rounding half
-c + 11    output           ``R`` and RSAT, with the valid bit
+c + 6     scale            ``C``
+c + 7     sample product   the four real products of ``x*C``
+c + 8     output           ``R`` and RSAT, with the valid bit
 ========  ===============  ===================================================
 
 3.2 AGC
@@ -127,9 +122,9 @@ gain register ``GA`` is 20 bits, unsigned, with ``G = floor(GA / 256)``.
 The update is ``GA = min(max(GA + floor(E / 2^SHIFT), 0), 2^20 - 1)``.
 
 The window whose last block entered at clock ``c`` writes ``GA`` at the end
-of clock ``c + 15``, so blocks that enter from clock ``c + 15`` on use the new
+of clock ``c + 12``, so blocks that enter from clock ``c + 12`` on use the new
 gain. The update is skipped when AGC_EN is clear or the fast-loss flag is
-held at clock ``c + 15``. Window membership is decided as blocks enter. The
+held at clock ``c + 12``. Window membership is decided as blocks enter. The
 first block after reset or soft reset and the boundary block of every
 commit start a new window, and a partial window before them is discarded.
 A window uses the WINDOW, TARGET and SHIFT held while its blocks are in the
@@ -1466,7 +1461,7 @@ clocks, and the angle engine is idle again before the next window ends.
 
 Each applied coarse step removes the fraction ``2^-ACQ_SHIFT`` of the offset
 measured over one window. A block that enters the ingress at clock ``c`` is
-added to a window in clock ``c + 34``, and its step reaches ``FW`` 19 clocks
+added to a window in clock ``c + 31``, and its step reaches ``FW`` 19 clocks
 after that, so the loop sees its own steps about three windows late at
 WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and more, and
 unstable at 1 and 0.

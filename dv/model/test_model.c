@@ -741,7 +741,7 @@ static void test_registers(void)
   CHECK_EQ("ID", v, 0x57534350u);
   CHECK_EQ("pready", b.out.pready, 1);
   v = bench_read(&b, WSC_REG_BUILD, &err);
-  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (34u << 16) | (2u << 24));
+  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (31u << 16) | (2u << 24));
   v = bench_read(&b, WSC_REG_CTRL, &err);
   CHECK_EQ("CTRL reset", v, 6);
   v = bench_read(&b, WSC_REG_PATTERN, &err);
@@ -893,12 +893,12 @@ static void test_agc(void)
   }
   bench_block(&b, 0, 0, 0);
 
-  /* Last block entered at clock 7: written at the end of clock 22 */
-  bench_idle(&b, 14);
-  CHECK_EQ("clock before update", b.clock, 22);
-  CHECK_EQ("gain held at 22", wsc_model_agc_gain(b.model, 0), 256);
+  /* Last block entered at clock 7: written at the end of clock 19 */
+  bench_idle(&b, 11);
+  CHECK_EQ("clock before update", b.clock, 19);
+  CHECK_EQ("gain held at 19", wsc_model_agc_gain(b.model, 0), 256);
   bench_idle(&b, 1);
-  CHECK_EQ("gain held at 23", wsc_model_agc_gain(b.model, 0), 259);
+  CHECK_EQ("gain held at 20", wsc_model_agc_gain(b.model, 0), 259);
   v = bench_read(&b, WSC_REG_AGC_GAIN, &err);
   CHECK_EQ("AGC_GAIN", v, 259u | (259u << 16));
   wsc_model_free(b.model);
@@ -1051,12 +1051,12 @@ static void test_soft_reset(void)
   /* Clear: the block of the next clock is block 0 of frame 0 */
   bench_write(&b, WSC_REG_CTRL, 0x6, 0x1);
   CHECK_EQ("seq idle in the first clock", wsc_model_seq_state(b.model), WSC_SEQ_IDLE);
-  for (i = 0; i < 35; i++) {
+  for (i = 0; i < 32; i++) {
     bench_clock(&b, 0, 0, 0, 0, 0, 0);
     if (b.out.out_valid && !seen_start) {
       seen_start = 1;
       CHECK_EQ("first block after soft reset starts frame", b.out.frame_start, 1);
-      CHECK_EQ("first output clock after soft reset", i, 34);
+      CHECK_EQ("first output clock after soft reset", i, 31);
     }
   }
   CHECK_EQ("seq blind after release", wsc_model_seq_state(b.model), WSC_SEQ_CMA);
@@ -1170,7 +1170,7 @@ static void test_dpi(void)
       CHECK_EQ("dpi frame start", frame_start, 1);
     }
   }
-  CHECK_EQ("dpi latency", first, 34);
+  CHECK_EQ("dpi latency", first, 31);
   CHECK_EQ("dpi coef probe", wsc_dpi_coef(model, 5), 1024);
   CHECK_EQ("dpi seq probe", wsc_dpi_seq_state(model), WSC_SEQ_CMA);
   CHECK_EQ("dpi reg probe", wsc_dpi_reg(model, WSC_REG_FRAME), 1 << 16);
@@ -2375,8 +2375,8 @@ int main(void)
   test_grad_dpc_and_source();
   test_butterfly();
   test_carrier();
-  test_latency_and_zero_block(16, 11, 34);
-  test_latency_and_zero_block(4, 7, 37);
+  test_latency_and_zero_block(16, 11, 31);
+  test_latency_and_zero_block(4, 7, 34);
   test_registers();
   test_commit();
   test_load_timing();

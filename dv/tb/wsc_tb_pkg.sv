@@ -143,8 +143,8 @@ package wsc_tb_pkg;
   // pipeline breakdown of the package
   function automatic int unsigned spec_latency(int unsigned symbols);
     case (symbols)
-      16:      return 34;
-      4:       return 37;
+      16:      return 31;
+      4:       return 34;
       default: return slice_lat(symbols);
     endcase
   endfunction

@@ -28,9 +28,8 @@ module wsc_ingress_osc
 
   logic [PHASE_W-1:0] phase_d, phase_q;
   logic [PHASE_W-1:0] step;
-  logic [PHASE_W-1:0] phase_step_q, phase_offset_q;
+  logic [PHASE_W-1:0] phase_step_q;
   (* keep *) logic [2*S-1:0][PHASE_W-1:0] step_q;
-  logic [2*S-1:0][PHASE_W-1:0] offset_d, offset_q;
   logic [2*S-1:0][PHASOR_ADDR_W-1:0] index_d, index_q;
   logic [2*S-1:0][PART_SELECT_W-1:0] part_select_q;
   logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] cos_part_d, cos_part_q;
@@ -64,9 +63,8 @@ module wsc_ingress_osc
   // Phasor index per sample
   // ===========================================================================
 
-  // The word is copied for every sample, and the copies are kept, as
-  // synthesis would otherwise join equal registers. The sample offsets n*FW
-  // then take a clock of their own, beside copies of the phase.
+  // The word is copied for every sample beside a copy of the phase, and the
+  // copies are kept, as synthesis would otherwise join equal registers
   always_ff @(posedge clk_i) begin
     phase_step_q <= phase_q;
     for (int n = 0; n < 2 * S; n++) begin
@@ -74,21 +72,11 @@ module wsc_ingress_osc
     end
   end
 
-  always_comb begin
-    for (int n = 0; n < 2 * S; n++) begin
-      offset_d[n] = PHASE_W'(n) * step_q[n];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    phase_offset_q <= phase_step_q;
-    offset_q       <= offset_d;
-  end
-
   // The rounding half is added before the wrap, so index 1024 wraps to 0
   always_comb begin
     for (int n = 0; n < 2 * S; n++) begin
-      index_d[n] = PHASOR_ADDR_W'((phase_offset_q + offset_q[n] + INDEX_HALF) >> INDEX_SHIFT);
+      index_d[n] = PHASOR_ADDR_W'((phase_step_q + PHASE_W'(n) * step_q[n] + INDEX_HALF) >>
+                                  INDEX_SHIFT);
     end
   end
 

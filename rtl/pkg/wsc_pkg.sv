@@ -147,7 +147,7 @@ package wsc_pkg;
   // ===========================================================================
 
   // Input port to ingress output register
-  localparam int unsigned INGRESS_LAT     = 11;
+  localparam int unsigned INGRESS_LAT     = 8;
   // Ingress output register to butterfly output register
   localparam int unsigned BUTTERFLY_LAT   = 5;
   // Butterfly output register to carrier output register, for one block of
@@ -163,7 +163,7 @@ package wsc_pkg;
   localparam int unsigned LOS_LAT         = 4;
   // A gain computed from a window whose last block entered at clock c is
   // used by blocks that enter at clock c + AGC_LAT and later
-  localparam int unsigned AGC_LAT         = 15;
+  localparam int unsigned AGC_LAT         = 12;
   // Terms of the block in the butterfly output register at clock 0 are
   // written into the accumulators at the end of these clocks
   localparam int unsigned UPDATE_CLK_CMA  = 11;
