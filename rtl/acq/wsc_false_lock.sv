@@ -66,8 +66,8 @@ module wsc_false_lock
   logic [ FLS_SUM_W-1:0] best_sum;
 
   logic start, restart, count_en, to_pick, decide, rotate;
-  logic [FLS_SUM_W-1:0] win;
   logic [FLS_SUM_W-1:0] margin_scaled;
+  logic signed [FLS_SUM_W:0] threshold_d, threshold_q;
 
   logic done_q, rotated_q, rot_valid_q;
   logic [FLS_OFFSET_W-1:0] best_q;
@@ -212,10 +212,18 @@ module wsc_false_lock
       .best_sum_o(best_sum)
   );
 
+  // The test sum_q[0] - best_sum > margin is taken as best_sum < sum_q[0] -
+  // margin, whose right side is held in a register during the pick, so that
+  // a single compare follows the last level. The sum at offset 0 is among
+  // the candidates, so the difference never wraps.
   always_comb begin
-    win           = sum_q[0] - best_sum;
     margin_scaled = FLS_SUM_W'(margin_q) << FLS_MARGIN_SHIFT;
-    rotate        = win > margin_scaled;
+    threshold_d   = $signed({1'b0, sum_q[0]}) - $signed({1'b0, margin_scaled});
+    rotate        = $signed({1'b0, best_sum}) < threshold_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    threshold_q <= threshold_d;
   end
 
   function automatic logic [ROT_ANGLE_W-1:0] rotation_angle(logic [FLS_GRID_W-1:0] offset,
