@@ -566,8 +566,11 @@ declares a singularity and when the pilot unit reports the same sync word
 on both outputs, and both raise a re-initialization request. SLIP, LOCK,
 UNLOCK and WRONG are the events of the pilot unit, FREQ_SAT that of the
 frequency estimator and FLS_DONE the completion of a false-lock search.
-ZSAT counts blocks in which the carrier recovery saturated a component of
-Z, and stays zero while the carrier recovery reports none.
+ZSAT is raised for a block in which the carrier recovery saturated a
+component of Z. The data rotation turns X by a unit phasor, which can take
+a component up to a factor of sqrt(2) past the range of Z, and such a
+component is held at +-2047. The event is raised in the clock in which the
+block is in the carrier output register.
 
 10 Accesses that meet
 =====================

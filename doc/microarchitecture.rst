@@ -555,6 +555,13 @@ with ``rc7[j] = round(2047*cos(j*pi/64))`` and
 ``rs7[j] = round(2047*sin(j*pi/64))``. Each block in the carrier output
 register carries the ``Phi`` of its last group.
 
+The phasor of each group is copied for every symbol and polarization when
+it is read, so that no phasor register drives the multipliers of a whole
+group. The rotation can take a component up to a factor of ``sqrt(2)``
+past the range of ``Z``, and a block in which ``sat`` held any component is
+flagged with ``zsat`` in the carrier output register, which the control unit
+counts as a ZSAT event.
+
 6.4 Short estimate
 ------------------
 

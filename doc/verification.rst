@@ -207,7 +207,8 @@ adapt mode_switch     every coefficient step equal to one blind or one MDDA
 adapt gain_timing     commits of gain shift, leakage and DPC gain every few
                       clocks with an update in every clock, in every error mode
                       with and without DPC
-carrier random        random blocks, every window, every format, gaps
+carrier random        random blocks, every window, every format, gaps, and
+                      full-scale X that saturates Z in at least one block
 carrier static_phase  constellations at static phases, estimate within one step
 carrier phase_noise   Wiener phase noise at 2e-4 and 1e-3 and frequency offset
 carrier gaps          gaps at every position relative to the look-ahead

@@ -267,6 +267,7 @@ module wsc_slice
       .z_valid_o    (z_valid),
       .z_sym_o      (z_sym),
       .z_tag_o      (z_tag),
+      .zsat_o       (zsat),
       .phase_o      (carrier_phase),
       .short_valid_o(short_valid),
       .short_phase_o(short_phase),
@@ -310,9 +311,6 @@ module wsc_slice
       .out_frame_start_o(out_frame_start_o),
       .out_format_o     (out_format_o)
   );
-
-  // The carrier recovery reports no saturation of Z
-  assign zsat = 1'b0;
 
   // The control unit keeps the result of the last search itself
   logic unused_fls_rotated;

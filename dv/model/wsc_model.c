@@ -428,6 +428,7 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
   memset(&events, 0, sizeof(events));
   events.rsat      = h.ing.rsat;
   events.xsat      = h.bf.xsat;
+  events.zsat      = h.ca.zsat;
   events.acc_sat   = gr_o.acc_sat;
   events.op_ack    = gr_o.op_ack;
   events.op_cancel = gr_o.op_cancel;

@@ -28,6 +28,7 @@ typedef struct {
   int        valid;
   wsc_cplx_t z[WSC_NUM_POL][WSC_MAX_SYMBOLS];
   wsc_xtag_t tag;
+  int        sat;
   int        phase;
 } z_record_t;
 
@@ -181,13 +182,20 @@ static void block_metrics(const wsc_carrier_t *s, const wsc_carrier_in_t *in,
  * Window, decision, unwrapping and rotation
  * ============================================================================= */
 
-static wsc_cplx_t carrier_rotate(wsc_cplx_t x, int phase)
+/* A rotation by a unit phasor can take a component up to sqrt(2) past the
+ * range of z, so saturations are counted in *sat */
+static wsc_cplx_t carrier_rotate(wsc_cplx_t x, int phase, int *sat)
 {
   wsc_cplx_t w = wsc_carrier_phasor(phase);
+  int64_t re = wsc_rnd((int64_t)x.re * w.re + (int64_t)x.im * w.im, 11);
+  int64_t im = wsc_rnd((int64_t)x.im * w.re - (int64_t)x.re * w.im, 11);
   wsc_cplx_t z;
 
-  z.re = (int)wsc_sat(wsc_rnd((int64_t)x.re * w.re + (int64_t)x.im * w.im, 11), 12);
-  z.im = (int)wsc_sat(wsc_rnd((int64_t)x.im * w.re - (int64_t)x.re * w.im, 11), 12);
+  z.re = (int)wsc_sat(re, 12);
+  z.im = (int)wsc_sat(im, 12);
+  if (z.re != re || z.im != im) {
+    *sat = 1;
+  }
   return z;
 }
 
@@ -263,7 +271,7 @@ static void decide_block(wsc_carrier_t *s, z_record_t *zr)
     /* Rotation */
     for (p = 0; p < WSC_NUM_POL; p++) {
       for (k = g * WSC_BPS_GROUP; k < (g + 1) * WSC_BPS_GROUP; k++) {
-        zr->z[p][k] = carrier_rotate(own->x[p][k], phase);
+        zr->z[p][k] = carrier_rotate(own->x[p][k], phase, &zr->sat);
       }
     }
 
@@ -287,6 +295,7 @@ void wsc_carrier_held(const wsc_carrier_t *stage, wsc_carrier_out_t *out)
     out->z_valid = 1;
     memcpy(out->z, zh->z, sizeof(out->z));
     out->z_tag = zh->tag;
+    out->zsat  = zh->sat;
     out->phase = zh->phase;
   }
   if (sh->valid) {

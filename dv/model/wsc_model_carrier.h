@@ -29,7 +29,8 @@ typedef struct {
 
 /* Outputs seen during the clock. z_valid is high 12 + A clocks after the
  * block's butterfly output clock, short_valid 6 clocks after it. phase is
- * Phi of the last group of the block in z. short_dec[i][p][s] is
+ * Phi of the last group of the block in z. zsat is set where a component
+ * of z saturated. short_dec[i][p][s] is
  * (im index << 3) | re index, the nearest level indices of Y_i of selected
  * symbol s, with index 0 at the most negative level. Every field is zero
  * while its valid is low. */
@@ -37,6 +38,7 @@ typedef struct {
   int        z_valid;
   wsc_cplx_t z[WSC_NUM_POL][WSC_MAX_SYMBOLS];
   wsc_xtag_t z_tag;
+  int        zsat;
   int        phase;
   int        short_valid;
   int        short_phase;

@@ -145,6 +145,8 @@ void  wsc_dpi_carrier_step(void *stage,
                            int *z_format, int *z_frame_start, int *z_epoch,
                            int *phase, int *short_valid, int *short_phase,
                            int *short_dec);
+/* Saturation flag of z given by the last step */
+int   wsc_dpi_carrier_zsat(void *stage);
 
 /* =============================================================================
  * Pilot unit stage

@@ -558,6 +558,7 @@ void wsc_dpi_dd_step(void *stage,
 typedef struct {
   wsc_carrier_t *stage;
   int            symbols;
+  int            zsat;
 } carrier_handle_t;
 
 void *wsc_dpi_carrier_new(int symbols)
@@ -575,6 +576,7 @@ void *wsc_dpi_carrier_new(int symbols)
   }
   h->stage   = stage;
   h->symbols = symbols;
+  h->zsat    = 0;
   return (void *)h;
 }
 
@@ -626,6 +628,7 @@ void wsc_dpi_carrier_step(void *stage,
   wsc_carrier_step(h->stage, &in, &out);
 
   *z_valid = out.z_valid;
+  h->zsat  = out.zsat;
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (n = 0; n < WSC_MAX_SYMBOLS; n++) {
       z_re[p * 16 + n] = out.z[p][n].re;
@@ -645,6 +648,14 @@ void wsc_dpi_carrier_step(void *stage,
       }
     }
   }
+}
+
+/* Saturation flag of the outputs of the last step */
+int wsc_dpi_carrier_zsat(void *stage)
+{
+  const carrier_handle_t *h = (const carrier_handle_t *)stage;
+
+  return h->zsat;
 }
 
 /* =============================================================================

@@ -23,6 +23,7 @@ module wsc_carrier
     output logic                                                            z_valid_o,
     output xsym_t [        NUM_POL-1:0][      S-1:0]                        z_sym_o,
     output xtag_t                                                           z_tag_o,
+    output logic                                                            zsat_o,
     output logic  [CARRIER_PHASE_W-1:0]                                     phase_o,
     output logic                                                            short_valid_o,
     output logic  [    BPS_PHASE_W-1:0]                                     short_phase_o,
@@ -59,6 +60,7 @@ module wsc_carrier
   logic [BPS_HALF_W-1:0] half_q[CLK_WINDOW_IN];
   logic [SEL_W-1:0] sel_q[NUM_SELECTED];
   xsym_t [NUM_POL-1:0][S-1:0] x_q[CLK_ROTATE_IN];
+  logic z_sat;
 
   logic signed [BPS_Q_W-1:0] y_re[S][NUM_POL][BPS_PHASES];
   logic signed [BPS_Q_W-1:0] y_im[S][NUM_POL][BPS_PHASES];
@@ -217,7 +219,8 @@ module wsc_carrier
       .clk_i  (clk_i),
       .phase_i(group_phase),
       .x_i    (x_q[CLK_ROTATE_IN-1]),
-      .z_o    (z_sym_o)
+      .z_o    (z_sym_o),
+      .sat_o  (z_sat)
   );
 
   always_ff @(posedge clk_i) begin
@@ -229,6 +232,7 @@ module wsc_carrier
 
   assign z_valid_o = valid[LATENCY];
   assign z_tag_o   = tag_q[LATENCY];
+  assign zsat_o    = valid[LATENCY] && z_sat;
   assign phase_o   = phase_q[CLK_OUTPUT-CLK_PHASE-1];
 
   // ===========================================================================

@@ -14,42 +14,55 @@ module wsc_carrier_rotate
     // Phase of each group, one clock ahead of its symbols on x_i
     input  logic  [CARRIER_PHASE_W-1:0]        phase_i[S/BPS_GROUP],
     input  xsym_t [        NUM_POL-1:0][S-1:0] x_i,
-    output xsym_t [        NUM_POL-1:0][S-1:0] z_o
+    output xsym_t [        NUM_POL-1:0][S-1:0] z_o,
+    // A component of the block in z_o saturated
+    output logic                               sat_o
 );
 
-  localparam int unsigned GROUPS = S / BPS_GROUP;
   localparam int unsigned ROT_SHIFT = ROT_W - 1;
   localparam int unsigned PRODUCT_W = X_W + ROT_W - 1;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned ROUNDED_W = SUM_W - ROT_SHIFT;
   localparam logic signed [Z_W-1:0] Z_MAX = Z_W'((1 << (Z_W - 1)) - 1);
 
-  logic signed [ROT_W-1:0] cos_q[GROUPS];
-  logic signed [ROT_W-1:0] sin_q[GROUPS];
+  (* keep *) logic signed [ROT_W-1:0] cos_q[NUM_POL][S];
+  (* keep *) logic signed [ROT_W-1:0] sin_q[NUM_POL][S];
   logic signed [PRODUCT_W-1:0] re_cos_d[NUM_POL][S], re_cos_q[NUM_POL][S];
   logic signed [PRODUCT_W-1:0] im_cos_d[NUM_POL][S], im_cos_q[NUM_POL][S];
   logic signed [PRODUCT_W-1:0] re_sin_d[NUM_POL][S], re_sin_q[NUM_POL][S];
   logic signed [PRODUCT_W-1:0] im_sin_d[NUM_POL][S], im_sin_q[NUM_POL][S];
   xsym_t [NUM_POL-1:0][S-1:0] z_d, z_q;
+  logic sat_d, sat_q;
 
-  function automatic logic signed [Z_W-1:0] round_sat(logic signed [SUM_W-1:0] sum);
+  function automatic logic signed [ROUNDED_W-1:0] round_sum(logic signed [SUM_W-1:0] sum);
     logic signed [SUM_W-1:0] biased;
-    logic signed [ROUNDED_W-1:0] rounded;
-    biased  = sum + SUM_W'(1 << (ROT_SHIFT - 1));
-    rounded = ROUNDED_W'(biased >>> ROT_SHIFT);
+    biased = sum + SUM_W'(1 << (ROT_SHIFT - 1));
+    return ROUNDED_W'(biased >>> ROT_SHIFT);
+  endfunction
+
+  function automatic logic signed [Z_W-1:0] saturate(logic signed [ROUNDED_W-1:0] rounded);
     if (rounded > ROUNDED_W'(Z_MAX)) return Z_MAX;
     if (rounded < -ROUNDED_W'(Z_MAX)) return -Z_MAX;
     return Z_W'(rounded);
+  endfunction
+
+  function automatic logic outside(logic signed [ROUNDED_W-1:0] rounded);
+    return rounded > ROUNDED_W'(Z_MAX) || rounded < -ROUNDED_W'(Z_MAX);
   endfunction
 
   // ===========================================================================
   // Phasor lookup
   // ===========================================================================
 
+  // Every symbol and polarization reads a copy of its group's phasor, which
+  // keeps the fanout of the phasor off the multipliers. The copies are kept,
+  // as synthesis would otherwise join equal registers.
   always_ff @(posedge clk_i) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      cos_q[g] <= ROT_COS[phase_i[g]];
-      sin_q[g] <= ROT_SIN[phase_i[g]];
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int s = 0; s < S; s++) begin
+        cos_q[p][s] <= ROT_COS[phase_i[s/BPS_GROUP]];
+        sin_q[p][s] <= ROT_SIN[phase_i[s/BPS_GROUP]];
+      end
     end
   end
 
@@ -60,10 +73,10 @@ module wsc_carrier_rotate
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < S; s++) begin
-        re_cos_d[p][s] = PRODUCT_W'(x_i[p][s].re) * PRODUCT_W'(cos_q[s/BPS_GROUP]);
-        im_cos_d[p][s] = PRODUCT_W'(x_i[p][s].im) * PRODUCT_W'(cos_q[s/BPS_GROUP]);
-        re_sin_d[p][s] = PRODUCT_W'(x_i[p][s].re) * PRODUCT_W'(sin_q[s/BPS_GROUP]);
-        im_sin_d[p][s] = PRODUCT_W'(x_i[p][s].im) * PRODUCT_W'(sin_q[s/BPS_GROUP]);
+        re_cos_d[p][s] = PRODUCT_W'(x_i[p][s].re) * PRODUCT_W'(cos_q[p][s]);
+        im_cos_d[p][s] = PRODUCT_W'(x_i[p][s].im) * PRODUCT_W'(cos_q[p][s]);
+        re_sin_d[p][s] = PRODUCT_W'(x_i[p][s].re) * PRODUCT_W'(sin_q[p][s]);
+        im_sin_d[p][s] = PRODUCT_W'(x_i[p][s].im) * PRODUCT_W'(sin_q[p][s]);
       end
     end
   end
@@ -79,20 +92,31 @@ module wsc_carrier_rotate
   // Rounding and saturation
   // ===========================================================================
 
+  // A rotation by a unit phasor can take a component up to sqrt(2) past the
+  // range of Z, so the block's saturations are flagged
   always_comb begin
+    sat_d = 1'b0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < S; s++) begin
-        z_d[p][s].re = round_sat(SUM_W'(re_cos_q[p][s]) + SUM_W'(im_sin_q[p][s]));
-        z_d[p][s].im = round_sat(SUM_W'(im_cos_q[p][s]) - SUM_W'(re_sin_q[p][s]));
+        logic signed [ROUNDED_W-1:0] rounded_re, rounded_im;
+        rounded_re = round_sum(SUM_W'(re_cos_q[p][s]) + SUM_W'(im_sin_q[p][s]));
+        rounded_im = round_sum(SUM_W'(im_cos_q[p][s]) - SUM_W'(re_sin_q[p][s]));
+        z_d[p][s].re = saturate(rounded_re);
+        z_d[p][s].im = saturate(rounded_im);
+        if (outside(rounded_re) || outside(rounded_im)) begin
+          sat_d = 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    z_q <= z_d;
+    z_q   <= z_d;
+    sat_q <= sat_d;
   end
 
-  assign z_o = z_q;
+  assign z_o   = z_q;
+  assign sat_o = sat_q;
 
   // ===========================================================================
   // Assertions

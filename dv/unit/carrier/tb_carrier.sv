@@ -62,6 +62,7 @@ module tb_carrier
   logic                           z_valid;
   x_block_t                       z_sym;
   xtag_t                          z_tag;
+  logic                           zsat;
   logic [CARRIER_PHASE_W-1:0]     phase;
   logic                           short_valid;
   logic [BPS_PHASE_W-1:0]         short_phase;
@@ -81,6 +82,7 @@ module tb_carrier
     .z_valid_o    (z_valid),
     .z_sym_o      (z_sym),
     .z_tag_o      (z_tag),
+    .zsat_o       (zsat),
     .phase_o      (phase),
     .short_valid_o(short_valid),
     .short_phase_o(short_phase),
@@ -153,6 +155,7 @@ module tb_carrier
   int          m_z_format;
   int          m_z_frame_start;
   int          m_z_epoch;
+  int          m_zsat;
   int          m_phase;
   int          m_short_valid;
   int          m_short_phase;
@@ -162,6 +165,8 @@ module tb_carrier
   longint unsigned blocks_in = 0;
   longint unsigned blocks_compared = 0;
   longint unsigned shorts_compared = 0;
+  longint unsigned zsat_blocks = 0;
+  bit              expect_zsat = 1'b0;
   longint unsigned tracked[3];
   longint unsigned tracked_close[3];
   int unsigned     mismatch_clocks = 0;
@@ -306,12 +311,15 @@ module tb_carrier
                          int'(x_tag.epoch), m_sel, m_z_valid, m_z_re, m_z_im, m_z_format,
                          m_z_frame_start, m_z_epoch, m_phase, m_short_valid, m_short_phase,
                          m_short_dec);
+    m_zsat = wsc_dpi_carrier_zsat(model);
   endfunction
 
   function automatic void compare_model();
     clock_fields = "";
     clock_values = 0;
     if (z_valid !== 1'(m_z_valid)) mismatch("z_valid", 0, m_z_valid, z_valid);
+    if (zsat !== 1'(m_zsat)) mismatch("zsat", 0, m_zsat, zsat);
+    if (zsat === 1'b1) zsat_blocks++;
     if (short_valid !== 1'(m_short_valid)) mismatch("short_valid", 0, m_short_valid, short_valid);
     if (z_valid === 1'b1 || m_z_valid != 0) begin
       if (z_tag.tag.format !== format_e'(m_z_format)) mismatch("z_tag.format", 0, m_z_format, z_tag.tag.format);
@@ -486,6 +494,7 @@ module tb_carrier
     idle(Z_LAT + 8);
     test_done = 1'b1;
     check(blocks_compared > 0, "no block was compared");
+    if (expect_zsat) check(zsat_blocks > 0, "no block saturated a component of Z");
     for (int f = 0; f < 3; f++) begin
       if (tracked[f] != 0) begin
         check(tracked_close[f] * 10 >= tracked[f] * 9,
@@ -493,8 +502,8 @@ module tb_carrier
                         f, track_tolerance, tracked_close[f], tracked[f]));
       end
     end
-    $display("blocks compared: %0d (of %0d in), short estimates compared: %0d", blocks_compared,
-             blocks_in, shorts_compared);
+    $display("blocks compared: %0d (of %0d in), short estimates compared: %0d, Z saturated in %0d",
+             blocks_compared, blocks_in, shorts_compared, zsat_blocks);
     $display("blocks per HALF 0..4: %0d %0d %0d %0d %0d, per format: %0d %0d %0d", halves_seen[0],
              halves_seen[1], halves_seen[2], halves_seen[3], halves_seen[4], formats_seen[0],
              formats_seen[1], formats_seen[2]);

@@ -17,6 +17,7 @@ package wsc_tb_carrier_pkg;
 
   import "DPI-C" function chandle wsc_dpi_carrier_new(input int symbols);
   import "DPI-C" function void wsc_dpi_carrier_free(input chandle stage);
+  import "DPI-C" function int wsc_dpi_carrier_zsat(input chandle stage);
   import "DPI-C" function void wsc_dpi_carrier_step(
     input  chandle stage,
     input  int     rst_n,

@@ -57,12 +57,14 @@ task automatic test_random();
   start_test();
   half_rate = 6;
   tag_mismatch = 60;
+  // Full-scale X turned off the axes takes Z past its range
+  expect_zsat = 1'b1;
   for (int n = 0; n < rounds; n++) begin
     set_gaps();
     format_fixed = -1;
     if (n % 2 == 0) begin
       x_mode = X_UNIFORM;
-      case (rng.range(0, 2))
+      case (n == 0 ? 0 : rng.range(0, 2))
         0: x_amplitude = 2047;
         1: x_amplitude = 300;
         default: x_amplitude = 60;
