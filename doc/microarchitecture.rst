@@ -393,7 +393,8 @@ Clock     Register
 ========  ====================================================================
 c + 1     the four real products of every ``e * conj(R)``, with the source
 c + 2     ``Gr``, the sum over the four selected symbols, and ``leak(A3)``,
-          ``A3`` read in clock ``c + 1``
+          ``A3`` read in clock ``c + 1``, with the gain shift ``12 - m``
+          of the block's source copied for every tap
 c + 3     ``Gr * 2^(12 - m) - leak(A3)``
 c + 4     ``inc``
 ========  ====================================================================
@@ -594,8 +595,10 @@ with b = 0 of (y - l)^2) / (4*A_f)``,
 which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
 polarization held when the block is in the pilot output register, and
-the hard decision is 1 when ``Lambda_b < 0``. The format of a block comes
-from its tag. The pilot flags of the block and the frame start of its tag
+the hard decision is 1 when ``Lambda_b < 0``. The product by the scale has
+a clock to itself, and the scale is copied for every symbol a clock before
+it, so that no register drives the multipliers of a whole polarization.
+The format of a block comes from its tag. The pilot flags of the block and the frame start of its tag
 pass through the demapper unchanged.
 
 The metric is a piecewise-linear function of ``y`` and ``u = |y|``. The

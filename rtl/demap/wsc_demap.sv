@@ -49,7 +49,8 @@ module wsc_demap
   logic [DEMAP_LAT-1:1] valid_d, valid_q;
   blk_tag_t [DEMAP_LAT-1:1] tag_q;
   logic [DEMAP_LAT-1:1][NUM_POL-1:0][S-1:0] pilot_q;
-  logic [NUM_POL-1:0][LLR_SCALE_W-1:0] scale_metric_q, scale_lane_q;
+  logic [NUM_POL-1:0][LLR_SCALE_W-1:0] scale_metric_q;
+  (* keep *) logic [NUM_POL-1:0][S-1:0][LLR_SCALE_W-1:0] scale_lane_q;
 
   lambda_t metric[NUM_POL][S][2][BITS_PER_DIM];
   lambda_t [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] lane_d, lane_q;
@@ -86,9 +87,16 @@ module wsc_demap
     end
   end
 
+  // Every symbol gets a copy of its polarization's scale, which keeps the
+  // fanout of the scale off the multipliers. The copies are kept, as
+  // synthesis would otherwise join equal registers.
   always_ff @(posedge clk_i) begin
     scale_metric_q <= cfg_i.llr_scale;
-    scale_lane_q   <= scale_metric_q;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int k = 0; k < S; k++) begin
+        scale_lane_q[p][k] <= scale_metric_q[p];
+      end
+    end
   end
 
   // ===========================================================================
@@ -163,7 +171,7 @@ module wsc_demap
     for (int p = 0; p < NUM_POL; p++) begin
       for (int k = 0; k < S; k++) begin
         for (int j = 0; j < LLR_LANES; j++) begin
-          product_d[p][k][j] = $signed(lane_q[p][k][j]) * $signed({1'b0, scale_lane_q[p]});
+          product_d[p][k][j] = $signed(lane_q[p][k][j]) * $signed({1'b0, scale_lane_q[p][k]});
         end
       end
     end
