@@ -2006,72 +2006,58 @@ estimate has been measured against an emulated channel.
 ==============
 
 The cell budget of each unit is its cell count from synthesis at the ASAP7
-slow corner with a clock of 1667 ps, with the units kept apart. The
-figures of the following table were measured by ``make synth-layout``
-(``S = 4``, ``T = 7``) and ``make synth`` (``S = 16``, ``T = 11``) on the
-RTL of commit 8d921b6, and the summary of each build lists them again.
+slow corner with a clock of 1667 ps and a setup margin of 150 ps, with the
+units kept apart. The figures of the following table were measured by
+``make synth-layout`` (``S = 4``, ``T = 7``) on the RTL of this revision
+and by ``make synth`` (``S = 16``, ``T = 11``) on the RTL of commit
+8d921b6, before the setup margin, and the summary of each build lists them
+again.
 
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
 =================  ==============  ================
-Control unit               10,550            13,207
-Ingress                    46,601           198,781
-Butterfly                 108,361           682,301
-Blind error unit           28,201            28,894
-Gradient engine           192,766           320,110
-Carrier recovery          218,181           848,825
-Demapper                   19,921            81,462
-Top level                     259             1,586
-Total                     624,840         2,175,166
+Control unit               40,961            13,207
+Ingress                    49,765           198,781
+Butterfly                 108,641           682,301
+Blind error unit           51,913            28,894
+Gradient engine           282,376           320,110
+Carrier recovery          266,160           848,825
+Demapper                   19,234            81,462
+Top level                 102,014             1,586
+Total                     921,064         2,175,166
 =================  ==============  ================
 
-The slice was synthesized with the decision-directed and DPC inputs of the
-gradient engine held at zero at the top level, which leaves the DPC term
-and the DD window out of the figures of the gradient engine. The gradient
-engine synthesized alone with every input live, by the same script with
-``wsc_gradient`` as the top, has 269,980 cells at ``S = 4``, ``T = 7``
-and 454,973 cells at ``S = 16``, ``T = 11``, and these are its budget.
+The layout build holds 107,254 registers in 123,611 um2 of cells. The
+product build held 211,513 registers in 288,981 um2 at commit 8d921b6.
+Both totals are well above the estimates of the slice architecture
+(300,000 and 1.2 million cells). A unit that grows by more than a tenth
+past its figure updates this section with the new measurement and its
+reason.
 
-The layout build holds 66,727 registers in 83,369 um2 of cells and the
-product build 211,513 registers in 288,981 um2. Both totals are about
-twice the estimates of the slice architecture (300,000 and 1.2 million
-cells). A unit that grows by more than a tenth past its figure updates
-this section with the new measurement and its reason.
+The synthesis gives two timing figures, and both include the setup
+margin. Its estimate of the layout, with wires, clock tree and port
+buffers, misses the clock by 139 ps in the layout build, on the path from
+the sequencer state through the step select of the frequency estimator
+into its loop register. Its timing report, which takes longer wires and
+less repair, gives a worst slack of -442 ps (sample products of the
+ingress) and a total of -2,437,114 ps. While the estimate misses the
+clock, synthesis aims at what is in reach for the whole design, so every
+unit of the report is later than when built alone. The worst endpoint of
+each unit in that report is given in the following table, in
+picoseconds, for the layout build of this revision.
 
-The synthesis gives two timing figures. Its estimate of the layout, with
-wires, clock tree and port buffers, meets the clock with 42 ps to spare
-in the layout build and misses it by 70 ps in the product build, where the
-latest path is the scale multiply of the demapper. Its timing report,
-which takes longer wires and less repair, gives a worst slack of -273 ps
-in the layout build (data rotation of the carrier recovery) and -452 ps in
-the product build (tables of the ingress oscillator). The worst endpoint
-of each unit in that report is given in the following table, in
-picoseconds. An entry in parentheses is the bound below which the unit
-has no endpoint among the 5,000 worst.
+=================  ==============
+Unit               S = 4, T = 7
+=================  ==============
+Control unit               -378.3
+Ingress                    -442.0
+Butterfly                  -278.5
+Blind error unit           -281.0
+Gradient engine            -303.4
+Carrier recovery           -354.4
+Demapper                   -258.3
+=================  ==============
 
-=================  ==============  ================
-Unit               S = 4, T = 7    S = 16, T = 11
-=================  ==============  ================
-Control unit                 44.8           (-88.7)
-Ingress                    -196.3            -451.8
-Butterfly                  -121.9            -201.7
-Blind error unit            -60.7            -195.9
-Gradient engine            -120.2            -199.1
-Carrier recovery           -272.6            -297.1
-Demapper                    -99.1            -151.5
-=================  ==============  ================
-
-In the gradient engine the worst endpoints of the timing report are the
-registers of the leakage-corrected gradient, behind the gain shift, whose
-shift amount drives every bit of every shifter. The accumulator update,
-whose path missed the clock before the gain shift and the leakage left its
-clock, has its worst endpoint at -11 ps in the layout build and -134 ps in
-the product build. Alone, the gradient engine meets the estimate with 5 ps
-to spare at ``S = 4`` and misses it by 58 ps at ``S = 16``, on a path from
-the phase-difference input, whose constraint of 400 ps before the edge
-stands for the register of the blind error unit, into the DPC products.
-Its latest path between its own registers at ``S = 16`` misses by 42 ps,
-from the source register through the error selection into the gradient
-products, where the select drives every error bit. The phase selection of
-the carrier recovery (section 6.2) has its worst endpoint at -32 ps in the
-layout build and -99 ps in the product build.
+The worst endpoint of the control unit is in the tap monitor. The
+rotation decision of the false-lock search has no endpoint among the
+5,000 worst, whose bound is -172 ps.
