@@ -201,6 +201,8 @@ Offset      Name            Access  Shadowed  Contents
 0x0D8       PILOT           RW      yes       pilot unit thresholds
 0x0DC       SING            RW      yes       singularity check
 0x0E0       MON             RW      yes       monitors and LLR scale source
+0x0F0       SKEW            RO      no        output skew and the last shift
+0x0F4       CNT_SHIFT       CLR     no        shift operations applied
 0x140-17C   ACTIVE_*        RO      no        active copies of 0x040 to 0x07C
 0x1C0-1E0   ACTIVE_*        RO      no        active copies of 0x0C0 to 0x0E0
 0x400-      COEF_STAGE      RW      no        staging coefficients, 4T words
@@ -240,6 +242,7 @@ STATUS          19:18    ERR_MODE      0                         error that driv
 STATUS          20       DPC_EN        0                         DPC row term enabled
 STATUS          21       ROTATE_PEND   0                         a false-lock rotation is pending
 STATUS          22       FREQ_FINE     0                         frequency loop in fine tracking
+STATUS          23       SHIFT_PEND    0                         a skew shift is pending
 COMMIT          0        REQUEST       0                         write 1: request a commit; read: pending
 COMMIT          1        AT_FRAME      0                         0: next frame boundary, 1: target frame
 COMMIT          2        CANCEL        0                         write 1: cancel the pending commit; reads 0
@@ -331,6 +334,11 @@ SING            11:8     CHECKS        4                         consecutive low
 SING            12       TAP_SUM       1                         1: test the sum over the taps, 0: the centre tap
 MON             3:0      SNR_WINDOW    8                         SNR over 2^SNR_WINDOW blocks
 MON             4        LLR_AUTO      0                         1: the SNR monitor sets the LLR scale
+SKEW            5:0      SKEW          0                         pilot position of output Y minus that of X, signed
+SKEW            6        VALID         0                         a skew is reported
+SKEW            11:8     EPOCH         0                         coefficient epoch of the report
+SKEW            18:16    SHIFT_X       0                         row X shift of the last shift applied, signed symbols
+SKEW            22:20    SHIFT_Y       0                         row Y shift of the last shift applied, signed symbols
 CNT_*           31:0     COUNT         0                         saturating count
 COEF_STAGE      11:0     RE            identity                  real part of a staging coefficient
 COEF_STAGE      27:16    IM            identity                  imaginary part
@@ -427,14 +435,15 @@ of the write. The snapshot always holds one coefficient set from one epoch.
 
 The control unit keeps at most one pending request of each kind and hands
 them to the gradient engine, which applies one per clock in the priority
-load, re-initialization, rotation (section 5.4 of the microarchitecture).
-The sources are listed in the following table.
+load, re-initialization, shift, rotation (section 5.4 of the
+microarchitecture). The sources are listed in the following table.
 
 ==================  ==========================================================
 Operation           Sources
 ==================  ==========================================================
 load                COEF_CMD.LOAD, the sequencer in SEQ_INIT and SEQ_RESTART
 re-initialization   the singularity check, a duplicate report of the pilot unit
+shift               the skew alignment of the control unit, with a shift per row
 rotation            the false-lock search (``rot_req``, with its angle)
 ==================  ==========================================================
 
@@ -442,12 +451,28 @@ A request is pending from the clock after its source raises it, and a
 second request of the same kind merges with a pending one (a rotation takes
 the newer angle). A pending request is cleared in the clock after the
 gradient engine applies it. When the engine applies one operation, every
-other pending re-initialization or rotation is cancelled, and so is one
-whose source raises it in that same clock, because it was derived from the
-old coefficients. A rotation request that carries an epoch other than the
-accumulator epoch of the gradient engine in the clock it is raised is
+other pending re-initialization, shift or rotation is cancelled, and so is
+one whose source raises it in that same clock, because it was derived from
+the old coefficients. A rotation request that carries an epoch other than
+the accumulator epoch of the gradient engine in the clock it is raised is
 dropped in the same way. Each clock with a cancellation is one CANCEL
 event. A load is never cancelled.
+
+A re-initialization first centres row X on the centre tap and needs the
+tap centroid of that row, which the control unit computes after the
+request becomes pending (section 14.4 of the microarchitecture). The
+request is handed to the gradient engine only when the centring shift is
+known, and while it waits no shift or rotation is handed over, so that the
+re-initialization keeps its priority. A load is applied while it waits and
+cancels it.
+
+A shift is requested by the control unit itself in SEQ_HUNT, when the
+pilot unit reports that the two outputs carry different polarizations
+whose pilots lie whole symbols apart (section 13.2 of the
+microarchitecture). It moves the taps of each row by its own even number
+of T/2 positions, so that both outputs carry their pilots in the same
+symbol, and it changes no latency of the slice. SKEW shows the report and
+the shift last applied, and CNT_SHIFT counts the applied shifts.
 
 The load of the sequencer in SEQ_INIT takes the staging window. The load of
 SEQ_RESTART takes the staging window when CTRL.INIT_STAGED is set and the
@@ -607,6 +632,13 @@ read of a counter or flag in the clock of an event  returns the value before the
 SOFT_RESET set while a load or commit is pending    the request stays pending and applies after the soft reset
 rotation and re-initialization raised together      both are pending, the re-initialization is applied first
                                                     and the rotation is cancelled
+shift and rotation pending together                 the shift is applied and the rotation is cancelled
+re-initialization raised while a shift is pending   the shift is held back, the re-initialization is applied
+                                                    once its centring is known, and the shift is cancelled
+load while a shift is pending or being computed     the load is applied and the shift is cancelled or never
+                                                    requested
+shift pending during loss of signal                 the shift is applied as in any other clock; the sequencer
+                                                    stays frozen
 load while a rotation is being written              the load is applied and the rotation is abandoned
                                                     (section 5.4 of the microarchitecture)
 request raised in the clock another is applied      the request is cancelled (CANCEL event)

@@ -165,7 +165,8 @@ block, and zero before the first block after reset. The centre tap is
 ``t = (T-1)/2``. A block in the ingress output register at clock ``c`` is
 filtered with the active bank held at clock ``c``. The active bank takes a
 whole coefficient set from the gradient engine in one clock together with
-its epoch, and the block carries that epoch. A block in which any component
+its epoch and the row shifts of the operation that began the epoch
+(section 5.4), and the block carries both in its tag. A block in which any component
 of ``X`` saturated is an XSAT event.
 
 4.1 History and active bank
@@ -426,15 +427,23 @@ without a wrap at ``m = 2``.
 
 A coefficient operation replaces every accumulator in one clock ``u`` and
 advances the epoch by one, modulo 16. At most one operation applies per
-clock, in the priority load, re-initialization, rotation. A request that
-is pending in a clock is applied in that clock, and when one applies every
-other pending re-initialization or rotation is cancelled, which is a CANCEL
-event. A load is never cancelled. The operations are:
+clock, in the priority load, re-initialization, shift, rotation. A request
+that is pending in a clock is applied in that clock, and when one applies
+every other pending re-initialization, shift or rotation is cancelled,
+which is a CANCEL event. A load is never cancelled. The shift sits below
+the re-initialization, which centres row 0 itself and replaces row 1, and
+above the rotation, because it writes in its own clock and a rotation
+computed on the unshifted rows is derived from the old matrix like any
+other. The operations are:
 
 * load: ``acc = sat(stage, 12) * 2^14``, from the staging window as held at
   clock ``u``;
-* re-initialization: row 0 is kept, ``acc_10[t] = -conj(acc_01[T-1-t])`` and
-  ``acc_11[t] = conj(acc_00[T-1-t])``;
+* shift by ``(s_0, s_1)``, with ``s_p`` in ``[-R, R]`` and
+  ``R = floor((T-1)/4)``: ``acc_pq[t] = acc_pq[t - 2*s_p]`` for both columns
+  ``q`` when ``0 <= t - 2*s_p < T``, and zero otherwise;
+* re-initialization with the centring shift ``s_c`` in ``[-R, R]``: row 0
+  is first shifted by ``s_c`` as above, giving ``a_0q``, and then
+  ``acc_10[t] = -conj(a_01[T-1-t])`` and ``acc_11[t] = conj(a_00[T-1-t])``;
 * rotation by a 10-bit binary angle ``a``: row 0 is multiplied by
   ``(rc[a], rs[a])`` and row 1 by ``(rc[a], -rs[a])``, each product followed
   by ``sat(rnd(., 15), 26)``, with ``rc[a] = round(32767*cos(2*pi*a/1024))``
@@ -445,6 +454,13 @@ the two products that form it are added, for example
 ``sat(rnd(acc.re*rc[a] - acc.im*rs[a], 15), 26)`` for the real part in row 0.
 The negations of a re-initialization are saturated as well, although a
 symmetric accumulator never overflows there.
+
+A positive ``s_p`` moves the taps of row ``p`` to higher indices, which
+delays output ``p`` by ``s_p`` symbols. The gradient engine registers the
+row shifts of the operation that began the epoch with the coefficient set:
+``(s_0, s_1)`` for a shift, ``(s_c, 0)`` for a re-initialization and zero
+for a load or a rotation. The active bank takes them with the epoch, and
+the butterfly passes them in the tag of every block of that epoch.
 
 An operation is applied in the clock in which it is pending: it is
 acknowledged to the control unit in that clock, and every other pending
@@ -458,8 +474,8 @@ its own clock ``u``. It reads the angle and the accumulators held at clock
 set tap by tap, so the last tap is written at the end of clock ``u + T + 3``,
 which counts as the write of the whole set for the coefficient timing of
 section 5.3. In clocks ``u + 1`` to ``u + T + 3`` no update is written and no
-re-initialization or rotation is applied; such a request stays pending and
-is applied in the first clock after. A load is applied in those clocks as
+re-initialization, shift or rotation is applied; such a request stays
+pending and is applied in the first clock after. A load is applied in those clocks as
 in any other, and it overwrites the accumulators and abandons the rotation.
 Until the rotated set is complete, the coefficients and epoch sent to the
 active bank stay those from before the rotation.
@@ -666,15 +682,19 @@ Rule   From                           To             Condition
 10     SEQ_SEARCH                     SEQ_SETTLE     the false-lock unit signals a completed search
 11     SEQ_SETTLE                     SEQ_HUNT       ``D' >= ACQ_DPC.SETTLE``
 12     SEQ_HUNT                       SEQ_TRACK      ``P``
-13     SEQ_HUNT                       SEQ_SEARCH     ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 <= RETRIES``
-14     SEQ_HUNT                       SEQ_RESTART    ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 > RETRIES``
-15     SEQ_TRACK                      SEQ_RESUME     LOS was held in the previous clock
-16     SEQ_TRACK                      SEQ_DPC        an UNLOCK or WRONG event of the pilot unit
-17     SEQ_RESUME                     SEQ_TRACK      a boundary block, ``B' >= 2`` and ``P``
-18     SEQ_RESUME                     SEQ_RESTART    a boundary block and ``B' > CONFIRM``
+13     SEQ_HUNT                       SEQ_RESTART    a skew restart (section 14.4)
+14     SEQ_HUNT                       SEQ_SEARCH     ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 <= RETRIES``
+15     SEQ_HUNT                       SEQ_RESTART    ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 > RETRIES``
+16     SEQ_TRACK                      SEQ_RESUME     LOS was held in the previous clock
+17     SEQ_TRACK                      SEQ_DPC        an UNLOCK or WRONG event of the pilot unit
+18     SEQ_RESUME                     SEQ_TRACK      a boundary block, ``B' >= 2`` and ``P``
+19     SEQ_RESUME                     SEQ_RESTART    a boundary block and ``B' > CONFIRM``
 =====  =============================  =============  ==============================================
 
-Rules 13 and 14 add one to ``H``. A state whose rules do not match is kept.
+Rules 14 and 15 add one to ``H``. A state whose rules do not match is kept.
+In SEQ_HUNT the control unit also aligns outputs whose pilots lie whole
+symbols apart with a shift operation, which leaves the state and its dwell
+count unchanged (section 14.4).
 Rule 3 in SEQ_SEARCH keeps the state, so it is no SEQ event, and restarts
 the search.
 
@@ -722,8 +742,11 @@ Signal                 From             To               Contents
 ``sel_slot``           gradient         blind error,     slot indices of the block at the butterfly output
                                         carrier
 ``e_*``                blind error      gradient         errors of the selected symbols, epoch
-``coef``               gradient         butterfly        whole coefficient set, epoch, load strobe
-``coef_op``            control          gradient         pending load with staging set
+``coef``               gradient         butterfly        whole coefficient set, epoch, row shifts of the
+                                                         epoch, load strobe
+``coef_op``            control          gradient         pending load with staging set, re-initialization
+                                                         with its centring shift, shift with its row
+                                                         shifts, rotation with its angle
 ``z_*``                carrier          demapper         Z block, tag
 ``cfg``                control          all              active configuration
 ``cfg_commit``         control          ingress,         high in the first clock that holds a newly
@@ -753,8 +776,8 @@ Signal                 From             To               Contents
 ``freq_hold``          control          frequency        hold the loop (fast loss or LOS)
                                         estimator
 ``zp_*``               pilot            demapper         corrected Z block, tag, pilot flags
-``pilot_status``       pilot            control          lock, swap, quadrants, position, frame number
-                                                         (``pilot_status_t``)
+``pilot_status``       pilot            control          lock, swap, quadrants, position, frame number,
+                                                         skew with its epoch (``pilot_status_t``)
 ``pilot_events``       pilot            control          one-clock events (``pilot_events_t``)
 ``frame_align``        pilot            control          received frame of a block against the counter
                                                          (``frame_align_t``)
@@ -1549,9 +1572,9 @@ In H3 a candidate that the block updated has a pair hit when lane 0 matches
 ``SW_X`` and lane 1 matches ``SW_Y`` (kind normal) or lane 0 matches
 ``SW_Y`` and lane 1 matches ``SW_X`` (kind swapped). A pair hit marks the
 candidate as pilot 7 of a frame. Both outputs must therefore carry their
-pilots in the same symbol, and outputs that converged one or more symbols
-apart never lock, which leaves that case to the hunt timeout of the
-sequencer. The alignment ``P7`` is the received
+pilots in the same symbol for frame lock. Outputs whose pilots lie whole
+symbols apart are found by the lane trackers below and aligned by a shift
+operation. The alignment ``P7`` is the received
 symbol index of pilot 7 of the tracked frame, ``{r[10:5], c}`` for the hit
 of a block with index ``r``. The block holds the expected sync of the
 alignment when ``r[10:5] == P7[10:5]`` and it updates position
@@ -1614,6 +1637,44 @@ reaches ``m(DUPLICATE)`` the block raises a ``duplicate`` event and sets ``d
 = 0``. A duplicate block sets ``a = 0``, and any other valid block sets ``a
 = min(a + 1, NB + 2)``. A true duplicate repeats every ``NB`` blocks, while
 a stray match of one lane does not chain.
+
+Each raw lane ``l`` also has a lane tracker, which follows a sync word in
+that lane alone: the index ``A[l]`` of its pilot 7, its word ``w[l]`` (0 for
+X, 1 for Y) and its frame count ``n[l]`` (3 bits, saturating at 7). A block
+holds the expected sync of lane ``l`` when ``r[10:5] == A[l][10:5]`` and it
+updates position ``A[l][4:0]``. In H3 a valid block is worked in this
+order.
+
+1. Move. When the block's epoch differs from that of the previous valid
+   block worked in H3 (0 before the first), each tracker with ``n[l] > 0``
+   takes ``A[l] = (A[l] + sh[l]) mod 2048``, with the row shifts ``sh`` of
+   the block's tag. If then the lock flag is clear, ``n[0]`` and ``n[1]``
+   are both above 0, ``w[0] != w[1]``, ``A[0] == A[1]`` and either shift is
+   not zero, the hunt state adopts the pair: ``P7 = A[0]``, the tracked
+   kind is ``w[0]`` and ``n = min(n[0], n[1])``.
+2. The hunt state steps as above, without lock by rules 1 to 3 and with
+   lock by the good and bad blocks.
+3. Lane trackers. For each lane, when ``n[l] > 0`` and the block holds the
+   expected sync of the lane, ``n[l]`` becomes ``min(n[l] + 1, 7)`` when
+   ``m_w[l][A[l][4:0]]`` is set for ``w = w[l]``, and 0 otherwise. If
+   ``n[l]`` is then 0 and the lane has a match of either word, the match
+   of the lowest position ``c`` starts a new track: ``A[l] = {r[10:5], c}``,
+   ``w[l]`` is its word and ``n[l] = 1``.
+4. Skew report. With ``d = (A[1] - A[0]) mod 2048`` read as a signed
+   11-bit number, SKEW_VALID is set when the lock flag is clear, ``n[0]``
+   and ``n[1]`` are both at least ``m(LOCK)``, ``w[0] != w[1]``, ``d`` is
+   not zero and ``-16 <= d <= 15``. SKEW is ``d`` while SKEW_VALID is set
+   and 0 otherwise, and SKEW_EPOCH is the epoch of the block.
+
+Without lock no exchange is made, so lane ``l`` is output ``l`` and row
+``l`` of the butterfly. SKEW is the number of symbols by which the pilots
+of output 1 come later than those of output 0. A shift applied to the rows
+reaches the trackers with the first block filtered by the shifted set, so
+their positions follow it in that block and no report from before the
+shift is repeated under the new epoch. The move does not touch the
+candidate histories, so a sync word whose pilots straddle the shift is not
+matched, and the trackers and the hunt state then confirm at the next
+frame.
 
 13.3 Pilot step
 ---------------
@@ -1768,6 +1829,7 @@ Output                                   Clock    Contents
 ``NUMBER_VALID``, ``FN``                 ``t+1``  section 13.4
 ``lock``, ``unlock``, ``duplicate``      ``t+3``  one clock each
 ``LOCK``, ``SWAP``, ``POSITION``         ``t+3``  hunt lock flag, swap flag, ``P7[4:0]``
+``SKEW_VALID``, ``SKEW``, ``SKEW_EPOCH``  ``t+3``  skew report of section 13.2
 ``wrong`` event                          ``t+5``  one clock
 ``WRONG_DATA``, ``PHASE_OK``             ``t+5``  section 13.5
 =======================================  =======  =============================================
@@ -1784,7 +1846,8 @@ quadrants resolved under the current swap.
 
 Reset and soft reset return every register of the unit to its reset
 value: the valid bits of its steps, ``r``, the histories, the hunt state,
-``P7``, the lane indices, the ages ``g`` and ``a`` (to ``NB`` and
+``P7``, the lane trackers, the skew report and the epoch of the last block
+worked in H3, the lane indices, the ages ``g`` and ``a`` (to ``NB`` and
 ``NB + 2``), the duplicate count, the pilot-step state, the number state,
 ``FN``, the window and its sums, the status and the events, all zero
 unless stated. While the soft reset is held, no
@@ -1792,12 +1855,15 @@ block enters step P, so the unit starts again from an empty hunt at the
 first block after it. A new coefficient epoch keeps frame lock, ``P7``,
 the swap, ``C`` and the number state, and restarts quadrant resolution,
 the slip run and the window from the first block of the new epoch, so no
-block filtered by the old coefficients is judged.
+block filtered by the old coefficients is judged. It also moves the lane
+trackers by the row shifts of its tag (section 13.2).
 
 14 Singularity check and monitors
 =================================
 
-All three engines are sequential and share one multiplier each. ``msb(x)``
+The singularity check and the monitors are sequential and share one
+multiplier each, and the tap centroids of section 14.4 are found by a
+sequential engine as well. ``msb(x)``
 is the index of the highest set bit of ``x > 0``. The logarithm used by the
 monitors, in units of 1/64 of an octave, is
 
@@ -1972,6 +2038,98 @@ DGD is meaningful up to the tap span of ``(T-1)/2`` symbols. The arithmetic
 was checked against a direct evaluation of these formulas on random and
 constructed coefficient sets (one symbol of DGD reads 254/256), but neither
 estimate has been measured against an emulated channel.
+
+14.4 Skew alignment
+-------------------
+
+Output ``p`` of the butterfly is delayed by about ``(c_p - (T-1)/2)/2``
+symbols when the main tap of row ``p`` lies at ``c_p``, so two rows that
+adapt to different taps give outputs whose pilots lie whole symbols apart.
+The control unit aligns them with a shift operation (section 5.4), and it
+centres row 0 before every re-initialization. Both need the tap-energy
+centroid of the rows, which a sequential engine finds on the active bank
+by counting, without a divider. ``C = (T-1)/2`` is the centre tap and
+``R = floor((T-1)/4)`` the largest shift in symbols (1 at ``T = 7``, 2 at
+``T = 11``).
+
+**Centroids.** For row ``p`` and tap ``t``,
+``e_p[t] = floor((|M_p0[t]|^2 + |M_p1[t]|^2) / 64)``, ``E_p`` is the sum of
+``e_p[t]`` over the taps and ``N_p`` the sum of ``t*e_p[t]``. The centroid
+in quarter taps is ``Q_p``, the number of ``x`` in ``1 .. 4(T-1)`` with
+``x*E_p <= 4*N_p``, which is ``floor(4*N_p/E_p)``, and ``Q_p = 4C`` when
+``E_p`` is 0. A row shifted by ``s`` symbols has its centroid at
+``Q_p + 8s``.
+
+**Choice.** The split for a skew ``k`` with ``|k| <= R`` is the pair
+``(s_0, s_1)`` with ``s_0 - s_1 = k``, both in ``[-R, R]``, that gives the
+smallest ``|Q_0 + 8*s_0 - 4C| + |Q_1 + 8*s_1 - 4C|``. The candidates are
+taken in ascending ``s_1`` and the first with the smallest sum wins, so a
+tie goes to the split with the earlier outputs. The pilots of output ``p``
+then come ``s_p`` symbols later, which puts both in the same symbol. The
+centring shift ``s_c`` is the ``s`` in ``[-R, R]`` with the smallest
+``|Q_0 + 8s - 4C|``, again the first in ascending order.
+
+**Engine.** The engine is idle after reset and soft reset. In a clock ``c``
+in which it is idle, SOFT_RESET reads 0 and the epoch of the active bank
+equals the accumulator epoch, it starts a job, and it copies the active
+bank held at ``c`` with the job's inputs:
+
+1. a centring job when a re-initialization is pending whose centring
+   shift is not known;
+2. otherwise a split job for the skew ``k = SKEW`` when a skew act is due.
+
+The steps, in clocks after ``c``, are given in the following table.
+
+==============================  ============================================================
+Clock                           Work
+==============================  ============================================================
+``c + 1 + j``, ``j < T``        the squares of the four coefficients of tap ``T - 1 - j`` of
+                                each row, registered
+``c + 2 + j``, ``j < T``        ``N_p = N_p + U_p`` and ``U_p = U_p + e_p[T - 1 - j]``, from
+                                zero, so ``U_p`` ends at ``E_p``
+``c + T + 2``                   ``a_p = E_p`` and ``Q_p = 0``
+``c + T + 2 + x``,              ``Q_p = Q_p + 1`` when ``a_p <= 4*N_p``, and
+``1 <= x <= 4(T-1)``            ``a_p = a_p + E_p``
+``c + 5T - 1``                  choice and result
+==============================  ============================================================
+
+The engine is idle again from ``c + 5T``. A job is dropped, and the engine
+is idle from the next clock, at the end of any clock ``c + 1`` to
+``c + 5T - 1`` in which an operation is applied or SOFT_RESET reads 1, and a
+split job also when a re-initialization is pending. The result of a
+centring job makes the centring shift known from ``c + 5T``. A split job
+raises the shift request with ``(s_0, s_1)`` in clock ``c + 5T - 1``, which
+is pending from the next clock unless an operation is applied in that
+clock, which cancels it.
+
+**Requests.** The control unit hands a pending re-initialization to the
+gradient engine only once its centring shift is known, and a pending shift
+or rotation only while no re-initialization is pending. The centring shift
+is forgotten when the re-initialization request is cleared. The shifted
+flag is set at the end of a clock in which a shift is applied and cleared
+at the end of a clock in which any other operation is applied, and by
+reset and soft reset.
+
+**Skew act and restart.** A skew report is current when SKEW_VALID is set
+and SKEW_EPOCH equals the accumulator epoch. In SEQ_HUNT a current report
+gives
+
+* a skew act when ``|SKEW| <= R``, the shifted flag is clear and neither a
+  shift nor a re-initialization is pending;
+* a skew restart (rule 13 of section 8.1) when ``|SKEW| > R`` or the
+  shifted flag is set.
+
+The act starts the engine as above. A report that the pilot unit made on
+blocks filtered before the last operation carries an older epoch and is
+never acted on. After a shift, the pilot unit moves its trackers with the
+first block of the new epoch, so the current report is clear unless the
+outputs are still apart, which is a restart because the shift did not
+align them. In every other state the reports are ignored.
+
+A skew shift changes no latency of the slice. STATUS.SHIFT_PEND reads the
+pending shift, SKEW.SHIFT_X and SKEW.SHIFT_Y the row shifts of the last
+applied shift (kept by soft reset), and CNT_SHIFT counts the applied
+shifts.
 
 15 Cell budget
 ==============
