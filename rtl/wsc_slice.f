@@ -59,6 +59,7 @@ rtl/ctrl/wsc_coef_window.sv
 rtl/ctrl/wsc_event_counters.sv
 rtl/ctrl/wsc_seq.sv
 rtl/ctrl/wsc_coef_ops.sv
+rtl/ctrl/wsc_skew_align.sv
 rtl/ctrl/wsc_singular.sv
 rtl/ctrl/wsc_mon_snr.sv
 rtl/ctrl/wsc_mon_taps.sv

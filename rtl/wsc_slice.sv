@@ -78,6 +78,9 @@ module wsc_slice
   logic                                           op_load;
   coef_set_t                                      stage;
   logic                                           op_reinit;
+  logic signed [     SHIFT_W-1:0]                 centre_shift;
+  logic                                           op_shift;
+  logic signed [     NUM_POL-1:0][SHIFT_W-1:0]    row_shift;
   logic                                           op_rotate;
   logic      [ ROT_ANGLE_W-1:0]                   rot_angle;
   coef_op_e                                       op_ack;
@@ -86,6 +89,7 @@ module wsc_slice
   logic      [     EPOCH_W-1:0]                   acc_epoch;
   coef_set_t                                      coef;
   logic      [     EPOCH_W-1:0]                   coef_epoch;
+  logic signed [     NUM_POL-1:0][SHIFT_W-1:0]    coef_shift;
   logic                                           coef_load;
 
   logic                                           z_valid;
@@ -172,6 +176,9 @@ module wsc_slice
       .op_load_o     (op_load),
       .stage_o       (stage),
       .op_reinit_o   (op_reinit),
+      .centre_shift_o(centre_shift),
+      .op_shift_o    (op_shift),
+      .shift_o       (row_shift),
       .op_rotate_o   (op_rotate),
       .rot_angle_o   (rot_angle),
       .op_ack_i      (op_ack),
@@ -244,6 +251,7 @@ module wsc_slice
       .r_tag_i       (r_tag),
       .coef_i        (coef),
       .coef_epoch_i  (coef_epoch),
+      .coef_shift_i  (coef_shift),
       .coef_load_i   (coef_load),
       .x_valid_o     (x_valid),
       .x_sym_o       (x_sym),
@@ -394,6 +402,9 @@ module wsc_slice
       .op_load_i   (op_load),
       .stage_i     (stage),
       .op_reinit_i (op_reinit),
+      .centre_shift_i(centre_shift),
+      .op_shift_i  (op_shift),
+      .shift_i     (row_shift),
       .op_rotate_i (op_rotate),
       .rot_angle_i (rot_angle),
       .op_ack_o    (op_ack),
@@ -402,6 +413,7 @@ module wsc_slice
       .acc_epoch_o (acc_epoch),
       .coef_o      (coef),
       .coef_epoch_o(coef_epoch),
+      .coef_shift_o(coef_shift),
       .coef_load_o (coef_load)
   );
 

@@ -76,6 +76,10 @@
 #define WSC_CNT_ZSAT                 0x0BCu
 #define WSC_CNT_MAX                  0xFFFFFFFFu
 
+/* Skew alignment */
+#define WSC_SKEW                     0x0F0u
+#define WSC_CNT_SHIFT                0x0F4u
+
 /* Coefficient windows, 4T words each */
 #define WSC_COEF_STAGE               0x400u
 #define WSC_COEF_SNAP                0x600u
@@ -140,6 +144,8 @@
 #define WSC_STATUS_ROTATE_PEND_MASK  0x00200000u
 #define WSC_STATUS_FREQ_FINE_SHIFT   22u
 #define WSC_STATUS_FREQ_FINE_MASK    0x00400000u
+#define WSC_STATUS_SHIFT_PEND_SHIFT  23u
+#define WSC_STATUS_SHIFT_PEND_MASK   0x00800000u
 
 /* Sequencer states in STATUS.SEQ_STATE */
 #define WSC_SEQ_IDLE                 0u
@@ -275,6 +281,19 @@
 #define WSC_DGD_EPOCH_MASK           0x000F0000u
 #define WSC_DGD_VALID_SHIFT          31u
 #define WSC_DGD_VALID_MASK           0x80000000u
+
+/* SKEW: pilot skew of output Y against X in symbols and the row shifts of
+ * the last shift applied, all signed */
+#define WSC_SKEW_SKEW_SHIFT          0u
+#define WSC_SKEW_SKEW_MASK           0x0000003Fu
+#define WSC_SKEW_VALID_SHIFT         6u
+#define WSC_SKEW_VALID_MASK          0x00000040u
+#define WSC_SKEW_EPOCH_SHIFT         8u
+#define WSC_SKEW_EPOCH_MASK          0x00000F00u
+#define WSC_SKEW_SHIFT_X_SHIFT       16u
+#define WSC_SKEW_SHIFT_X_MASK        0x00070000u
+#define WSC_SKEW_SHIFT_Y_SHIFT       20u
+#define WSC_SKEW_SHIFT_Y_MASK        0x00700000u
 
 /* FORMAT */
 #define WSC_FORMAT_FORMAT_SHIFT      0u

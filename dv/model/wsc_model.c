@@ -284,6 +284,8 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
   bf_in.r_frame_start = h.ing.r_frame_start;
   memcpy(bf_in.coef, h.gr.coef, sizeof(bf_in.coef));
   bf_in.coef_epoch    = h.gr.coef_epoch;
+  bf_in.coef_shift[0] = h.gr.coef_shift[0];
+  bf_in.coef_shift[1] = h.gr.coef_shift[1];
   bf_in.coef_load     = h.gr.coef_load;
   wsc_butterfly_step(m->butterfly, &bf_in, &bf_o);
 
@@ -354,6 +356,10 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
   gr_in.op_load    = drive.op_load;
   memcpy(gr_in.stage, drive.stage, sizeof(gr_in.stage));
   gr_in.op_reinit  = drive.op_reinit;
+  gr_in.centre_shift = drive.centre_shift;
+  gr_in.op_shift   = drive.op_shift;
+  gr_in.shift[0]   = drive.shift[0];
+  gr_in.shift[1]   = drive.shift[1];
   gr_in.op_rotate  = drive.op_rotate;
   gr_in.rot_angle  = drive.rot_angle;
   wsc_grad_step(m->grad, &gr_in, &gr_o);
@@ -556,6 +562,14 @@ int32_t wsc_model_acc_im(const wsc_model_t *model, int idx)
 int wsc_model_seq_state(const wsc_model_t *model)
 {
   return model->ctrl.seq_state;
+}
+
+int wsc_model_skew_engine(const wsc_model_t *model, int *split)
+{
+  if (split != NULL) {
+    *split = model->ctrl.skew_split;
+  }
+  return model->ctrl.skew_busy ? model->ctrl.skew_step + 1 : 0;
 }
 
 int wsc_model_fast_loss(const wsc_model_t *model)

@@ -63,6 +63,9 @@ int      wsc_model_acc_epoch(const wsc_model_t *model);
 int32_t  wsc_model_acc_re(const wsc_model_t *model, int idx);
 int32_t  wsc_model_acc_im(const wsc_model_t *model, int idx);
 int      wsc_model_seq_state(const wsc_model_t *model);
+/* Step of the skew alignment engine held in the clock plus one, 0 when
+ * idle, and the kind of its job (1 for a split) */
+int      wsc_model_skew_engine(const wsc_model_t *model, int *split);
 int      wsc_model_fast_loss(const wsc_model_t *model);
 int      wsc_model_los(const wsc_model_t *model);
 uint32_t wsc_model_acc_saturations(const wsc_model_t *model);

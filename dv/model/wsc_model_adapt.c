@@ -55,6 +55,7 @@ struct wsc_grad {
   /* Accumulators and epoch */
   wsc_cplx_t      acc[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int             acc_epoch;
+  int             epoch_shift[WSC_NUM_POL];
   uint32_t        updates;
   uint32_t        sat_updates;
 
@@ -94,6 +95,7 @@ struct wsc_grad {
   int             acc_sat_q;
   int             coef_load_q;
   int             coef_epoch_q;
+  int             coef_shift_q[WSC_NUM_POL];
   wsc_cplx_t      coef_q[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
 };
 
@@ -178,6 +180,8 @@ static void reset_accumulators(wsc_grad_t *s)
   s->acc[0][0][centre].re = 1 << 24;
   s->acc[1][1][centre].re = 1 << 24;
   s->acc_epoch = 0;
+  s->epoch_shift[0] = 0;
+  s->epoch_shift[1] = 0;
   s->rot_clock = 0;
   memset(s->rot_set, 0, sizeof(s->rot_set));
 }
@@ -192,6 +196,8 @@ static void reset_coef_register(wsc_grad_t *s)
   s->acc_sat_q    = 0;
   s->coef_load_q  = 0;
   s->coef_epoch_q = 0;
+  s->coef_shift_q[0] = 0;
+  s->coef_shift_q[1] = 0;
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (q = 0; q < WSC_NUM_POL; q++) {
       for (t = 0; t < WSC_MAX_TAPS; t++) {
@@ -289,12 +295,35 @@ static void apply_load(wsc_grad_t *s, const wsc_grad_in_t *in)
   }
 }
 
-static void apply_reinit(wsc_grad_t *s)
+/* Row p moved by 2*shift taps, zero filled */
+static void shift_row(wsc_grad_t *s, int p, int shift)
+{
+  wsc_cplx_t row[WSC_NUM_POL][WSC_MAX_TAPS];
+  int T = s->taps;
+  int q;
+  int t;
+
+  memcpy(row, s->acc[p], sizeof(row));
+  for (q = 0; q < WSC_NUM_POL; q++) {
+    for (t = 0; t < T; t++) {
+      int from = t - 2 * shift;
+      if (from >= 0 && from < T) {
+        s->acc[p][q][t] = row[q][from];
+      } else {
+        s->acc[p][q][t].re = 0;
+        s->acc[p][q][t].im = 0;
+      }
+    }
+  }
+}
+
+static void apply_reinit(wsc_grad_t *s, int centre_shift)
 {
   wsc_cplx_t row0[WSC_NUM_POL][WSC_MAX_TAPS];
   int T = s->taps;
   int t;
 
+  shift_row(s, 0, centre_shift);
   memcpy(row0, s->acc[0], sizeof(row0));
   for (t = 0; t < T; t++) {
     s->acc[1][0][t].re = (int)wsc_sat(-(int64_t)row0[1][T - 1 - t].re, 26);
@@ -556,6 +585,8 @@ void wsc_grad_held(const wsc_grad_t *s, wsc_grad_out_t *out)
   }
   memcpy(out->coef, s->coef_q, sizeof(out->coef));
   out->coef_epoch = s->coef_epoch_q;
+  out->coef_shift[0] = s->coef_shift_q[0];
+  out->coef_shift[1] = s->coef_shift_q[1];
   out->coef_load  = s->coef_load_q;
   out->acc_sat    = s->acc_sat_q;
   out->acc_epoch  = s->acc_epoch;
@@ -600,11 +631,14 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   if (!in->clear) {
     if (in->op_load) {
       op     = WSC_OP_LOAD;
-      cancel = in->op_reinit || in->op_rotate;
+      cancel = in->op_reinit || in->op_shift || in->op_rotate;
     } else if (rotating) {
       op = WSC_OP_NONE;
     } else if (in->op_reinit) {
       op     = WSC_OP_REINIT;
+      cancel = in->op_shift || in->op_rotate;
+    } else if (in->op_shift) {
+      op     = WSC_OP_SHIFT;
       cancel = in->op_rotate;
     } else if (in->op_rotate) {
       op = WSC_OP_ROTATE;
@@ -638,6 +672,8 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   } else {
     s->coef_load_q  = s->written_q;
     s->coef_epoch_q = s->acc_epoch;
+    s->coef_shift_q[0] = s->epoch_shift[0];
+    s->coef_shift_q[1] = s->epoch_shift[1];
     for (p = 0; p < WSC_NUM_POL; p++) {
       for (q = 0; q < WSC_NUM_POL; q++) {
         for (t = 0; t < WSC_MAX_TAPS; t++) {
@@ -652,7 +688,10 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
     apply_load(s, in);
     s->rot_clock = 0;
   } else if (op == WSC_OP_REINIT) {
-    apply_reinit(s);
+    apply_reinit(s, in->centre_shift);
+  } else if (op == WSC_OP_SHIFT) {
+    shift_row(s, 0, in->shift[0]);
+    shift_row(s, 1, in->shift[1]);
   } else if (op == WSC_OP_ROTATE) {
     start_rotation(s, in->rot_angle);
   } else if (rotating) {
@@ -662,8 +701,11 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   }
   if (op != WSC_OP_NONE) {
     s->acc_epoch = (s->acc_epoch + 1) & (WSC_EPOCH_MODULO - 1);
+    s->epoch_shift[0] = op == WSC_OP_SHIFT ? in->shift[0] : op == WSC_OP_REINIT ? in->centre_shift : 0;
+    s->epoch_shift[1] = op == WSC_OP_SHIFT ? in->shift[1] : 0;
   }
-  s->written_q = op == WSC_OP_LOAD || op == WSC_OP_REINIT || rotated || updated;
+  s->written_q = op == WSC_OP_LOAD || op == WSC_OP_REINIT || op == WSC_OP_SHIFT || rotated ||
+                 updated;
   if (updated && s->updates != 0xFFFFFFFFu) {
     s->updates++;
   }
@@ -821,6 +863,10 @@ void wsc_adapt_step(wsc_adapt_t *stage, const wsc_adapt_in_t *in, wsc_adapt_out_
   g.op_load    = in->op_load;
   memcpy(g.stage, in->stage, sizeof(g.stage));
   g.op_reinit  = in->op_reinit;
+  g.centre_shift = in->centre_shift;
+  g.op_shift   = in->op_shift;
+  g.shift[0]   = in->shift[0];
+  g.shift[1]   = in->shift[1];
   g.op_rotate  = in->op_rotate;
   g.rot_angle  = in->rot_angle;
   wsc_grad_step(stage->grad, &g, out);

@@ -58,6 +58,9 @@ typedef struct {
   int        op_load;
   wsc_cplx_t stage[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        op_reinit;
+  int        centre_shift;
+  int        op_shift;
+  int        shift[WSC_NUM_POL];
   int        op_rotate;
   int        rot_angle;
 } wsc_grad_in_t;
@@ -78,6 +81,7 @@ typedef struct {
   int        acc_sat;
   wsc_cplx_t coef[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        coef_epoch;
+  int        coef_shift[WSC_NUM_POL];
   int        coef_load;
   int        acc_epoch;
 } wsc_grad_out_t;
@@ -131,6 +135,9 @@ typedef struct {
   int        op_load;
   wsc_cplx_t stage[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        op_reinit;
+  int        centre_shift;
+  int        op_shift;
+  int        shift[WSC_NUM_POL];
   int        op_rotate;
   int        rot_angle;
 } wsc_adapt_in_t;

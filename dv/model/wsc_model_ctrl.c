@@ -349,6 +349,11 @@ static void datapath_reset(wsc_ctrl_t *c)
   c->reinit_pending  = 0;
   c->rotate_pending  = 0;
   c->rotate_angle    = 0;
+  c->centred         = 0;
+  c->shift_pending   = 0;
+  c->skew_busy       = 0;
+  c->skew_step       = 0;
+  c->shifted         = 0;
   c->frame_number    = 0u;
   c->frame_position  = 0u;
   c->frame_aligned   = 0;
@@ -409,6 +414,12 @@ void wsc_ctrl_reset(wsc_ctrl_t *ctrl)
   ctrl->fls_best        = 0;
   ctrl->fls_rotated     = 0;
   ctrl->fls_cancelled   = 0;
+  ctrl->centre_shift    = 0;
+  ctrl->shift_value[0]  = 0;
+  ctrl->shift_value[1]  = 0;
+  ctrl->last_shift[0]   = 0;
+  ctrl->last_shift[1]   = 0;
+  ctrl->shift_count     = 0u;
   datapath_reset(ctrl);
   seq_reset(ctrl);
 }
@@ -459,7 +470,7 @@ static uint32_t status_word(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view)
          ((uint32_t)(view->bank_epoch & 15) << 8) | ((uint32_t)(c->seq_state & 15) << 12) |
          ((c->active[0] & 3u) << 16) | ((uint32_t)seq_err_mode(c->seq_state) << 18) |
          ((uint32_t)seq_dpc(c->seq_state) << 20) | ((uint32_t)c->rotate_pending << 21) |
-         ((uint32_t)seq_fine(c->seq_state) << 22);
+         ((uint32_t)seq_fine(c->seq_state) << 22) | ((uint32_t)c->shift_pending << 23);
 }
 
 static uint32_t pilot_word(const wsc_pilot_status_t *p)
@@ -567,6 +578,14 @@ int wsc_ctrl_read(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view, uint32_t add
       *data = ((uint32_t)c->dgd & 0xFFFu) | (((uint32_t)c->tap_result_epoch & 15u) << 16) |
               ((uint32_t)c->tap_valid << 31);
       return 0;
+    case WSC_REG_SKEW:
+      *data = ((uint32_t)view->pilot.skew & 0x3Fu) | ((uint32_t)(view->pilot.skew_valid & 1) << 6) |
+              (((uint32_t)view->pilot.skew_epoch & 15u) << 8) |
+              (((uint32_t)c->last_shift[0] & 7u) << 16) | (((uint32_t)c->last_shift[1] & 7u) << 20);
+      return 0;
+    case WSC_REG_CNT_SHIFT:
+      *data = c->shift_count;
+      return 0;
     default:
       return 1;
   }
@@ -588,6 +607,7 @@ static int read_only(const wsc_ctrl_t *c, uint32_t addr)
     case WSC_REG_SNR:
     case WSC_REG_PDL:
     case WSC_REG_DGD:
+    case WSC_REG_SKEW:
       return 1;
     default:
       break;
@@ -717,8 +737,12 @@ void wsc_ctrl_drive(const wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins,
 
   /* Coefficient operations */
   drive->op_load   = c->load_pending;
-  drive->op_reinit = c->reinit_pending;
-  drive->op_rotate = c->rotate_pending;
+  drive->op_reinit    = c->reinit_pending && c->centred;
+  drive->centre_shift = c->centre_shift;
+  drive->op_shift     = c->shift_pending && !c->reinit_pending;
+  drive->shift[0]     = c->shift_value[0];
+  drive->shift[1]     = c->shift_value[1];
+  drive->op_rotate    = c->rotate_pending && !c->reinit_pending;
   drive->rot_angle = c->rotate_angle;
   if (c->load_identity) {
     identity_set(c, drive->stage);
@@ -740,6 +764,151 @@ void wsc_ctrl_drive(const wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins,
     drive->pslverr = write_error(c, pins->paddr, pins->pwdata, pins->pstrb);
   }
   drive->irq = (c->event_flags & c->event_mask) != 0u;
+}
+
+/* =============================================================================
+ * Skew alignment (section 14.4)
+ * ============================================================================= */
+
+static int shift_max(const wsc_ctrl_t *c)
+{
+  return (c->taps - 1) / 4;
+}
+
+static int skew_current(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view)
+{
+  (void)c;
+  return view->pilot.skew_valid && (view->pilot.skew_epoch & 15) == (view->acc_epoch & 15);
+}
+
+static int skew_magnitude(const wsc_ctrl_view_t *view)
+{
+  int k = wsc_sign_extend((uint32_t)view->pilot.skew & 0x3Fu, 6);
+  return k < 0 ? -k : k;
+}
+
+static int skew_restart(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view)
+{
+  return c->seq_state == WSC_SEQ_HUNT && skew_current(c, view) &&
+         (skew_magnitude(view) > shift_max(c) || c->shifted);
+}
+
+static int skew_act(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view)
+{
+  return c->seq_state == WSC_SEQ_HUNT && skew_current(c, view) &&
+         skew_magnitude(view) <= shift_max(c) && !c->shifted && !c->shift_pending &&
+         !c->reinit_pending;
+}
+
+/* Centroids of both rows in quarter taps */
+static void centroids(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view, int quarters[WSC_NUM_POL])
+{
+  int T = c->taps;
+  int centre = (T - 1) / 2;
+  int p;
+  int q;
+  int t;
+  int x;
+
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    int64_t energy = 0;
+    int64_t moment = 0;
+    for (t = 0; t < T; t++) {
+      int64_t squares = 0;
+      for (q = 0; q < WSC_NUM_POL; q++) {
+        int64_t re = view->bank[p][q][t].re;
+        int64_t im = view->bank[p][q][t].im;
+        squares += re * re + im * im;
+      }
+      energy += squares >> 6;
+      moment += (int64_t)t * (squares >> 6);
+    }
+    if (energy == 0) {
+      quarters[p] = 4 * centre;
+    } else {
+      quarters[p] = 0;
+      for (x = 1; x <= 4 * (T - 1); x++) {
+        if ((int64_t)x * energy <= 4 * moment) {
+          quarters[p]++;
+        }
+      }
+    }
+  }
+}
+
+static int quarter_distance(int quarters, int shift, int centre)
+{
+  int d = quarters + 8 * shift - 4 * centre;
+  return d < 0 ? -d : d;
+}
+
+/* Centring shift of row 0 and the split for the skew k, first smallest cost
+ * in ascending order */
+static void skew_choose(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, int k)
+{
+  int quarters[WSC_NUM_POL];
+  int r = shift_max(c);
+  int centre = (c->taps - 1) / 2;
+  int best = -1;
+  int s;
+
+  centroids(c, view, quarters);
+  c->skew_centre = 0;
+  for (s = -r; s <= r; s++) {
+    int cost = quarter_distance(quarters[0], s, centre);
+    if (best < 0 || cost < best) {
+      best           = cost;
+      c->skew_centre = s;
+    }
+  }
+  best = -1;
+  c->skew_shift[0] = 0;
+  c->skew_shift[1] = 0;
+  for (s = -r; s <= r; s++) {
+    int other = s + k;
+    if (other >= -r && other <= r) {
+      int cost = quarter_distance(quarters[0], other, centre) +
+                 quarter_distance(quarters[1], s, centre);
+      if (best < 0 || cost < best) {
+        best             = cost;
+        c->skew_shift[0] = other;
+        c->skew_shift[1] = s;
+      }
+    }
+  }
+}
+
+/* Engine of one clock: start, drop or the last step. Raises the centring
+ * result or the shift request of the clock. */
+static void skew_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_drive_t *drive,
+                      int applied, int *centre_done, int *shift_req)
+{
+  int last_step = 5 * c->taps - 1;
+
+  *centre_done = 0;
+  *shift_req   = 0;
+  if (c->skew_busy) {
+    int last = c->skew_step == last_step;
+    int drop = drive->clear || (c->skew_split && c->reinit_pending) || (applied && !last);
+    if (last) {
+      *centre_done = !c->skew_split;
+      *shift_req   = c->skew_split && !c->reinit_pending && !drive->clear;
+    }
+    if (drop || last) {
+      c->skew_busy = 0;
+    } else {
+      c->skew_step++;
+    }
+    return;
+  }
+  if (!drive->clear && !applied && (view->bank_epoch & 15) == (view->acc_epoch & 15) &&
+      ((c->reinit_pending && !c->centred) || skew_act(c, view))) {
+    c->skew_split = !(c->reinit_pending && !c->centred);
+    c->skew_k     = wsc_sign_extend((uint32_t)view->pilot.skew & 0x3Fu, 6);
+    c->skew_busy  = 1;
+    c->skew_step  = 0;
+    skew_choose(c, view, c->skew_k);
+  }
 }
 
 /* Next sequencer state by the rules of section 8.1, in priority order */
@@ -784,6 +953,9 @@ static int seq_next(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_
     case WSC_SEQ_HUNT:
       if (pilots_ok) {
         return WSC_SEQ_TRACK;
+      }
+      if (skew_restart(c, view)) {
+        return WSC_SEQ_RESTART;
       }
       if (dwell_next >= (uint32_t)cfg->hunt_blocks) {
         return c->seq_hunts + 1u <= (uint32_t)cfg->retries ? WSC_SEQ_SEARCH : WSC_SEQ_RESTART;
@@ -1032,6 +1204,8 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
   int singular;
   int reinit_raise;
   int rot_raise;
+  int centre_done;
+  int shift_raise;
   uint32_t dwell_next;
   uint32_t bounds_next;
   int next_seq;
@@ -1107,9 +1281,10 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     event |= 1u << WSC_EV_SINGULAR;
   }
 
-  /* Monitors */
+  /* Monitors and the skew engine, from the state held in the clock */
   snr_step(c, view, drive);
   tap_step(c, view, drive);
+  skew_step(c, view, drive, applied, &centre_done, &shift_raise);
 
   /* Sequencer */
   dwell_next  = c->seq_dwell + (counts ? 1u : 0u);
@@ -1210,7 +1385,31 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     c->snap_epoch = view->bank_epoch & 15;
   }
 
-  /* Re-initialization and rotation requests */
+  /* Re-initialization, shift and rotation requests. The centring shift is
+   * known from the clock after the engine's last step while the
+   * re-initialization stays pending. */
+  c->centred = !drive->clear && !applied && (c->reinit_pending || reinit_raise) &&
+               (c->centred || centre_done);
+  if (centre_done) {
+    c->centre_shift = c->skew_centre;
+  }
+  if (events->op_ack == WSC_OP_SHIFT) {
+    c->last_shift[0]  = c->shift_value[0];
+    c->last_shift[1]  = c->shift_value[1];
+    c->shift_pending  = 0;
+  }
+  if (shift_raise) {
+    c->shift_value[0] = c->skew_shift[0];
+    c->shift_value[1] = c->skew_shift[1];
+  }
+  if (!drive->clear && applied) {
+    c->shifted = events->op_ack == WSC_OP_SHIFT;
+  }
+  if (write && addr == WSC_REG_CNT_SHIFT) {
+    c->shift_count = events->op_ack == WSC_OP_SHIFT ? 1u : 0u;
+  } else if (events->op_ack == WSC_OP_SHIFT && c->shift_count != 0xFFFFFFFFu) {
+    c->shift_count++;
+  }
   if (events->op_ack == WSC_OP_REINIT) {
     c->reinit_pending = 0;
   }
@@ -1225,7 +1424,7 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     c->fls_cancelled = 1;
   }
   if (applied) {
-    if (c->reinit_pending || reinit_raise) {
+    if (c->reinit_pending || reinit_raise || c->shift_pending || shift_raise) {
       cancelled = 1;
     }
     if (c->rotate_pending || rot_raise) {
@@ -1234,9 +1433,13 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     }
     c->reinit_pending = 0;
     c->rotate_pending = 0;
+    c->shift_pending  = 0;
   } else {
     if (reinit_raise) {
       c->reinit_pending = 1;
+    }
+    if (shift_raise) {
+      c->shift_pending = 1;
     }
     if (rot_raise) {
       c->rotate_pending = 1;
@@ -1309,6 +1512,9 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
   if (drive->clear) {
     c->reinit_pending = 0;
     c->rotate_pending = 0;
+    c->shift_pending  = 0;
+    c->centred        = 0;
+    c->shifted        = 0;
     seq_reset(c);
   }
   c->seq_state = drive->clear ? WSC_SEQ_IDLE : next_seq;

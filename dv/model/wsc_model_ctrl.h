@@ -74,6 +74,8 @@ extern "C" {
 #define WSC_REG_PILOT       0x0D8u
 #define WSC_REG_SING        0x0DCu
 #define WSC_REG_MON         0x0E0u
+#define WSC_REG_SKEW        0x0F0u
+#define WSC_REG_CNT_SHIFT   0x0F4u
 #define WSC_ACTIVE_OFFSET   0x100u
 #define WSC_REG_COEF_STAGE  0x400u
 #define WSC_REG_COEF_SNAP   0x600u
@@ -146,6 +148,9 @@ typedef struct {
   int wrong_data;
   int phase_ok;
   int frame_num;
+  int skew_valid;
+  int skew;
+  int skew_epoch;
 } wsc_pilot_status_t;
 
 /* One-clock pilot events (pilot_events_t) */
@@ -213,6 +218,9 @@ typedef struct {
   int        fls_start;
   int        op_load;
   int        op_reinit;
+  int        centre_shift;
+  int        op_shift;
+  int        shift[WSC_NUM_POL];
   int        op_rotate;
   int        rot_angle;
   wsc_cplx_t stage[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
@@ -270,6 +278,22 @@ typedef struct {
   int      reinit_pending;
   int      rotate_pending;
   int      rotate_angle;
+  int      centred;
+  int      centre_shift;
+  int      shift_pending;
+  int      shift_value[WSC_NUM_POL];
+  int      last_shift[WSC_NUM_POL];
+
+  /* Skew alignment engine: the result is computed at the start and
+   * delivered at the last step */
+  int      skew_busy;
+  int      skew_split;
+  int      skew_step;
+  int      skew_k;
+  int      skew_centre;
+  int      skew_shift[WSC_NUM_POL];
+  int      shifted;
+  uint32_t shift_count;
 
   /* False-lock search status */
   int      fls_start;

@@ -127,6 +127,14 @@ int wsc_dpi_agc_gain(void *model, int pol)
   return wsc_model_agc_gain((const wsc_model_t *)model, pol);
 }
 
+int wsc_dpi_skew_engine(void *model)
+{
+  int split = 0;
+  int step  = wsc_model_skew_engine((const wsc_model_t *)model, &split);
+
+  return step == 0 ? 0 : (split ? 0x100 : 0) | step;
+}
+
 int wsc_dpi_reg(void *model, int paddr)
 {
   return (int)wsc_model_read((const wsc_model_t *)model, (uint32_t)paddr, NULL);

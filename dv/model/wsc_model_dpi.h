@@ -47,6 +47,9 @@ int wsc_dpi_los(void *model);
 int wsc_dpi_acc_saturations(void *model);
 /* AGC gain G of a polarization, unity 256 */
 int wsc_dpi_agc_gain(void *model, int pol);
+/* Step of the skew engine plus one (0 when idle), with bit 8 set for a
+ * split job */
+int wsc_dpi_skew_engine(void *model);
 /* Register read at a byte address, as an APB read would return it */
 int wsc_dpi_reg(void *model, int paddr);
 
@@ -89,9 +92,10 @@ void  wsc_dpi_grad_step(void *stage,
                         int dd_valid, const int *dd_re, const int *dd_im, int dd_epoch,
                         int dpc_valid, int dpc_phase, int dpc_epoch,
                         int op_load, const int *stage_re, const int *stage_im,
-                        int op_reinit, int op_rotate, int rot_angle,
+                        int op_reinit, int centre_shift, int op_shift, int shift_0,
+                        int shift_1, int op_rotate, int rot_angle,
                         int *sel_slot, int *op_ack, int *op_cancel, int *acc_sat,
-                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_load,
+                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_shift, int *coef_load,
                         int *acc_epoch);
 int   wsc_dpi_grad_acc_re(void *stage, int idx);
 int   wsc_dpi_grad_acc_im(void *stage, int idx);

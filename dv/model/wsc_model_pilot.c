@@ -73,6 +73,8 @@ int wsc_pilot_sync_word(int pol)
 typedef struct {
   int valid;
   int r;
+  int epoch;
+  int shift[WSC_NUM_POL];
   /* Sync-word matches of the updated candidates, [word][lane][k] */
   int match[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_SYMBOLS];
   /* Frame check */
@@ -141,6 +143,15 @@ struct wsc_pilot {
   int             lane_age[WSC_NUM_POL][WSC_NUM_POL];
   int             dup_count;
   int             dup_age;
+
+  /* Lane trackers and skew report */
+  int             last_epoch;
+  int             lane_pos[WSC_NUM_POL];
+  int             lane_word[WSC_NUM_POL];
+  int             lane_count[WSC_NUM_POL];
+  int             skew_valid;
+  int             skew;
+  int             skew_epoch;
 
   /* Frame check */
   int             win_complete;
@@ -257,14 +268,33 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
   int S          = u->symbols;
   int base       = rec->r & (POSITIONS - 1);
   int period     = (rec->r >> 5) & 63;
-  int expected   = period == ((h->p7 >> 5) & 63) && ((h->p7 & 31) & ~(S - 1)) == base;
-  int k7         = h->p7 & (S - 1);
+  int expected;
+  int k7;
   int hit_kind[WSC_MAX_SYMBOLS];
   int lane_hit[WSC_NUM_POL][WSC_NUM_POL];
   int dup;
   int k;
   int w;
   int l;
+
+  /* A new epoch moves each tracked lane by the shift of its row, and lanes
+   * that meet on different words become the tracked pair */
+  if (rec->epoch != u->last_epoch) {
+    for (l = 0; l < WSC_NUM_POL; l++) {
+      if (u->lane_count[l] > 0) {
+        u->lane_pos[l] = (u->lane_pos[l] + rec->shift[l]) & 2047;
+      }
+    }
+    if (!h->lock && u->lane_count[0] > 0 && u->lane_count[1] > 0 &&
+        u->lane_word[0] != u->lane_word[1] && u->lane_pos[0] == u->lane_pos[1] &&
+        (rec->shift[0] != 0 || rec->shift[1] != 0)) {
+      h->p7   = u->lane_pos[0];
+      h->kind = u->lane_word[0];
+      h->n    = u->lane_count[0] < u->lane_count[1] ? u->lane_count[0] : u->lane_count[1];
+    }
+  }
+  expected = period == ((h->p7 >> 5) & 63) && ((h->p7 & 31) & ~(S - 1)) == base;
+  k7       = h->p7 & (S - 1);
 
   /* Pair hits: 1 normal, 2 swapped */
   for (k = 0; k < S; k++) {
@@ -309,6 +339,42 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
     } else {
       h->b++;
     }
+  }
+
+  /* Lane trackers and the skew report */
+  for (l = 0; l < WSC_NUM_POL; l++) {
+    int lane_expected = period == ((u->lane_pos[l] >> 5) & 63) &&
+                        ((u->lane_pos[l] & 31) & ~(S - 1)) == base;
+    if (u->lane_count[l] > 0 && lane_expected) {
+      int kl = u->lane_pos[l] & (S - 1);
+      if (rec->match[u->lane_word[l]][l][kl]) {
+        u->lane_count[l] = u->lane_count[l] + 1 > 7 ? 7 : u->lane_count[l] + 1;
+      } else {
+        u->lane_count[l] = 0;
+      }
+    }
+    if (u->lane_count[l] == 0) {
+      for (k = 0; k < S; k++) {
+        if (rec->match[0][l][k] || rec->match[1][l][k]) {
+          u->lane_pos[l]   = (period << 5) | (base + k);
+          u->lane_word[l]  = rec->match[1][l][k] ? 1 : 0;
+          u->lane_count[l] = 1;
+          break;
+        }
+      }
+    }
+  }
+  {
+    int d = (u->lane_pos[1] - u->lane_pos[0]) & 2047;
+    int lock_min = at_least_one(cfg->pilot_lock_frames);
+    if (d >= 1024) {
+      d -= 2048;
+    }
+    u->skew_valid = !h->lock && u->lane_count[0] >= lock_min && u->lane_count[1] >= lock_min &&
+                    u->lane_word[0] != u->lane_word[1] && d != 0 && d >= -16 && d <= 15;
+    u->skew       = u->skew_valid ? d : 0;
+    u->skew_epoch = rec->epoch;
+    u->last_epoch = rec->epoch;
   }
 
   /* Duplicate sync word: a lane hit repeats the lane's last match index */
@@ -441,8 +507,11 @@ static void pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t
   int l;
 
   memset(rec, 0, sizeof(*rec));
-  rec->valid = 1;
-  rec->r     = u->r;
+  rec->valid    = 1;
+  rec->r        = u->r;
+  rec->epoch    = in->z_tag.epoch & 15;
+  rec->shift[0] = in->z_tag.shift[0];
+  rec->shift[1] = in->z_tag.shift[1];
 
   /* Hunt histories and sync-word matches of the updated candidates */
   for (k = 0; k < S; k++) {
@@ -730,6 +799,9 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
   next.status.frame_num    = u->frame_num;
   next.status.wrong_data   = u->wrong_data;
   next.status.phase_ok     = u->phase_ok;
+  next.status.skew_valid   = u->skew_valid;
+  next.status.skew         = u->skew;
+  next.status.skew_epoch   = u->skew_epoch;
   next.events.lock         = hunt_events.lock;
   next.events.unlock       = hunt_events.unlock;
   next.events.duplicate    = hunt_events.duplicate;

@@ -60,7 +60,8 @@ enum {
   WSC_OP_NONE   = 0,
   WSC_OP_LOAD   = 1,
   WSC_OP_REINIT = 2,
-  WSC_OP_ROTATE = 3
+  WSC_OP_ROTATE = 3,
+  WSC_OP_SHIFT  = 4
 };
 
 enum {
@@ -100,6 +101,8 @@ typedef struct {
   int epoch;
   int frame_pos;
   int frame_num;
+  /* Row shifts in symbols of the operation that began the epoch */
+  int shift[WSC_NUM_POL];
 } wsc_xtag_t;
 
 /* Active configuration (cfg_t) */

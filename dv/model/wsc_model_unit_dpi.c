@@ -242,9 +242,10 @@ void wsc_dpi_grad_step(void *stage,
                        int dd_valid, const int *dd_re, const int *dd_im, int dd_epoch,
                        int dpc_valid, int dpc_phase, int dpc_epoch,
                        int op_load, const int *stage_re, const int *stage_im,
-                       int op_reinit, int op_rotate, int rot_angle,
+                       int op_reinit, int centre_shift, int op_shift, int shift_0,
+                       int shift_1, int op_rotate, int rot_angle,
                        int *sel_slot, int *op_ack, int *op_cancel, int *acc_sat,
-                       int *coef_re, int *coef_im, int *coef_epoch, int *coef_load,
+                       int *coef_re, int *coef_im, int *coef_epoch, int *coef_shift, int *coef_load,
                        int *acc_epoch)
 {
   grad_handle_t *h = (grad_handle_t *)stage;
@@ -288,9 +289,13 @@ void wsc_dpi_grad_step(void *stage,
     c->re = wsc_sign_extend((uint32_t)stage_re[i], 12);
     c->im = wsc_sign_extend((uint32_t)stage_im[i], 12);
   }
-  in.op_reinit = op_reinit != 0;
-  in.op_rotate = op_rotate != 0;
-  in.rot_angle = rot_angle & 1023;
+  in.op_reinit    = op_reinit != 0;
+  in.centre_shift = wsc_sign_extend((uint32_t)centre_shift & 7u, 3);
+  in.op_shift     = op_shift != 0;
+  in.shift[0]     = wsc_sign_extend((uint32_t)shift_0 & 7u, 3);
+  in.shift[1]     = wsc_sign_extend((uint32_t)shift_1 & 7u, 3);
+  in.op_rotate    = op_rotate != 0;
+  in.rot_angle    = rot_angle & 1023;
 
   wsc_grad_step(h->stage, &in, &out);
 
@@ -306,6 +311,7 @@ void wsc_dpi_grad_step(void *stage,
     coef_im[i] = c->im;
   }
   *coef_epoch = out.coef_epoch;
+  *coef_shift = (out.coef_shift[0] & 7) | ((out.coef_shift[1] & 7) << 4);
   *coef_load  = out.coef_load;
   *acc_epoch  = out.acc_epoch;
 }
@@ -718,6 +724,8 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   in.z_tag.epoch       = z_tag[2] & (WSC_EPOCH_MODULO - 1);
   in.z_tag.frame_pos   = z_tag[3] & 0x1FF;
   in.z_tag.frame_num   = z_tag[4] & 0xFFFF;
+  in.z_tag.shift[0]    = wsc_sign_extend((uint32_t)z_tag[5] & 7u, 3);
+  in.z_tag.shift[1]    = wsc_sign_extend((uint32_t)z_tag[6] & 7u, 3);
 
   wsc_pilot_step(h->stage, &in, &out);
 
@@ -734,6 +742,8 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   zp_tag[2] = out.zp_tag.epoch;
   zp_tag[3] = out.zp_tag.frame_pos;
   zp_tag[4] = out.zp_tag.frame_num;
+  zp_tag[5] = out.zp_tag.shift[0];
+  zp_tag[6] = out.zp_tag.shift[1];
   status[0] = out.status.lock;
   status[1] = out.status.number_valid;
   status[2] = out.status.swap;
@@ -743,6 +753,9 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   status[6] = out.status.wrong_data;
   status[7] = out.status.phase_ok;
   status[8] = out.status.frame_num;
+  status[9] = out.status.skew_valid;
+  status[10] = out.status.skew;
+  status[11] = out.status.skew_epoch;
   events[0] = out.events.lock;
   events[1] = out.events.unlock;
   events[2] = out.events.slip;

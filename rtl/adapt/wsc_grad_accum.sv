@@ -7,6 +7,7 @@
 module wsc_grad_accum
   import wsc_pkg::*;
   import wsc_adapt_pkg::*;
+  import wsc_pkg::SHIFT_W;
 #(
     parameter int unsigned T = TAPS_PRODUCT
 ) (
@@ -20,6 +21,9 @@ module wsc_grad_accum
     input  logic                                           op_load_i,
     input  coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_i,
     input  logic                                           op_reinit_i,
+    input  logic signed [SHIFT_W-1:0]                      centre_shift_i,
+    input  logic                                           op_shift_i,
+    input  logic signed [NUM_POL-1:0][SHIFT_W-1:0]         shift_i,
     input  logic                                           op_rotate_i,
     input  logic     [ROT_ANGLE_W-1:0]                     rot_angle_i,
     output coef_op_e                                       op_ack_o,
@@ -30,14 +34,40 @@ module wsc_grad_accum
     output logic     [    EPOCH_W-1:0]                     epoch_next_o,
     output coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
     output logic     [    EPOCH_W-1:0]                     coef_epoch_o,
+    output logic signed [NUM_POL-1:0][SHIFT_W-1:0]         coef_shift_o,
     output logic                                           coef_load_o
 );
 
   localparam int unsigned TAP_W = $clog2(T);
   localparam int unsigned CENTRE = (T - 1) / 2;
+  localparam int SHIFT_MAX = int'((T - 1) / 4);
 
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
+  typedef acc_t [NUM_POL-1:0][T-1:0] acc_row_t;
   typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
+  typedef logic signed [NUM_POL-1:0][SHIFT_W-1:0] row_shift_t;
+
+  function automatic logic in_range(logic [SHIFT_W-1:0] shift);
+    return int'($signed(shift)) >= -SHIFT_MAX && int'($signed(shift)) <= SHIFT_MAX;
+  endfunction
+
+  // Taps move by two per symbol of shift, and vacated taps take zero
+  function automatic acc_row_t shifted_row(acc_row_t row, logic signed [SHIFT_W-1:0] shift);
+    acc_row_t moved;
+    moved = '0;
+    for (int s = -SHIFT_MAX; s <= SHIFT_MAX; s++) begin
+      if (shift == SHIFT_W'(s)) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int t = 0; t < T; t++) begin
+            if (t - 2 * s >= 0 && t - 2 * s < T) begin
+              moved[q][t] = row[q][t-2*s];
+            end
+          end
+        end
+      end
+    end
+    return moved;
+  endfunction
 
   function automatic acc_set_t identity_acc();
     acc_set_t set;
@@ -67,6 +97,8 @@ module wsc_grad_accum
   acc_set_t acc_d, acc_q;
   acc_set_t updated;
   logic [EPOCH_W-1:0] epoch_d, epoch_q;
+  row_shift_t epoch_shift_d, epoch_shift_q;
+  acc_row_t centred;
 
   coef_op_e op_apply;
   logic update_en;
@@ -81,6 +113,7 @@ module wsc_grad_accum
   logic coef_take;
   coef_set_t coef_q;
   logic [EPOCH_W-1:0] coef_epoch_q;
+  row_shift_t coef_shift_q;
   logic coef_load_q;
   logic [NUM_POL-1:0][NUM_POL-1:0] acc_sat_q;
 
@@ -97,6 +130,8 @@ module wsc_grad_accum
         op_apply = OP_LOAD;
       end else if (!rotate_busy && op_reinit_i) begin
         op_apply = OP_REINIT;
+      end else if (!rotate_busy && op_shift_i) begin
+        op_apply = OP_SHIFT;
       end else if (!rotate_busy && op_rotate_i) begin
         op_apply = OP_ROTATE;
       end
@@ -105,7 +140,8 @@ module wsc_grad_accum
 
   assign op_ack_o = op_apply;
   assign op_cancel_o = (op_apply != OP_NONE) &&
-      ((op_reinit_i && op_apply != OP_REINIT) || (op_rotate_i && op_apply != OP_ROTATE));
+      ((op_reinit_i && op_apply != OP_REINIT) || (op_shift_i && op_apply != OP_SHIFT) ||
+       (op_rotate_i && op_apply != OP_ROTATE));
 
   // ===========================================================================
   // Rotation
@@ -196,6 +232,8 @@ module wsc_grad_accum
   // Accumulators and epoch
   // ===========================================================================
 
+  assign centred = shifted_row(acc_q[0], centre_shift_i);
+
   always_comb begin
     acc_d = acc_q;
     unique case (op_apply)
@@ -209,13 +247,19 @@ module wsc_grad_accum
           end
         end
       end
-      // Row 1 becomes the orthogonal complement of row 0
+      // Row 0 is centred, and row 1 becomes its orthogonal complement
       OP_REINIT: begin
+        acc_d[0] = centred;
         for (int t = 0; t < T; t++) begin
-          acc_d[1][0][t].re = sat_negate(acc_q[0][1][T-1-t].re);
-          acc_d[1][0][t].im = acc_q[0][1][T-1-t].im;
-          acc_d[1][1][t].re = acc_q[0][0][T-1-t].re;
-          acc_d[1][1][t].im = sat_negate(acc_q[0][0][T-1-t].im);
+          acc_d[1][0][t].re = sat_negate(centred[1][T-1-t].re);
+          acc_d[1][0][t].im = centred[1][T-1-t].im;
+          acc_d[1][1][t].re = centred[0][T-1-t].re;
+          acc_d[1][1][t].im = sat_negate(centred[0][T-1-t].im);
+        end
+      end
+      OP_SHIFT: begin
+        for (int p = 0; p < NUM_POL; p++) begin
+          acc_d[p] = shifted_row(acc_q[p], shift_i[p]);
         end
       end
       OP_ROTATE: begin
@@ -236,6 +280,18 @@ module wsc_grad_accum
 
   assign epoch_d = (op_apply != OP_NONE) ? epoch_q + 1'b1 : epoch_q;
 
+  always_comb begin
+    epoch_shift_d = epoch_shift_q;
+    if (op_apply == OP_SHIFT) begin
+      epoch_shift_d = shift_i;
+    end else if (op_apply == OP_REINIT) begin
+      epoch_shift_d    = '0;
+      epoch_shift_d[0] = centre_shift_i;
+    end else if (op_apply != OP_NONE) begin
+      epoch_shift_d = '0;
+    end
+  end
+
   // Terms are checked against the epoch of the clock that writes them
   assign epoch_next_o = epoch_d;
   assign epoch_o = epoch_q;
@@ -243,14 +299,17 @@ module wsc_grad_accum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q   <= ACC_IDENTITY;
-      epoch_q <= '0;
+      acc_q         <= ACC_IDENTITY;
+      epoch_q       <= '0;
+      epoch_shift_q <= '0;
     end else if (clear_i) begin
-      acc_q   <= ACC_IDENTITY;
-      epoch_q <= '0;
+      acc_q         <= ACC_IDENTITY;
+      epoch_q       <= '0;
+      epoch_shift_q <= '0;
     end else begin
-      acc_q   <= acc_d;
-      epoch_q <= epoch_d;
+      acc_q         <= acc_d;
+      epoch_q       <= epoch_d;
+      epoch_shift_q <= epoch_shift_d;
     end
   end
 
@@ -269,12 +328,14 @@ module wsc_grad_accum
       change_q     <= 1'b0;
       coef_q       <= COEF_IDENTITY;
       coef_epoch_q <= '0;
+      coef_shift_q <= '0;
       coef_load_q  <= 1'b0;
       acc_sat_q    <= '0;
     end else if (clear_i) begin
       change_q     <= 1'b0;
       coef_q       <= COEF_IDENTITY;
       coef_epoch_q <= '0;
+      coef_shift_q <= '0;
       coef_load_q  <= 1'b0;
       acc_sat_q    <= '0;
     end else begin
@@ -284,12 +345,14 @@ module wsc_grad_accum
       if (coef_take) begin
         coef_q       <= coef_of(acc_q);
         coef_epoch_q <= epoch_q;
+        coef_shift_q <= epoch_shift_q;
       end
     end
   end
 
   assign coef_o       = coef_q;
   assign coef_epoch_o = coef_epoch_q;
+  assign coef_shift_o = coef_shift_q;
   assign coef_load_o  = coef_load_q;
   // The event is kept per accumulator and joined after the register, to
   // keep the wide OR out of the clock of the update
@@ -304,6 +367,10 @@ module wsc_grad_accum
   `WSC_ASSERT(a_load_ack_pending, (op_ack_o == OP_LOAD) |-> op_load_i, clk_i, rst_ni)
   `WSC_ASSERT(a_reinit_ack_pending, (op_ack_o == OP_REINIT) |-> op_reinit_i, clk_i, rst_ni)
   `WSC_ASSERT(a_rotate_ack_pending, (op_ack_o == OP_ROTATE) |-> op_rotate_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_shift_ack_pending, (op_ack_o == OP_SHIFT) |-> op_shift_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_shift_range, op_shift_i |-> (in_range(shift_i[0]) && in_range(shift_i[1])),
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_centre_range, op_reinit_i |-> in_range(centre_shift_i), clk_i, rst_ni)
   `WSC_ASSERT(a_load_never_waits, (op_load_i && !clear_i) |-> (op_ack_o == OP_LOAD), clk_i, rst_ni)
   `WSC_ASSERT(a_cancel_with_op, op_cancel_o |-> (op_ack_o != OP_NONE), clk_i, rst_ni)
   `WSC_ASSERT(a_no_update_with_op, update_en |-> (op_ack_o == OP_NONE && !rotate_write), clk_i,
@@ -330,8 +397,8 @@ module wsc_grad_accum
   for (genvar t = 0; t < T; t++) begin : g_reinit_check
     `WSC_ASSERT(a_reinit_exact,
                 (op_ack_o == OP_REINIT) |->
-                ((ACC_W + 1)'(acc_d[1][0][t].re) == -(ACC_W + 1)'(acc_q[0][1][T-1-t].re) &&
-                 (ACC_W + 1)'(acc_d[1][1][t].im) == -(ACC_W + 1)'(acc_q[0][0][T-1-t].im)),
+                ((ACC_W + 1)'(acc_d[1][0][t].re) == -(ACC_W + 1)'(centred[1][T-1-t].re) &&
+                 (ACC_W + 1)'(acc_d[1][1][t].im) == -(ACC_W + 1)'(centred[0][T-1-t].im)),
                 clk_i, rst_ni)
   end
 

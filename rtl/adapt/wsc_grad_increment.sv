@@ -34,8 +34,8 @@ module wsc_grad_increment
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_set_t;
 
-  logic [SHIFT_W-1:0] shift_cma_q, shift_dd_q;
-  logic [SHIFT_W-1:0] shift;
+  logic [wsc_adapt_pkg::SHIFT_W-1:0] shift_cma_q, shift_dd_q;
+  logic [wsc_adapt_pkg::SHIFT_W-1:0] shift;
 
   acc_set_t leak_d, leak_q;
 
@@ -85,8 +85,9 @@ module wsc_grad_increment
   // Gain shift less the leakage, a clock ahead of the increment
   // ===========================================================================
 
-  function automatic logic [SHIFT_W-1:0] shift_of(logic [MU_SHIFT_W-1:0] mu);
-    return (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 : SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
+  function automatic logic [wsc_adapt_pkg::SHIFT_W-1:0] shift_of(logic [MU_SHIFT_W-1:0] mu);
+    return (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 :
+        wsc_adapt_pkg::SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
   endfunction
 
   // Shifts of both sources, taken with the leakage a clock ahead

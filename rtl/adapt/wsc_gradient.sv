@@ -7,6 +7,7 @@
 module wsc_gradient
   import wsc_pkg::*;
   import wsc_adapt_pkg::*;
+  import wsc_pkg::SHIFT_W;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT,
     parameter int unsigned T = TAPS_PRODUCT
@@ -39,6 +40,9 @@ module wsc_gradient
     input  logic                                                 op_load_i,
     input  coef_t    [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] stage_i,
     input  logic                                                 op_reinit_i,
+    input  logic signed [     SHIFT_W-1:0]                       centre_shift_i,
+    input  logic                                                 op_shift_i,
+    input  logic signed [     NUM_POL-1:0][     SHIFT_W-1:0]     shift_i,
     input  logic                                                 op_rotate_i,
     input  logic     [ ROT_ANGLE_W-1:0]                          rot_angle_i,
     output coef_op_e                                             op_ack_o,
@@ -47,6 +51,7 @@ module wsc_gradient
     output logic     [     EPOCH_W-1:0]                          acc_epoch_o,
     output coef_t    [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] coef_o,
     output logic     [     EPOCH_W-1:0]                          coef_epoch_o,
+    output logic signed [     NUM_POL-1:0][     SHIFT_W-1:0]     coef_shift_o,
     output logic                                                 coef_load_o
 );
 
@@ -254,6 +259,9 @@ module wsc_gradient
       .op_load_i   (op_load_i),
       .stage_i     (stage_i),
       .op_reinit_i (op_reinit_i),
+      .centre_shift_i(centre_shift_i),
+      .op_shift_i  (op_shift_i),
+      .shift_i     (shift_i),
       .op_rotate_i (op_rotate_i),
       .rot_angle_i (rot_angle_i),
       .op_ack_o    (op_ack_o),
@@ -264,6 +272,7 @@ module wsc_gradient
       .epoch_next_o(epoch_next),
       .coef_o      (coef_o),
       .coef_epoch_o(coef_epoch_o),
+      .coef_shift_o(coef_shift_o),
       .coef_load_o (coef_load_o)
   );
 

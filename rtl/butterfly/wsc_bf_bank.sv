@@ -15,8 +15,10 @@ module wsc_bf_bank
     input  logic                                    load_i,
     input  coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_i,
     input  logic  [EPOCH_W-1:0]                     epoch_i,
+    input  logic signed [NUM_POL-1:0][SHIFT_W-1:0]  shift_i,
     output coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
-    output logic  [EPOCH_W-1:0]                     epoch_o
+    output logic  [EPOCH_W-1:0]                     epoch_o,
+    output logic signed [NUM_POL-1:0][SHIFT_W-1:0]  shift_o
 );
 
   typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
@@ -54,6 +56,7 @@ module wsc_bf_bank
 
   coef_set_t coef_d, coef_q;
   logic [EPOCH_W-1:0] epoch_d, epoch_q;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_d, shift_q;
 
   // ===========================================================================
   // Bank register
@@ -63,12 +66,15 @@ module wsc_bf_bank
   always_comb begin
     coef_d  = coef_q;
     epoch_d = epoch_q;
+    shift_d = shift_q;
     if (clear_i) begin
       coef_d  = IDENTITY;
       epoch_d = '0;
+      shift_d = '0;
     end else if (load_i) begin
       coef_d  = coef_i;
       epoch_d = epoch_i;
+      shift_d = shift_i;
     end
   end
 
@@ -76,14 +82,17 @@ module wsc_bf_bank
     if (!rst_ni) begin
       coef_q  <= IDENTITY;
       epoch_q <= '0;
+      shift_q <= '0;
     end else begin
       coef_q  <= coef_d;
       epoch_q <= epoch_d;
+      shift_q <= shift_d;
     end
   end
 
   assign coef_o  = coef_q;
   assign epoch_o = epoch_q;
+  assign shift_o = shift_q;
 
   // ===========================================================================
   // Assertions
@@ -93,7 +102,7 @@ module wsc_bf_bank
 
   `WSC_ASSERT_KNOWN(a_clear_known, clear_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_load_known, load_i, clk_i, rst_ni)
-  `WSC_ASSERT(a_load_set_known, load_i |-> !$isunknown({coef_i, epoch_i}), clk_i, rst_ni)
+  `WSC_ASSERT(a_load_set_known, load_i |-> !$isunknown({coef_i, epoch_i, shift_i}), clk_i, rst_ni)
 
   // Products are one bit narrower than a full 12 x 8 product, which holds
   // only while no coefficient is -2048.

@@ -18,6 +18,7 @@ module wsc_butterfly
     input  blk_tag_t                                   r_tag_i,
     input  coef_t    [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_i,
     input  logic     [EPOCH_W-1:0]                     coef_epoch_i,
+    input  logic signed [NUM_POL-1:0][SHIFT_W-1:0]     coef_shift_i,
     input  logic                                       coef_load_i,
     output logic                                       x_valid_o,
     output xsym_t    [NUM_POL-1:0][      S-1:0]        x_sym_o,
@@ -50,6 +51,7 @@ module wsc_butterfly
 
   coef_set_t active_coef;
   logic [EPOCH_W-1:0] active_epoch;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0] active_shift;
 
   sample_t [NUM_POL-1:0][HISTORY-1:0] history_d, history_q;
   sample_t [NUM_POL-1:0][WINDOW-1:0] window;
@@ -76,8 +78,10 @@ module wsc_butterfly
       .load_i (coef_load_i),
       .coef_i (coef_i),
       .epoch_i(coef_epoch_i),
+      .shift_i(coef_shift_i),
       .coef_o (active_coef),
-      .epoch_o(active_epoch)
+      .epoch_o(active_epoch),
+      .shift_o(active_shift)
   );
 
   assign active_coef_o  = active_coef;
@@ -119,7 +123,7 @@ module wsc_butterfly
 
   always_comb begin
     valid_d = {valid_q[BUTTERFLY_LAT-2:0], r_valid_i};
-    tag_d   = {tag_q[BUTTERFLY_LAT-2:0], xtag_t'{tag: r_tag_i, epoch: active_epoch}};
+    tag_d   = {tag_q[BUTTERFLY_LAT-2:0], xtag_t'{tag: r_tag_i, epoch: active_epoch, shift: active_shift}};
     if (clear_i) begin
       valid_d = '0;
     end

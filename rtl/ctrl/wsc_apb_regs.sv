@@ -75,6 +75,7 @@ module wsc_apb_regs
     output logic                                 mask_write_o,
     output logic [     EVENT_W-1:0]              event_clear_o,
     output logic [NUM_COUNTERS-1:0]              counter_clear_o,
+    output logic                                 shift_count_clear_o,
     input  logic [     EVENT_W-1:0]              event_flags_i,
     input  logic [     EVENT_W-1:0]              event_mask_i,
     input  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] counters_i,
@@ -89,6 +90,9 @@ module wsc_apb_regs
     input logic                                 frame_stale_i,
     input logic                                 reinit_pending_i,
     input logic                                 rotate_pending_i,
+    input logic                                 shift_pending_i,
+    input logic signed [NUM_POL-1:0][SHIFT_W-1:0] last_shift_i,
+    input logic       [COUNT_W-1:0]             shift_count_i,
     input logic       [EPOCH_W-1:0]             active_epoch_i,
     input logic       [NUM_POL-1:0][GAIN_W-1:0] agc_gain_i,
     input pilot_status_t                        pilot_status_i,
@@ -164,6 +168,12 @@ module wsc_apb_regs
   localparam int unsigned STATUS_DPC_EN = 20;
   localparam int unsigned STATUS_ROTATE_PEND = 21;
   localparam int unsigned STATUS_FREQ_FINE = 22;
+  localparam int unsigned STATUS_SHIFT_PEND = 23;
+  localparam int unsigned SKEW_SKEW = 0;
+  localparam int unsigned SKEW_VALID = 6;
+  localparam int unsigned SKEW_EPOCH = 8;
+  localparam int unsigned SKEW_SHIFT_X = 16;
+  localparam int unsigned SKEW_SHIFT_Y = 20;
 
   // FLS_CMD, PILOT_STATUS and FREQ_EST fields
   localparam int unsigned FLS_START = 0;
@@ -546,6 +556,7 @@ module wsc_apb_regs
           read_word[STATUS_DPC_EN] = dpc_en_i;
           read_word[STATUS_ROTATE_PEND] = rotate_pending_i;
           read_word[STATUS_FREQ_FINE] = freq_fine_i;
+          read_word[STATUS_SHIFT_PEND] = shift_pending_i;
           read_word[STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
           read_word[STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
           read_word[STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
@@ -610,6 +621,17 @@ module wsc_apb_regs
         REG_DGD: begin
           read_word = dgd_word_i;
           read_only = 1'b1;
+        end
+        REG_SKEW: begin
+          read_word[SKEW_SKEW+:SKEW_W]          = pilot_status_i.skew;
+          read_word[SKEW_VALID]                 = pilot_status_i.skew_valid;
+          read_word[SKEW_EPOCH+:EPOCH_W]        = pilot_status_i.skew_epoch;
+          read_word[SKEW_SHIFT_X+:SHIFT_W]      = last_shift_i[0];
+          read_word[SKEW_SHIFT_Y+:SHIFT_W]      = last_shift_i[1];
+          read_only                             = 1'b1;
+        end
+        REG_CNT_SHIFT: begin
+          read_word = shift_count_i;
         end
         default: begin
           mapped = 1'b0;
@@ -695,6 +717,7 @@ module wsc_apb_regs
   assign write_strobe_o = pstrb_i;
 
   assign mask_write_o = write_ok && (paddr_i == REG_EVENT_MASK);
+  assign shift_count_clear_o = write_ok && (paddr_i == REG_CNT_SHIFT);
   always_comb begin
     event_clear_o = '0;
     for (int unsigned b = 0; b < EVENT_W; b++) begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// wsc_coef_ops.sv: pending re-initialization and rotation requests
+// wsc_coef_ops.sv: pending re-initialization, shift and rotation requests
 // =============================================================================
 
 `include "wsc_assert.svh"
@@ -19,10 +19,19 @@ module wsc_coef_ops
     input logic [ROT_ANGLE_W-1:0] rot_angle_i,
     input logic [    EPOCH_W-1:0] rot_epoch_i,
     input logic [    EPOCH_W-1:0] acc_epoch_i,
+    input logic                   shift_req_i,
+    input logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_i,
+    input logic                   centre_done_i,
+    input logic signed [SHIFT_W-1:0] centre_shift_i,
 
     // Gradient engine
     input  coef_op_e                   op_ack_i,
     output logic                       reinit_pending_o,
+    output logic                       centred_o,
+    output logic signed [SHIFT_W-1:0]  centre_shift_o,
+    output logic                       shift_pending_o,
+    output logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_o,
+    output logic signed [NUM_POL-1:0][SHIFT_W-1:0] last_shift_o,
     output logic                       rotate_pending_o,
     output logic     [ROT_ANGLE_W-1:0] rotate_angle_o,
     output logic                       dropped_o,
@@ -48,6 +57,12 @@ module wsc_coef_ops
   logic                   rotate_cancelled;
   logic                   rotate_stale;
   logic                   rotate_req;
+  logic                   centred_q;
+  logic signed [SHIFT_W-1:0] centre_shift_q;
+  logic                   shift_q;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_q_value;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0] last_shift_q;
+  logic                   pending_cancelled;
 
   // Any applied operation clears both requests: its own is done and the
   // other was derived from the old coefficients. A request raised in that
@@ -56,25 +71,51 @@ module wsc_coef_ops
   assign reinit_req = singular_i || duplicate_i;
   assign rotate_stale = rot_req_i && (rot_epoch_i != acc_epoch_i);
   assign rotate_req = rot_req_i && !rotate_stale;
-  assign dropped_o = (applied && (reinit_req || rot_req_i)) || rotate_stale;
+  assign pending_cancelled = applied && ((reinit_q && (op_ack_i != OP_REINIT)) ||
+                                         (shift_q && (op_ack_i != OP_SHIFT)) ||
+                                         (rotate_q && (op_ack_i != OP_ROTATE)));
+  assign dropped_o = (applied && (reinit_req || rot_req_i || shift_req_i)) || rotate_stale ||
+                     pending_cancelled;
   assign rotate_cancelled = (applied && (rot_req_i || (rotate_q && (op_ack_i != OP_ROTATE))))
                           || rotate_stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reinit_q <= 1'b0;
-      rotate_q <= 1'b0;
-      angle_q  <= '0;
+      reinit_q       <= 1'b0;
+      rotate_q       <= 1'b0;
+      angle_q        <= '0;
+      centred_q      <= 1'b0;
+      centre_shift_q <= '0;
+      shift_q        <= 1'b0;
+      shift_q_value  <= '0;
+      last_shift_q   <= '0;
     end else begin
-      reinit_q <= !soft_reset_i && !applied && (reinit_q || reinit_req);
-      rotate_q <= !soft_reset_i && !applied && (rotate_q || rotate_req);
+      reinit_q  <= !soft_reset_i && !applied && (reinit_q || reinit_req);
+      rotate_q  <= !soft_reset_i && !applied && (rotate_q || rotate_req);
+      shift_q   <= !soft_reset_i && !applied && (shift_q || shift_req_i);
+      centred_q <= !soft_reset_i && !applied && (reinit_q || reinit_req) &&
+                   (centred_q || centre_done_i);
       if (rotate_req) begin
         angle_q <= rot_angle_i;
+      end
+      if (centre_done_i) begin
+        centre_shift_q <= centre_shift_i;
+      end
+      if (shift_req_i) begin
+        shift_q_value <= shift_i;
+      end
+      if (op_ack_i == OP_SHIFT) begin
+        last_shift_q <= shift_q_value;
       end
     end
   end
 
   assign reinit_pending_o = reinit_q;
+  assign centred_o        = centred_q;
+  assign centre_shift_o   = centre_shift_q;
+  assign shift_pending_o  = shift_q;
+  assign shift_o          = shift_q_value;
+  assign last_shift_o     = last_shift_q;
   assign rotate_pending_o = rotate_q;
   assign rotate_angle_o   = angle_q;
 
@@ -124,6 +165,10 @@ module wsc_coef_ops
   `WSC_ASSERT_KNOWN(ack_known_a, op_ack_i, clk_i, rst_ni)
   `WSC_ASSERT(reinit_ack_when_pending_a, op_ack_i == OP_REINIT |-> reinit_q, clk_i, rst_ni)
   `WSC_ASSERT(rotate_ack_when_pending_a, op_ack_i == OP_ROTATE |-> rotate_q, clk_i, rst_ni)
+  `WSC_ASSERT(shift_ack_when_pending_a, op_ack_i == OP_SHIFT |-> shift_q && !reinit_q, clk_i,
+              rst_ni)
+  `WSC_ASSERT(reinit_ack_when_centred_a, op_ack_i == OP_REINIT |-> centred_q, clk_i, rst_ni)
+  `WSC_ASSERT(centred_needs_reinit_a, centred_q |-> reinit_q, clk_i, rst_ni)
   `WSC_ASSERT(request_held_a, reinit_q && !applied && !soft_reset_i |=> reinit_q, clk_i, rst_ni)
   `WSC_ASSERT(cleared_after_op_a, applied |=> !reinit_q && !rotate_q, clk_i, rst_ni)
 

@@ -51,6 +51,9 @@ module wsc_ctrl
     output logic                                           op_load_o,
     output coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_o,
     output logic                                           op_reinit_o,
+    output logic signed [SHIFT_W-1:0]                      centre_shift_o,
+    output logic                                           op_shift_o,
+    output logic signed [NUM_POL-1:0][SHIFT_W-1:0]         shift_o,
     output logic                                           op_rotate_o,
     output logic     [ROT_ANGLE_W-1:0]                     rot_angle_o,
     input  coef_op_e                                       op_ack_i,
@@ -147,6 +150,16 @@ module wsc_ctrl
   logic                                         frame_stale;
   logic                                         reinit_pending;
   logic                                         rotate_pending;
+  logic                                         centred;
+  logic                                         shift_pending;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0]       last_shift;
+  logic                                         centre_done;
+  logic signed [SHIFT_W-1:0]                    centre_shift;
+  logic                                         shift_req;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0]       shift_req_value;
+  logic                                         skew_restart;
+  logic                                         shift_count_clear;
+  logic       [       COUNT_W-1:0]              shift_count;
   logic                                         reinit_ack;
   logic                                         rotate_ack;
   logic                                         op_dropped;
@@ -217,6 +230,7 @@ module wsc_ctrl
       .mask_write_o     (mask_write),
       .event_clear_o    (event_clear),
       .counter_clear_o  (counter_clear),
+      .shift_count_clear_o(shift_count_clear),
       .event_flags_i    (event_flags),
       .event_mask_i     (event_mask),
       .counters_i       (counters),
@@ -229,6 +243,9 @@ module wsc_ctrl
       .frame_stale_i    (frame_stale),
       .reinit_pending_i (reinit_pending),
       .rotate_pending_i (rotate_pending),
+      .shift_pending_i  (shift_pending),
+      .last_shift_i     (last_shift),
+      .shift_count_i    (shift_count),
       .active_epoch_i   (active_epoch_i),
       .agc_gain_i       (agc_gain_i),
       .pilot_status_i   (pilot_status_i),
@@ -325,8 +342,17 @@ module wsc_ctrl
       .rot_angle_i     (rot_req_angle_i),
       .rot_epoch_i     (rot_req_epoch_i),
       .acc_epoch_i     (acc_epoch_i),
+      .shift_req_i     (shift_req),
+      .shift_i         (shift_req_value),
+      .centre_done_i   (centre_done),
+      .centre_shift_i  (centre_shift),
       .op_ack_i        (op_ack_i),
       .reinit_pending_o(reinit_pending),
+      .centred_o       (centred),
+      .centre_shift_o  (centre_shift_o),
+      .shift_pending_o (shift_pending),
+      .shift_o         (shift_o),
+      .last_shift_o    (last_shift),
       .rotate_pending_o(rotate_pending),
       .rotate_angle_o  (rot_angle_o),
       .dropped_o       (op_dropped),
@@ -338,8 +364,41 @@ module wsc_ctrl
       .fls_cancelled_o (fls_cancelled)
   );
 
-  assign op_reinit_o = reinit_pending;
-  assign op_rotate_o = rotate_pending;
+  // A re-initialization waits for the centring of row 0 and keeps its
+  // priority over the shift and the rotation while it waits
+  assign op_reinit_o = reinit_pending && centred;
+  assign op_shift_o  = shift_pending && !reinit_pending;
+  assign op_rotate_o = rotate_pending && !reinit_pending;
+
+  // ===========================================================================
+  // Skew alignment
+  // ===========================================================================
+
+  wsc_skew_align #(
+      .T(T)
+  ) u_skew_align (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .soft_reset_i    (soft_reset),
+      .hunt_i          (seq_state == SEQ_HUNT),
+      .skew_valid_i    (pilot_status_i.skew_valid),
+      .skew_i          (pilot_status_i.skew),
+      .skew_epoch_i    (pilot_status_i.skew_epoch),
+      .restart_o       (skew_restart),
+      .bank_i          (active_coef_i),
+      .bank_epoch_i    (active_epoch_i),
+      .acc_epoch_i     (acc_epoch_i),
+      .op_ack_i        (op_ack_i),
+      .reinit_pending_i(reinit_pending),
+      .centred_i       (centred),
+      .shift_pending_i (shift_pending),
+      .centre_done_o   (centre_done),
+      .centre_shift_o  (centre_shift),
+      .shift_req_o     (shift_req),
+      .shift_o         (shift_req_value),
+      .count_clear_i   (shift_count_clear),
+      .shift_count_o   (shift_count)
+  );
 
   // ===========================================================================
   // Sequencer
@@ -370,6 +429,7 @@ module wsc_ctrl
       .fls_done_i     (fls_done_i),
       .fls_start_o    (seq_fls_start),
       .pilots_good_i  (pilots_good),
+      .skew_restart_i (skew_restart),
       .ev_unlock_i    (pilot_events_i.unlock),
       .ev_wrong_i     (pilot_events_i.wrong),
       .state_o        (seq_state),
@@ -495,7 +555,8 @@ module wsc_ctrl
   `WSC_ASSERT_KNOWN(op_ack_known_a, op_ack_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(outputs_known_a, {in_accept_o, in_tag_o, cfg_commit_o, clear_o, agc_en_o,
                                       adapt_o, err_mode_o, dpc_en_o, freq_fine_o, fls_start_o,
-                                      op_load_o, op_reinit_o, op_rotate_o, irq_o, pslverr_o},
+                                      op_load_o, op_reinit_o, op_rotate_o, op_shift_o, irq_o,
+                                      pslverr_o},
                     clk_i, rst_ni)
 
   // The gradient engine acknowledges only a pending request, never in soft
@@ -503,8 +564,10 @@ module wsc_ctrl
   `WSC_ASSERT(no_ack_in_clear_a, clear_o |-> op_ack_i == OP_NONE, clk_i, rst_ni)
   `WSC_ASSERT(ack_of_pending_a, ((op_ack_i != OP_LOAD) || op_load_o)
               && ((op_ack_i != OP_REINIT) || op_reinit_o)
-              && ((op_ack_i != OP_ROTATE) || op_rotate_o), clk_i, rst_ni)
-  `WSC_ASSERT(no_cancel_without_op_a, !op_reinit_o && !op_rotate_o |-> !op_cancel_i, clk_i, rst_ni)
+              && ((op_ack_i != OP_ROTATE) || op_rotate_o)
+              && ((op_ack_i != OP_SHIFT) || op_shift_o), clk_i, rst_ni)
+  `WSC_ASSERT(no_cancel_without_op_a, !op_reinit_o && !op_rotate_o && !op_shift_o |-> !op_cancel_i,
+              clk_i, rst_ni)
   `WSC_ASSERT(load_until_ack_a, op_load_o && !load_ack |=> op_load_o, clk_i, rst_ni)
   `WSC_ASSERT(cfg_changes_at_commit_a,
               !$past(commit_apply) |-> $stable(active_cfg), clk_i, rst_ni)

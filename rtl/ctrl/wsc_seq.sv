@@ -40,6 +40,7 @@ module wsc_seq
     input  logic          fls_done_i,
     output logic          fls_start_o,
     input  logic          pilots_good_i,
+    input  logic          skew_restart_i,
     input  logic          ev_unlock_i,
     input  logic          ev_wrong_i,
 
@@ -125,6 +126,8 @@ module wsc_seq
         SEQ_HUNT: begin
           if (pilots_good) begin
             state_d = SEQ_TRACK;
+          end else if (skew_restart_i) begin
+            state_d = SEQ_RESTART;
           end else if (hunt_timeout) begin
             state_d = (hunts_next <= HUNT_W'(retries_i)) ? SEQ_SEARCH : SEQ_RESTART;
           end
@@ -266,6 +269,7 @@ module wsc_seq
   `WSC_COVER(init_frozen_c, state_q == SEQ_INIT && los_i, clk_i, rst_ni)
   `WSC_COVER(hunt_retry_c, state_q == SEQ_HUNT && state_d == SEQ_SEARCH, clk_i, rst_ni)
   `WSC_COVER(hunt_restart_c, state_q == SEQ_HUNT && state_d == SEQ_RESTART, clk_i, rst_ni)
+  `WSC_COVER(skew_restart_c, state_q == SEQ_HUNT && skew_restart_i && !pilots_good, clk_i, rst_ni)
   `WSC_COVER(resume_confirmed_c, state_q == SEQ_RESUME && state_d == SEQ_TRACK, clk_i, rst_ni)
   `WSC_COVER(resume_timeout_c, state_q == SEQ_RESUME && state_d == SEQ_RESTART, clk_i, rst_ni)
   `WSC_COVER(reinit_search_c, rule_reinit, clk_i, rst_ni)

@@ -11,3 +11,16 @@ lint_off -rule SYNCASYNCNET
 // The package holds the constants of every unit, and a single unit or build
 // uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*wsc_pkg.sv"
+
+// Several units name a local shift width SHIFT_W, which hides the row shift
+// width of the package. Each unit means its own, and none of them reads the
+// package value.
+lint_off -rule VARHIDDEN -file "*wsc_adapt_pkg.sv" -match "*SHIFT_W*"
+lint_off -rule VARHIDDEN -file "*wsc_mon_taps.sv" -match "*SHIFT_W*"
+lint_off -rule VARHIDDEN -file "*wsc_agc.sv" -match "*SHIFT_W*"
+lint_off -rule VARHIDDEN -file "*wsc_freq_est.sv" -match "*SHIFT_W*"
+lint_off -rule VARHIDDEN -file "*wsc_freq_angle.sv" -match "*SHIFT_W*"
+
+// The blind error unit reads the format and epoch of the tag, not the row
+// shifts that the pilot unit uses
+lint_off -rule UNUSEDSIGNAL -file "*wsc_blind_error.sv" -match "*x_tag_i*"

@@ -33,6 +33,9 @@ module wsc_pilot
   logic hunt_lock;
   logic hunt_swap;
   logic [FRAME_SYM_W-1:0] hunt_align;
+  logic skew_valid;
+  logic signed [SKEW_W-1:0] skew;
+  logic [EPOCH_W-1:0] skew_epoch;
   logic ev_lock;
   logic ev_unlock;
   logic ev_duplicate;
@@ -93,9 +96,14 @@ module wsc_pilot
       .valid_i       (valid),
       .index_i       (index_q),
       .quadrant_i    (quadrant),
+      .epoch_i       (z_tag_i.epoch),
+      .shift_i       (z_tag_i.shift),
       .lock_o        (hunt_lock),
       .swap_o        (hunt_swap),
       .align_o       (hunt_align),
+      .skew_valid_o  (skew_valid),
+      .skew_o        (skew),
+      .skew_epoch_o  (skew_epoch),
       .ev_lock_o     (ev_lock),
       .ev_unlock_o   (ev_unlock),
       .ev_duplicate_o(ev_duplicate)
@@ -165,6 +173,9 @@ module wsc_pilot
     pilot_status_o.wrong_data   = wrong_data;
     pilot_status_o.phase_ok     = phase_ok;
     pilot_status_o.frame_num    = frame_num;
+    pilot_status_o.skew_valid   = skew_valid;
+    pilot_status_o.skew         = skew;
+    pilot_status_o.skew_epoch   = skew_epoch;
 
     pilot_events_o.lock         = ev_lock;
     pilot_events_o.unlock       = ev_unlock;

@@ -21,9 +21,14 @@ module wsc_pilot_hunt
     input  logic                               valid_i,
     input  logic [FRAME_SYM_W-1:0]             index_i,
     input  logic [    NUM_POL-1:0][S-1:0][1:0] quadrant_i,
+    input  logic [    EPOCH_W-1:0]             epoch_i,
+    input  logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_i,
     output logic                               lock_o,
     output logic                               swap_o,
     output logic [FRAME_SYM_W-1:0]             align_o,
+    output logic                               skew_valid_o,
+    output logic signed [SKEW_W-1:0]           skew_o,
+    output logic [    EPOCH_W-1:0]             skew_epoch_o,
     output logic                               ev_lock_o,
     output logic                               ev_unlock_o,
     output logic                               ev_duplicate_o
@@ -42,6 +47,10 @@ module wsc_pilot_hunt
   localparam logic [SINCE_W-1:0] SINCE_HALF = SINCE_W'(FRAME_BLOCKS / 2);
   localparam int unsigned WORD_X = 0;
   localparam int unsigned WORD_Y = 1;
+  localparam logic signed [INDEX_W-1:0] SKEW_LOW = -INDEX_W'(1 << (SKEW_W - 2));
+  localparam logic signed [INDEX_W-1:0] SKEW_HIGH = INDEX_W'((1 << (SKEW_W - 2)) - 1);
+
+  typedef logic signed [NUM_POL-1:0][SHIFT_W-1:0] row_shift_t;
 
   typedef logic [PILOT_SPACING-1:0] position_set_t;
 
@@ -53,11 +62,15 @@ module wsc_pilot_hunt
   logic match_valid_q;
   logic [PERIOD_W-1:0] match_period_q;
   position_set_t match_update_q;
+  logic [EPOCH_W-1:0] match_epoch_q;
+  row_shift_t match_shift_q;
 
   // Decision step
   logic decide_valid_q;
   logic [PERIOD_W-1:0] decide_period_q;
   position_set_t decide_update_q;
+  logic [EPOCH_W-1:0] decide_epoch_q;
+  row_shift_t decide_shift_q;
   position_set_t hit_q[2][NUM_POL];
 
   // Hunt state
@@ -80,6 +93,15 @@ module wsc_pilot_hunt
   logic ev_lock_d, ev_lock_q;
   logic ev_unlock_d, ev_unlock_q;
   logic ev_duplicate_d, ev_duplicate_q;
+
+  // Lane trackers and skew report
+  logic [EPOCH_W-1:0] last_epoch_q;
+  logic [NUM_POL-1:0][INDEX_W-1:0] lane_pos_d, lane_pos_q;
+  logic [NUM_POL-1:0] lane_word_d, lane_word_q;
+  pilot_count_t [NUM_POL-1:0] lane_count_d, lane_count_q;
+  logic skew_valid_d, skew_valid_q;
+  logic signed [SKEW_W-1:0] skew_d, skew_q;
+  logic [EPOCH_W-1:0] skew_epoch_q;
 
   function automatic logic [WORD_W-1:0] diff_word(logic [HISTORY_W-1:0] history);
     logic [WORD_W-1:0] word;
@@ -129,14 +151,20 @@ module wsc_pilot_hunt
       match_valid_q  <= 1'b0;
       match_period_q <= '0;
       match_update_q <= '0;
+      match_epoch_q  <= '0;
+      match_shift_q  <= '0;
     end else if (clear_i) begin
       match_valid_q  <= 1'b0;
       match_period_q <= '0;
       match_update_q <= '0;
+      match_epoch_q  <= '0;
+      match_shift_q  <= '0;
     end else begin
       match_valid_q  <= valid_i;
       match_period_q <= index_i[INDEX_W-1:PILOT_POS_W];
       match_update_q <= update;
+      match_epoch_q  <= epoch_i;
+      match_shift_q  <= shift_i;
     end
   end
 
@@ -149,16 +177,22 @@ module wsc_pilot_hunt
       decide_valid_q  <= 1'b0;
       decide_period_q <= '0;
       decide_update_q <= '0;
+      decide_epoch_q  <= '0;
+      decide_shift_q  <= '0;
       hit_q           <= '{default: '0};
     end else if (clear_i) begin
       decide_valid_q  <= 1'b0;
       decide_period_q <= '0;
       decide_update_q <= '0;
+      decide_epoch_q  <= '0;
+      decide_shift_q  <= '0;
       hit_q           <= '{default: '0};
     end else begin
       decide_valid_q  <= match_valid_q;
       decide_period_q <= match_period_q;
       decide_update_q <= match_update_q;
+      decide_epoch_q  <= match_epoch_q;
+      decide_shift_q  <= match_shift_q;
       for (int l = 0; l < NUM_POL; l++) begin
         for (int c = 0; c < PILOT_SPACING; c++) begin
           hit_q[WORD_X][l][c] <= match_update_q[c] && diff_word(history_q[l][c]) == SYNC_WORD_X;
@@ -178,14 +212,42 @@ module wsc_pilot_hunt
   logic any_pair;
   logic [PILOT_POS_W-1:0] first_pair;
 
+  logic epoch_change;
+  logic [NUM_POL-1:0][INDEX_W-1:0] lane_moved;
+  logic adopt;
+  logic kind_now;
+  logic [INDEX_W-1:0] align_now;
+  pilot_count_t frames_now;
+
+  // A new epoch moves each tracked lane by the shift of its row. Lanes that
+  // meet on different words become the tracked pair without a new hunt.
+  always_comb begin
+    epoch_change = decide_valid_q && decide_epoch_q != last_epoch_q;
+    for (int l = 0; l < NUM_POL; l++) begin
+      lane_moved[l] = lane_pos_q[l];
+      if (epoch_change && lane_count_q[l] != '0) begin
+        lane_moved[l] = lane_pos_q[l] + INDEX_W'($signed(decide_shift_q[l]));
+      end
+    end
+    adopt = epoch_change && !lock_q && lane_count_q[0] != '0 && lane_count_q[1] != '0 &&
+        lane_word_q[0] != lane_word_q[1] && lane_moved[0] == lane_moved[1] &&
+        decide_shift_q != '0;
+    align_now  = adopt ? lane_moved[0] : align_q;
+    kind_now   = adopt ? lane_word_q[0] : kind_q;
+    frames_now = frames_q;
+    if (adopt) begin
+      frames_now = (lane_count_q[0] < lane_count_q[1]) ? lane_count_q[0] : lane_count_q[1];
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < PILOT_SPACING; c++) begin
       swapped[c] = hit_q[WORD_Y][0][c] && hit_q[WORD_X][1][c];
       pair[c]    = (hit_q[WORD_X][0][c] && hit_q[WORD_Y][1][c]) || swapped[c];
     end
 
-    expected = decide_update_q[align_q[PILOT_POS_W-1:0]] &&
-        decide_period_q == align_q[INDEX_W-1:PILOT_POS_W];
+    expected = decide_update_q[align_now[PILOT_POS_W-1:0]] &&
+        decide_period_q == align_now[INDEX_W-1:PILOT_POS_W];
 
     any_pair = |pair;
     first_pair = '0;
@@ -199,17 +261,18 @@ module wsc_pilot_hunt
   always_comb begin
     lock_d      = lock_q;
     swap_d      = swap_q;
-    kind_d      = kind_q;
-    align_d     = align_q;
-    frames_d    = frames_q;
+    kind_d      = kind_now;
+    align_d     = align_now;
+    frames_d    = frames_now;
     bad_d       = bad_q;
     ev_lock_d   = 1'b0;
     ev_unlock_d = 1'b0;
 
     if (decide_valid_q && !lock_q) begin
-      if (frames_q != '0 && expected) begin
-        if (pair[align_q[PILOT_POS_W-1:0]] && swapped[align_q[PILOT_POS_W-1:0]] == kind_q) begin
-          frames_d = count_up(frames_q);
+      if (frames_now != '0 && expected) begin
+        if (pair[align_now[PILOT_POS_W-1:0]] &&
+            swapped[align_now[PILOT_POS_W-1:0]] == kind_now) begin
+          frames_d = count_up(frames_now);
         end else begin
           frames_d = '0;
         end
@@ -241,6 +304,52 @@ module wsc_pilot_hunt
         bad_d = count_up(bad_q);
       end
     end
+  end
+
+  // ===========================================================================
+  // Lane trackers and skew report
+  // ===========================================================================
+
+  logic signed [INDEX_W-1:0] lane_distance;
+
+  always_comb begin
+    for (int l = 0; l < NUM_POL; l++) begin
+      logic lane_expected;
+      logic [PILOT_POS_W-1:0] first;
+      logic first_word;
+      lane_pos_d[l]   = lane_moved[l];
+      lane_word_d[l]  = lane_word_q[l];
+      lane_count_d[l] = lane_count_q[l];
+      lane_expected = decide_update_q[lane_moved[l][PILOT_POS_W-1:0]] &&
+          decide_period_q == lane_moved[l][INDEX_W-1:PILOT_POS_W];
+      if (lane_count_q[l] != '0 && lane_expected) begin
+        if (hit_q[lane_word_q[l]][l][lane_moved[l][PILOT_POS_W-1:0]]) begin
+          lane_count_d[l] = count_up(lane_count_q[l]);
+        end else begin
+          lane_count_d[l] = '0;
+        end
+      end
+      first = '0;
+      first_word = 1'b0;
+      for (int c = PILOT_SPACING - 1; c >= 0; c--) begin
+        if (hit_q[WORD_X][l][c] || hit_q[WORD_Y][l][c]) begin
+          first = PILOT_POS_W'(c);
+          first_word = hit_q[WORD_Y][l][c];
+        end
+      end
+      if (lane_count_d[l] == '0 && (|(hit_q[WORD_X][l] | hit_q[WORD_Y][l]))) begin
+        lane_pos_d[l]   = {decide_period_q, first};
+        lane_word_d[l]  = first_word;
+        lane_count_d[l] = pilot_count_t'(1);
+      end
+    end
+
+    lane_distance = $signed(lane_pos_d[1] - lane_pos_d[0]);
+    skew_valid_d = !lock_d && lane_count_d[0] >= at_least_one(cfg_i.pilot_lock_frames) &&
+        lane_count_d[1] >= at_least_one(cfg_i.pilot_lock_frames) &&
+        lane_word_d[0] != lane_word_d[1] && lane_distance != '0 &&
+        lane_distance >= SKEW_LOW && lane_distance <= SKEW_HIGH;
+    skew_d = skew_valid_d ? lane_distance[SKEW_W-1:0] : '0;
   end
 
   // ===========================================================================
@@ -335,6 +444,13 @@ module wsc_pilot_hunt
       ev_lock_q      <= 1'b0;
       ev_unlock_q    <= 1'b0;
       ev_duplicate_q <= 1'b0;
+      last_epoch_q   <= '0;
+      lane_pos_q     <= '0;
+      lane_word_q    <= '0;
+      lane_count_q   <= '0;
+      skew_valid_q   <= 1'b0;
+      skew_q         <= '0;
+      skew_epoch_q   <= '0;
     end else if (clear_i) begin
       lock_q         <= 1'b0;
       swap_q         <= 1'b0;
@@ -349,6 +465,13 @@ module wsc_pilot_hunt
       ev_lock_q      <= 1'b0;
       ev_unlock_q    <= 1'b0;
       ev_duplicate_q <= 1'b0;
+      last_epoch_q   <= '0;
+      lane_pos_q     <= '0;
+      lane_word_q    <= '0;
+      lane_count_q   <= '0;
+      skew_valid_q   <= 1'b0;
+      skew_q         <= '0;
+      skew_epoch_q   <= '0;
     end else begin
       lock_q         <= lock_d;
       swap_q         <= swap_d;
@@ -362,8 +485,15 @@ module wsc_pilot_hunt
       ev_unlock_q    <= ev_unlock_d;
       ev_duplicate_q <= ev_duplicate_d;
       if (decide_valid_q) begin
-        since_q <= since_d;
-        seen_q  <= seen_d;
+        since_q      <= since_d;
+        seen_q       <= seen_d;
+        last_epoch_q <= decide_epoch_q;
+        lane_pos_q   <= lane_pos_d;
+        lane_word_q  <= lane_word_d;
+        lane_count_q <= lane_count_d;
+        skew_valid_q <= skew_valid_d;
+        skew_q       <= skew_d;
+        skew_epoch_q <= decide_epoch_q;
       end
     end
   end
@@ -371,6 +501,9 @@ module wsc_pilot_hunt
   assign lock_o         = lock_q;
   assign swap_o         = swap_q;
   assign align_o        = align_q;
+  assign skew_valid_o   = skew_valid_q;
+  assign skew_o         = skew_q;
+  assign skew_epoch_o   = skew_epoch_q;
   assign ev_lock_o      = ev_lock_q;
   assign ev_unlock_o    = ev_unlock_q;
   assign ev_duplicate_o = ev_duplicate_q;
@@ -398,5 +531,7 @@ module wsc_pilot_hunt
   `WSC_ASSERT(a_lock_event, ev_lock_q |-> lock_q, clk_i, rst_ni)
   `WSC_ASSERT(a_unlock_event, ev_unlock_q |-> !lock_q, clk_i, rst_ni)
   `WSC_ASSERT(a_age_range, age_q <= AGE_W'(AGE_LIMIT), clk_i, rst_ni)
+  `WSC_ASSERT(a_skew_without_lock, skew_valid_q |-> !lock_q && skew_q != '0, clk_i, rst_ni)
+  `WSC_ASSERT(a_adopt_unlocked, adopt |-> !lock_q && decide_valid_q, clk_i, rst_ni)
 
 endmodule

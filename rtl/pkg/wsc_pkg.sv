@@ -62,6 +62,8 @@ package wsc_pkg;
   localparam int unsigned ROT_ANGLE_W     = 10;
   localparam int unsigned ROT_PHASOR_W    = 16;
   localparam int unsigned EPOCH_W         = 4;
+  // Signed shift of one butterfly row in symbols (2*shift T/2 positions)
+  localparam int unsigned SHIFT_W         = 3;
 
   // Smallest CMA gain shift of the stable range: a committed
   // gain 2^-m with m below this value raises the gain-range status.
@@ -97,6 +99,8 @@ package wsc_pkg;
   localparam int unsigned PILOT_IDX_W     = 6;
   localparam int unsigned SYNC_PILOTS     = 8;
   localparam int unsigned NUMBER_PILOTS   = 8;
+  // Skew of output 1's pilots against output 0's, in symbols
+  localparam int unsigned SKEW_W          = 6;
 
   // Monitors
   localparam int unsigned SNR_W           = 8;
@@ -223,11 +227,12 @@ package wsc_pkg;
     ERR_DD      = 2'd2
   } err_mode_e;
 
-  typedef enum logic [1:0] {
-    OP_NONE   = 2'd0,
-    OP_LOAD   = 2'd1,
-    OP_REINIT = 2'd2,
-    OP_ROTATE = 2'd3
+  typedef enum logic [2:0] {
+    OP_NONE   = 3'd0,
+    OP_LOAD   = 3'd1,
+    OP_REINIT = 3'd2,
+    OP_ROTATE = 3'd3,
+    OP_SHIFT  = 3'd4
   } coef_op_e;
 
   typedef struct packed {
@@ -271,6 +276,9 @@ package wsc_pkg;
     logic                   wrong_data;
     logic                   phase_ok;
     logic [FRAME_NUM_W-1:0] frame_num;
+    logic                   skew_valid;
+    logic signed [SKEW_W-1:0] skew;
+    logic [EPOCH_W-1:0]     skew_epoch;
   } pilot_status_t;
 
   // One-clock pilot events
@@ -299,10 +307,12 @@ package wsc_pkg;
     logic [FRAME_NUM_W-1:0]  frame_num;
   } blk_tag_t;
 
-  // Block tag behind the butterfly, with the coefficient epoch
+  // Block tag behind the butterfly, with the coefficient epoch and the row
+  // shifts of the operation that began it
   typedef struct packed {
     blk_tag_t                tag;
     logic [EPOCH_W-1:0]      epoch;
+    logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift;
   } xtag_t;
 
   // Committed (active) configuration, copied from the shadows at a commit
@@ -425,6 +435,10 @@ package wsc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_UNLOCK  = 12'h0B4;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_WRONG   = 12'h0B8;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ZSAT    = 12'h0BC;
+
+  // Skew alignment
+  localparam logic [APB_ADDR_W-1:0] REG_SKEW        = 12'h0F0;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_SHIFT   = 12'h0F4;
 
   // Coefficient windows, one word per complex tap
   localparam logic [APB_ADDR_W-1:0] REG_COEF_STAGE  = 12'h400;

@@ -123,6 +123,9 @@ module tb_adapt
   logic                               op_load;
   coef_set_t                          stage;
   logic                               op_reinit;
+  logic signed [SHIFT_W-1:0]          centre_shift;
+  logic                               op_shift;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0] row_shift;
   logic                               op_rotate;
   logic [ROT_ANGLE_W-1:0]             rot_angle;
   coef_op_e                           op_ack;
@@ -130,6 +133,7 @@ module tb_adapt
   logic                               acc_sat;
   coef_set_t                          coef;
   logic [EPOCH_W-1:0]                 coef_epoch;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0] coef_shift;
   logic                               coef_load;
 
   wsc_blind_error #(
@@ -225,6 +229,9 @@ module tb_adapt
     .op_load_i   (op_load),
     .stage_i     (stage),
     .op_reinit_i (op_reinit),
+    .centre_shift_i(centre_shift),
+    .op_shift_i  (op_shift),
+    .shift_i     (row_shift),
     .op_rotate_i (op_rotate),
     .rot_angle_i (rot_angle),
     .op_ack_o    (op_ack),
@@ -232,6 +239,7 @@ module tb_adapt
     .acc_sat_o   (acc_sat),
     .coef_o      (coef),
     .coef_epoch_o(coef_epoch),
+    .coef_shift_o(coef_shift),
     .coef_load_o (coef_load),
     .acc_epoch_o (fls_acc_epoch)
   );
@@ -320,6 +328,9 @@ module tb_adapt
   int unsigned load_rate = 0;
   int unsigned reinit_rate = 0;
   int unsigned rotate_rate = 0;
+  int unsigned shift_rate = 0;
+  // Random centring shifts of the re-initializations, zero otherwise
+  bit          centre_random = 1'b0;
   int unsigned meet_rate = 0;
   int unsigned stage_rate = 0;
   int          stage_amplitude = 2048;
@@ -329,6 +340,9 @@ module tb_adapt
   bit          req_reinit = 1'b0;
   bit          req_rotate = 1'b0;
   int          req_angle = 0;
+  bit          req_shift = 1'b0;
+  int          req_shifts[NUM_POL] = '{0, 0};
+  int          req_centre = 0;
   bit          req_commit = 1'b0;
   cfg_t        req_cfg;
   int unsigned clear_left = 0;
@@ -358,6 +372,10 @@ module tb_adapt
   bit          pend_reinit;
   bit          pend_rotate;
   int          pend_angle;
+  bit          pend_shift;
+  int          pend_shifts[NUM_POL];
+  int          pend_centre;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0] bank_shift;
   coef_set_t   stage_q;
   cfg_t        cfg_q;
   bit          commit_q;
@@ -387,7 +405,7 @@ module tb_adapt
   longint unsigned searches_done = 0;
   longint unsigned rotations_requested = 0;
   longint unsigned sat_seen = 0;
-  longint unsigned ops_seen[4];
+  longint unsigned ops_seen[5];
   longint unsigned cancels_seen = 0;
   longint unsigned mode_clocks[4];
   int unsigned     mismatch_clocks = 0;
@@ -420,6 +438,9 @@ module tb_adapt
     op_load       = 1'b0;
     stage         = '0;
     op_reinit     = 1'b0;
+    centre_shift  = '0;
+    op_shift      = 1'b0;
+    row_shift     = '0;
     op_rotate     = 1'b0;
     rot_angle     = '0;
     fls_start     = 1'b0;
@@ -532,6 +553,7 @@ module tb_adapt
       x_new.tag.tag.format = r_rec.format;
       x_new.tag.tag.frame_start = r_rec.frame_start;
       x_new.tag.epoch = bank_epoch;
+      x_new.tag.shift = bank_shift;
     end else begin
       for (int q = 0; q < pols; q++) begin
         for (int n = 0; n < samples; n++) begin
@@ -567,6 +589,10 @@ module tb_adapt
     freeze        = freeze_q;
     op_load       = pend_load;
     op_reinit     = pend_reinit;
+    centre_shift  = SHIFT_W'(pend_centre);
+    op_shift      = pend_shift;
+    row_shift[0]  = SHIFT_W'(pend_shifts[0]);
+    row_shift[1]  = SHIFT_W'(pend_shifts[1]);
     op_rotate     = pend_rotate;
     rot_angle     = ROT_ANGLE_W'(pend_angle);
     stage         = stage_q;
@@ -601,6 +627,7 @@ module tb_adapt
   int m_coef_re[COEF_WORDS];
   int m_coef_im[COEF_WORDS];
   int m_coef_epoch;
+  int m_coef_shift;
   int m_coef_load;
   int m_acc_epoch;
 
@@ -723,8 +750,10 @@ module tb_adapt
                       int'(e_valid), m_e_in_re, m_e_in_im, int'(e_epoch), int'(dd_valid),
                       m_dd_in_re, m_dd_in_im, int'(dd_epoch), int'(dpc_valid), int'(dpc_phase),
                       int'(dpc_epoch), int'(op_load), m_stage_re, m_stage_im, int'(op_reinit),
+                      int'(centre_shift), int'(op_shift), int'(row_shift[0]), int'(row_shift[1]),
                       int'(op_rotate), int'(rot_angle), m_sel_slot, m_op_ack, m_op_cancel,
-                      m_acc_sat, m_coef_re, m_coef_im, m_coef_epoch, m_coef_load, m_acc_epoch);
+                      m_acc_sat, m_coef_re, m_coef_im, m_coef_epoch, m_coef_shift, m_coef_load,
+                      m_acc_epoch);
   endfunction
 
   // One line per clock of pins and outputs, from +TRACE_FROM to +TRACE_TO
@@ -773,6 +802,9 @@ module tb_adapt
     if (acc_sat !== 1'(m_acc_sat)) mismatch("acc_sat", 0, m_acc_sat, acc_sat);
     if (coef_load !== 1'(m_coef_load)) mismatch("coef_load", 0, m_coef_load, coef_load);
     if (coef_epoch !== EPOCH_W'(m_coef_epoch)) mismatch("coef_epoch", 0, m_coef_epoch, coef_epoch);
+    if ({coef_shift[1], coef_shift[0]} !== {SHIFT_W'(m_coef_shift >> 4), SHIFT_W'(m_coef_shift)}) begin
+      mismatch("coef_shift", 0, m_coef_shift, {coef_shift[1], coef_shift[0]});
+    end
     if (fls_acc_epoch !== EPOCH_W'(m_acc_epoch)) mismatch("acc_epoch", 0, m_acc_epoch, fls_acc_epoch);
     // The registered set always matches the bank, so it is compared in
     // every clock and not only with the load strobe
@@ -846,13 +878,15 @@ module tb_adapt
       if (op_load) expected_op = OP_LOAD;
       else if (rot_busy != 0) expected_op = OP_NONE;
       else if (op_reinit) expected_op = OP_REINIT;
+      else if (op_shift) expected_op = OP_SHIFT;
       else if (op_rotate) expected_op = OP_ROTATE;
     end
     expected_cancel = (expected_op != OP_NONE) &&
                       ((op_reinit && expected_op != OP_REINIT) ||
+                       (op_shift && expected_op != OP_SHIFT) ||
                        (op_rotate && expected_op != OP_ROTATE));
     check(op_ack === expected_op,
-          $sformatf("clock %0d: op_ack %0d, priority load, reinit, rotate gives %0d", cycle, op_ack,
+          $sformatf("clock %0d: op_ack %0d, priority load, reinit, shift, rotate gives %0d", cycle, op_ack,
                     expected_op));
     check(op_cancel === expected_cancel,
           $sformatf("clock %0d: op_cancel %0b, pending requests give %0b", cycle, op_cancel,
@@ -881,9 +915,20 @@ module tb_adapt
     r_prev = '0;
     bank = identity_set();
     bank_epoch = '0;
+    bank_shift = '0;
+  endfunction
+
+  // Shifts and centring shifts within the range of the taps
+  function automatic int shift_value();
+    return rng.range(-int'((T - 1) / 4), int'((T - 1) / 4));
   endfunction
 
   function automatic void request_ops();
+    req_centre = centre_random ? shift_value() : 0;
+    if (rng.chance(shift_rate, 1000) || (rng.chance(meet_rate, 1000) && rng.chance(1, 2))) begin
+      req_shift = 1'b1;
+      req_shifts = '{shift_value(), shift_value()};
+    end
     if (rng.chance(load_rate, 1000)) req_load = 1'b1;
     if (rng.chance(reinit_rate, 1000)) req_reinit = 1'b1;
     if (rng.chance(rotate_rate, 1000)) begin
@@ -957,9 +1002,11 @@ module tb_adapt
       pend_load = 1'b0;
       pend_reinit = 1'b0;
       pend_rotate = 1'b0;
+      pend_shift = 1'b0;
       req_load = 1'b0;
       req_reinit = 1'b0;
       req_rotate = 1'b0;
+      req_shift = 1'b0;
       req_commit = 1'b0;
       req_fls = 1'b0;
       clear_left = 0;
@@ -974,6 +1021,7 @@ module tb_adapt
     if (op_ack !== OP_NONE) begin
       pend_reinit = 1'b0;
       pend_rotate = 1'b0;
+      pend_shift = 1'b0;
     end
     request_ops();
 
@@ -984,19 +1032,28 @@ module tb_adapt
       req_angle = int'(rot_req_angle);
     end
     if (req_load) pend_load = 1'b1;
-    if (req_reinit) pend_reinit = 1'b1;
+    if (req_reinit) begin
+      pend_reinit = 1'b1;
+      pend_centre = req_centre;
+    end
     if (req_rotate) begin
       pend_rotate = 1'b1;
       pend_angle = req_angle;
     end
+    if (req_shift) begin
+      pend_shift = 1'b1;
+      pend_shifts = req_shifts;
+    end
     req_load = 1'b0;
     req_reinit = 1'b0;
     req_rotate = 1'b0;
+    req_shift = 1'b0;
 
     // Butterfly bank and the block lines
     if (coef_load === 1'b1) begin
       bank = coef;
       bank_epoch = coef_epoch;
+      bank_shift = coef_shift;
     end
     for (int i = x_depth - 1; i > 0; i--) x_line[i] = x_line[i-1];
     x_line[0] = x_new;
@@ -1129,8 +1186,9 @@ module tb_adapt
              dd_compared, dpc_compared, pairs_compared, searches_done, rotations_requested);
     $display("clocks in ERR_CMA %0d, ERR_CMA_QAM %0d, ERR_DD %0d, mode 3 %0d", mode_clocks[0],
              mode_clocks[1], mode_clocks[2], mode_clocks[3]);
-    $display("operations load %0d reinit %0d rotate %0d, cancels %0d, saturated updates %0d",
-             ops_seen[OP_LOAD], ops_seen[OP_REINIT], ops_seen[OP_ROTATE], cancels_seen, sat_seen);
+    $display("operations load %0d reinit %0d shift %0d rotate %0d, cancels %0d, saturated updates %0d",
+             ops_seen[OP_LOAD], ops_seen[OP_REINIT], ops_seen[OP_SHIFT], ops_seen[OP_ROTATE],
+             cancels_seen, sat_seen);
     $display("tb_adapt %s seed %0d S=%0d T=%0d: %0d checks, %0d clocks, %0d clocks with mismatches",
              test_name, seed, S, T, check_count, cycle, mismatch_clocks);
     report_verdict("tb_adapt", test_name);
@@ -1164,10 +1222,8 @@ module tb_adapt
       $display("TEST FAILED: a stage model refused S=%0d T=%0d", S, T);
       $fatal(1, "no model");
     end
-    for (int i = 0; i < 4; i++) begin
-      ops_seen[i] = 0;
-      mode_clocks[i] = 0;
-    end
+    for (int i = 0; i < 5; i++) ops_seen[i] = 0;
+    for (int i = 0; i < 4; i++) mode_clocks[i] = 0;
     for (int i = 0; i < 8; i++) fmt_line[i] = FMT_QPSK;
     drive_reset();
     reset_bench();
@@ -1179,6 +1235,10 @@ module tb_adapt
     pend_reinit = 1'b0;
     pend_rotate = 1'b0;
     pend_angle = 0;
+    pend_shift = 1'b0;
+    pend_shifts = '{0, 0};
+    pend_centre = 0;
+    bank_shift = '0;
     $display("tb_adapt test %s seed %0d S=%0d T=%0d", test_name, seed, S, T);
 
     case (test_name)

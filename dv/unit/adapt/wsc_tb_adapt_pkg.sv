@@ -55,6 +55,10 @@ package wsc_tb_adapt_pkg;
     input  int     stage_re   [COEF_WORDS],
     input  int     stage_im   [COEF_WORDS],
     input  int     op_reinit,
+    input  int     centre_shift,
+    input  int     op_shift,
+    input  int     shift_0,
+    input  int     shift_1,
     input  int     op_rotate,
     input  int     rot_angle,
     output int     sel_slot   [NUM_SELECTED],
@@ -64,6 +68,7 @@ package wsc_tb_adapt_pkg;
     output int     coef_re    [COEF_WORDS],
     output int     coef_im    [COEF_WORDS],
     output int     coef_epoch,
+    output int     coef_shift,
     output int     coef_load,
     output int     acc_epoch
   );

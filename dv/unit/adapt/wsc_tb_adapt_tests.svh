@@ -114,6 +114,8 @@ task automatic test_coef_ops();
     set_gaps();
     load_rate = rng.range(0, 12);
     reinit_rate = rng.range(0, 12);
+    shift_rate = rng.range(0, 12);
+    centre_random = 1'b1;
     rotate_rate = rng.range(0, 12);
     meet_rate = rng.range(2, 10);
     stage_amplitude = rng.chance(1, 2) ? 2048 : 1100;
@@ -125,6 +127,8 @@ task automatic test_coef_ops();
         req_load = rng.chance(1, 2);
         req_reinit = rng.chance(1, 2);
         req_rotate = rng.chance(1, 2);
+        req_shift = rng.chance(1, 2);
+        req_shifts = '{shift_value(), shift_value()};
         req_angle = rng.range(0, 1023);
         @(posedge clk);
         soft_reset(rng.range(1, 4));
@@ -134,7 +138,10 @@ task automatic test_coef_ops();
   load_rate = 0;
   reinit_rate = 0;
   rotate_rate = 0;
+  shift_rate = 0;
   meet_rate = 0;
+  centre_random = 1'b0;
+  check(ops_seen[OP_SHIFT] > 0, "no shift operation applied");
 endtask
 
 // ===========================================================================
@@ -265,6 +272,8 @@ task automatic hard_reset_then_access(input int unsigned clocks);
   pend_load = rng.chance(1, 2);
   pend_reinit = rng.chance(1, 2);
   pend_rotate = rng.chance(1, 2);
+  pend_shift = rng.chance(1, 2);
+  pend_shifts = '{shift_value(), shift_value()};
   pend_angle = rng.range(0, 1023);
   wait_clocks(2);
 endtask
@@ -282,6 +291,8 @@ task automatic test_resets();
   load_rate = 3;
   reinit_rate = 3;
   rotate_rate = 3;
+  shift_rate = 3;
+  centre_random = 1'b1;
   meet_rate = 2;
   stage_rate = 10;
   mode_rate = 3;

@@ -108,6 +108,7 @@ module tb_pilot
 
   // Tag: coefficient epoch and the offset of the control unit's counter
   int unsigned epoch = 0;
+  int          tag_shift[NUM_POL] = '{0, 0};
   int unsigned counter_offset = 0;
 
   // Configuration fields of the pilot unit
@@ -293,6 +294,8 @@ module tb_pilot
     z_tag.tag.frame_num = FRAME_NUM_W'(position / FRAME_BLOCKS);
     z_tag.tag.frame_start = (position % FRAME_BLOCKS) == 0;
     z_tag.epoch = EPOCH_W'(epoch);
+    z_tag.shift[0] = SHIFT_W'(tag_shift[0]);
+    z_tag.shift[1] = SHIFT_W'(tag_shift[1]);
     if (valid) begin
       z_sym = make_z(rec_now);
     end else begin
@@ -345,6 +348,8 @@ module tb_pilot
     m_z_tag[2] = int'(z_tag.epoch);
     m_z_tag[3] = int'(z_tag.tag.frame_pos);
     m_z_tag[4] = int'(z_tag.tag.frame_num);
+    m_z_tag[5] = int'($signed(z_tag.shift[0]));
+    m_z_tag[6] = int'($signed(z_tag.shift[1]));
     wsc_dpi_pilot_step(model, int'(rst_ni), int'(clear), int'(cfg.pilot_lock_frames),
                        int'(cfg.pilot_unlock_frames), int'(cfg.pilot_slip_pilots),
                        int'(cfg.pilot_dup_frames), int'(cfg.pilot_err_thresh),
@@ -375,6 +380,11 @@ module tb_pilot
       if (zp_tag.tag.frame_num !== FRAME_NUM_W'(m_zp_tag[4])) begin
         mismatch("zp_tag.frame_num", 0, m_zp_tag[4], zp_tag.tag.frame_num);
       end
+      for (int l = 0; l < NUM_POL; l++) begin
+        if (zp_tag.shift[l] !== SHIFT_W'(m_zp_tag[5+l])) begin
+          mismatch("zp_tag.shift", l, m_zp_tag[5+l], zp_tag.shift[l]);
+        end
+      end
       for (int p = 0; p < pols; p++) begin
         for (int k = 0; k < symbols; k++) begin
           int w = p * SYMBOL_STRIDE + k;
@@ -395,6 +405,9 @@ module tb_pilot
     observed_status[6] = int'(status.wrong_data);
     observed_status[7] = int'(status.phase_ok);
     observed_status[8] = int'(status.frame_num);
+    observed_status[9] = int'(status.skew_valid);
+    observed_status[10] = int'(status.skew);
+    observed_status[11] = int'(status.skew_epoch);
     for (int i = 0; i < STATUS_WORDS; i++) begin
       if (observed_status[i] != m_status[i]) mismatch("status", i, m_status[i], observed_status[i]);
     end
@@ -568,6 +581,7 @@ module tb_pilot
       "unlock":    test_unlock();
       "resets":    test_resets();
       "random":    test_random();
+      "skew":      test_skew();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

@@ -12,8 +12,8 @@ package wsc_tb_pilot_pkg;
 
   localparam int unsigned SYMBOL_STRIDE = 16;
   localparam int unsigned SYMBOL_WORDS  = 32;
-  localparam int unsigned TAG_WORDS     = 5;
-  localparam int unsigned STATUS_WORDS  = 9;
+  localparam int unsigned TAG_WORDS     = 7;
+  localparam int unsigned STATUS_WORDS  = 12;
   localparam int unsigned EVENT_WORDS   = 5;
   localparam int unsigned ALIGN_WORDS   = 3;
 

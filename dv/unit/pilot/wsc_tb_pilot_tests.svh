@@ -482,3 +482,92 @@ task automatic test_random();
   end
   check(event_count[0] > 0, "no lock in the random test");
 endtask
+
+// ===========================================================================
+// Outputs whose pilots lie whole symbols apart, and the shift that aligns them
+// ===========================================================================
+
+// Lane 1 later than lane 0 by 'skew' symbols (earlier when negative)
+task automatic set_skewed(input bit swapped, input int skew);
+  set_channel(swapped);
+  @(posedge clk);
+  delay[0] = (skew < 0) ? -skew : 0;
+  delay[1] = (skew < 0) ? 0 : skew;
+endtask
+
+// The report of a skewed channel, then a new epoch whose row shift moves the
+// later lane onto the other: the pilot unit follows the shift and locks
+// without a new hunt, and the report clears
+task automatic test_skew();
+  int skews[6] = '{1, -1, 2, -2, 3, -4};
+  int unsigned unlocks;
+
+  start_test();
+  format = 1;
+  noise = 3.0;
+  for (int n = 0; n < 6; n++) begin
+    int  skew = skews[n];
+    int  locks;
+    bit  move_lane0 = (n % 2) == 1;
+    soft_reset(2);
+    @(posedge clk);
+    tag_shift = '{0, 0};
+    truth_check = 1'b0;
+    set_skewed(n >= 4, skew);
+    set_gaps();
+    run_frames(real'(lock_frames) + 2.5);
+    idle(8);
+    check(status.lock === 1'b0, $sformatf("skew %0d: frame lock on skewed outputs", skew));
+    check(status.skew_valid === 1'b1 && int'(status.skew) == skew,
+          $sformatf("skew %0d: report valid %0b skew %0d", skew, status.skew_valid,
+                    int'(status.skew)));
+    check(int'(status.skew_epoch) == int'(epoch % 16),
+          $sformatf("skew %0d: report epoch %0d, blocks carry %0d", skew, status.skew_epoch,
+                    epoch % 16));
+
+    // An epoch without a shift keeps the report under the new epoch
+    @(posedge clk);
+    epoch = (epoch + 1) % 16;
+    run_frames(0.3);
+    idle(8);
+    check(status.skew_valid === 1'b1 && int'(status.skew_epoch) == int'(epoch),
+          $sformatf("skew %0d: report after a plain epoch valid %0b epoch %0d", skew,
+                    status.skew_valid, status.skew_epoch));
+
+    // The shift of one row, in the block that starts its epoch
+    locks = event_count[0];
+    @(posedge clk);
+    epoch = (epoch + 1) % 16;
+    if (move_lane0) begin
+      tag_shift = '{delay[1] - delay[0], 0};
+      delay[0] = delay[1];
+    end else begin
+      tag_shift = '{0, delay[0] - delay[1]};
+      delay[1] = delay[0];
+    end
+    run_frames(0.1);
+    idle(8);
+    check(event_count[0] == locks + 1 && status.lock === 1'b1,
+          $sformatf("skew %0d: no frame lock at the shift epoch (%0d lock events)", skew,
+                    event_count[0] - locks));
+    check(status.skew_valid === 1'b0, $sformatf("skew %0d: report after the shift", skew));
+    unlocks = event_count[1];
+    truth_check = 1'b1;
+    run_frames(4.0);
+    expect_acquired($sformatf("skew %0d after the shift", skew));
+    check(event_count[1] == unlocks, $sformatf("skew %0d: lock lost after the shift", skew));
+    check(status.skew_valid === 1'b0, $sformatf("skew %0d: report while locked", skew));
+  end
+
+  // Beyond the report range no skew is given
+  soft_reset(2);
+  @(posedge clk);
+  tag_shift = '{0, 0};
+  truth_check = 1'b0;
+  set_skewed(1'b0, 20);
+  run_frames(real'(lock_frames) + 2.5);
+  idle(8);
+  check(status.skew_valid === 1'b0 && status.lock === 1'b0,
+        $sformatf("skew 20: report valid %0b lock %0b", status.skew_valid, status.lock));
+  check(event_count[4] == 0, "duplicate events on skewed outputs");
+endtask
