@@ -797,7 +797,7 @@ static int skew_act(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view)
 {
   return c->seq_state == WSC_SEQ_HUNT && skew_current(c, view) &&
          skew_magnitude(view) <= shift_max(c) && !c->shifted && !c->shift_pending &&
-         !c->reinit_pending;
+         !c->reinit_pending && !view->fast_loss && !view->los;
 }
 
 /* Centroids of both rows in quarter taps */
@@ -889,10 +889,12 @@ static void skew_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl
   *shift_req   = 0;
   if (c->skew_busy) {
     int last = c->skew_step == last_step;
-    int drop = drive->clear || (c->skew_split && c->reinit_pending) || (applied && !last);
+    int freeze = view->fast_loss || view->los;
+    int drop   = drive->clear || (c->skew_split && (c->reinit_pending || freeze)) ||
+               (applied && !last);
     if (last) {
       *centre_done = !c->skew_split;
-      *shift_req   = c->skew_split && !c->reinit_pending && !drive->clear;
+      *shift_req   = c->skew_split && !c->reinit_pending && !freeze && !drive->clear;
     }
     if (drop || last) {
       c->skew_busy = 0;

@@ -149,6 +149,7 @@ struct wsc_pilot {
   int             lane_pos[WSC_NUM_POL];
   int             lane_word[WSC_NUM_POL];
   int             lane_count[WSC_NUM_POL];
+  int             lane_seen[WSC_NUM_POL];
   int             skew_valid;
   int             skew;
   int             skew_epoch;
@@ -281,6 +282,7 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
    * that meet on different words become the tracked pair */
   if (rec->epoch != u->last_epoch) {
     for (l = 0; l < WSC_NUM_POL; l++) {
+      u->lane_seen[l] = 0;
       if (u->lane_count[l] > 0) {
         u->lane_pos[l] = (u->lane_pos[l] + rec->shift[l]) & 2047;
       }
@@ -349,6 +351,7 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
       int kl = u->lane_pos[l] & (S - 1);
       if (rec->match[u->lane_word[l]][l][kl]) {
         u->lane_count[l] = u->lane_count[l] + 1 > 7 ? 7 : u->lane_count[l] + 1;
+        u->lane_seen[l]  = 1;
       } else {
         u->lane_count[l] = 0;
       }
@@ -359,6 +362,7 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
           u->lane_pos[l]   = (period << 5) | (base + k);
           u->lane_word[l]  = rec->match[1][l][k] ? 1 : 0;
           u->lane_count[l] = 1;
+          u->lane_seen[l]  = 1;
           break;
         }
       }
@@ -370,7 +374,8 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
     if (d >= 1024) {
       d -= 2048;
     }
-    u->skew_valid = !h->lock && u->lane_count[0] >= lock_min && u->lane_count[1] >= lock_min &&
+    u->skew_valid = !h->lock && u->lane_seen[0] && u->lane_seen[1] &&
+                    u->lane_count[0] >= lock_min && u->lane_count[1] >= lock_min &&
                     u->lane_word[0] != u->lane_word[1] && d != 0 && d >= -16 && d <= 15;
     u->skew       = u->skew_valid ? d : 0;
     u->skew_epoch = rec->epoch;

@@ -381,6 +381,7 @@ module wsc_ctrl
       .rst_ni          (rst_ni),
       .soft_reset_i    (soft_reset),
       .hunt_i          (seq_state == SEQ_HUNT),
+      .freeze_i        (freeze_o),
       .skew_valid_i    (pilot_status_i.skew_valid),
       .skew_i          (pilot_status_i.skew),
       .skew_epoch_i    (pilot_status_i.skew_epoch),

@@ -15,6 +15,7 @@ module wsc_skew_align
 
     // Skew report and sequencer
     input  logic                      hunt_i,
+    input  logic                      freeze_i,
     input  logic                      skew_valid_i,
     input  logic signed [ SKEW_W-1:0] skew_i,
     input  logic        [EPOCH_W-1:0] skew_epoch_i,
@@ -70,7 +71,7 @@ module wsc_skew_align
   assign current    = skew_valid_i && (skew_epoch_i == acc_epoch_i);
   assign magnitude  = skew_i[SKEW_W-1] ? SKEW_W'(-skew_i) : SKEW_W'(skew_i);
   assign act        = hunt_i && current && (32'(magnitude) <= 32'(SHIFT_MAX)) && !shifted_q &&
-                      !shift_pending_i && !reinit_pending_i;
+                      !shift_pending_i && !reinit_pending_i && !freeze_i;
   assign restart_o  = hunt_i && current && ((32'(magnitude) > 32'(SHIFT_MAX)) || shifted_q);
   assign centre_due = reinit_pending_i && !centred_i;
 
@@ -103,7 +104,9 @@ module wsc_skew_align
   assign last  = busy_q && (32'(step_q) == LAST_STEP);
   // The last step of a split job raises its request even in the clock of an
   // operation, which then cancels it with a CANCEL event
-  assign drop  = busy_q && (soft_reset_i || (split_q && reinit_pending_i) || (applied && !last));
+  // A shift is never computed across a loss, on outputs the pilots cannot see
+  assign drop  = busy_q && (soft_reset_i || (split_q && (reinit_pending_i || freeze_i)) ||
+                            (applied && !last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,7 +300,7 @@ module wsc_skew_align
 
   assign centre_done_o  = last && !split_q;
   assign centre_shift_o = best_centre;
-  assign shift_req_o    = last && split_q && !reinit_pending_i && !soft_reset_i;
+  assign shift_req_o    = last && split_q && !reinit_pending_i && !freeze_i && !soft_reset_i;
   assign shift_o        = best_split;
 
   // ===========================================================================

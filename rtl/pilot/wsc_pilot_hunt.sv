@@ -99,6 +99,7 @@ module wsc_pilot_hunt
   logic [NUM_POL-1:0][INDEX_W-1:0] lane_pos_d, lane_pos_q;
   logic [NUM_POL-1:0] lane_word_d, lane_word_q;
   pilot_count_t [NUM_POL-1:0] lane_count_d, lane_count_q;
+  logic [NUM_POL-1:0] lane_seen_d, lane_seen_q;
   logic skew_valid_d, skew_valid_q;
   logic signed [SKEW_W-1:0] skew_d, skew_q;
   logic [EPOCH_W-1:0] skew_epoch_q;
@@ -320,11 +321,13 @@ module wsc_pilot_hunt
       lane_pos_d[l]   = lane_moved[l];
       lane_word_d[l]  = lane_word_q[l];
       lane_count_d[l] = lane_count_q[l];
+      lane_seen_d[l]  = lane_seen_q[l] && !epoch_change;
       lane_expected = decide_update_q[lane_moved[l][PILOT_POS_W-1:0]] &&
           decide_period_q == lane_moved[l][INDEX_W-1:PILOT_POS_W];
       if (lane_count_q[l] != '0 && lane_expected) begin
         if (hit_q[lane_word_q[l]][l][lane_moved[l][PILOT_POS_W-1:0]]) begin
           lane_count_d[l] = count_up(lane_count_q[l]);
+          lane_seen_d[l]  = 1'b1;
         end else begin
           lane_count_d[l] = '0;
         end
@@ -341,11 +344,15 @@ module wsc_pilot_hunt
         lane_pos_d[l]   = {decide_period_q, first};
         lane_word_d[l]  = first_word;
         lane_count_d[l] = pilot_count_t'(1);
+        lane_seen_d[l]  = 1'b1;
       end
     end
 
     lane_distance = $signed(lane_pos_d[1] - lane_pos_d[0]);
-    skew_valid_d = !lock_d && lane_count_d[0] >= at_least_one(cfg_i.pilot_lock_frames) &&
+    // A report needs both syncs seen again under the current epoch, since a
+    // load or re-initialization can move an output without a shift
+    skew_valid_d = !lock_d && (&lane_seen_d) &&
+        lane_count_d[0] >= at_least_one(cfg_i.pilot_lock_frames) &&
         lane_count_d[1] >= at_least_one(cfg_i.pilot_lock_frames) &&
         lane_word_d[0] != lane_word_d[1] && lane_distance != '0 &&
         lane_distance >= SKEW_LOW && lane_distance <= SKEW_HIGH;
@@ -448,6 +455,7 @@ module wsc_pilot_hunt
       lane_pos_q     <= '0;
       lane_word_q    <= '0;
       lane_count_q   <= '0;
+      lane_seen_q    <= '0;
       skew_valid_q   <= 1'b0;
       skew_q         <= '0;
       skew_epoch_q   <= '0;
@@ -469,6 +477,7 @@ module wsc_pilot_hunt
       lane_pos_q     <= '0;
       lane_word_q    <= '0;
       lane_count_q   <= '0;
+      lane_seen_q    <= '0;
       skew_valid_q   <= 1'b0;
       skew_q         <= '0;
       skew_epoch_q   <= '0;
@@ -491,6 +500,7 @@ module wsc_pilot_hunt
         lane_pos_q   <= lane_pos_d;
         lane_word_q  <= lane_word_d;
         lane_count_q <= lane_count_d;
+        lane_seen_q  <= lane_seen_d;
         skew_valid_q <= skew_valid_d;
         skew_q       <= skew_d;
         skew_epoch_q <= decide_epoch_q;

@@ -525,10 +525,14 @@ task automatic test_skew();
           $sformatf("skew %0d: report epoch %0d, blocks carry %0d", skew, status.skew_epoch,
                     epoch % 16));
 
-    // An epoch without a shift keeps the report under the new epoch
+    // An epoch without a shift clears the report until both syncs are seen
+    // again, and then gives it under the new epoch
     @(posedge clk);
     epoch = (epoch + 1) % 16;
-    run_frames(0.3);
+    run_frames(0.01);
+    idle(8);
+    check(status.skew_valid === 1'b0, $sformatf("skew %0d: report kept across an epoch", skew));
+    run_frames(1.2);
     idle(8);
     check(status.skew_valid === 1'b1 && int'(status.skew_epoch) == int'(epoch),
           $sformatf("skew %0d: report after a plain epoch valid %0b epoch %0d", skew,
