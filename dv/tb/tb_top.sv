@@ -364,6 +364,7 @@ module tb_top
   `include "wsc_tb_tests_acquire.svh"
   `include "wsc_tb_tests_events.svh"
   `include "wsc_tb_tests_acq.svh"
+  `include "wsc_tb_tests_skew.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -414,6 +415,12 @@ module tb_top
       "acq_slips":        test_acq_slips();
       "target_accuracy":  test_target_accuracy();
       "target_tracking":  test_target_tracking();
+      "skew_shift":       test_skew_shift();
+      "skew_dgd":         test_skew_dgd();
+      "dup_centre":       test_dup_centre();
+      "skew_load":        test_skew_load();
+      "skew_reinit":      test_skew_reinit();
+      "skew_los":         test_skew_los();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();

@@ -47,6 +47,8 @@ package wsc_tb_pkg;
     input chandle model,
     input int     pol
   );
+  // Step of the skew engine plus one (0 idle), bit 8 set for a split job
+  import "DPI-C" function int wsc_dpi_skew_engine(input chandle model);
   import "DPI-C" function int wsc_dpi_reg(
     input chandle model,
     input int     paddr

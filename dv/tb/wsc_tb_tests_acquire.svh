@@ -387,6 +387,10 @@
                    done_clock));
     check(singular_clock != 0 && singular_clock == done_clock,
           "singularity and rotation request not raised in the same clock");
+    // The re-initialization waits for the centring of row 0, which the
+    // control unit knows 5T + 2 clocks after the request, and holds the
+    // rotation back until then
+    wait_clocks(5 * T + 4);
     rd(REG_FLS_CMD, data);
     note($sformatf("FLS_CMD 0x%08h after the search that meets the singularity", data));
     expect_reg(REG_CNT_REINIT, 32'h1, '1, "re-initialization applied");

@@ -153,6 +153,8 @@
     for (logic [APB_ADDR_W-1:0] a = REG_CNT_RSAT; a <= REG_CNT_ZSAT; a += 4) begin
       expect_reg(a, (a == REG_CNT_SEQ) ? 32'h1 : 32'h0, '1, "counter");
     end
+    expect_reg(REG_SKEW, 32'h0, '1, "SKEW");
+    expect_reg(REG_CNT_SHIFT, 32'h0, '1, "CNT_SHIFT");
     for (int i = 0; i < COEF_WORDS; i++) begin
       expect_reg(REG_COEF_STAGE + 12'(4 * i), identity_word(T, i), '1, "staging identity");
       expect_reg(REG_COEF_SNAP + 12'(4 * i), 32'h0, '1, "snapshot reset");
@@ -169,7 +171,8 @@
         REG_FREQ_EST,
         REG_SNR,
         REG_PDL,
-        REG_DGD
+        REG_DGD,
+        REG_SKEW
     };
     for (int i = FIRST_SHADOW; i < NUM_RW; i++) read_only.push_back(rw_reg(i).addr + ACTIVE_OFFSET);
     read_only.push_back(REG_COEF_SNAP);
@@ -182,7 +185,9 @@
     end
 
     // Unmapped addresses
-    for (logic [APB_ADDR_W-1:0] a = 12'h0E4; a <= 12'h0FC; a += 4) unmapped.push_back(a);
+    for (logic [APB_ADDR_W-1:0] a = 12'h0E4; a <= 12'h0FC; a += 4) begin
+      if (a != REG_SKEW && a != REG_CNT_SHIFT) unmapped.push_back(a);
+    end
     for (logic [APB_ADDR_W-1:0] a = 12'h100; a <= 12'h13C; a += 4) unmapped.push_back(a);
     for (logic [APB_ADDR_W-1:0] a = 12'h180; a <= 12'h1BC; a += 4) unmapped.push_back(a);
     for (logic [APB_ADDR_W-1:0] a = 12'h1E4; a <= 12'h1FC; a += 4) unmapped.push_back(a);
