@@ -73,6 +73,7 @@ typedef struct {
   double worst_iso_after;
   double gain_db[2];
   double freq_word;
+  double shifts;
 } result_t;
 
 /* =============================================================================
@@ -86,6 +87,7 @@ typedef struct {
  * symbols of that delay.
  */
 #define MON_DELAYS 48
+#define SKEW_SYMBOLS 512
 
 typedef struct {
   double c_re[2][2][MON_DELAYS];
@@ -197,6 +199,8 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   long        next_window = window;
   monitor_t   mon;
   long        model_blocks = 0;
+  int         skew_done    = 0;
+  monitor_t   skew_mon;
   double      x_re[32];
   double      x_im[32];
   int         set;
@@ -249,6 +253,7 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   }
 
   memset(&mon, 0, sizeof(mon));
+  memset(&skew_mon, 0, sizeof(skew_mon));
   memset(result, 0, sizeof(*result));
   result->converged       = -1;
   result->worst_iso_after = 99.0;
@@ -302,6 +307,25 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
         memset(&mon, 0, sizeof(mon));
       }
     }
+    /* The pilot hunt is not modelled: in the hunt, the delays of the
+     * outputs are measured over SKEW_SYMBOLS, and outputs on different
+     * sources whose delays differ are aligned once, as the slice does from
+     * its skew report */
+    if (valid && !skew_done && (int)wsc_algo_stat(model, "seq_state") == 7) {
+      wsc_algo_last_x(model, x_re, x_im);
+      monitor_take(&skew_mon, ch, x_re, x_im, model_blocks, opt->symbols_per_clock);
+      if (skew_mon.count >= SKEW_SYMBOLS) {
+        double iso[2];
+        int    source[2];
+        int    delay[2];
+        double gain[2];
+        monitor_result(&skew_mon, iso, source, delay, gain);
+        if (source[0] != source[1] && delay[0] != delay[1]) {
+          wsc_algo_config(model, "skew_align", (double)(delay[1] - delay[0]));
+        }
+        skew_done = 1;
+      }
+    }
     if (valid) {
       model_blocks++;
     }
@@ -332,6 +356,7 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   result->ring_error  = wsc_algo_stat(model, "ring_error");
   result->dd_error    = wsc_algo_stat(model, "dd_error");
   result->freq_word   = wsc_algo_stat(model, "freq_word");
+  result->shifts      = wsc_algo_stat(model, "shifts");
   wsc_algo_free(model);
   wsc_chan_free(ch);
 }
@@ -339,11 +364,11 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
 static void print_result(double snr_db, const result_t *r) {
   printf("snr_db %6.2f ber %.4e bits %.0f mi %.4f aligned %d swap %d delay %d %d "
          "quad %d %d slips %.0f cma_error %.4f ring_error %.4f dd_error %.4f "
-         "iso %.2f %.2f gain_db %.2f %.2f src %d %d converged %ld freq_word %.0f\n",
+         "iso %.2f %.2f gain_db %.2f %.2f src %d %d converged %ld freq_word %.0f shifts %.0f\n",
          snr_db, r->ber, r->bits, r->mi, r->aligned, r->swap, r->delay[0], r->delay[1],
          r->quadrant[0], r->quadrant[1], r->slips, r->cma_error, r->ring_error, r->dd_error,
          r->iso_db[0], r->iso_db[1], r->gain_db[0], r->gain_db[1], r->source[0], r->source[1],
-         r->converged, r->freq_word);
+         r->converged, r->freq_word, r->shifts);
 }
 
 int main(int argc, char **argv) {

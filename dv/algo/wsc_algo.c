@@ -158,6 +158,7 @@ struct wsc_algo {
   /* singularity check */
   int          sing_run;
   long long    reinits;
+  long long    shifts;
 
   /* sequencer */
   int          seq_state;
@@ -414,9 +415,101 @@ static const algo_setting_t algo_settings[] = {
   {"seq_dpc_blocks", 0, 1000000}, {"seq_settle_blocks", 0, 1000000},
   {"seq_track", 0, 1},
   {"sing_en", 0, 1},           {"sing_shift", 0, 8},      {"sing_checks", 1, 255},
-  {"sing_period", 1, 65535},   {"sing_sum", 0, 1},
+  {"sing_period", 1, 65535},   {"sing_sum", 0, 1},        {"skew_align", -16, 15},
   {"update_clocks", 1, 31},    {"dpc_clocks", 1, 31},     {"dd_clocks", 1, 31},
 };
+
+/* ============================================================================
+ * Row shifts for the output skew and the centring of row 0
+ * ============================================================================ */
+
+static void operation_applied(wsc_algo_t *m);
+
+/* Row p moved by 2*s taps, zero filled; positive s delays the output */
+static void shift_row(wsc_algo_t *m, int p, int s) {
+  cpx_t row[2][MAX_T];
+  int   q;
+  int   t;
+  memcpy(row, m->acc[p], sizeof(row));
+  for (q = 0; q < 2; q++) {
+    for (t = 0; t < m->taps; t++) {
+      int from = t - 2 * s;
+      if (from >= 0 && from < m->taps) {
+        m->acc[p][q][t] = row[q][from];
+      } else {
+        m->acc[p][q][t].re = 0.0;
+        m->acc[p][q][t].im = 0.0;
+      }
+    }
+  }
+}
+
+/* Tap-energy centroid of row p, the centre tap for an empty row */
+static double row_centroid(const wsc_algo_t *m, int p) {
+  double energy = 0.0;
+  double moment = 0.0;
+  int    q;
+  int    t;
+  for (t = 0; t < m->taps; t++) {
+    for (q = 0; q < 2; q++) {
+      double e = m->acc[p][q][t].re * m->acc[p][q][t].re + m->acc[p][q][t].im * m->acc[p][q][t].im;
+      energy += e;
+      moment += t * e;
+    }
+  }
+  return energy > 0.0 ? moment / energy : 0.5 * (m->taps - 1);
+}
+
+/* Even shift of row 0 that brings its centroid nearest the centre tap, the
+ * lowest on a tie */
+static int centring_shift(const wsc_algo_t *m) {
+  int    range  = (m->taps - 1) / 4;
+  double centre = 0.5 * (m->taps - 1);
+  double c0     = row_centroid(m, 0);
+  double best   = 1e30;
+  int    pick   = 0;
+  int    s;
+  for (s = -range; s <= range; s++) {
+    double cost = fabs(c0 + 2.0 * s - centre);
+    if (cost < best) {
+      best = cost;
+      pick = s;
+    }
+  }
+  return pick;
+}
+
+/* Shift for a skew of k symbols (output 1's pilots after output 0's): the
+ * split with s0 - s1 = k that puts both centroids nearest the centre tap,
+ * the lowest s1 on a tie. A skew beyond the range is left alone. */
+static void align_skew(wsc_algo_t *m, int k) {
+  int    range  = (m->taps - 1) / 4;
+  double centre = 0.5 * (m->taps - 1);
+  double c0     = row_centroid(m, 0);
+  double c1     = row_centroid(m, 1);
+  double best   = 1e30;
+  int    pick   = 0;
+  int    s;
+  if (k == 0 || k > range || k < -range) {
+    return;
+  }
+  for (s = -range; s <= range; s++) {
+    double cost;
+    if (s + k < -range || s + k > range) {
+      continue;
+    }
+    cost = fabs(c0 + 2.0 * (s + k) - centre) + fabs(c1 + 2.0 * s - centre);
+    if (cost < best) {
+      best = cost;
+      pick = s;
+    }
+  }
+  shift_row(m, 0, pick + k);
+  shift_row(m, 1, pick);
+  m->epoch++;
+  m->shifts++;
+  operation_applied(m);
+}
 
 static void fls_begin(wsc_algo_t *m) {
   m->fls_busy  = 1;
@@ -497,6 +590,7 @@ void algo_set(wsc_algo_t *m, const char *key, double value) {
   if (!strcmp(key, "update_clocks")) m->update_clocks = v;
   if (!strcmp(key, "dpc_clocks")) m->dpc_clocks = v;
   if (!strcmp(key, "dd_clocks")) m->dd_clocks = v;
+  if (!strcmp(key, "skew_align")) align_skew(m, v);
 }
 
 void algo_set_coef(wsc_algo_t *m, int p, int q, int t, double re, double im) {
@@ -566,6 +660,7 @@ double algo_get(wsc_algo_t *m, const char *key) {
   if (!strcmp(key, "freq_updates")) return (double)m->freq_updates;
   if (!strcmp(key, "seq_state")) return m->seq_state;
   if (!strcmp(key, "reinits")) return (double)m->reinits;
+  if (!strcmp(key, "shifts")) return (double)m->shifts;
   if (!strcmp(key, "blind_blocks")) return (double)m->blind_blocks;
   if (!strcmp(key, "phase_index")) return m->last_index;
   if (!strcmp(key, "quadrant")) return m->quadrant[0];
@@ -1038,11 +1133,12 @@ static void frequency_fine(wsc_algo_t *m, int phase) {
   m->fine_have_previous = 1;
 }
 
-/* Re-initialization: row 0 kept, row 1 its orthogonal complement, with the
- * time reversal of the taps */
+/* Re-initialization: row 0 centred, row 1 its orthogonal complement, with
+ * the time reversal of the taps */
 static void reinitialize(wsc_algo_t *m) {
   int t;
   int last = m->taps - 1;
+  shift_row(m, 0, centring_shift(m));
   for (t = 0; t < m->taps; t++) {
     m->acc[1][0][t].re = -m->acc[0][1][last - t].re;
     m->acc[1][0][t].im = m->acc[0][1][last - t].im;

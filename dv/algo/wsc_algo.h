@@ -132,6 +132,14 @@ void        wsc_algo_free(wsc_algo_t *model);
  *                          path for seq_hunt_blocks (the pilot hunt is not
  *                          modelled), then MDDA with DPC off
  *   seq_hunt_blocks 400 *   seq_track     1        0 stays in DPC after the search instead of MDDA
+ *   skew_align    -        writing k shifts the rows for outputs whose
+ *                          pilots lie k symbols apart (output 1 later): the
+ *                          split s0 - s1 = k of even tap moves within
+ *                          (T-1)/4 symbols that puts both tap-energy
+ *                          centroids nearest the centre tap, the lowest s1
+ *                          on a tie; nothing for k = 0 or beyond the range.
+ *                          A re-initialization first centres row 0 by the
+ *                          same rule.
  *   update_clocks 19       loop delay of the CMA and CMA-QAM increment, input
  *                          clocks from the block to the first block it
  *                          filters (see above)
@@ -195,6 +203,7 @@ void wsc_algo_coef(wsc_algo_t *model, int *coef_re, int *coef_im);
  *   dpc_phase        block sum of the four pair phases of the last block, rad
  *   mode, dpc_en     current error mode and DPC enable
  *   epoch            coefficient operations applied
+ *   shifts           skew shifts applied
  *   fls_busy, fls_best, fls_rotations, fls_searches
  *   freq_word        oscillator word per sample, 2^24 per turn
  *   freq_updates     frequency estimates taken
