@@ -145,3 +145,47 @@ exist yet says so.
      - ``make acquire`` (100 of 100 channels within 50,000 symbols) and
        top-level tests ``acquire_easy`` and ``acq_target``, with a
        polarization-isolation measure in the double-precision model.
+   * - A re-initialization puts row 1 at tap T-1-c when the main tap of
+       row 0 lies at c. At T = 7, rows on X at taps 5 and 3 become X and Y
+       two symbols apart, beyond the shift range of one symbol, so
+       acquisition restarts. At T = 11, rows at taps 7 and 3 lie two T/2
+       positions either side of the centre, and shifting one row onto the
+       other leaves both off the centre with only sidelobes on the centre
+       tap.
+     - high
+     - The shift moves each row by its own even number of T/2 positions,
+       chosen from the tap-energy centroids of the rows so that both main
+       taps land as near the centre tap as the split allows, with ties
+       going to the split with the earlier outputs. A re-initialization
+       first centres row 0 by the even shift that brings its centroid
+       nearest the centre tap and then forms row 1 from it.
+     - Top-level tests ``skew_shift`` (skews of +1 and -1 symbol in both
+       builds, +2 and -2 in the product build, from staged rows with
+       off-centre main taps), ``skew_dgd`` (the same on a channel with
+       half a symbol of DGD) and ``dup_centre`` (rows on X at taps 5 and 3
+       at T = 7, 7 and 3 at T = 11), each reaching SEQ_TRACK with the
+       transmitted assignment and quadrants, the main taps on the centre
+       tap (within one T/2 position with DGD), one shift or none and no
+       restart. Unit test ``adapt coef_ops`` (shifts and centred
+       re-initializations at random against the model).
+   * - A skew of one symbol is reported and shifted, but the pilot unit
+       keeps the old position of the shifted output, so the same skew is
+       reported again and the control unit shifts a second time or
+       restarts. A shift cancelled by a load or a re-initialization is
+       requested again from the stale report.
+     - high
+     - Every skew report carries the coefficient epoch of the blocks it
+       was made on, and the control unit acts only on a report of the
+       current accumulator epoch. The butterfly passes the row shifts of an
+       epoch in the block tag, and the pilot unit moves the tracked
+       position of each output by its shift in the first block of the new
+       epoch, taking the aligned pair as its frame lock without a new hunt.
+     - Unit test ``pilot skew`` (reports of skews from -4 to 3 symbols,
+       the move and the frame lock at the shift epoch, no report beyond 15
+       symbols). Top-level tests ``skew_shift`` (one shift, no second shift
+       and no restart), ``skew_load`` (a software load while the shift is
+       computed), ``skew_reinit`` (a singularity while it is computed, so
+       the re-initialization replaces it) and ``skew_los`` (a loss of
+       signal while it is computed). Every skew test checks that no shift
+       is applied while the report holds an epoch other than that of the
+       bank.

@@ -637,8 +637,8 @@ re-initialization raised while a shift is pending   the shift is held back, the 
                                                     once its centring is known, and the shift is cancelled
 load while a shift is pending or being computed     the load is applied and the shift is cancelled or never
                                                     requested
-shift pending during loss of signal                 the shift is applied as in any other clock; the sequencer
-                                                    stays frozen
+loss of signal while a shift is computed            the computation is dropped and no shift is requested until
+                                                    the signal is back; a shift already pending is applied
 load while a rotation is being written              the load is applied and the rotation is abandoned
                                                     (section 5.4 of the microarchitecture)
 request raised in the clock another is applied      the request is cancelled (CANCEL event)

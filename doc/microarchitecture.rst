@@ -1640,29 +1640,33 @@ a stray match of one lane does not chain.
 
 Each raw lane ``l`` also has a lane tracker, which follows a sync word in
 that lane alone: the index ``A[l]`` of its pilot 7, its word ``w[l]`` (0 for
-X, 1 for Y) and its frame count ``n[l]`` (3 bits, saturating at 7). A block
+X, 1 for Y), its frame count ``n[l]`` (3 bits, saturating at 7) and the seen
+flag ``v[l]``, set once the tracker has seen its sync in the current epoch.
+A block
 holds the expected sync of lane ``l`` when ``r[10:5] == A[l][10:5]`` and it
 updates position ``A[l][4:0]``. In H3 a valid block is worked in this
 order.
 
 1. Move. When the block's epoch differs from that of the previous valid
-   block worked in H3 (0 before the first), each tracker with ``n[l] > 0``
-   takes ``A[l] = (A[l] + sh[l]) mod 2048``, with the row shifts ``sh`` of
-   the block's tag. If then the lock flag is clear, ``n[0]`` and ``n[1]``
+   block worked in H3 (0 before the first), ``v[l]`` clears and each
+   tracker with ``n[l] > 0`` takes ``A[l] = (A[l] + sh[l]) mod 2048``, with
+   the row shifts ``sh`` of the block's tag. If then the lock flag is clear, ``n[0]`` and ``n[1]``
    are both above 0, ``w[0] != w[1]``, ``A[0] == A[1]`` and either shift is
    not zero, the hunt state adopts the pair: ``P7 = A[0]``, the tracked
    kind is ``w[0]`` and ``n = min(n[0], n[1])``.
 2. The hunt state steps as above, without lock by rules 1 to 3 and with
    lock by the good and bad blocks.
 3. Lane trackers. For each lane, when ``n[l] > 0`` and the block holds the
-   expected sync of the lane, ``n[l]`` becomes ``min(n[l] + 1, 7)`` when
-   ``m_w[l][A[l][4:0]]`` is set for ``w = w[l]``, and 0 otherwise. If
-   ``n[l]`` is then 0 and the lane has a match of either word, the match
-   of the lowest position ``c`` starts a new track: ``A[l] = {r[10:5], c}``,
-   ``w[l]`` is its word and ``n[l] = 1``.
+   expected sync of the lane, ``n[l]`` becomes ``min(n[l] + 1, 7)`` and
+   ``v[l]`` is set when ``m_w[l][A[l][4:0]]`` is set for ``w = w[l]``, and
+   ``n[l]`` becomes 0 otherwise. If ``n[l]`` is then 0 and the lane has a
+   match of either word, the match of the lowest position ``c`` starts a
+   new track: ``A[l] = {r[10:5], c}``, ``w[l]`` is its word, ``n[l] = 1``
+   and ``v[l]`` is set.
 4. Skew report. With ``d = (A[1] - A[0]) mod 2048`` read as a signed
-   11-bit number, SKEW_VALID is set when the lock flag is clear, ``n[0]``
-   and ``n[1]`` are both at least ``m(LOCK)``, ``w[0] != w[1]``, ``d`` is
+   11-bit number, SKEW_VALID is set when the lock flag is clear, ``v[0]``
+   and ``v[1]`` are set, ``n[0]`` and ``n[1]`` are both at least
+   ``m(LOCK)``, ``w[0] != w[1]``, ``d`` is
    not zero and ``-16 <= d <= 15``. SKEW is ``d`` while SKEW_VALID is set
    and 0 otherwise, and SKEW_EPOCH is the epoch of the block.
 
@@ -1671,7 +1675,9 @@ Without lock no exchange is made, so lane ``l`` is output ``l`` and row
 of output 1 come later than those of output 0. A shift applied to the rows
 reaches the trackers with the first block filtered by the shifted set, so
 their positions follow it in that block and no report from before the
-shift is repeated under the new epoch. The move does not touch the
+shift is repeated under the new epoch. A load or a re-initialization can
+move an output without a shift, so every new epoch clears the report until
+both trackers have seen their sync again, which takes at most a frame. The move does not touch the
 candidate histories, so a sync word whose pilots straddle the shift is not
 matched, and the trackers and the hunt state then confirm at the next
 frame.
@@ -2070,9 +2076,9 @@ centring shift ``s_c`` is the ``s`` in ``[-R, R]`` with the smallest
 ``|Q_0 + 8s - 4C|``, again the first in ascending order.
 
 **Engine.** The engine is idle after reset and soft reset. In a clock ``c``
-in which it is idle, SOFT_RESET reads 0 and the epoch of the active bank
-equals the accumulator epoch, it starts a job, and it copies the active
-bank held at ``c`` with the job's inputs:
+in which it is idle, SOFT_RESET reads 0, no operation is applied and the
+epoch of the active bank equals the accumulator epoch, it starts a job, and
+it copies the active bank held at ``c`` with the job's inputs:
 
 1. a centring job when a re-initialization is pending whose centring
    shift is not known;
@@ -2083,24 +2089,26 @@ The steps, in clocks after ``c``, are given in the following table.
 ==============================  ============================================================
 Clock                           Work
 ==============================  ============================================================
-``c + 1 + j``, ``j < T``        the squares of the four coefficients of tap ``T - 1 - j`` of
-                                each row, registered
-``c + 2 + j``, ``j < T``        ``N_p = N_p + U_p`` and ``U_p = U_p + e_p[T - 1 - j]``, from
-                                zero, so ``U_p`` ends at ``E_p``
-``c + T + 2``                   ``a_p = E_p`` and ``Q_p = 0``
-``c + T + 2 + x``,              ``Q_p = Q_p + 1`` when ``a_p <= 4*N_p``, and
+``c + 1 + j``, ``j < T``        the squares of the components of the four coefficients of
+                                tap ``T - 1 - j`` of each row pair, registered
+``c + 2 + j``, ``j < T``        ``e_p[T - 1 - j]``, registered
+``c + 3 + j``, ``j < T``        ``N_p = N_p + U_p`` and ``U_p = U_p + e_p[T - 1 - j]``, from
+                                zero, so ``U_p`` ends at ``E_p`` and ``N_p`` at the moment
+``c + T + 3``                   ``a_p = E_p`` and ``Q_p = 0``
+``c + T + 3 + x``,              ``Q_p = Q_p + 1`` when ``a_p <= 4*N_p``, and
 ``1 <= x <= 4(T-1)``            ``a_p = a_p + E_p``
-``c + 5T - 1``                  choice and result
+``c + 5T``                      choice and result
 ==============================  ============================================================
 
-The engine is idle again from ``c + 5T``. A job is dropped, and the engine
-is idle from the next clock, at the end of any clock ``c + 1`` to
-``c + 5T - 1`` in which an operation is applied or SOFT_RESET reads 1, and a
-split job also when a re-initialization is pending. The result of a
-centring job makes the centring shift known from ``c + 5T``. A split job
-raises the shift request with ``(s_0, s_1)`` in clock ``c + 5T - 1``, which
-is pending from the next clock unless an operation is applied in that
-clock, which cancels it.
+The engine is idle again from ``c + 5T + 1``. A job is dropped, and the
+engine is idle from the next clock, at the end of any clock ``c + 1`` to
+``c + 5T - 1`` in which an operation is applied, and at the end of any clock
+``c + 1`` to ``c + 5T`` in which SOFT_RESET reads 1 or, for a split job, a
+re-initialization is pending or fast loss or LOS is held. The result of a centring job makes the
+centring shift known from ``c + 5T + 1``. A split job raises the shift
+request with ``(s_0, s_1)`` in clock ``c + 5T``, which is pending from the
+next clock unless an operation is applied in that clock, which cancels
+it.
 
 **Requests.** The control unit hands a pending re-initialization to the
 gradient engine only once its centring shift is known, and a pending shift
@@ -2114,12 +2122,16 @@ reset and soft reset.
 and SKEW_EPOCH equals the accumulator epoch. In SEQ_HUNT a current report
 gives
 
-* a skew act when ``|SKEW| <= R``, the shifted flag is clear and neither a
-  shift nor a re-initialization is pending;
+* a skew act when ``|SKEW| <= R``, the shifted flag is clear, neither a
+  shift nor a re-initialization is pending, and neither fast loss nor LOS
+  is held;
 * a skew restart (rule 13 of section 8.1) when ``|SKEW| > R`` or the
   shifted flag is set.
 
-The act starts the engine as above. A report that the pilot unit made on
+The act starts the engine as above. No shift is computed across a loss of
+signal, because the pilots that would confirm it are not there, and the
+report is acted on again once the signal is back and the trackers have
+seen both syncs. A report that the pilot unit made on
 blocks filtered before the last operation carries an older epoch and is
 never acted on. After a shift, the pilot unit moves its trackers with the
 first block of the new epoch, so the current report is clear unless the

@@ -160,7 +160,29 @@ acq_false_lock      escape from a DPC false lock of 31 degrees by the
 acq_slips           QPSK with a linewidth of 1e-3 near the BER 1e-3 SNR, cycle
                     slips corrected, the right quadrant kept and the BER within
                     five times that of ideal detection 1 dB lower
+skew_shift          staged rows on X and Y whose outputs lie SKEW symbols apart
+                    (+1 and -1 in both builds, +2 and -2 in the product
+                    build): one shift puts both main taps on the centre tap,
+                    with the row shifts in SKEW, and the slice tracks with the
+                    transmitted assignment and quadrants and no restart
+skew_dgd            the same with a skew of one symbol on a channel with half a
+                    symbol of DGD, main taps within one T/2 position of the
+                    centre
+dup_centre          rows on X at taps 5 and 3 (T = 7) or 7 and 3 (T = 11): the
+                    re-initialization centres row 0 before it forms row 1, and
+                    the slice tracks with both main taps on the centre tap and
+                    no shift
+skew_load           a software load while the shift is computed: no shift from
+                    the report of the old epoch, one shift from the new one
+skew_reinit         a singularity while the shift is computed: the
+                    re-initialization replaces the shift
+skew_los            a loss of signal while the shift is computed: the
+                    computation is dropped, and the one shift follows once the
+                    signal is back
 ==================  ===========================================================
+
+Every skew test also checks, in every clock, that no shift is applied while
+the skew report holds an epoch other than that of the active bank.
 
 2.2 Unit tests
 --------------
@@ -180,9 +202,9 @@ adapt loop_timing     an update from the block at clock 0 is written at the end
                       operation alone and during a rotation
 adapt random          random X and R with gaps, all formats, gains and commits,
                       error modes, DPC and false-lock searches
-adapt coef_ops        loads, re-initializations and rotations alone and
-                      meeting, priority, cancellation, a load that abandons a
-                      rotation
+adapt coef_ops        loads, re-initializations with a centring shift, row
+                      shifts and rotations alone and meeting, priority,
+                      cancellation, a load that abandons a rotation
 adapt full_scale      accumulators driven to full scale at both signs, then
                       re-initialization and rotation, with no wrap
 adapt resets          hard and soft resets in mid-stream and during searches,
@@ -232,6 +254,10 @@ pilot resets          hard and soft resets in mid-traffic, a block in the first
                       clock after each, acquisition after each
 pilot random          random thresholds (zero included), noise, channels,
                       slips, epochs, counter offsets and resets
+pilot skew            skews of -4 to 3 symbols reported with their epoch, kept
+                      across an epoch without a shift, and a shift epoch that
+                      moves the tracked lane and locks without a new hunt; no
+                      report for 20 symbols
 freq offsets          coarse pull-in from one offset to the next up to 200 MHz
                       in QPSK, then 16-QAM and 64-QAM over longer windows
 freq saturation       offsets beyond the range hold the word at the limit with
@@ -286,6 +312,15 @@ longer than ``L`` and a LOS
 before the target
 loss of signal mid-track and    los_resume, and los_restart with the pilots
 resume                          moved during the outage
+outputs skewed by whole         skew_shift, skew_dgd and pilot skew
+symbols on different
+polarizations
+a re-initialization of rows     dup_centre
+off the centre
+a stale skew report and a       skew_shift, skew_load, skew_reinit, skew_los
+shift that meets a load, a      and pilot skew; a shift that meets a rotation
+re-initialization or a loss of  only in adapt coef_ops (gradient engine
+signal                          priority and cancellation)
 ==============================  ===============================================
 
 3 Mutants
