@@ -37,7 +37,9 @@ exist yet says so.
        of a rotation request, a rotation and a re-initialization in one
        clock, a load during a rotation, each with its epoch, cancellation
        flag and counters). Unit tests ``adapt coef_ops`` and ``adapt
-       resets``.
+       resets``, and the formal proof ``coef_ops`` (one operation a clock,
+       load first, every request applied or cancelled and counted, one
+       epoch step per operation, at T = 3), run by ``make formal``.
    * - A swap or rotation lands about 17 blocks before its effect reaches
        the pilots, so a part of a frame is judged against the wrong
        sequence and trips wrong-data.
@@ -47,8 +49,11 @@ exist yet says so.
      - Unit tests ``pilot acquire`` (swapped channels acquire with no
        wrong-data event) and ``pilot epochs`` (epochs and a swap while
        locked, without loss of lock), and top-level tests
-       ``acquire_swap`` and ``pilot_swap``. A false-lock rotation while
-       frame-locked has no top-level test.
+       ``acquire_swap`` and ``pilot_swap``, and top-level test
+       ``dpc_lock_rotate`` (a false-lock rotation of about 82 degrees of
+       differential phase in SEQ_TRACK while frame-locked, after which the
+       quadrant of one output is resolved again with no WRONG, UNLOCK or
+       LOCK event and the frames stay clean).
    * - A 30 dB drop of input power is hidden by the AGC, which raises its
        gain while the decision-directed loop walks the taps on noise.
      - high
@@ -68,8 +73,12 @@ exist yet says so.
      - Saturation is symmetric and applied after every rounding, negation
        and rotation, with an assertion at each point.
      - Unit test ``adapt full_scale`` (full scale at both signs followed by
-       re-initialization and rotation, with the no-wrap assertions on). The
-       formal proof does not exist yet.
+       re-initialization and rotation, with the no-wrap assertions on), and
+       the formal proofs ``accum_sat`` (accumulators, coefficients, the
+       negations of a re-initialization and the rounding and saturation of
+       a rotation, at T = 3), ``increment_sat`` (the gain shift, leakage
+       and increment, at T = 3) and ``counters`` (the event counters), run
+       by ``make formal``.
    * - With the block update and a loop delay of about 17 blocks, gains
        above about 0.09 per block diverge.
      - medium
@@ -111,7 +120,10 @@ exist yet says so.
      - Commits are never completed by idle time or LOS. They wait for the
        boundary they name, and a target that passed applies at the next
        boundary.
-     - Top-level test ``commit_gap``.
+     - Top-level test ``commit_gap``, and the formal proofs ``commit_s4``
+       and ``commit_s16`` (a commit applies once, only at the boundary or
+       target frame it names, and never early after a gap or LOS), run by
+       ``make formal``.
    * - Corner pilots judged by quadrant cannot reveal a DPC false lock of
        about 28 degrees, so tracking holds a state in which most symbols
        are wrong.
@@ -121,9 +133,18 @@ exist yet says so.
        a threshold well below the smallest false-lock angle (10.6 degrees
        by default), and the sequencer requires this check before tracking.
      - Unit test ``pilot phase`` (28 degrees on one output raise
-       wrong-data). No top-level test holds a 28 degree false lock, because
-       DPC left no static 16-QAM false lock in the runs of
-       ``acq_false_lock``.
+       wrong-data) and top-level test ``dpc_phase_wrong`` (16-QAM with 28
+       degrees left after a search of no pairs raises WRONG and
+       PILOT_STATUS.WRONG_DATA, keeps the sequencer in SEQ_HUNT, and the
+       search run again by the hunt leads to clean tracking). The 28
+       degrees are staged with adaptation off, because DPC left no static
+       16-QAM false lock in the runs of ``acq_false_lock``. Top-level test
+       ``dpc_false_lock`` holds the 64-QAM false lock of DPC with no search
+       and leaves it by the search. Top-level test ``dpc_false_missed``
+       fails (a known issue): that 64-QAM false lock, 15 to 17 degrees,
+       passes the phase check, because the common carrier recovery leaves
+       each output half the difference away, below the 10.6 degree
+       threshold, and the sequencer enters SEQ_TRACK in it.
    * - Both rows converge on one polarization with different delays, so
        the centre-tap determinant looks orthogonal and no
        re-initialization follows.
