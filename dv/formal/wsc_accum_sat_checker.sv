@@ -18,6 +18,7 @@ module wsc_accum_sat_checker
     input inc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    inc_i,
     input acc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    acc_q,
     input acc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    acc_d,
+    input acc_t  [NUM_POL-1:0][T-1:0]                 centred,
     input acc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    updated,
     input logic                                       coef_take,
     input coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    coef_q
@@ -98,13 +99,14 @@ module wsc_accum_sat_checker
     end
   end
 
-  // Row 1 of a re-initialization negates parts of row 0 without saturating
+  // Row 1 of a re-initialization negates parts of the centred row 0 without
+  // saturating
   always_comb begin
     negate_exact = 1'b1;
     if (op_apply == OP_REINIT) begin
       for (int t = 0; t < T; t++) begin
-        negate_exact &= (WIDE_W'(acc_d[1][0][t].re) == -WIDE_W'(acc_q[0][1][T-1-t].re))
-                     && (WIDE_W'(acc_d[1][1][t].im) == -WIDE_W'(acc_q[0][0][T-1-t].im));
+        negate_exact &= (WIDE_W'(acc_d[1][0][t].re) == -WIDE_W'(centred[1][T-1-t].re))
+                     && (WIDE_W'(acc_d[1][1][t].im) == -WIDE_W'(centred[0][T-1-t].im));
       end
     end
   end

@@ -12,6 +12,7 @@ module wsc_coef_arb_checker
     input logic               clear_i,
     input logic               op_load_i,
     input logic               op_reinit_i,
+    input logic               op_shift_i,
     input logic               op_rotate_i,
     input coef_op_e           op_apply,
     input logic               rotate_busy,
@@ -42,10 +43,11 @@ module wsc_coef_arb_checker
   assign one_writer = ((writers & (writers - 1'b1)) == 3'b000);
   assign ack_of_request = ((op_apply != OP_LOAD) || op_load_i)
                        && ((op_apply != OP_REINIT) || op_reinit_i)
+                       && ((op_apply != OP_SHIFT) || op_shift_i)
                        && ((op_apply != OP_ROTATE) || op_rotate_i)
                        && (!applied || !clear_i);
   assign load_first = !op_load_i || clear_i || (op_apply == OP_LOAD);
-  assign rotation_idle = !(op_apply inside {OP_REINIT, OP_ROTATE}) || !rotate_busy;
+  assign rotation_idle = !(op_apply inside {OP_REINIT, OP_SHIFT, OP_ROTATE}) || !rotate_busy;
 
   // Previous clock, for the epoch step
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,10 +86,11 @@ module wsc_coef_arb_checker
               rst_ni)
   `WSC_ASSERT(ack_of_request_a,
               (op_apply != OP_NONE) |-> !clear_i && (op_apply != OP_LOAD || op_load_i)
-              && (op_apply != OP_REINIT || op_reinit_i) && (op_apply != OP_ROTATE || op_rotate_i),
+              && (op_apply != OP_REINIT || op_reinit_i) && (op_apply != OP_ROTATE || op_rotate_i)
+              && (op_apply != OP_SHIFT || op_shift_i),
               clk_i, rst_ni)
   `WSC_ASSERT(load_first_a, op_load_i && !clear_i |-> op_apply == OP_LOAD, clk_i, rst_ni)
-  `WSC_ASSERT(rotation_idle_a, op_apply inside {OP_REINIT, OP_ROTATE} |-> !rotate_busy, clk_i,
+  `WSC_ASSERT(rotation_idle_a, op_apply inside {OP_REINIT, OP_SHIFT, OP_ROTATE} |-> !rotate_busy, clk_i,
               rst_ni)
   `WSC_ASSERT(epoch_step_a, checked_q |-> epoch_q == epoch_expected, clk_i, rst_ni)
 `endif

@@ -15,11 +15,13 @@ module wsc_coef_request_checker
     input logic     load_raise,
     input logic     reinit_raise,
     input logic     rotate_raise,
+    input logic     shift_raise,
     input logic [EPOCH_W-1:0] rotate_epoch,
     input logic [EPOCH_W-1:0] acc_epoch,
     input logic     load_pending,
     input logic     reinit_pending,
     input logic     rotate_pending,
+    input logic     shift_pending,
     input coef_op_e op_ack,
 
     // Events and their counters
@@ -138,7 +140,8 @@ module wsc_coef_request_checker
   assign load_once = !checked_q || (op_ack_q != OP_LOAD) || load_raise_q || !load_pending;
 
   assign cancel_real = !cancel_event || ((op_ack != OP_NONE) && (reinit_raise || rotate_raise
-                     || (reinit_pending && (op_ack != OP_REINIT))
+                     || shift_raise || (reinit_pending && (op_ack != OP_REINIT))
+                     || (shift_pending && (op_ack != OP_SHIFT))
                      || (rotate_pending && (op_ack != OP_ROTATE))))
                      || (rotate_raise && (rotate_epoch != acc_epoch));
   assign events_match = (load_event == (op_ack == OP_LOAD))

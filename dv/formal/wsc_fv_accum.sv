@@ -45,6 +45,9 @@ module wsc_fv_accum
       .op_load_i   (op_load),
       .stage_i     (stage),
       .op_reinit_i (op_reinit),
+      .centre_shift_i('0),
+      .op_shift_i  (1'b0),
+      .shift_i     ('0),
       .op_rotate_i (op_rotate),
       .rot_angle_i (rot_angle),
       .op_ack_o    (),
@@ -55,6 +58,7 @@ module wsc_fv_accum
       .epoch_next_o(),
       .coef_o      (),
       .coef_epoch_o(),
+      .coef_shift_o(),
       .coef_load_o ()
   );
 

@@ -72,6 +72,7 @@ module wsc_fv_coef_ops
   logic                                           op_cancel;
   logic                                           load_ack;
   logic                                           reinit_pending;
+  logic                                           centred;
   logic                                           rotate_pending;
   logic       [ROT_ANGLE_W-1:0]                   rot_angle;
   logic                                           op_dropped;
@@ -116,8 +117,17 @@ module wsc_fv_coef_ops
       .rot_angle_i     (rot_req_angle),
       .rot_epoch_i     (rot_req_epoch),
       .acc_epoch_i     (acc_epoch),
+      .shift_req_i     (1'b0),
+      .shift_i         ('0),
+      .centre_done_i   (1'b1),
+      .centre_shift_i  ('0),
       .op_ack_i        (op_ack),
       .reinit_pending_o(reinit_pending),
+      .centred_o       (centred),
+      .centre_shift_o  (),
+      .shift_pending_o (),
+      .shift_o         (),
+      .last_shift_o    (),
       .rotate_pending_o(rotate_pending),
       .rotate_angle_o  (rot_angle),
       .dropped_o       (op_dropped),
@@ -141,8 +151,11 @@ module wsc_fv_coef_ops
       .inc_i       (inc),
       .op_load_i   (load_pending),
       .stage_i     (stage),
-      .op_reinit_i (reinit_pending),
-      .op_rotate_i (rotate_pending),
+      .op_reinit_i (reinit_pending && centred),
+      .centre_shift_i('0),
+      .op_shift_i  (1'b0),
+      .shift_i     ('0),
+      .op_rotate_i (rotate_pending && !reinit_pending),
       .rot_angle_i (rot_angle),
       .op_ack_o    (op_ack),
       .op_cancel_o (op_cancel),
@@ -152,6 +165,7 @@ module wsc_fv_coef_ops
       .epoch_next_o(),
       .coef_o      (active_coef),
       .coef_epoch_o(coef_epoch),
+      .coef_shift_o(),
       .coef_load_o ()
   );
 
@@ -192,11 +206,13 @@ module wsc_fv_coef_ops
       .load_raise    (load_write || seq_load),
       .reinit_raise  (singular || duplicate),
       .rotate_raise  (rot_req),
+      .shift_raise   (1'b0),
       .rotate_epoch  (rot_req_epoch),
       .acc_epoch     (acc_epoch),
       .load_pending  (load_pending),
       .reinit_pending(reinit_pending),
       .rotate_pending(rotate_pending),
+      .shift_pending (1'b0),
       .op_ack        (op_ack),
       .load_event    (events[EV_LOAD]),
       .reinit_event  (events[EV_REINIT]),

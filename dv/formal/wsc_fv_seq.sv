@@ -114,6 +114,7 @@ module wsc_fv_seq
       .fls_done_i      (fls_done),
       .fls_start_o     (),
       .pilots_good_i   (pilots_good),
+      .skew_restart_i  (1'b0),
       .ev_unlock_i     (ev_unlock),
       .ev_wrong_i      (ev_wrong),
       .state_o         (),
