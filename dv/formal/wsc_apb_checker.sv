@@ -62,13 +62,14 @@ module wsc_apb_checker
   assign aligned = (paddr_i[1:0] == 2'b00);
   assign address = 32'(paddr_i);
 
-  assign mapped = (address <= 'h0E0) || (address >= 'h140 && address <= 'h17C)
+  assign mapped = (address <= 'h0E0) || (address inside {'h0F0, 'h0F4})
+               || (address >= 'h140 && address <= 'h17C)
                || (address >= 'h1C0 && address <= 'h1E0)
                || (address >= 'h400 && address < 'h400 + WINDOW_BYTES)
                || (address >= 'h600 && address < 'h600 + WINDOW_BYTES);
 
   assign read_only = (address inside {'h000, 'h004, 'h00C, 'h014, 'h024, 'h02C, 'h030, 'h034,
-                                      'h038, 'h03C})
+                                      'h038, 'h03C, 'h0F0})
                   || (address >= 'h140 && address <= 'h17C)
                   || (address >= 'h1C0 && address <= 'h1E0)
                   || (address >= 'h600 && address < 'h600 + WINDOW_BYTES);
