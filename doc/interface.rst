@@ -41,7 +41,7 @@ Port                   Dir    Type                          Meaning
 ``out_llr_o``          out    logic [1:0][S-1:0][5:0][4:0]  signed LLR per bit lane
 ``out_pilot_o``        out    logic [1:0][S-1:0]            pilot symbol flag
 ``out_frame_start_o``  out    logic                         block holds the first symbol of a frame
-``out_format_o``       out    format_e                      format of the block
+``out_format_o``       out    format_e [S-1:0]              format of each symbol
 ``irq_o``              out    logic                         interrupt, active high
 =====================  =====  ============================  ==========================================
 
@@ -97,8 +97,10 @@ QPSK      I0      Q0      0       0       0       0
 of 2048 symbols. While the pilot unit holds frame lock, the frame is the
 received one, and the flag marks the block that holds pilot 0 of both
 polarizations. Without frame lock it is the frame of the control unit's
-frame counter (section 6). ``out_format_o`` is the format in which the block
-was demapped. Bit ``k`` of ``out_pilot_o[p]`` is set when symbol ``k`` of
+frame counter (section 6). ``out_format_o[k]`` is the format in which
+symbol ``k`` of both polarizations was demapped. Within a block it changes
+at most once, at the symbol where a committed format starts (section 6.2).
+Bit ``k`` of ``out_pilot_o[p]`` is set when symbol ``k`` of
 polarization ``p`` is a pilot of the received frame. It is set only while
 the pilot unit holds frame lock, and then for the same symbol of both
 polarizations. All output data is zero in clocks without ``out_valid_o``.
@@ -387,12 +389,38 @@ first boundary whose frame number ``F`` satisfies
 ``(F - TARGET) mod 2^16 < 2^15``, so a target that has already passed
 applies at the next boundary. A commit copies every shadowed register into
 its active copy at the end of the clock in which the boundary block is on
-the input port. The boundary block and every block after it carry the new
-format through the whole pipeline, so every unit changes format at exactly
-that block. The other active fields change for every unit in that same
-clock, so blocks already in flight see them in the units they have still to
-pass. A commit is never applied by a gap or by loss of signal alone: it
-waits for its boundary, however long the input is idle.
+the input port. A commit is never applied by a gap or by loss of signal
+alone: it waits for its boundary, however long the input is idle.
+
+The new format starts at exactly the first symbol of frame ``F``, the start
+symbol, in every unit that reads the format: the carrier recovery and its
+short estimate, the blind and decision-directed error units, the false-lock
+search, the frequency estimator, the demapper and the SNR monitor. The
+start symbol is symbol ``LANE`` of the boundary block, where ``LANE`` is
+given in the following table. Symbols ``0`` to ``LANE - 1`` of the boundary
+block are the last symbols of frame ``F - 1`` and keep the old format, and
+the symbols from ``LANE`` on and every later block carry the new format
+through the whole pipeline.
+
+==========================================  =================================================
+Counter                                     ``LANE``
+==========================================  =================================================
+not aligned since reset or soft reset       0, the boundary of the free-running counter
+aligned                                     the lane of the received frame start reported by
+                                            the last realignment (0 to ``S - 1``)
+aligned and stale                           the lane of the last realignment
+==========================================  =================================================
+
+Every realignment reports the lane, and the lane it reports applies to the
+boundary blocks that enter from the next clock on. A realignment that moves
+the received frame start to another lane, after a loss of lock or of signal,
+therefore moves the start symbol of later commits with it. While the frame
+number is stale, the counter keeps the number, position and lane of the last
+alignment, so a commit with AT_FRAME clear applies at a boundary of the old
+received frame until the next realignment. The other active fields change
+for every unit at the end of the commit clock, so blocks already in flight
+see them in the units they have still to pass, and only the format is
+carried with each symbol.
 
 While the received frame number is stale, a commit with AT_FRAME set is not
 due at any boundary. It stays pending and readable, and once the counter is
@@ -615,5 +643,9 @@ singularity while a re-initialization is pending    one re-initialization stays 
 FLS_CMD.START while a search runs                   the search restarts
 realignment in the clock of a boundary block        the block is a boundary of the old counter, and the
                                                     realigned counter applies to the next block
-commit due in the clock of a realignment            the commit is due by the counter of the boundary block
+commit due in the clock of a realignment            the commit is due by the counter of the boundary block,
+                                                    and its format starts at the lane held before the
+                                                    realignment
+commit pending across a loss of lock or signal      a target commit waits for the realignment, and its
+                                                    format starts at the lane that the realignment reports
 ==================================================  ===========================================================

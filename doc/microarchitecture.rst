@@ -229,9 +229,10 @@ and a soft reset loads them from the active PATTERN, which it keeps.
 The blind error unit gives one error per selected symbol. Plain CMA drives
 every symbol toward one modulus, which acquisition uses first, and CMA-QAM
 drives it toward the nearest ring power of the format. The error mode
-(``err_mode``), the format of the block (from its tag), the ring powers
-``Phat_h`` of that format and DPC_WEIGHT are taken as held at the block's
-butterfly output clock. In ERR_DD the blind errors are computed as in
+(``err_mode``), the ring powers and DPC_WEIGHT are taken as held at the
+block's butterfly output clock. Each selected symbol uses the format of its
+own slot ``k_i`` (section 8.4) and the ring powers ``Phat_h`` of that
+format, so the symbols of one block may use two formats. In ERR_DD the blind errors are computed as in
 ERR_CMA_QAM but are not used. The control unit never drives the code 3,
 which an assertion flags, and the unit then computes as in ERR_CMA_QAM.
 
@@ -495,7 +496,8 @@ rotated symbol is
 
 The distance of a symbol is ``D_i = DT_f(Y_i.re) + DT_f(Y_i.im)`` with the
 table ``DT_f(y) = min(255, round((y - l)^2))`` for the level ``l`` of format
-``f`` nearest to ``y``. The levels, in units of 1/16, are
+``f`` nearest to ``y``, where ``f`` is the format of the symbol (section
+8.4). The levels, in units of 1/16, are
 ``16/sqrt(2)`` for QPSK, ``16*{1,3}/sqrt(10)`` for 16-QAM and
 ``16*{1,3,5,7}/sqrt(42)`` for 64-QAM, each with both signs.
 
@@ -545,7 +547,8 @@ sum of ``GS_i`` over the block's own groups (lowest ``i`` on a tie), and
 for the four selected symbols of each polarization the nearest level index
 of each dimension of ``Y_i`` at every test phase. Both are held six clocks
 after the block's butterfly output clock. The level index counts the levels
-of the block's format from the most negative one, which is index 0, upward,
+of the format of the selected symbol's slot (section 8.4) from the most
+negative one, which is index 0, upward,
 and a component of zero takes the lowest positive level. The selected
 symbols are those of the slots ``k_i`` that the block uses in the blind
 error unit.
@@ -568,9 +571,10 @@ with b = 0 of (y - l)^2) / (4*A_f)``,
 which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
 polarization held when the block is in the pilot output register, and
-the hard decision is 1 when ``Lambda_b < 0``. The format of a block comes
-from its tag. The pilot flags of the block and the frame start of its tag
-pass through the demapper unchanged.
+the hard decision is 1 when ``Lambda_b < 0``. Symbol ``k`` is demapped, and
+its lanes ordered, in its own format from the tag (section 8.4), which is
+also the format of ``out_format_o[k]``. The pilot flags of the block and
+the frame start of its tag pass through the demapper unchanged.
 
 The metric is a piecewise-linear function of ``y`` and ``u = |y|``. The
 following table gives it for every bit, with ``A = A_f`` and ``sgn(y)``
@@ -714,7 +718,8 @@ block-carrying signal travels with a valid bit.
 =====================  ===============  ===============  ==================================================
 Signal                 From             To               Contents
 =====================  ===============  ===============  ==================================================
-``in_tag``             control          ingress          format and frame start of the block on the port
+``in_tag``             control          ingress          formats, format lane and frame start of the block
+                                                         on the port
 ``r_*``                ingress          butterfly,       R block, tag
                                         gradient
 ``x_*``                butterfly        carrier, blind   X block, tag with epoch
@@ -786,7 +791,8 @@ or when the frame number is not stale and the boundary's frame number ``F``
 and TARGET satisfy ``(F - TARGET) mod 2^16 < 2^15``. The comparison uses
 registered values and the input valid only. A realignment from
 ``frame_align`` at clock ``c`` (interface document, section 6.1) sets the
-counter held from ``c + 1``. The stale flag is set at the end of a clock
+counter and the lane register ``LANE`` held from ``c + 1``, ``LANE`` taking
+``frame_align.lane``. Reset and soft reset clear ``LANE``. The stale flag is set at the end of a clock
 with an UNLOCK or LOS_SET event while the counter is aligned, and cleared
 at the end of a clock with a realignment, which also sets the aligned flag.
 
@@ -801,9 +807,9 @@ SOFT_RESET set                         ``clear`` high and no block accepted from
                                        frame counter and sequencer at reset from ``c + 2``
 SOFT_RESET cleared                     ``clear`` low and blocks accepted from ``c + 1``
 COMMIT request                         commit pending from ``c + 1``
-boundary block with a commit due       ``in_tag`` format is the shadow FORMAT at ``c``,
-                                       ``cfg`` holds the new values from ``c + 1`` and
-                                       ``cfg_commit`` is high at ``c + 1``
+boundary block with a commit due       ``in_tag`` carries the formats and lane of
+                                       section 8.4, ``cfg`` holds the new values from
+                                       ``c + 1`` and ``cfg_commit`` is high at ``c + 1``
 COEF_CMD.LOAD                          load request high from ``c + 1``
 load acknowledged by the gradient      load request low from ``c + 1``, unless a new load
                                        was requested at ``c``
@@ -813,7 +819,45 @@ event                                  flag and counter updated at ``c + 1``, ``
                                        follows at ``c + 1``
 =====================================  ===================================================
 
-8.4 Events and counters
+8.4 Format of each symbol
+-------------------------
+
+The tag of every block (``blk_tag_t``) carries the format in three fields:
+``format``, ``format_prev`` and ``format_lane``. Symbol ``k`` of the block,
+of both polarizations, is in ``format_prev`` when ``k < format_lane`` and in
+``format`` otherwise, which the function ``symbol_format`` of ``wsc_pkg``
+gives. The control unit sets the fields of the block on the input port as
+listed in the following table, where ``A`` is the active FORMAT and ``N``
+the shadow FORMAT held in the clock.
+
+====================================  ============  ===============  ================
+Block                                 ``format``    ``format_prev``  ``format_lane``
+====================================  ============  ===============  ================
+boundary block with a commit due,     ``N``         ``A``            ``LANE``
+``N != A`` and ``LANE != 0``
+boundary block with a commit due,     ``N``         ``N``            0
+``N == A`` or ``LANE == 0``
+any other block                       ``A``         ``A``            0
+====================================  ============  ===============  ================
+
+A block therefore has ``format_prev == format`` whenever ``format_lane`` is
+0. The fields travel unchanged with the block to the output port, and no
+unit reads the active FORMAT of ``cfg`` for its data, except the false-lock
+search, which compares it with the format of each pair. Each unit applies
+the rule to the symbols it reads, as stated in its own section: the carrier
+recovery to every symbol and to the selected symbols of its short estimate,
+the blind and decision-directed error units to the selected symbols, the
+false-lock search through the format of pair 0, the frequency estimator to
+every symbol, the demapper to every symbol and the SNR monitor to the four
+symbols it reads. The pipeline depth of every unit is the same as with one
+format per block.
+
+Because the latency is fixed and blocks keep their order, the lane of the
+received frame start at the output is also its lane at the input. Before
+the first realignment a boundary of the free-running counter is a block
+boundary, so ``LANE`` is 0.
+
+8.5 Events and counters
 -----------------------
 
 The events of a clock are the input pulses RSAT, XSAT, ZSAT, ACC_SAT,
@@ -961,8 +1005,9 @@ the mean phase difference in radians is ``dpc_phase*2*pi/16384``.
 Every block also exports selected pair 0 (slot ``k_0``) to the false-lock
 search as ``pair_t``: the angle ``A_0``, which is ``arg X1 - arg X2`` modulo
 a full turn and before any test phase, and the ring classes of ``X1``
-(``ring[0]``) and ``X2`` (``ring[1]``). The block's format and epoch go with
-it. The pair is exported in every error mode and whether DPC is enabled or
+(``ring[0]``) and ``X2`` (``ring[1]``). The format of slot ``k_0``
+(section 8.4), in which the classes were found, and the block's epoch go
+with it. The pair is exported in every error mode and whether DPC is enabled or
 not.
 
 9.5 Ports and timing
@@ -976,7 +1021,7 @@ Port               Type                  Clock  Contents
 =================  ====================  =====  ==============================================
 ``pair_valid_o``   logic                 7      the block was valid
 ``pair_o``         ``pair_t``            7      angle and classes of selected pair 0
-``pair_format_o``  ``format_e``          7      format of the block
+``pair_format_o``  ``format_e``          7      format of slot ``k_0`` of the block
 ``pair_epoch_o``   ``[EPOCH_W-1:0]``     7      epoch of the block
 ``dpc_valid_o``    logic                 9      the block was valid and ``dpc_en`` was high
 ``dpc_phase_o``    signed ``[13:0]``     9      ``dpc_phase`` of the block
@@ -1112,7 +1157,7 @@ Port                   Dir    Type                      Contents
 ``hold_i``             in     logic                     fast loss or loss of signal
 ``pair_valid_i``       in     logic                     pair of a valid block (section 9.5)
 ``pair_i``             in     ``pair_t``                angle and ring classes
-``pair_format_i``      in     ``format_e``              format of the block
+``pair_format_i``      in     ``format_e``              format of the pair's symbol
 ``pair_epoch_i``       in     ``[EPOCH_W-1:0]``         epoch of the block
 ``fls_start_i``        in     logic                     start a search
 ``fls_busy_o``         out    logic                     search collecting or picking
@@ -1177,7 +1222,9 @@ with
 * ``cr = DC_f[n_re][i_s] - DS_f[n_im][i_s]``,
 * ``ci = DS_f[n_re][i_s] + DC_f[n_im][i_s]``.
 
-The format ``f`` is the one in the block's tag. The constant tables are
+The format ``f`` is that of the selected symbol's slot ``k_i`` (section
+8.4), so the unit reads the rows of both formats of the tag at ``i_s`` and
+picks one per selected symbol. The constant tables are
 
 * ``DC_f[n][i] = round(128*(2n - m_f + 1)*cos(phi_i)/sqrt(E_f))``,
 * ``DS_f[n][i] = round(128*(2n - m_f + 1)*sin(phi_i)/sqrt(E_f))``,
@@ -1256,7 +1303,8 @@ Every symbol ``X`` of both polarizations of a valid block is reduced to
 with unit amplitude at 32, and its power is ``P = V.re^2 + V.im^2``. The
 symbol qualifies when ``P`` falls in the interval of a ring whose points all
 lie at odd multiples of pi/4, and it is then scaled by that ring's constant
-``G``. The intervals and constants, for the format in the block's tag, are
+``G``. The intervals and constants, for the format of the symbol (section
+8.4), are
 given in the following table. The interval bounds are ``round(1024*b)`` for
 the midpoints ``b`` between neighbouring ring powers. ``G`` is
 ``round(64/sqrt(p))`` for the ring power ``p``, which scales the ring to unit
@@ -1702,6 +1750,9 @@ A block that holds a received frame start while ``NUMBER_VALID`` is set
 tag's values of the block and ``FN`` is held in clock ``t``. The delta is a
 two-digit number: added to the tag's number and position with a carry from
 the position into the number, it gives position 0 and number ``FN + 1``.
+``frame_align.lane`` is ``P7_p[log2 S - 1:0]``, the symbol of the received
+frame start (pilot 0) in the block, from which the control unit starts a
+committed format (section 8.4).
 
 13.5 Frame check
 ----------------
@@ -1762,7 +1813,7 @@ Output                                   Clock    Contents
                                                   valid
 ``zp_tag``                               ``t+1``  tag with the frame start of section 13.3
 ``zp_pilot``                             ``t+1``  pilot flag per output and symbol
-``frame_align``                          ``t+1``  one clock, section 13.4
+``frame_align``                          ``t+1``  one clock with the lane, section 13.4
 ``slip`` event                           ``t+1``  one clock
 ``QUAD_X``, ``QUAD_Y``                   ``t+1``  ``C[0]``, ``C[1]``
 ``NUMBER_VALID``, ``FN``                 ``t+1``  section 13.4
@@ -1873,9 +1924,10 @@ the re-initialization is applied (section 8.1).
 ----------------
 
 The SNR monitor reads the blocks that enter the demapper, which are held in
-the pilot output register, with their valid bit and format. It uses symbols
+the pilot output register, with their valid bit and tag. It uses symbols
 ``k = 0, S/4, S/2, 3S/4`` of each polarization. Each dimension ``y`` of a
-symbol is decided against the levels of the demapper (section 7):
+symbol is decided against the levels of the demapper (section 7) in the
+format of that symbol (section 8.4):
 ``n = min(N, 2*floor(|y|/(2A)) + 1)``, with ``A = A_f`` and ``N`` equal to 1,
 3 and 7 for QPSK, 16-QAM and 64-QAM, and ``l = n*A`` for ``y >= 0`` and
 ``-n*A`` otherwise. The error power of a block of polarization ``p`` is the
@@ -1901,7 +1953,8 @@ to 63.75 dB.
 
 With the same write, the monitor sets the automatic LLR scale of each
 polarization from its SNR code ``x`` and the format ``f`` of the last block
-of the window:
+of the window (the ``format`` field of its tag, which is that of its last
+symbol):
 
 ``SCALE_p = min(255, round(K_f * 10^(x/40)))`` with ``K_f = 1536/(A_f*(M_f - 1))``,
 
