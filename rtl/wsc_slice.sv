@@ -32,7 +32,7 @@ module wsc_slice
     output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_o,
     output logic    [NUM_POL-1:0][S-1:0]                           out_pilot_o,
     output logic                                                   out_frame_start_o,
-    output format_e                                                out_format_o,
+    output format_e [        S-1:0]                                out_format_o,
 
     output logic irq_o
 );
@@ -194,7 +194,7 @@ module wsc_slice
       .ev_freq_sat_i (ev_freq_sat),
       .mon_valid_i   (zp_valid),
       .mon_sym_i     (zp_sym),
-      .mon_format_i  (zp_tag.tag.format),
+      .mon_tag_i     (zp_tag.tag),
       .rsat_i        (rsat),
       .xsat_i        (xsat),
       .acc_sat_i     (acc_sat),

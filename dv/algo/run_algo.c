@@ -256,6 +256,7 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
     int valid;
     int out_valid;
     int out_format;
+    int out_formats[16];
     int k;
     wsc_chan_block(ch, &valid, in_re, in_im);
     wsc_algo_clock_real(model, valid, in_re, in_im, (int)wsc_chan_stat(ch, "block_format"),
@@ -305,7 +306,10 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
     if (valid) {
       model_blocks++;
     }
-    wsc_chan_observe(ch, out_valid, hard, llr, out_format);
+    for (k = 0; k < 16; k++) {
+      out_formats[k] = out_format;
+    }
+    wsc_chan_observe(ch, out_valid, hard, llr, out_formats);
     if (force && wsc_chan_stat(ch, "blocks_out") * opt->symbols_per_clock >= next_window) {
       double bits   = wsc_chan_stat(ch, "bits");
       double errors = wsc_chan_stat(ch, "bit_errors");

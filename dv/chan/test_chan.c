@@ -46,6 +46,7 @@ static double ideal_ber(int format, double snr_db, int seed, long blocks, int sw
   int         in_im[WSC_CHAN_SAMPLE_WORDS];
   int         hard[WSC_CHAN_HARD_WORDS];
   int         llr[WSC_CHAN_LLR_WORDS];
+  int         formats[16];
   double      ber;
   long        b;
 
@@ -83,7 +84,10 @@ static double ideal_ber(int format, double snr_db, int seed, long blocks, int sw
         }
       }
     }
-    wsc_chan_observe(ch, valid, hard, llr, format);
+    for (k = 0; k < 16; k++) {
+      formats[k] = format;
+    }
+    wsc_chan_observe(ch, valid, hard, llr, formats);
   }
   ber           = wsc_chan_ber(ch);
   *aligned_swap = (int)wsc_chan_stat(ch, "swap");
@@ -388,6 +392,37 @@ static void test_pilots(void) {
  * Reproducibility and rate adapter
  * ============================================================================ */
 
+/* Four switches at frames 3, 5, 7 and 9 from QPSK: 16-QAM, 64-QAM, 16-QAM,
+ * QPSK, each from the first symbol of its frame */
+static void test_switches(void) {
+  static const int expected[12] = {0, 0, 0, 1, 1, 2, 2, 1, 1, 0, 0, 0};
+  wsc_chan_t *ch = wsc_chan_new(16, 3);
+  int         in_re[WSC_CHAN_SAMPLE_WORDS];
+  int         in_im[WSC_CHAN_SAMPLE_WORDS];
+  int         ok = 1;
+  long        b;
+
+  wsc_chan_config(ch, "format", WSC_FMT_QPSK);
+  wsc_chan_config(ch, "first_frame", 0xFFFE);
+  wsc_chan_config(ch, "switch_frame", 1);
+  wsc_chan_config(ch, "switch_every", 2);
+  wsc_chan_config(ch, "switch_format", WSC_FMT_QAM16);
+  wsc_chan_config(ch, "switch_format_2", WSC_FMT_QAM64);
+  wsc_chan_config(ch, "switch_format_3", WSC_FMT_QAM16);
+  wsc_chan_config(ch, "switch_format_4", WSC_FMT_QPSK);
+  for (b = 0; b < 12 * WSC_FRAME_SYMBOLS / 16; b++) {
+    int valid;
+    int k;
+    wsc_chan_block(ch, &valid, in_re, in_im);
+    for (k = 0; k < 16; k++) {
+      int index = (int)(b * 16 + k);
+      ok &= wsc_chan_tx_format(ch, index) == expected[index / WSC_FRAME_SYMBOLS];
+    }
+  }
+  check(ok, "scheduled format switches at the first symbol of their frames", ok, 1);
+  wsc_chan_free(ch);
+}
+
 static unsigned long long stream_hash(int seed, int gap_mode, long clocks, long *valid_count) {
   wsc_chan_t        *ch   = wsc_chan_new(16, seed);
   unsigned long long hash = 1469598103934665603ull;
@@ -455,6 +490,7 @@ int main(void) {
   test_labels();
   test_samples();
   test_pilots();
+  test_switches();
   test_reproducible();
   test_ber();
   printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);

@@ -36,6 +36,10 @@ static const setting_t settings[] = {
   SET_INT(format, 0, 2, 1),
   SET_INT(switch_frame, -1, 65535, 1),
   SET_INT(switch_format, 0, 2, 1),
+  SET_INT(switch_every, 1, 32768, 1),
+  SET_INT(switch_format_2, -1, 2, 1),
+  SET_INT(switch_format_3, -1, 2, 1),
+  SET_INT(switch_format_4, -1, 2, 1),
   SET_INT(first_frame, 0, 65535, 1),
   SET_INT(pilots, 0, 1, 1),
   SET_REAL(snr_db, -20.0, 1000.0, 0),
@@ -293,6 +297,10 @@ wsc_chan_t *chan_create(int symbols, int seed) {
   ch->set.format         = WSC_FMT_QAM16;
   ch->set.switch_frame   = -1;
   ch->set.switch_format  = WSC_FMT_QPSK;
+  ch->set.switch_every   = 1;
+  ch->set.switch_format_2 = -1;
+  ch->set.switch_format_3 = -1;
+  ch->set.switch_format_4 = -1;
   ch->set.first_frame    = 0;
   ch->set.pilots         = 1;
   ch->set.snr_db         = 99.0;
@@ -391,10 +399,19 @@ static void tx_symbol(wsc_chan_t *ch) {
   int       pol;
 
   if (position == 0) {
-    if (ch->set.switch_frame >= 0 && number == (unsigned)ch->set.switch_frame) {
-      ch->switched = 1;
+    int formats[4];
+    formats[0] = ch->set.switch_format;
+    formats[1] = ch->set.switch_format_2;
+    formats[2] = ch->set.switch_format_3;
+    formats[3] = ch->set.switch_format_4;
+    if (ch->switched == 0) {
+      ch->tx_format = ch->set.format;
     }
-    ch->tx_format = ch->switched ? ch->set.switch_format : ch->set.format;
+    if (ch->set.switch_frame >= 0 && ch->switched < 4 && formats[ch->switched] >= 0 &&
+        number == ((unsigned)(ch->set.switch_frame + ch->switched * ch->set.switch_every) & 0xFFFFu)) {
+      ch->tx_format = formats[ch->switched];
+      ch->switched++;
+    }
   }
   if (ch->set.pilots && position % WSC_PILOT_SPACING == WSC_PILOT_OFFSET) {
     pilot = 1;

@@ -77,6 +77,11 @@ void        wsc_chan_free(wsc_chan_t *ch);
  *   switch_frame     -1       start: frame number from which switch_format is
  *                             sent, -1 for none
  *   switch_format    0        start: format sent from switch_frame on
+ *   switch_every     1        start: frames from one switch to the next
+ *   switch_format_2  -1       start: format sent from switch_frame +
+ *                             switch_every on, -1 for no further switch
+ *   switch_format_3  -1       start: the same, two steps after switch_frame
+ *   switch_format_4  -1       start: the same, three steps after switch_frame
  *   first_frame      0        start: frame number of the first frame, 0..65535
  *   pilots           1        start: 1 inserts pilots, 0 sends data only
  *   snr_db           99       Es/N0 per polarization in dB, 99 or more: no noise
@@ -142,18 +147,19 @@ void wsc_chan_block(wsc_chan_t *ch, int *valid, int *in_re, int *in_im);
  * One clock of the slice output. Calls with out_valid low are ignored. The
  * n-th valid call is matched to the n-th valid block of wsc_chan_block. hard
  * holds a 6-bit label per symbol (out_hard_o), llr the 5-bit signed LLRs
- * (out_llr_o) and format out_format_o of the block.
+ * (out_llr_o) and the format of each symbol (out_format_o), 16 entries of
+ * which S are used.
  *
  * Alignment: after align_after symbols, each window of align_window symbols
  * is tried against every source polarization, symbol delay in
  * [delay_min, delay_max] and quadrant rotation k*pi/2, separately for each
  * output polarization. The first window whose best candidates map the two
  * outputs to different sources with a symbol error rate at most align_max_ser
- * fixes source and delay. Symbols whose transmitted format differs from the
- * block's format are counted as format mismatches and left out.
+ * fixes source and delay. Symbols whose transmitted format differs from their
+ * own observed format are counted as format mismatches and left out.
  */
 void wsc_chan_observe(wsc_chan_t *ch, int out_valid, const int *hard, const int *llr,
-                      int format);
+                      const int *format);
 
 /* Bit error rate since alignment (or the last restart); 1.0 when not aligned
  * or when no bit has been counted. */
@@ -183,7 +189,7 @@ void wsc_chan_restart_count(wsc_chan_t *ch);
  *   mi                  mutual information in bit per bit between the
  *                       transmitted bit and the 5-bit LLR, from the histogram
  *   format_mismatch     symbols left out because of a format mismatch
- *   bad_format          observed blocks with a format outside 0..2
+ *   bad_format          observed blocks with a symbol format outside 0..2
  *   hard_llr_conflicts  bits with hard 1 and LLR > 0 or hard 0 and LLR < 0,
  *                       every observed block
  *   unused_lane_errors  nonzero hard bit or LLR in an unused lane, every
@@ -270,7 +276,7 @@ int wsc_frame_decode(const int *quad_x, const int *quad_y, unsigned *frame_numbe
  *                                                  output int in_re[64], output int in_im[64]);
  *   import "DPI-C" function void    wsc_chan_observe(input chandle ch, input int out_valid,
  *                                                    input int hard[32], input int llr[192],
- *                                                    input int format);
+ *                                                    input int format[16]);
  *   import "DPI-C" function real    wsc_chan_ber(input chandle ch);
  *   import "DPI-C" function void    wsc_chan_restart_count(input chandle ch);
  *   import "DPI-C" function real    wsc_chan_stat(input chandle ch, input string key);

@@ -32,6 +32,10 @@ typedef struct {
   int    format;
   int    switch_frame;
   int    switch_format;
+  int    switch_every;
+  int    switch_format_2;
+  int    switch_format_3;
+  int    switch_format_4;
   int    first_frame;
   int    pilots;
   double snr_db;
@@ -171,7 +175,7 @@ void        chan_next_block(wsc_chan_t *ch, int *valid, int *in_re, int *in_im);
 int         chan_tx_in_ring(const wsc_chan_t *ch, long long index);
 
 void        chan_down_reset(wsc_chan_t *ch);
-void        chan_down_observe(wsc_chan_t *ch, const int *hard, const int *llr, int format);
+void        chan_down_observe(wsc_chan_t *ch, const int *hard, const int *llr, const int *format);
 void        chan_down_restart(wsc_chan_t *ch);
 void        chan_down_force(wsc_chan_t *ch, int swap, int delay_x, int delay_y, int quad_x,
                             int quad_y);

@@ -214,24 +214,25 @@ static void count_symbol(wsc_chan_t *ch, long long j, const int *llr_block, int 
   }
 }
 
-void chan_down_observe(wsc_chan_t *ch, const int *hard, const int *llr, int format) {
-  chan_down_t *d = &ch->down;
-  int          s = ch->symbols;
-  int          bits;
+void chan_down_observe(wsc_chan_t *ch, const int *hard, const int *llr, const int *format) {
+  chan_down_t *d   = &ch->down;
+  int          s   = ch->symbols;
+  int          bad = 0;
   int          pol;
   int          k;
   int          b;
 
-  if (format < 0 || format > 2) {
-    d->bad_format++;
-    format = 0;
-  }
-  bits = wsc_bits_per_symbol(format);
-
   for (k = 0; k < s; k++) {
     long long j    = d->symbols_seen + k;
     int       slot = (int)(j & CHAN_RING_MASK);
-    d->format[slot] = (uint8_t)format;
+    int       f    = format[k];
+    int       bits;
+    if (f < 0 || f > 2) {
+      bad = 1;
+      f   = 0;
+    }
+    bits = wsc_bits_per_symbol(f);
+    d->format[slot] = (uint8_t)f;
     for (pol = 0; pol < 2; pol++) {
       int label = hard[pol * WSC_CHAN_SYMBOL_STRIDE + k];
       d->hard[pol][slot] = (uint8_t)(label & 0x3F);
@@ -251,6 +252,7 @@ void chan_down_observe(wsc_chan_t *ch, const int *hard, const int *llr, int form
       }
     }
   }
+  d->bad_format += bad;
 
   if (d->aligned) {
     for (k = 0; k < s; k++) {

@@ -30,7 +30,7 @@ void wsc_chan_block(wsc_chan_t *ch, int *valid, int *in_re, int *in_im) {
 }
 
 void wsc_chan_observe(wsc_chan_t *ch, int out_valid, const int *hard, const int *llr,
-                      int format) {
+                      const int *format) {
   checked(ch, "wsc_chan_observe");
   if (out_valid) {
     chan_down_observe(ch, hard, llr, format);

@@ -700,7 +700,7 @@ static void test_latency_and_zero_block(int symbols, int taps, int latency)
       if (first_out < 0) {
         first_out = b.clock - 1;
         CHECK_EQ("first block frame start", b.out.frame_start, 1);
-        CHECK_EQ("first block format", b.out.format, WSC_FMT_QAM16);
+        CHECK_EQ("first block format", b.out.format[0], WSC_FMT_QAM16);
         CHECK_EQ("zero block hard", b.out.hard[0][0], 0xA);
         CHECK_EQ("zero block llr lane 0", b.out.llr[0][0][0], 0);
         CHECK_EQ("zero block llr lane 1", b.out.llr[1][symbols - 1][1], -10);
@@ -817,12 +817,12 @@ static void test_commit(void)
   for (i = 0; i < 400; i++) {
     bench_clock(&b, 0, 0, 0, 0, 0, 0);
     if (b.out.out_valid) {
-      if (b.out.format == WSC_FMT_QAM64 && first_qam64 < 0) {
+      if (b.out.format[0] == WSC_FMT_QAM64 && first_qam64 < 0) {
         first_qam64 = (int)out_index;
         CHECK_EQ("format change at frame start", b.out.frame_start, 1);
       }
       if (first_qam64 < 0) {
-        CHECK_EQ("QPSK before change", b.out.format, WSC_FMT_QPSK);
+        CHECK_EQ("QPSK before change", b.out.format[0], WSC_FMT_QPSK);
       }
       out_index++;
     }
@@ -1531,6 +1531,66 @@ static void test_ctrl_frames(void)
   ctrl_blocks(&b, 1);
   CHECK_EQ("passed target applies at the next boundary", b.ctrl.commit_pending, 0);
   CHECK_EQ("format committed", ctrl_reg(&b, WSC_REG_FORMAT + WSC_ACTIVE_OFFSET), 0);
+}
+
+/* Tags of a commit before and after a realignment that reports a lane */
+static void test_ctrl_lanes(void)
+{
+  ctrl_bench_t b;
+  wsc_xtag_t   tag;
+
+  ctrl_open(&b);
+  ctrl_blocks(&b, 3);
+
+  /* Before alignment the boundary is a block boundary */
+  ctrl_write(&b, WSC_REG_FORMAT, 2);
+  ctrl_write(&b, WSC_REG_COMMIT, 1);
+  while (b.ctrl.frame_position != 0u) {
+    ctrl_blocks(&b, 1);
+  }
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("unaligned commit format", b.drive.in_format, 2);
+  CHECK_EQ("unaligned commit previous format", b.drive.in_format_prev, 2);
+  CHECK_EQ("unaligned commit lane", b.drive.in_format_lane, 0);
+
+  /* A realignment reports lane 5 of the received frame start */
+  b.events.align.valid     = 1;
+  b.events.align.pos_delta = 7;
+  b.events.align.lane      = 5;
+  b.pins.in_valid          = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("lane held", b.ctrl.frame_lane, 5);
+  ctrl_write(&b, WSC_REG_FORMAT, 0);
+  ctrl_write(&b, WSC_REG_COMMIT, 1);
+  while (b.ctrl.frame_position != 0u) {
+    ctrl_blocks(&b, 1);
+    CHECK_EQ("no lane away from the commit", b.drive.in_format_lane, 0);
+  }
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("aligned commit format", b.drive.in_format, 0);
+  CHECK_EQ("aligned commit previous format", b.drive.in_format_prev, 2);
+  CHECK_EQ("aligned commit lane", b.drive.in_format_lane, 5);
+  memset(&tag, 0, sizeof(tag));
+  tag.format      = b.drive.in_format;
+  tag.format_prev = b.drive.in_format_prev;
+  tag.format_lane = b.drive.in_format_lane;
+  CHECK_EQ("symbol 4 in the old format", wsc_symbol_format(&tag, 4), 2);
+  CHECK_EQ("symbol 5 in the new format", wsc_symbol_format(&tag, 5), 0);
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("next block in one format", b.drive.in_format_prev, 0);
+
+  /* A commit of the active format has no lane */
+  ctrl_write(&b, WSC_REG_COMMIT, 1);
+  while (b.ctrl.frame_position != 0u) {
+    ctrl_blocks(&b, 1);
+  }
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("same-format commit lane", b.drive.in_format_lane, 0);
+
+  /* Soft reset clears the lane */
+  ctrl_write(&b, WSC_REG_CTRL, 1);
+  ctrl_clock(&b);
+  CHECK_EQ("lane cleared by a soft reset", b.ctrl.frame_lane, 0);
 }
 
 static void test_ctrl_monitors(void)
@@ -2388,6 +2448,7 @@ int main(void)
   test_ctrl_sequencer();
   test_ctrl_requests();
   test_ctrl_frames();
+  test_ctrl_lanes();
   test_ctrl_monitors();
   test_ctrl_singularity();
   test_pilot();

@@ -197,7 +197,7 @@ static void view_of(const held_t *h, wsc_ctrl_view_t *view)
   view->freq_sat    = h->fq.freq_sat;
   view->pilot       = h->pi.status;
   view->zp_valid    = h->pi.zp_valid;
-  view->zp_format   = h->pi.zp_tag.format;
+  view->zp_tag      = h->pi.zp_tag;
   memcpy(view->zp, h->pi.zp, sizeof(view->zp));
 }
 
@@ -271,6 +271,8 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
     }
   }
   ing_in.in_format      = drive.in_format;
+  ing_in.in_format_prev = drive.in_format_prev;
+  ing_in.in_format_lane = drive.in_format_lane;
   ing_in.in_frame_start = drive.in_frame_start;
   wsc_ingress_step(m->ingress, &ing_in, &ing_o);
 
@@ -281,6 +283,8 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
   bf_in.r_valid       = h.ing.r_valid;
   memcpy(bf_in.r, h.ing.r, sizeof(bf_in.r));
   bf_in.r_format      = h.ing.r_format;
+  bf_in.r_format_prev = h.ing.r_format_prev;
+  bf_in.r_format_lane = h.ing.r_format_lane;
   bf_in.r_frame_start = h.ing.r_frame_start;
   memcpy(bf_in.coef, h.gr.coef, sizeof(bf_in.coef));
   bf_in.coef_epoch    = h.gr.coef_epoch;
@@ -482,7 +486,9 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
       }
     }
     out->frame_start = h.dm.frame_start;
-    out->format      = h.dm.format;
+    for (k = 0; k < m->symbols; k++) {
+      out->format[k] = h.dm.format[k];
+    }
   }
   (void)ing_o;
   (void)bf_o;

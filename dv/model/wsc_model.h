@@ -41,7 +41,7 @@ typedef struct {
   int8_t   llr[WSC_NUM_POL][WSC_MAX_SYMBOLS][WSC_LLR_LANES];
   uint8_t  pilot[WSC_NUM_POL][WSC_MAX_SYMBOLS];
   int      frame_start;
-  int      format;
+  int      format[WSC_MAX_SYMBOLS];
   int      irq;
 } wsc_pins_out_t;
 

@@ -338,7 +338,7 @@ void wsc_blind_held(const wsc_blind_t *s, wsc_blind_out_t *out)
 
 static void block_of(const wsc_blind_t *s, const wsc_blind_in_t *in, block_record_t *b)
 {
-  int f = format_of(in->x_tag.format);
+  int fs[WSC_NUM_SELECTED];
   int ring[WSC_NUM_POL][WSC_NUM_SELECTED];
   int i;
   int p;
@@ -346,12 +346,13 @@ static void block_of(const wsc_blind_t *s, const wsc_blind_in_t *in, block_recor
   memset(b, 0, sizeof(*b));
   b->valid  = 1;
   b->epoch  = in->x_tag.epoch & (WSC_EPOCH_MODULO - 1);
-  b->format = in->x_tag.format & 3;
+  b->format = wsc_symbol_format(&in->x_tag, in->sel_slot[0] % s->symbols) & 3;
   b->dpc    = in->dpc_en != 0;
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
     int k = in->sel_slot[i] % s->symbols;
+    fs[i] = format_of(wsc_symbol_format(&in->x_tag, k));
     for (p = 0; p < WSC_NUM_POL; p++) {
-      b->e[p][i] = wsc_blind_symbol(f, in->err_mode & 3, in->cfg.ring_power, in->x[p][k],
+      b->e[p][i] = wsc_blind_symbol(fs[i], in->err_mode & 3, in->cfg.ring_power, in->x[p][k],
                                     &ring[p][i]);
     }
   }
@@ -360,6 +361,7 @@ static void block_of(const wsc_blind_t *s, const wsc_blind_in_t *in, block_recor
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
     int k     = in->sel_slot[i] % s->symbols;
     int angle = wsc_dpc_cordic(in->x[0][k], in->x[1][k]);
+    int f     = fs[i];
     int dphi  = wsc_dpc_select(f, ring[0][i], ring[1][i], angle);
     int w     = wsc_dpc_weight(in->cfg.dpc_weight, in->cfg.ring_power[ring_base[f] + ring[0][i]],
                                in->cfg.ring_power[ring_base[f] + ring[1][i]]);

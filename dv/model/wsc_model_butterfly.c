@@ -154,6 +154,8 @@ void wsc_butterfly_step(wsc_butterfly_t *unit, const wsc_butterfly_in_t *in,
   if (in->r_valid) {
     fresh.valid           = 1;
     fresh.tag.format      = in->r_format;
+    fresh.tag.format_prev = in->r_format_prev;
+    fresh.tag.format_lane = in->r_format_lane;
     fresh.tag.frame_start = in->r_frame_start;
     fresh.tag.epoch       = s->bank_epoch;
     filter(s, in, &fresh);

@@ -134,7 +134,6 @@ static wsc_cplx_t test_rotate(wsc_cplx_t xq, int phase)
 static void block_metrics(const wsc_carrier_t *s, const wsc_carrier_in_t *in,
                           slot_record_t *slot, short_record_t *shrt)
 {
-  int format = in->x_tag.format;
   int32_t block_sum[WSC_BPS_PHASES];
   int g;
   int i;
@@ -149,6 +148,7 @@ static void block_metrics(const wsc_carrier_t *s, const wsc_carrier_in_t *in,
       for (p = 0; p < WSC_NUM_POL; p++) {
         for (k = g * WSC_BPS_GROUP; k < (g + 1) * WSC_BPS_GROUP; k++) {
           wsc_cplx_t y = test_rotate(quantize(in->x[p][k]), i);
+          int format = wsc_symbol_format(&in->x_tag, k);
           sum += wsc_bps_distance(format, y.re) + wsc_bps_distance(format, y.im);
         }
       }
@@ -169,6 +169,7 @@ static void block_metrics(const wsc_carrier_t *s, const wsc_carrier_in_t *in,
     for (p = 0; p < WSC_NUM_POL; p++) {
       for (n = 0; n < WSC_NUM_SELECTED; n++) {
         int kk = in->sel_slot[n] % s->symbols;
+        int format = wsc_symbol_format(&in->x_tag, kk);
         wsc_cplx_t y = test_rotate(quantize(in->x[p][kk]), i);
         shrt->dec[i][p][n] = (wsc_bps_level_index(format, y.im) << 3) |
                              wsc_bps_level_index(format, y.re);

@@ -353,6 +353,7 @@ static void datapath_reset(wsc_ctrl_t *c)
   c->frame_position  = 0u;
   c->frame_aligned   = 0;
   c->frame_stale     = 0;
+  c->frame_lane      = 0;
   c->sing_busy       = 0;
   c->sing_age        = 0;
   c->sing_epoch      = 0;
@@ -695,7 +696,13 @@ void wsc_ctrl_drive(const wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins,
   drive->commit_now     = drive->in_frame_start && c->commit_pending && !stale_block &&
                       (!c->commit_at_frame ||
                        ((c->frame_number - c->commit_target) & 0xFFFFu) < 0x8000u);
-  drive->in_format = (int)((drive->commit_now ? c->shadow[0] : c->active[0]) & 3u);
+  drive->in_format      = (int)((drive->commit_now ? c->shadow[0] : c->active[0]) & 3u);
+  drive->in_format_prev = drive->in_format;
+  drive->in_format_lane = 0;
+  if (drive->commit_now && c->frame_lane != 0 && drive->in_format != (int)(c->active[0] & 3u)) {
+    drive->in_format_prev = (int)(c->active[0] & 3u);
+    drive->in_format_lane = c->frame_lane;
+  }
 
   /* Configuration; the SNR monitor may set the LLR scale */
   wsc_ctrl_decode(c->active, &drive->cfg);
@@ -954,25 +961,27 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
   /* Powers of the block held in the pilot output register */
   c->snr_rec_valid[0] = view->zp_valid;
   if (view->zp_valid) {
-    int f = view->zp_format < 0 || view->zp_format > 2 ? 0 : view->zp_format;
+    int f = view->zp_tag.format < 0 || view->zp_tag.format > 2 ? 0 : view->zp_tag.format;
     for (p = 0; p < WSC_NUM_POL; p++) {
       int64_t err = 0;
       int64_t pow = 0;
       int k;
       for (k = 0; k < 4; k++) {
         wsc_cplx_t z = view->zp[p][k * c->symbols / 4];
+        int fk = wsc_symbol_format(&view->zp_tag, k * c->symbols / 4);
         int y[2];
         int d;
+        fk = fk < 0 || fk > 2 ? 0 : fk;
         y[0] = z.re;
         y[1] = z.im;
         for (d = 0; d < 2; d++) {
           int u = y[d] < 0 ? -y[d] : y[d];
-          int n = 2 * (u / (2 * unit[f])) + 1;
+          int n = 2 * (u / (2 * unit[fk])) + 1;
           int l;
-          if (n > largest[f]) {
-            n = largest[f];
+          if (n > largest[fk]) {
+            n = largest[fk];
           }
-          l = (y[d] >= 0 ? n : -n) * unit[f];
+          l = (y[d] >= 0 ? n : -n) * unit[fk];
           err += (int64_t)(y[d] - l) * (y[d] - l);
           pow += (int64_t)l * l;
         }
@@ -1278,6 +1287,7 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     c->frame_position = 0u;
     c->frame_aligned  = 0;
     c->frame_stale    = 0;
+    c->frame_lane     = 0;
   } else {
     uint32_t blocks = (uint32_t)(WSC_FRAME_SYMBOLS / c->symbols);
     if (drive->in_accept) {
@@ -1302,6 +1312,7 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
                         0xFFFFu;
       c->frame_aligned  = 1;
       c->frame_stale    = 0;
+      c->frame_lane     = events->align.lane;
     }
   }
 

@@ -162,6 +162,7 @@ typedef struct {
   int valid;
   int pos_delta;
   int num_delta;
+  int lane;
 } wsc_frame_align_t;
 
 /* State of other units held in the clock, seen by reads and snapshots */
@@ -178,7 +179,7 @@ typedef struct {
   wsc_pilot_status_t pilot;
   /* Block in the pilot output register, read by the SNR monitor */
   int                zp_valid;
-  int                zp_format;
+  wsc_xtag_t         zp_tag;
   wsc_cplx_t         zp[WSC_NUM_POL][WSC_MAX_SYMBOLS];
 } wsc_ctrl_view_t;
 
@@ -198,6 +199,8 @@ typedef struct {
   int        clear;
   int        in_accept;
   int        in_format;
+  int        in_format_prev;
+  int        in_format_lane;
   int        in_frame_start;
   int        in_frame_pos;
   int        in_frame_num;
@@ -282,6 +285,7 @@ typedef struct {
   uint32_t frame_position;
   int      frame_aligned;
   int      frame_stale;
+  int      frame_lane;
 
   /* Sequencer */
   int      seq_state;

@@ -13,7 +13,7 @@
 
 typedef struct {
   int        valid;
-  int        format;
+  int        format[WSC_NUM_SELECTED];
   int        epoch;
   wsc_cplx_t x[WSC_NUM_POL][WSC_NUM_SELECTED];
 } sel_record_t;
@@ -154,7 +154,7 @@ void wsc_dd_step(wsc_dd_t *stage, const wsc_dd_in_t *in, wsc_dd_out_t *out)
     for (p = 0; p < WSC_NUM_POL; p++) {
       for (i = 0; i < WSC_NUM_SELECTED; i++) {
         int dec = in->short_dec[phase][p][i];
-        err.e[p][i] = wsc_dd_symbol(sel->format, dec & 7, (dec >> 3) & 7, phase, sel->x[p][i]);
+        err.e[p][i] = wsc_dd_symbol(sel->format[i], dec & 7, (dec >> 3) & 7, phase, sel->x[p][i]);
       }
     }
   }
@@ -163,8 +163,10 @@ void wsc_dd_step(wsc_dd_t *stage, const wsc_dd_in_t *in, wsc_dd_out_t *out)
   memset(&fresh, 0, sizeof(fresh));
   if (in->x_valid) {
     fresh.valid  = 1;
-    fresh.format = in->x_tag.format & 3;
     fresh.epoch  = in->x_tag.epoch & (WSC_EPOCH_MODULO - 1);
+    for (i = 0; i < WSC_NUM_SELECTED; i++) {
+      fresh.format[i] = wsc_symbol_format(&in->x_tag, in->sel_slot[i] % s->symbols) & 3;
+    }
     for (p = 0; p < WSC_NUM_POL; p++) {
       for (i = 0; i < WSC_NUM_SELECTED; i++) {
         fresh.x[p][i] = in->x[p][in->sel_slot[i] % s->symbols];

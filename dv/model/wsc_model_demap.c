@@ -15,7 +15,7 @@ typedef struct {
   int hard[WSC_NUM_POL][WSC_MAX_SYMBOLS];
   int llr[WSC_NUM_POL][WSC_MAX_SYMBOLS][6];
   int frame_start;
-  int format;
+  int format[WSC_MAX_SYMBOLS];
 } out_record_t;
 
 struct wsc_demap {
@@ -97,7 +97,6 @@ void wsc_demap_free(wsc_demap_t *unit)
 
 static void demap_block(const wsc_demap_t *s, const wsc_demap_in_t *in, out_record_t *rec)
 {
-  int format = in->z_tag.format;
   int p;
   int k;
   int d;
@@ -105,10 +104,13 @@ static void demap_block(const wsc_demap_t *s, const wsc_demap_in_t *in, out_reco
 
   rec->valid       = 1;
   rec->frame_start = in->z_tag.frame_start;
-  rec->format      = format;
+  for (k = 0; k < s->symbols; k++) {
+    rec->format[k] = wsc_symbol_format(&in->z_tag, k);
+  }
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (k = 0; k < s->symbols; k++) {
-      int hard = 0;
+      int format = rec->format[k];
+      int hard   = 0;
       for (d = 0; d < 2; d++) {
         int lambda[3];
         int y    = d == 0 ? in->z[p][k].re : in->z[p][k].im;
@@ -136,7 +138,7 @@ void wsc_demap_held(const wsc_demap_t *unit, wsc_demap_out_t *out)
     memcpy(out->hard, held->hard, sizeof(out->hard));
     memcpy(out->llr, held->llr, sizeof(out->llr));
     out->frame_start = held->frame_start;
-    out->format      = held->format;
+    memcpy(out->format, held->format, sizeof(out->format));
   }
 }
 

@@ -60,11 +60,13 @@ void wsc_dpi_step(void *model,
   *pslverr     = out.pslverr;
   *out_valid   = out.out_valid;
   *frame_start = out.frame_start;
-  *format      = out.format;
   *irq         = out.irq;
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (n = 0; n < WSC_MAX_SYMBOLS; n++) {
       hard[p * 16 + n]  = out.hard[p][n];
+      if (p == 0) {
+        format[n] = out.format[n];
+      }
       pilot[p * 16 + n] = out.pilot[p][n];
       for (j = 0; j < WSC_LLR_LANES; j++) {
         llr[(p * 16 + n) * 6 + j] = out.llr[p][n][j];

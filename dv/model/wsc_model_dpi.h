@@ -14,7 +14,8 @@ extern "C" {
  * ============================================================================= */
 
 /* Sample arrays are indexed pol*32 + sample, symbol arrays pol*16 + symbol
- * and LLR lanes (pol*16 + symbol)*6 + lane, for both builds. */
+ * and LLR lanes (pol*16 + symbol)*6 + lane, for both builds. format holds
+ * the format of each symbol, 16 entries. */
 void *wsc_dpi_new(int symbols, int taps);
 void  wsc_dpi_free(void *model);
 void  wsc_dpi_step(void *model,
@@ -154,7 +155,7 @@ void  wsc_dpi_carrier_step(void *stage,
  * frame_start, epoch, frame_pos and frame_num; status holds lock,
  * number_valid, swap, quad_x, quad_y, position, wrong_data, phase_ok and
  * frame_num; events lock, unlock, slip, wrong and duplicate; align valid,
- * pos_delta and num_delta. */
+ * pos_delta, num_delta and lane. */
 void *wsc_dpi_pilot_new(int symbols);
 void  wsc_dpi_pilot_free(void *stage);
 void  wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int unlock_frames,

@@ -101,6 +101,16 @@ static void square_step(int64_t in_re, int64_t in_im, int64_t *out_re, int64_t *
 
 void wsc_freq_block_sum(int format, int symbols, const wsc_cplx_t x[WSC_NUM_POL][WSC_MAX_SYMBOLS],
                         int64_t *sum_re, int64_t *sum_im) {
+  wsc_xtag_t tag;
+  memset(&tag, 0, sizeof(tag));
+  tag.format      = format;
+  tag.format_prev = format;
+  wsc_freq_block_sum_tag(&tag, symbols, x, sum_re, sum_im);
+}
+
+void wsc_freq_block_sum_tag(const wsc_xtag_t *tag, int symbols,
+                            const wsc_cplx_t x[WSC_NUM_POL][WSC_MAX_SYMBOLS], int64_t *sum_re,
+                            int64_t *sum_im) {
   int p;
   int k;
   *sum_re = 0;
@@ -112,7 +122,7 @@ void wsc_freq_block_sum(int format, int symbols, const wsc_cplx_t x[WSC_NUM_POL]
     for (k = 0; k < symbols; k++) {
       int64_t v_re  = wsc_sat(wsc_rnd(x[p][k].re, 2), 8);
       int64_t v_im  = wsc_sat(wsc_rnd(x[p][k].im, 2), 8);
-      int     gain  = ring_gain(format, v_re * v_re + v_im * v_im);
+      int     gain  = ring_gain(wsc_symbol_format(tag, k), v_re * v_re + v_im * v_im);
       qualified[k] = gain != 0;
       w_re[k]      = wsc_sat(wsc_rnd(v_re * gain, 5), 9);
       w_im[k]      = wsc_sat(wsc_rnd(v_im * gain, 5), 9);
@@ -356,7 +366,7 @@ void wsc_freq_step(wsc_freq_t *s, const wsc_freq_in_t *in, wsc_freq_out_t *out) 
   memset(&s->pipe[0], 0, sizeof(s->pipe[0]));
   if (in->x_valid) {
     s->pipe[0].valid = 1;
-    wsc_freq_block_sum(in->x_tag.format, s->symbols, in->x, &s->pipe[0].re, &s->pipe[0].im);
+    wsc_freq_block_sum_tag(&in->x_tag, s->symbols, in->x, &s->pipe[0].re, &s->pipe[0].im);
   }
 
   /* registers */

@@ -98,6 +98,11 @@ void wsc_freq_state(const wsc_freq_t *stage, wsc_freq_state_t *state);
 void wsc_freq_block_sum(int format, int symbols, const wsc_cplx_t x[WSC_NUM_POL][WSC_MAX_SYMBOLS],
                         int64_t *sum_re, int64_t *sum_im);
 
+/* The same with the format of each symbol from the tag */
+void wsc_freq_block_sum_tag(const wsc_xtag_t *tag, int symbols,
+                            const wsc_cplx_t x[WSC_NUM_POL][WSC_MAX_SYMBOLS], int64_t *sum_re,
+                            int64_t *sum_im);
+
 /* Angle A of a window result, 2^-16 turn, by normalization and CORDIC */
 int wsc_freq_angle(int64_t c_re, int64_t c_im);
 

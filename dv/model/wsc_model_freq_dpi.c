@@ -39,7 +39,8 @@ void wsc_dpi_freq_step(void *stage, int rst_n, int clear, int freq_auto, int acq
       in.x[p][k].im = x_im[p * WSC_MAX_SYMBOLS + k];
     }
   }
-  in.x_tag.format = format;
+  in.x_tag.format      = format;
+  in.x_tag.format_prev = format;
   in.phase_valid  = phase_valid;
   in.phase        = phase;
   in.fine         = fine;

@@ -23,6 +23,8 @@ typedef struct {
   int        valid;
   wsc_cplx_t r[WSC_NUM_POL][WSC_MAX_SAMPLES];
   int        format;
+  int        format_prev;
+  int        format_lane;
   int        frame_start;
   int        sat;
 } r_record_t;
@@ -46,6 +48,8 @@ struct wsc_ingress {
   int          in_valid;
   wsc_cplx_t   in[WSC_NUM_POL][WSC_MAX_SAMPLES];
   int          in_format;
+  int          in_format_prev;
+  int          in_format_lane;
   int          in_frame_start;
 
   /* Oscillator and gain */
@@ -78,6 +82,8 @@ static void ingress_reset(wsc_ingress_t *s)
   s->in_valid       = 0;
   memset(s->in, 0, sizeof(s->in));
   s->in_format      = 0;
+  s->in_format_prev = 0;
+  s->in_format_lane = 0;
   s->in_frame_start = 0;
   s->phase          = 0;
   s->gain_acc[0]    = GAIN_UNITY;
@@ -207,6 +213,8 @@ void wsc_ingress_held(const wsc_ingress_t *unit, wsc_ingress_out_t *out)
     out->r_valid       = 1;
     memcpy(out->r, held->r, sizeof(out->r));
     out->r_format      = held->format;
+    out->r_format_prev = held->format_prev;
+    out->r_format_lane = held->format_lane;
     out->r_frame_start = held->frame_start;
     out->rsat          = held->sat;
   }
@@ -248,6 +256,8 @@ void wsc_ingress_step(wsc_ingress_t *unit, const wsc_ingress_in_t *in, wsc_ingre
 
     r_new.valid       = 1;
     r_new.format      = s->in_format;
+    r_new.format_prev = s->in_format_prev;
+    r_new.format_lane = s->in_format_lane;
     r_new.frame_start = s->in_frame_start;
     derotate(s, cfg, &r_new, power);
     s->phase = (s->phase + (uint32_t)(2 * s->symbols) * (uint32_t)cfg->freq_word) & 0xFFFFFFu;
@@ -319,6 +329,8 @@ void wsc_ingress_step(wsc_ingress_t *unit, const wsc_ingress_in_t *in, wsc_ingre
   if (in->in_valid) {
     memcpy(s->in, in->in, sizeof(s->in));
     s->in_format      = in->in_format;
+    s->in_format_prev = in->in_format_prev;
+    s->in_format_lane = in->in_format_lane;
     s->in_frame_start = in->in_frame_start;
   }
 

@@ -531,6 +531,7 @@ static void pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t
         next->align.valid     = 1;
         next->align.pos_delta = (nb - in->z_tag.frame_pos % nb) % nb;
         next->align.num_delta = (u->frame_num + 1 - in->z_tag.frame_num - b) & 0xFFFF;
+        next->align.lane      = kp;
       }
       u->frame_num = (u->frame_num + 1) & 0xFFFF;
     }

@@ -93,14 +93,23 @@ typedef struct {
   int im;
 } wsc_cplx_t;
 
-/* Tag of a block behind the butterfly (xtag_t) */
+/* Tag of a block behind the butterfly (xtag_t). Symbol k is in format_prev
+ * when k < format_lane and in format otherwise. */
 typedef struct {
   int format;
+  int format_prev;
+  int format_lane;
   int frame_start;
   int epoch;
   int frame_pos;
   int frame_num;
 } wsc_xtag_t;
+
+/* Format of symbol k of a block */
+static inline int wsc_symbol_format(const wsc_xtag_t *tag, int k)
+{
+  return k < tag->format_lane ? tag->format_prev : tag->format;
+}
 
 /* Active configuration (cfg_t) */
 typedef struct {

@@ -104,6 +104,7 @@ void wsc_dpi_adapt_step(void *stage,
     }
   }
   in.x_tag.format      = x_format & 3;
+  in.x_tag.format_prev = x_format & 3;
   in.x_tag.frame_start = x_frame_start != 0;
   in.x_tag.epoch       = x_epoch & (WSC_EPOCH_MODULO - 1);
   in.op_load           = op_load != 0;
@@ -403,7 +404,8 @@ void wsc_dpi_blind_step(void *stage,
   in.dpc_en         = dpc_en != 0;
   in.x_valid        = x_valid != 0;
   symbols_from_words(h->symbols, x_re, x_im, in.x);
-  in.x_tag.format = x_format & 3;
+  in.x_tag.format      = x_format & 3;
+  in.x_tag.format_prev = x_format & 3;
   in.x_tag.epoch  = x_epoch & (WSC_EPOCH_MODULO - 1);
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
     in.sel_slot[i] = sel_slot[i] & 15;
@@ -529,7 +531,8 @@ void wsc_dpi_dd_step(void *stage,
   in.clear   = clear != 0;
   in.x_valid = x_valid != 0;
   symbols_from_words(h->symbols, x_re, x_im, in.x);
-  in.x_tag.format = x_format & 3;
+  in.x_tag.format      = x_format & 3;
+  in.x_tag.format_prev = x_format & 3;
   in.x_tag.epoch  = x_epoch & (WSC_EPOCH_MODULO - 1);
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
     in.sel_slot[i] = sel_slot[i] & 15;
@@ -617,6 +620,7 @@ void wsc_dpi_carrier_step(void *stage,
     }
   }
   in.x_tag.format      = x_format & 3;
+  in.x_tag.format_prev = x_format & 3;
   in.x_tag.frame_start = x_frame_start != 0;
   in.x_tag.epoch       = x_epoch & (WSC_EPOCH_MODULO - 1);
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
@@ -714,6 +718,7 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
     }
   }
   in.z_tag.format      = z_tag[0] & 3;
+  in.z_tag.format_prev = z_tag[0] & 3;
   in.z_tag.frame_start = z_tag[1] != 0;
   in.z_tag.epoch       = z_tag[2] & (WSC_EPOCH_MODULO - 1);
   in.z_tag.frame_pos   = z_tag[3] & 0x1FF;
@@ -751,4 +756,5 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   align[0]  = out.align.valid;
   align[1]  = out.align.pos_delta;
   align[2]  = out.align.num_delta;
+  align[3]  = out.align.lane;
 }

@@ -24,6 +24,8 @@ typedef struct {
   int        in_valid;
   wsc_cplx_t in[WSC_NUM_POL][WSC_MAX_SAMPLES];
   int        in_format;
+  int        in_format_prev;
+  int        in_format_lane;
   int        in_frame_start;
 } wsc_ingress_in_t;
 
@@ -31,6 +33,8 @@ typedef struct {
   int        r_valid;
   wsc_cplx_t r[WSC_NUM_POL][WSC_MAX_SAMPLES];
   int        r_format;
+  int        r_format_prev;
+  int        r_format_lane;
   int        r_frame_start;
   int        rsat;
   int        fast_loss;
@@ -58,6 +62,8 @@ typedef struct {
   int        r_valid;
   wsc_cplx_t r[WSC_NUM_POL][WSC_MAX_SAMPLES];
   int        r_format;
+  int        r_format_prev;
+  int        r_format_lane;
   int        r_frame_start;
   wsc_cplx_t coef[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        coef_epoch;
@@ -99,7 +105,7 @@ typedef struct {
   int        hard[WSC_NUM_POL][WSC_MAX_SYMBOLS];
   int        llr[WSC_NUM_POL][WSC_MAX_SYMBOLS][6];
   int        frame_start;
-  int        format;
+  int        format[WSC_MAX_SYMBOLS];
 } wsc_demap_out_t;
 
 typedef struct wsc_demap wsc_demap_t;

@@ -71,7 +71,7 @@ module tb_top
   logic    [   NUM_POL-1:0][  S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr;
   logic    [   NUM_POL-1:0][  S-1:0]                           out_pilot;
   logic                                                        out_frame_start;
-  format_e                                                     out_format;
+  format_e [              S-1:0]                               out_format;
   logic                                                        irq;
 
   wsc_slice #(
@@ -180,6 +180,7 @@ module tb_top
       .in_valid_i       (in_valid),
       .out_valid_i      (out_valid),
       .out_frame_start_i(out_frame_start),
+      .out_pilot_i      (out_pilot[0]),
       .out_format_i     (out_format)
   );
 
@@ -203,7 +204,7 @@ module tb_top
 
   property p_quiet_without_valid;
     @(posedge clk) disable iff (!reset_seen) !out_valid |-> out_hard == '0 && out_llr == '0 && !out_frame_start &&
-      out_format == format_e'(0);
+      out_format == '0;
   endproperty
   a_quiet_without_valid :
   assert property (p_quiet_without_valid)
@@ -361,6 +362,7 @@ module tb_top
   `include "wsc_tb_tests_chan.svh"
   `include "wsc_tb_tests_targets.svh"
   `include "wsc_tb_tests_pilot.svh"
+  `include "wsc_tb_tests_format.svh"
   `include "wsc_tb_tests_acquire.svh"
   `include "wsc_tb_tests_events.svh"
   `include "wsc_tb_tests_acq.svh"
@@ -382,7 +384,10 @@ module tb_top
       "registers":        test_registers();
       "gaps":             test_gaps();
       "resets":           test_resets();
-      "commit_boundary":  test_commit_boundary();
+      "commit_boundary": begin
+        test_commit_boundary();
+        test_commit_lanes();
+      end
       "commit_gap":       test_commit_gap();
       "coef_load":        test_coef_load();
       "los":              test_los();
@@ -399,8 +404,9 @@ module tb_top
       "pilot_quadrants":  test_pilot_quadrants();
       "pilot_swap":       test_pilot_swap();
       "pilot_relock":     test_pilot_relock();
-      "format_target":    test_format_target(0);
-      "format_outage":    test_format_target(1);
+      "format_target":    test_format_target();
+      "format_outage":    test_format_outage();
+      "format_tracking":  test_format_tracking();
       "dup_sync":         test_dup_sync();
       "acquire_easy":     test_acquire_easy(0);
       "acquire_swap":     test_acquire_easy(1);

@@ -28,7 +28,8 @@ module wsc_tb_blocks
     input logic                             in_valid_i,
     input logic                             out_valid_i,
     input logic                             out_frame_start_i,
-    input format_e                          out_format_i
+    input logic            [         S-1:0] out_pilot_i,
+    input format_e         [         S-1:0] out_format_i
 );
 
   localparam int unsigned FRAME_BLOCKS = FRAME_SYMBOLS / S;
@@ -59,6 +60,16 @@ module wsc_tb_blocks
   // pilot unit locks and realigns the frame counter; tests with pilot lock
   // clear this and check frames and formats by other means
   bit                     predict_frames = 1'b1;
+
+  // With check_starts set, the output format may change only at the first
+  // symbol of a frame: symbol 0 of a frame start block without pilots, or
+  // the pilot symbol of a frame start block with one (pilot 0)
+  bit                     check_starts = 1'b0;
+  bit                     format_seen = 1'b0;
+  format_e                format_last = FMT_QPSK;
+  longint unsigned        format_changes = 0;
+  int unsigned            format_change_lane = 0;
+  format_e                format_change_to = FMT_QPSK;
 
   // Statistics for the tests
   longint unsigned        blocks_in = 0;
@@ -113,6 +124,22 @@ module wsc_tb_blocks
       end
     end
     if (rst_ni && out_valid_i === 1'b1) begin
+      int unsigned start_lane;
+      start_lane = 0;
+      for (int k = S - 1; k >= 0; k--) if (out_pilot_i[k]) start_lane = k;
+      for (int k = 0; k < S; k++) begin
+        if (format_seen && out_format_i[k] !== format_last) begin
+          format_changes++;
+          format_change_lane = k;
+          format_change_to   = out_format_i[k];
+          if (check_starts && !(out_frame_start_i === 1'b1 && k == start_lane)) begin
+            error($sformatf("out_format_o[%0d] changes from %0d to %0d away from the frame start (lane %0d)",
+                            k, format_last, out_format_i[k], out_frame_start_i ? start_lane : -1));
+          end
+        end
+        format_last = out_format_i[k];
+      end
+      format_seen = 1'b1;
       blocks_out++;
       if (out_frame_start_i === 1'b1) frame_starts_out++;
       if ((expected.valid || expected.maybe) && predict_frames) begin
@@ -120,8 +147,11 @@ module wsc_tb_blocks
           error($sformatf(
                 "out_frame_start_o %b, expected %b", out_frame_start_i, expected.frame_start));
         end
-        if (out_format_i !== expected.format) begin
-          error($sformatf("out_format_o %0d, expected %0d", out_format_i, expected.format));
+        for (int k = 0; k < S; k++) begin
+          if (out_format_i[k] !== expected.format) begin
+            error($sformatf("out_format_o[%0d] %0d, expected %0d", k, out_format_i[k],
+                            expected.format));
+          end
         end
       end
     end
@@ -132,6 +162,7 @@ module wsc_tb_blocks
         if (line[i].valid) blocks_lost++;
       end
       clear_line();
+      format_seen     = 1'b0;
       soft_reset      = 1'b0;
       shadow_format   = FMT_QAM16;
       active_format   = FMT_QAM16;

@@ -36,7 +36,7 @@ package wsc_tb_pkg;
     output int     llr        [192],
     output int     pilot      [ 32],
     output int     frame_start,
-    output int     format,
+    output int     format     [ 16],
     output int     irq
   );
 
@@ -77,7 +77,7 @@ package wsc_tb_pkg;
     input int     out_valid,
     input int     hard     [ 32],
     input int     llr      [192],
-    input int     format
+    input int     format   [ 16]
   );
   import "DPI-C" function real wsc_chan_ber(input chandle ch);
   import "DPI-C" function void wsc_chan_restart_count(input chandle ch);

@@ -31,7 +31,7 @@ module wsc_tb_scoreboard
     input logic            [   NUM_POL-1:0][  S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_i,
     input logic            [   NUM_POL-1:0][  S-1:0]                           out_pilot_i,
     input logic                                                                out_frame_start_i,
-    input format_e                                                             out_format_i,
+    input format_e [        S-1:0]                                             out_format_i,
     input logic                                                                irq_i
 );
 
@@ -81,7 +81,7 @@ module wsc_tb_scoreboard
   int pslverr;
   int out_valid;
   int frame_start;
-  int format;
+  int format[SYMBOL_STRIDE];
   int irq;
 
   always @(negedge clk_i) begin
@@ -120,7 +120,9 @@ module wsc_tb_scoreboard
     if (out_frame_start_i !== 1'(frame_start)) begin
       report("frame_start", 0, 0, 0, frame_start, out_frame_start_i);
     end
-    if (out_format_i !== 2'(format)) report("format", 0, 0, 0, format, out_format_i);
+    for (int k = 0; k < S; k++) begin
+      if (out_format_i[k] !== 2'(format[k])) report("format", 0, k, 0, format[k], out_format_i[k]);
+    end
 
     // Data outputs, compared in every clock because they are zero without valid
     for (int p = 0; p < NUM_POL; p++) begin

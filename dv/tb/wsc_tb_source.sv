@@ -17,7 +17,7 @@ module wsc_tb_source
     input  logic                                                     out_valid_i,
     input  logic    [NUM_POL-1:0][  S-1:0][LLR_LANES-1:0]            out_hard_i,
     input  logic    [NUM_POL-1:0][  S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_i,
-    input  format_e                                                  out_format_i
+    input  format_e [        S-1:0]                                  out_format_i
 );
 
   // ===========================================================================
@@ -158,6 +158,7 @@ module wsc_tb_source
   function automatic void reference_clock(input bit valid);
     int ref_valid;
     int ref_format;
+    int ref_formats[SYMBOL_STRIDE];
     int block_format;
     int value;
     block_format = int'(wsc_chan_stat(chan, "block_format"));
@@ -167,7 +168,8 @@ module wsc_tb_source
       value = (ref_llr[i] + 32768) >>> 16;
       ref_llr[i] = (value > 15) ? 15 : (value < -15) ? -15 : value;
     end
-    wsc_chan_observe(chan_ref, ref_valid, ref_hard, ref_llr, ref_format);
+    for (int k = 0; k < SYMBOL_STRIDE; k++) ref_formats[k] = ref_format;
+    wsc_chan_observe(chan_ref, ref_valid, ref_hard, ref_llr, ref_formats);
   endfunction
 
   initial begin
@@ -228,11 +230,13 @@ module wsc_tb_source
 
   int out_hard[HARD_WORDS];
   int out_llr [ LLR_WORDS];
+  int out_format[SYMBOL_STRIDE];
 
   always @(negedge clk_i) begin
     if (observe && out_valid_i) begin
       for (int i = 0; i < HARD_WORDS; i++) out_hard[i] = 0;
       for (int i = 0; i < LLR_WORDS; i++) out_llr[i] = 0;
+      for (int k = 0; k < SYMBOL_STRIDE; k++) out_format[k] = (k < S) ? int'(out_format_i[k]) : 0;
       for (int p = 0; p < NUM_POL; p++) begin
         for (int k = 0; k < S; k++) begin
           out_hard[p*SYMBOL_STRIDE+k] = int'(out_hard_i[p][k]);
@@ -241,7 +245,7 @@ module wsc_tb_source
           end
         end
       end
-      wsc_chan_observe(chan, 1, out_hard, out_llr, int'(out_format_i));
+      wsc_chan_observe(chan, 1, out_hard, out_llr, out_format);
     end
   end
 

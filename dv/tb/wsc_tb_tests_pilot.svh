@@ -1,5 +1,5 @@
 // =============================================================================
-// wsc_tb_tests_pilot.svh: pilot lock, quadrants, frames and format targets
+// wsc_tb_tests_pilot.svh: pilot lock, quadrants, frames and format outage
 // =============================================================================
 
   // ===========================================================================
@@ -25,6 +25,8 @@
     int unsigned first_frame;
     int          switch_frame;
     int unsigned switch_format;
+    int unsigned switch_every;
+    int          switch_later[3];
     int unsigned delay;
     bit          swap;
     int unsigned turns_x;
@@ -46,6 +48,8 @@
     link.first_frame   = 0;
     link.switch_frame  = -1;
     link.switch_format = 0;
+    link.switch_every  = 1;
+    link.switch_later  = '{-1, -1, -1};
     link.delay         = 0;
     link.swap          = 1'b0;
     link.turns_x       = 0;
@@ -73,6 +77,10 @@
     if (link.switch_frame >= 0) begin
       wsc_chan_config(ch, "switch_frame", real'(link.switch_frame));
       wsc_chan_config(ch, "switch_format", real'(link.switch_format));
+      wsc_chan_config(ch, "switch_every", real'(link.switch_every));
+      wsc_chan_config(ch, "switch_format_2", real'(link.switch_later[0]));
+      wsc_chan_config(ch, "switch_format_3", real'(link.switch_later[1]));
+      wsc_chan_config(ch, "switch_format_4", real'(link.switch_later[2]));
     end
     wsc_chan_config(ch, "jones", real'(link.jones));
     wsc_chan_config(ch, "pdl_db", link.pdl_db);
@@ -355,16 +363,15 @@
   endtask
 
   // ===========================================================================
-  // format_target
+  // format_outage
   // ===========================================================================
 
   // The emulated transmitter switches format at its own frame number, chosen
   // here in advance. Software learns the received frame number, writes the
-  // shadow format and commits for that target frame. The frame of the slice
-  // starts in the first symbol of a block, so every symbol must be demapped
-  // in the format it was sent in. With 'outage' the input stops for longer
-  // than L clocks and then falls to LOS between the commit and the target.
-  task automatic test_format_target(input bit outage);
+  // shadow format and commits for that target frame. Then the input stops
+  // for longer than L clocks and falls to LOS between the commit and the
+  // target, after the pilots were moved onto the first symbol of a block.
+  task automatic test_format_outage();
     logic [31:0]     data;
     logic [31:0]     status;
     int unsigned     first = rng.range(0, 65535);
@@ -376,7 +383,7 @@
     link_t           link;
 
     start_test();
-    target = (first + (outage ? 40 : 24)) % 65536;
+    target = (first + 40) % 65536;
 
     // Find where the pilots fall, then shift them onto a block start
     quiet_slice(1);
@@ -407,34 +414,32 @@
     wr(REG_COMMIT, {16'(target), 16'h0003});
     expect_reg(REG_COMMIT, {16'(target), 16'h0003}, 32'hFFFF_0007, "commit pending for the target");
 
-    if (outage) begin
-      // An input gap of several L: nothing applies
-      source_gap(GAP_IDLE);
-      wait_clocks(4 * L + rng.range(0, 50));
-      expect_reg(REG_STATUS, 32'h4, 32'h4, "commit pending through a long gap");
-      source_gap(GAP_NONE);
+    // An input gap of several L: nothing applies
+    source_gap(GAP_IDLE);
+    wait_clocks(4 * L + rng.range(0, 50));
+    expect_reg(REG_STATUS, 32'h4, 32'h4, "commit pending through a long gap");
+    source_gap(GAP_NONE);
 
-      // Loss of signal for a few frames, then the link comes back
-      wsc_chan_config(link_chan, "mute", 1.0);
-      los_blocks = 0;
-      do begin
-        wait_blocks(16);
-        @(posedge clk);
-        rd(REG_STATUS, status);
-        los_blocks += 16;
-      end while (status[1] == 1'b0 && los_blocks < 4 * FRAME_BLOCKS);
-      check(status[1] == 1'b1, "no LOS from a muted link");
-      check(status[2] == 1'b1, "commit applied by the loss of signal");
-      wait_blocks(FRAME_BLOCKS);
-      wsc_chan_config(link_chan, "mute", 0.0);
-      wait_pilot(PILOT_LOCK, PILOT_LOCK, 8, "lock after the outage", data);
+    // Loss of signal for a few frames, then the link comes back
+    wsc_chan_config(link_chan, "mute", 1.0);
+    los_blocks = 0;
+    do begin
+      wait_blocks(16);
+      @(posedge clk);
       rd(REG_STATUS, status);
-      check(status[2] == 1'b1, "commit applied before the frame number was known again");
-      wait_realigned("after the outage");
-      rd(REG_FRAME, data);
-      check(16'(target - data[15:0]) > 1 && 16'(target - data[15:0]) < 16'h8000,
-            $sformatf("target frame %0d passed during the outage (frame %0d)", target, data[15:0]));
-    end
+      los_blocks += 16;
+    end while (status[1] == 1'b0 && los_blocks < 4 * FRAME_BLOCKS);
+    check(status[1] == 1'b1, "no LOS from a muted link");
+    check(status[2] == 1'b1, "commit applied by the loss of signal");
+    wait_blocks(FRAME_BLOCKS);
+    wsc_chan_config(link_chan, "mute", 0.0);
+    wait_pilot(PILOT_LOCK, PILOT_LOCK, 8, "lock after the outage", data);
+    rd(REG_STATUS, status);
+    check(status[2] == 1'b1, "commit applied before the frame number was known again");
+    wait_realigned("after the outage");
+    rd(REG_FRAME, data);
+    check(16'(target - data[15:0]) > 1 && 16'(target - data[15:0]) < 16'h8000,
+          $sformatf("target frame %0d passed during the outage (frame %0d)", target, data[15:0]));
 
     // Through the target and a few frames more
     do begin

@@ -60,20 +60,25 @@ module wsc_blind_error
   // Stage n is held at clock n after the butterfly output clock
   logic [BLIND_DPC_LAT:1] valid_q;
   logic [BLIND_DPC_LAT:1][EPOCH_W-1:0] epoch_q;
-  logic [3:1][RING_MAX-1:0] ring_en_q;
+  logic [3:1][1:0][RING_MAX-1:0] ring_en_q;
   logic [4:1] cma_q;
   logic [BLIND_DPC_LAT:1] dpc_en_q;
   logic [6:1] weight_en_q;
   format_e format_q[BLIND_PAIR_LAT:1];
+  format_e format_prev_q[BLIND_PAIR_LAT:1];
+  logic [BLIND_PAIR_LAT:1][NUM_SELECTED-1:0] prev_q;
 
+  // Ring set 0 is that of the block's format and set 1 that of the previous
+  // format, which the selected symbols before the format lane use.
   pick_t pick;
-  rings_t rings;
-  logic [RING_MAX-1:0] ring_en;
-  logic [RING_W-1:0] modulus;
+  rings_t rings[2];
+  logic [1:0][RING_MAX-1:0] ring_en;
+  logic [RING_W-1:0] modulus[2];
+  logic [NUM_SELECTED-1:0] prev;
 
   pick_t pick_1_q, pick_2_q, pick_3_q, pick_4_q, pick_5_q;
-  rings_t rings_1_q, rings_2_q, rings_3_q, rings_4_q;
-  logic [RING_W-1:0] modulus_1_q, modulus_2_q;
+  rings_t rings_1_q[2], rings_2_q[2], rings_3_q[2], rings_4_q[2];
+  logic [RING_W-1:0] modulus_1_q[2], modulus_2_q[2];
 
   logic [NUM_POL-1:0][NUM_SELECTED-1:0][SQUARE_W-1:0] square_re_q, square_im_q;
 
@@ -133,17 +138,30 @@ module wsc_blind_error
       cma_q       <= '0;
       dpc_en_q    <= '0;
       weight_en_q <= '0;
+      prev_q      <= '0;
       for (int n = 1; n <= BLIND_PAIR_LAT; n++) begin
-        format_q[n] <= FMT_QPSK;
+        format_q[n]      <= FMT_QPSK;
+        format_prev_q[n] <= FMT_QPSK;
       end
     end else begin
-      cma_q       <= {cma_q[3:1], err_mode_i == ERR_CMA};
-      dpc_en_q    <= {dpc_en_q[BLIND_DPC_LAT-1:1], dpc_en_i};
-      weight_en_q <= {weight_en_q[5:1], cfg_i.dpc_weight};
-      format_q[1] <= x_tag_i.tag.format;
+      cma_q            <= {cma_q[3:1], err_mode_i == ERR_CMA};
+      dpc_en_q         <= {dpc_en_q[BLIND_DPC_LAT-1:1], dpc_en_i};
+      weight_en_q      <= {weight_en_q[5:1], cfg_i.dpc_weight};
+      prev_q           <= {prev_q[BLIND_PAIR_LAT-1:1], prev};
+      format_q[1]      <= x_tag_i.tag.format;
+      format_prev_q[1] <= x_tag_i.tag.format_prev;
       for (int n = 2; n <= BLIND_PAIR_LAT; n++) begin
-        format_q[n] <= format_q[n-1];
+        format_q[n]      <= format_q[n-1];
+        format_prev_q[n] <= format_prev_q[n-1];
       end
+    end
+  end
+
+  format_e [NUM_SELECTED-1:0] select_format;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      select_format[i] = prev_q[5][i] ? format_prev_q[5] : format_q[5];
     end
   end
 
@@ -159,31 +177,41 @@ module wsc_blind_error
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      prev[i] = sel_slot_i[i][SLOT_W-1:0] < SLOT_W'(x_tag_i.tag.format_lane);
+    end
+  end
+
   // Ring h of the format in slot h, unused slots disabled
   always_comb begin
-    rings   = '0;
-    ring_en = '0;
-    modulus = CMA_MODULUS[0];
-    unique case (x_tag_i.tag.format)
-      FMT_QAM16: begin
-        for (int h = 0; h < RINGS_QAM16; h++) begin
-          rings[h]   = cfg_i.ring_power[RING_BASE_QAM16+h];
-          ring_en[h] = 1'b1;
+    for (int s = 0; s < 2; s++) begin
+      format_e format;
+      format     = (s == 0) ? x_tag_i.tag.format : x_tag_i.tag.format_prev;
+      rings[s]   = '0;
+      ring_en[s] = '0;
+      modulus[s] = CMA_MODULUS[0];
+      unique case (format)
+        FMT_QAM16: begin
+          for (int h = 0; h < RINGS_QAM16; h++) begin
+            rings[s][h]   = cfg_i.ring_power[RING_BASE_QAM16+h];
+            ring_en[s][h] = 1'b1;
+          end
+          modulus[s] = CMA_MODULUS[1];
         end
-        modulus = CMA_MODULUS[1];
-      end
-      FMT_QAM64: begin
-        for (int h = 0; h < RINGS_QAM64; h++) begin
-          rings[h]   = cfg_i.ring_power[RING_BASE_QAM64+h];
-          ring_en[h] = 1'b1;
+        FMT_QAM64: begin
+          for (int h = 0; h < RINGS_QAM64; h++) begin
+            rings[s][h]   = cfg_i.ring_power[RING_BASE_QAM64+h];
+            ring_en[s][h] = 1'b1;
+          end
+          modulus[s] = CMA_MODULUS[2];
         end
-        modulus = CMA_MODULUS[2];
-      end
-      default: begin
-        rings[0]   = cfg_i.ring_power[RING_BASE_QPSK];
-        ring_en[0] = 1'b1;
-      end
-    endcase
+        default: begin
+          rings[s][0]   = cfg_i.ring_power[RING_BASE_QPSK];
+          ring_en[s][0] = 1'b1;
+        end
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -223,12 +251,12 @@ module wsc_blind_error
         square_im = DIFF_W'(square_im_q[p][i]);
         for (int h = 0; h < RING_MAX; h++) begin
           logic signed [DIFF_W-1:0] ring;
-          ring = DIFF_W'(rings_2_q[h]);
+          ring = DIFF_W'(rings_2_q[prev_q[2][i]][h]);
           diff_d[p][i][h] = ring - square_re - square_im;
           mag_d[p][i][h] = diff_d[p][i][h][DIFF_W-1] ? MAG_W'(square_re + square_im - ring) :
               MAG_W'(diff_d[p][i][h]);
         end
-        cma_diff_d[p][i] = DIFF_W'(modulus_2_q) - square_re - square_im;
+        cma_diff_d[p][i] = DIFF_W'(modulus_2_q[prev_q[2][i]]) - square_re - square_im;
       end
     end
   end
@@ -265,12 +293,14 @@ module wsc_blind_error
       for (int i = 0; i < NUM_SELECTED; i++) begin
         for (int h = 0; h < RING_MAX; h++) begin
           logic win;
-          win = ring_en_q[3][h];
+          logic [RING_MAX-1:0] enabled;
+          enabled = ring_en_q[3][prev_q[3][i]];
+          win = enabled[h];
           for (int j = 0; j < RING_MAX; j++) begin
-            if (j < h && ring_en_q[3][j] && mag_q[p][i][j] <= mag_q[p][i][h]) begin
+            if (j < h && enabled[j] && mag_q[p][i][j] <= mag_q[p][i][h]) begin
               win = 1'b0;
             end
-            if (j > h && ring_en_q[3][j] && mag_q[p][i][j] < mag_q[p][i][h]) begin
+            if (j > h && enabled[j] && mag_q[p][i][j] < mag_q[p][i][h]) begin
               win = 1'b0;
             end
           end
@@ -303,7 +333,7 @@ module wsc_blind_error
         for (int h = 0; h < RING_MAX; h++) begin
           delta_d[p][i] |= win_q[p][i][h] ? cand_q[p][i][h] : '0;
           class_d[p][i] |= win_q[p][i][h] ? RING_IDX_W'(h) : '0;
-          power_d[p][i] |= win_q[p][i][h] ? rings_4_q[h] : '0;
+          power_d[p][i] |= win_q[p][i][h] ? rings_4_q[prev_q[4][i]][h] : '0;
         end
         if (cma_q[4]) begin
           delta_d[p][i] = cma_cand_q[p][i];
@@ -384,7 +414,7 @@ module wsc_blind_error
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (valid_q[5]),
-        .format_i (format_q[5]),
+        .format_i (select_format[i]),
         .class_1_i(class_5_q[0][i]),
         .class_2_i(class_5_q[1][i]),
         .angle_i  (angle[i][DPC_DIFF_W-1:0]),
@@ -464,7 +494,8 @@ module wsc_blind_error
 
   assign pair_valid_o  = valid_q[BLIND_PAIR_LAT];
   assign pair_o        = pair_q;
-  assign pair_format_o = format_q[BLIND_PAIR_LAT];
+  assign pair_format_o = prev_q[BLIND_PAIR_LAT][0] ? format_prev_q[BLIND_PAIR_LAT] :
+                                                     format_q[BLIND_PAIR_LAT];
   assign pair_epoch_o  = epoch_q[BLIND_PAIR_LAT];
 
   // ===========================================================================
@@ -513,6 +544,9 @@ module wsc_blind_error
   `WSC_ASSERT(a_format_legal,
               x_valid_i |-> (x_tag_i.tag.format inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}), clk_i,
               rst_ni)
+  `WSC_ASSERT(a_format_prev_legal,
+              x_valid_i |-> (x_tag_i.tag.format_prev inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}),
+              clk_i, rst_ni)
   `WSC_ASSERT(a_err_mode_legal, x_valid_i |-> (err_mode_i inside {ERR_CMA, ERR_CMA_QAM, ERR_DD}),
               clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_e_valid_known, e_valid_o, clk_i, rst_ni)

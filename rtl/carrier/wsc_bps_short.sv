@@ -17,8 +17,8 @@ module wsc_bps_short
     input logic signed [BPS_Q_W-1:0] y_re_i[S][NUM_POL][BPS_PHASES],
     input logic signed [BPS_Q_W-1:0] y_im_i[S][NUM_POL][BPS_PHASES],
     input logic [$clog2(S)-1:0] sel_i[NUM_SELECTED],
-    // Clock 2: format of the same block
-    input format_e format_i,
+    // Clock 2: format of each selected symbol of the same block
+    input format_e format_i[NUM_SELECTED],
     // Clock 5: block sums of the same block
     input logic [BLOCK_W-1:0] block_i[BPS_PHASES],
     output logic [BPS_PHASE_W-1:0] phase_o,
@@ -86,7 +86,8 @@ module wsc_bps_short
     for (int i = 0; i < BPS_PHASES; i++) begin
       for (int p = 0; p < NUM_POL; p++) begin
         for (int n = 0; n < NUM_SELECTED; n++) begin
-          dec_d[i][p][n] = {level(format_i, sel_im_q[p][n][i]), level(format_i, sel_re_q[p][n][i])};
+          dec_d[i][p][n] = {level(format_i[n], sel_im_q[p][n][i]),
+                            level(format_i[n], sel_re_q[p][n][i])};
         end
       end
     end

@@ -58,6 +58,7 @@ module wsc_carrier
   xtag_t [LATENCY:1] tag_q;
   logic [BPS_HALF_W-1:0] half_q[CLK_WINDOW_IN];
   logic [SEL_W-1:0] sel_q[NUM_SELECTED];
+  format_e short_format_q[NUM_SELECTED];
   xsym_t [NUM_POL-1:0][S-1:0] x_q[CLK_ROTATE_IN];
 
   logic signed [BPS_Q_W-1:0] y_re[S][NUM_POL][BPS_PHASES];
@@ -94,7 +95,8 @@ module wsc_carrier
       half_q[c] <= half_q[c-1];
     end
     for (int n = 0; n < NUM_SELECTED; n++) begin
-      sel_q[n] <= sel_slot_i[n][SEL_W-1:0];
+      sel_q[n]          <= sel_slot_i[n][SEL_W-1:0];
+      short_format_q[n] <= symbol_format(tag_q[CLK_PRODUCT].tag, 32'(sel_q[n]));
     end
   end
 
@@ -127,7 +129,7 @@ module wsc_carrier
         .SYMBOL_W(SYMBOL_W)
     ) u_distance (
         .clk_i     (clk_i),
-        .format_i  (tag_q[CLK_PRODUCT].tag.format),
+        .format_i  (symbol_format(tag_q[CLK_PRODUCT].tag, s)),
         .y_re_i    (y_re[s]),
         .y_im_i    (y_im[s]),
         .distance_o(symbol_distance[s])
@@ -159,7 +161,7 @@ module wsc_carrier
       .y_re_i  (y_re),
       .y_im_i  (y_im),
       .sel_i   (sel_q),
-      .format_i(tag_q[CLK_DISTANCE].tag.format),
+      .format_i(short_format_q),
       .block_i (block_sum),
       .phase_o (short_phase_o),
       .dec_o   (short_dec_o)
@@ -249,6 +251,12 @@ module wsc_carrier
   `WSC_ASSERT(a_format_legal,
               !x_valid_i || x_tag_i.tag.format inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}, clk_i,
               rst_ni)
+  // The formats of the selected symbols are registered from CLK_PRODUCT
+  `WSC_ASSERT_STATIC(s_short_format_clock, CLK_DISTANCE == CLK_PRODUCT + 1)
+  `WSC_ASSERT(a_format_prev_legal,
+              !x_valid_i || x_tag_i.tag.format_prev inside {FMT_QPSK, FMT_QAM16, FMT_QAM64},
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_format_lane_legal, !x_valid_i || 32'(x_tag_i.tag.format_lane) < S, clk_i, rst_ni)
   `WSC_ASSERT(a_half_legal, !x_valid_i || cfg_i.bps_half <= BPS_HALF_W'(BPS_HALF_MAX), clk_i,
               rst_ni)
   for (genvar n = 0; n < NUM_SELECTED; n++) begin : g_slot_check

@@ -113,19 +113,23 @@ module wsc_commit
   // Alignment to the received frame
   // ===========================================================================
 
-  logic aligned_q;
-  logic stale_q;
+  logic              aligned_q;
+  logic              stale_q;
+  logic [LANE_W-1:0] lane_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aligned_q <= 1'b0;
       stale_q   <= 1'b0;
+      lane_q    <= '0;
     end else if (soft_reset_i) begin
       aligned_q <= 1'b0;
       stale_q   <= 1'b0;
+      lane_q    <= '0;
     end else if (frame_align_i.valid) begin
       aligned_q <= 1'b1;
       stale_q   <= 1'b0;
+      lane_q    <= frame_align_i.lane;
     end else if (aligned_q && (ev_unlock_i || ev_los_set_i)) begin
       stale_q <= 1'b1;
     end
@@ -189,8 +193,14 @@ module wsc_commit
   assign commit_target_o      = target_q;
   assign cfg_commit_o         = cfg_commit_q;
 
-  // The boundary block of a commit already carries the new format
+  // New format from the lane of the received frame start
+  logic format_split;
+
+  assign format_split         = commit_apply_o && (shadow_format_i != active_format_i) &&
+                                (lane_q != '0);
   assign in_tag_o.format      = commit_apply_o ? shadow_format_i : active_format_i;
+  assign in_tag_o.format_prev = format_split ? active_format_i : in_tag_o.format;
+  assign in_tag_o.format_lane = format_split ? lane_q : '0;
   assign in_tag_o.frame_start = boundary;
   assign in_tag_o.frame_pos   = position_q;
   assign in_tag_o.frame_num   = number_q;
@@ -207,6 +217,14 @@ module wsc_commit
   `WSC_ASSERT(align_delta_range_a,
               frame_align_i.valid |-> 32'(frame_align_i.pos_delta) < FRAME_BLOCKS, clk_i, rst_ni)
   `WSC_ASSERT(stale_only_aligned_a, stale_q |-> aligned_q, clk_i, rst_ni)
+  `WSC_ASSERT(align_lane_range_a, frame_align_i.valid |-> 32'(frame_align_i.lane) < S, clk_i,
+              rst_ni)
+  `WSC_ASSERT(lane_only_aligned_a, !aligned_q |-> lane_q == '0, clk_i, rst_ni)
+  `WSC_ASSERT(split_only_at_commit_a,
+              in_tag_o.format_lane != '0 |-> commit_apply_o && in_tag_o.format_prev != in_tag_o.format,
+              clk_i, rst_ni)
+  `WSC_ASSERT(one_format_without_lane_a,
+              in_tag_o.format_lane == '0 |-> in_tag_o.format_prev == in_tag_o.format, clk_i, rst_ni)
   if (FRAME_BLOCKS < 2 ** FRAME_POS_W) begin : g_position_check
     `WSC_ASSERT(position_range_a, position_q <= LAST_POSITION, clk_i, rst_ni)
   end
@@ -221,6 +239,7 @@ module wsc_commit
               clk_i, rst_ni)
 
   `WSC_COVER(commit_at_target_c, commit_apply_o && at_frame_q, clk_i, rst_ni)
+  `WSC_COVER(commit_split_c, format_split, clk_i, rst_ni)
   `WSC_COVER(realign_carry_c, frame_align_i.valid && carry, clk_i, rst_ni)
   `WSC_COVER(target_held_stale_c, pending_q && at_frame_q && boundary && stale_q, clk_i, rst_ni)
   `WSC_COVER(request_at_commit_c, commit_apply_o && commit_request_i, clk_i, rst_ni)

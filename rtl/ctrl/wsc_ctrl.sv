@@ -79,7 +79,7 @@ module wsc_ctrl
     // Blocks entering the demapper, for the SNR monitor
     input logic                         mon_valid_i,
     input xsym_t   [NUM_POL-1:0][S-1:0] mon_sym_i,
-    input format_e                      mon_format_i,
+    input blk_tag_t                     mon_tag_i,
 
     // Events and status
     input  logic                           rsat_i,
@@ -423,7 +423,7 @@ module wsc_ctrl
       .clear_i      (soft_reset),
       .z_valid_i    (mon_valid_i),
       .z_sym_i      (mon_sym_i),
-      .z_format_i   (mon_format_i),
+      .z_tag_i      (mon_tag_i),
       .window_i     (active_cfg.snr_window),
       .snr_word_o   (snr_word),
       .scale_valid_o(auto_scale_valid),

@@ -17,7 +17,10 @@ module wsc_mon_snr
     // Blocks entering the demapper
     input logic                           z_valid_i,
     input xsym_t   [NUM_POL-1:0][S-1:0]   z_sym_i,
-    input format_e                        z_format_i,
+    // Only the formats of the tag are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blk_tag_t                       z_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [3:0] window_i,
 
@@ -94,6 +97,13 @@ module wsc_mon_snr
 
   errors_t errors_d;
   levels_t levels_d;
+  format_e [MON_SYMBOLS-1:0] sym_format;
+
+  always_comb begin
+    for (int i = 0; i < MON_SYMBOLS; i++) begin
+      sym_format[i] = symbol_format(z_tag_i, i * S / MON_SYMBOLS);
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
@@ -105,8 +115,8 @@ module wsc_mon_snr
           logic        [  Z_W-1:0] level;
           y = (d == 0) ? z_sym_i[p][i*S/MON_SYMBOLS].re : z_sym_i[p][i*S/MON_SYMBOLS].im;
           magnitude = y[Z_W-1] ? Z_W'(-y) : Z_W'(y);
-          n = level_index(z_format_i, magnitude);
-          level = level_value(z_format_i, n);
+          n = level_index(sym_format[i], magnitude);
+          level = level_value(sym_format[i], n);
           levels_d[p][2*i+d] = n;
           errors_d[p][2*i+d] = y[Z_W-1] ? ERROR_W'($signed(y) + $signed({1'b0, level}))
                                         : ERROR_W'($signed(y) - $signed({1'b0, level}));
@@ -121,6 +131,7 @@ module wsc_mon_snr
 
   logic    [2:0]                                         valid_q;
   format_e [2:0]                                         format_q;
+  format_e [MON_SYMBOLS-1:0]                             sym_format_q;
   errors_t                                               errors_q;
   levels_t                                               levels_q;
   logic    [NUM_POL-1:0][DIMS-1:0][SQUARE_W-1:0]         error_squares_q;
@@ -132,6 +143,7 @@ module wsc_mon_snr
     if (!rst_ni) begin
       valid_q         <= '0;
       format_q        <= {3{FMT_QPSK}};
+      sym_format_q    <= {MON_SYMBOLS{FMT_QPSK}};
       errors_q        <= '0;
       levels_q        <= '0;
       error_squares_q <= '0;
@@ -140,14 +152,15 @@ module wsc_mon_snr
       block_power_q   <= '0;
     end else begin
       valid_q  <= clear_i ? '0 : {valid_q[1:0], z_valid_i};
-      format_q <= {format_q[1:0], z_format_i};
+      format_q     <= {format_q[1:0], z_tag_i.format};
+      sym_format_q <= sym_format;
       errors_q <= errors_d;
       levels_q <= levels_d;
 
       for (int p = 0; p < NUM_POL; p++) begin
         for (int j = 0; j < DIMS; j++) begin
           error_squares_q[p][j] <= SQUARE_W'($signed(errors_q[p][j]) * $signed(errors_q[p][j]));
-          level_powers_q[p][j]  <= level_power(format_q[0], levels_q[p][j]);
+          level_powers_q[p][j]  <= level_power(sym_format_q[j/2], levels_q[p][j]);
         end
       end
 

@@ -28,7 +28,7 @@ module wsc_demap
     output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_o,
     output logic    [NUM_POL-1:0][S-1:0]                           out_pilot_o,
     output logic                                                   out_frame_start_o,
-    output format_e                                                out_format_o
+    output format_e [        S-1:0]                                out_format_o
 );
 
   localparam int unsigned LAMBDA_W = Z_W + 2;
@@ -61,7 +61,7 @@ module wsc_demap
   logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_d, out_llr_q;
   logic [NUM_POL-1:0][S-1:0] out_pilot_d, out_pilot_q;
   logic out_frame_start_d, out_frame_start_q;
-  format_e out_format_d, out_format_q;
+  format_e [S-1:0] out_format_d, out_format_q;
 
   // ===========================================================================
   // Valid, tag and scale pipeline
@@ -104,7 +104,7 @@ module wsc_demap
           .rst_ni  (rst_ni),
           .valid_i (z_valid_i),
           .y_i     (z_sym_i[p][k].re),
-          .format_i(z_tag_i.tag.format),
+          .format_i(symbol_format(z_tag_i.tag, k)),
           .lambda_o(metric[p][k][0])
       );
 
@@ -115,7 +115,7 @@ module wsc_demap
           .rst_ni  (rst_ni),
           .valid_i (z_valid_i),
           .y_i     (z_sym_i[p][k].im),
-          .format_i(z_tag_i.tag.format),
+          .format_i(symbol_format(z_tag_i.tag, k)),
           .lambda_o(metric[p][k][1])
       );
     end
@@ -129,7 +129,7 @@ module wsc_demap
     lane_d = '0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int k = 0; k < S; k++) begin
-        unique case (tag_q[1].format)
+        unique case (symbol_format(tag_q[1], k))
           FMT_QAM16: begin
             lane_d[p][k][0] = metric[p][k][0][0];
             lane_d[p][k][1] = metric[p][k][0][1];
@@ -202,12 +202,16 @@ module wsc_demap
     out_llr_d         = '0;
     out_pilot_d       = '0;
     out_frame_start_d = 1'b0;
-    out_format_d      = FMT_QPSK;
+    for (int k = 0; k < S; k++) begin
+      out_format_d[k] = FMT_QPSK;
+    end
     if (out_valid_d) begin
       out_hard_d        = hard_q;
       out_pilot_d       = pilot_q[STAGE_PRODUCT];
       out_frame_start_d = tag_q[STAGE_PRODUCT].frame_start;
-      out_format_d      = tag_q[STAGE_PRODUCT].format;
+      for (int k = 0; k < S; k++) begin
+        out_format_d[k] = symbol_format(tag_q[STAGE_PRODUCT], k);
+      end
       for (int p = 0; p < NUM_POL; p++) begin
         for (int k = 0; k < S; k++) begin
           for (int j = 0; j < LLR_LANES; j++) begin
@@ -225,7 +229,9 @@ module wsc_demap
       out_llr_q         <= '0;
       out_pilot_q       <= '0;
       out_frame_start_q <= 1'b0;
-      out_format_q      <= FMT_QPSK;
+      for (int k = 0; k < S; k++) begin
+        out_format_q[k] <= FMT_QPSK;
+      end
     end else begin
       out_valid_q       <= out_valid_d;
       out_hard_q        <= out_hard_d;
@@ -260,7 +266,8 @@ module wsc_demap
           if (out_llr_q[p][k][j] == LLR_W'(1 << (LLR_W - 1))) begin
             llr_in_range = 1'b0;
           end
-          if ((out_format_q == FMT_QPSK && j >= 2) || (out_format_q == FMT_QAM16 && j >= 4)) begin
+          if ((out_format_q[k] == FMT_QPSK && j >= 2) || (out_format_q[k] == FMT_QAM16 && j >= 4))
+          begin
             if (out_llr_q[p][k][j] != '0 || out_hard_q[p][k][j]) begin
               unused_lanes_zero = 1'b0;
             end

@@ -408,6 +408,7 @@ module wsc_pilot_step
           frame_align_d.pos_delta = (FRAME_POS_W'(0) - tag_i.tag.frame_pos) & POS_MASK;
           frame_align_d.num_delta = frame_num_q + number_t'(1) - tag_i.tag.frame_num -
               number_t'(tag_i.tag.frame_pos != '0);
+          frame_align_d.lane = LANE_W'(slot_q);
         end
       end else begin
         zp_sym_d = sym_i;

@@ -130,6 +130,7 @@ package wsc_pkg;
   localparam int unsigned FRAME_NUM_W     = 16;
   localparam int unsigned FRAME_POS_W     = 9;
   localparam int unsigned FRAME_SYM_W     = 11;
+  localparam int unsigned LANE_W          = 4;
 
   // Loss of signal
   localparam int unsigned LOS_THRESH_W    = 16;
@@ -287,6 +288,7 @@ package wsc_pkg;
     logic                   valid;
     logic [FRAME_POS_W-1:0] pos_delta;
     logic [FRAME_NUM_W-1:0] num_delta;
+    logic [LANE_W-1:0]      lane;
   } frame_align_t;
 
   // Travels with every block from the input port to the output port. The
@@ -294,10 +296,19 @@ package wsc_pkg;
   // the block entered.
   typedef struct packed {
     format_e                 format;
+    format_e                 format_prev;
+    logic [LANE_W-1:0]       format_lane;
     logic                    frame_start;
     logic [FRAME_POS_W-1:0]  frame_pos;
     logic [FRAME_NUM_W-1:0]  frame_num;
   } blk_tag_t;
+
+  // Symbols before the lane keep the format of the previous frame
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic format_e symbol_format(blk_tag_t tag, int unsigned k);
+    return (k < 32'(tag.format_lane)) ? tag.format_prev : tag.format;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Block tag behind the butterfly, with the coefficient epoch
   typedef struct packed {

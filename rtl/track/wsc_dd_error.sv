@@ -16,7 +16,7 @@ module wsc_dd_error
     // Clock 0: butterfly output and the slots of the block
     input  logic                                                              x_valid_i,
     input  xsym_t [     NUM_POL-1:0][           S-1:0]                        x_sym_i,
-    // Only the format and the epoch of the tag are used
+    // Only the formats and the epoch of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  xtag_t                                                             x_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -52,14 +52,18 @@ module wsc_dd_error
   logic    [ DD_LAT:1]              valid_q;
   logic    [ DD_LAT:1][EPOCH_W-1:0] epoch_q;
   format_e [CLK_ROW:1]              format_q;
+  format_e [CLK_SHORT:1]            format_prev_q;
+  logic    [CLK_ROW:1][NUM_SELECTED-1:0] prev_q;
+  logic    [NUM_SELECTED-1:0]       prev;
 
   pick_t                            pick;
   pick_t                            pick_q   [DD_LAT-1];
 
   index_t index_re_d, index_re_q;
   index_t index_im_d, index_im_q;
-  entry_t row_cos_d[LEVELS_MAX], row_cos_q[LEVELS_MAX];
-  entry_t row_sin_d[LEVELS_MAX], row_sin_q[LEVELS_MAX];
+  // Rows of the block's format (0) and of the previous format (1)
+  entry_t row_cos_d[2][LEVELS_MAX], row_cos_q[2][LEVELS_MAX];
+  entry_t row_sin_d[2][LEVELS_MAX], row_sin_q[2][LEVELS_MAX];
 
   logic signed [POINT_W-1:0] point_re_d[NUM_POL][NUM_SELECTED];
   logic signed [POINT_W-1:0] point_im_d[NUM_POL][NUM_SELECTED];
@@ -83,6 +87,15 @@ module wsc_dd_error
   always_ff @(posedge clk_i) begin
     epoch_q  <= {epoch_q[DD_LAT-1:1], x_tag_i.epoch};
     format_q <= {format_q[CLK_ROW-1:1], x_tag_i.tag.format};
+    format_prev_q <= {format_prev_q[CLK_SHORT-1:1], x_tag_i.tag.format_prev};
+    prev_q <= {prev_q[CLK_ROW-1:1], prev};
+  end
+
+  // Selected symbols still in the previous format
+  always_comb begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      prev[i] = sel_slot_i[i][SLOT_W-1:0] < SLOT_W'(x_tag_i.tag.format_lane);
+    end
   end
 
   // ===========================================================================
@@ -134,8 +147,10 @@ module wsc_dd_error
       end
     end
     for (int n = 0; n < LEVELS_MAX; n++) begin
-      row_cos_d[n] = table_cos(format_q[CLK_SHORT], n, short_phase_i);
-      row_sin_d[n] = table_sin(format_q[CLK_SHORT], n, short_phase_i);
+      row_cos_d[0][n] = table_cos(format_q[CLK_SHORT], n, short_phase_i);
+      row_sin_d[0][n] = table_sin(format_q[CLK_SHORT], n, short_phase_i);
+      row_cos_d[1][n] = table_cos(format_prev_q[CLK_SHORT], n, short_phase_i);
+      row_sin_d[1][n] = table_sin(format_prev_q[CLK_SHORT], n, short_phase_i);
     end
   end
 
@@ -153,10 +168,12 @@ module wsc_dd_error
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        point_re_d[p][i] = POINT_W'(row_cos_q[index_re_q[p][i]]) -
-            POINT_W'(row_sin_q[index_im_q[p][i]]);
-        point_im_d[p][i] = POINT_W'(row_sin_q[index_re_q[p][i]]) +
-            POINT_W'(row_cos_q[index_im_q[p][i]]);
+        logic row;
+        row = prev_q[CLK_ROW][i];
+        point_re_d[p][i] = POINT_W'(row_cos_q[row][index_re_q[p][i]]) -
+            POINT_W'(row_sin_q[row][index_im_q[p][i]]);
+        point_im_d[p][i] = POINT_W'(row_sin_q[row][index_re_q[p][i]]) +
+            POINT_W'(row_cos_q[row][index_im_q[p][i]]);
       end
     end
   end
@@ -218,6 +235,9 @@ module wsc_dd_error
   `WSC_ASSERT(a_format_legal,
               x_valid_i |-> (x_tag_i.tag.format inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}), clk_i,
               rst_ni)
+  `WSC_ASSERT(a_format_prev_legal,
+              x_valid_i |-> (x_tag_i.tag.format_prev inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}),
+              clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   logic [DD_LAT:1] clear_seen_q;
@@ -237,12 +257,25 @@ module wsc_dd_error
               rst_ni)
   `WSC_ASSERT(a_dd_origin, dd_valid_o |-> x_valid_seen_q[DD_LAT], clk_i, rst_ni)
 
-  // The carrier recovery gives only level indices of the block's format
+  // The carrier recovery gives only level indices of the symbol's format
+  format_e [CLK_ROW:CLK_ROW] format_prev_row_q;
+  format_e [NUM_SELECTED-1:0] row_format;
+
+  always_ff @(posedge clk_i) begin
+    format_prev_row_q <= format_prev_q[CLK_SHORT];
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      row_format[i] = prev_q[CLK_ROW][i] ? format_prev_row_q[CLK_ROW] : format_q[CLK_ROW];
+    end
+  end
+
   for (genvar p = 0; p < NUM_POL; p++) begin : g_pol_check
     for (genvar i = 0; i < NUM_SELECTED; i++) begin : g_sel_check
       `WSC_ASSERT(a_index_legal,
-                  valid_q[CLK_ROW] |-> (format_q[CLK_ROW] == FMT_QAM64 ||
-                  (format_q[CLK_ROW] == FMT_QAM16 && index_re_q[p][i] < 4 && index_im_q[p][i] < 4) ||
+                  valid_q[CLK_ROW] |-> (row_format[i] == FMT_QAM64 ||
+                  (row_format[i] == FMT_QAM16 && index_re_q[p][i] < 4 && index_im_q[p][i] < 4) ||
                   (index_re_q[p][i] < 2 && index_im_q[p][i] < 2)),
                   clk_i, rst_ni)
       `WSC_ASSERT(a_err_no_wrap,

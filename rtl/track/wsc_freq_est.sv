@@ -106,6 +106,8 @@ module wsc_freq_est
       .x_valid_i    (x_valid_i),
       .x_sym_i      (x_sym_i),
       .format_i     (x_tag_i.tag.format),
+      .format_prev_i(x_tag_i.tag.format_prev),
+      .format_lane_i(x_tag_i.tag.format_lane),
       .block_valid_o(block_valid),
       .block_re_o   (block_re),
       .block_im_o   (block_im)

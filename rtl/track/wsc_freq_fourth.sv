@@ -17,6 +17,8 @@ module wsc_freq_fourth
     input  logic                             x_valid_i,
     input  xsym_t       [NUM_POL-1:0][S-1:0] x_sym_i,
     input  format_e                          format_i,
+    input  format_e                          format_prev_i,
+    input  logic        [ LANE_W-1:0]        format_lane_i,
     // Clock 18: sum of the pair terms of the block
     output logic                             block_valid_o,
     output logic signed [BLOCK_W-1:0]        block_re_o,
@@ -73,6 +75,8 @@ module wsc_freq_fourth
 
   logic [LAT:1] valid_q;
   format_e [3:1] format_q;
+  format_e [3:1] format_prev_q;
+  logic [3:1][LANE_W-1:0] format_lane_q;
 
   v_t v_re_d[SYMBOLS], v_im_d[SYMBOLS];
   v_t v_re_q[4][SYMBOLS], v_im_q[4][SYMBOLS];
@@ -157,7 +161,9 @@ module wsc_freq_fourth
   end
 
   always_ff @(posedge clk_i) begin
-    format_q <= {format_q[2:1], format_i};
+    format_q      <= {format_q[2:1], format_i};
+    format_prev_q <= {format_prev_q[2:1], format_prev_i};
+    format_lane_q <= {format_lane_q[2:1], format_lane_i};
   end
 
   // ===========================================================================
@@ -200,9 +206,11 @@ module wsc_freq_fourth
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
+      format_e format;
+      format       = (n % S < 32'(format_lane_q[3])) ? format_prev_q[3] : format_q[3];
       qualify_d[n] = 1'b0;
       scale_d[n]   = '0;
-      unique case (format_q[3])
+      unique case (format)
         FMT_QPSK: begin
           qualify_d[n] = 1'b1;
           scale_d[n]   = SCALE_QPSK;
@@ -427,6 +435,8 @@ module wsc_freq_fourth
 
   `WSC_ASSERT_KNOWN(a_valid_known, block_valid_o, clk_i, rst_ni)
   `WSC_ASSERT(a_block_known, block_valid_o |-> !$isunknown({block_re_o, block_im_o}), clk_i, rst_ni)
+  `WSC_ASSERT(a_format_prev_legal,
+              x_valid_i |-> (format_prev_i inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}), clk_i, rst_ni)
   `WSC_ASSERT(a_format_legal, x_valid_i |-> (format_i inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}),
               clk_i, rst_ni)
 

@@ -530,6 +530,8 @@ module tb_adapt
       x_new.valid = 1'b1;
       x_new.x = inject ? inject_x : make_x(r_now, r_prev);
       x_new.tag.tag.format = r_rec.format;
+      x_new.tag.tag.format_prev = r_rec.format;
+      x_new.tag.tag.format_lane = '0;
       x_new.tag.tag.frame_start = r_rec.frame_start;
       x_new.tag.epoch = bank_epoch;
     end else begin

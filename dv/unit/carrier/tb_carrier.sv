@@ -251,6 +251,8 @@ module tb_carrier
     x_valid = valid;
     x_tag.tag.format = format_e'(format);
     if (rng.chance(tag_mismatch, 1000)) x_tag.tag.format = format_e'((format + 1) % 3);
+    x_tag.tag.format_prev = x_tag.tag.format;
+    x_tag.tag.format_lane = '0;
     x_tag.tag.frame_start = rng.chance(1, 8);
     x_tag.epoch = EPOCH_W'(rng.range(0, 15));
     if (valid) begin

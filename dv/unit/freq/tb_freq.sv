@@ -237,6 +237,7 @@ module tb_freq
     x_sym = at_x.x;
     x_tag = '0;
     x_tag.tag.format = format_e'(at_x.format);
+    x_tag.tag.format_prev = format_e'(at_x.format);
     x_tag.epoch = EPOCH_W'(rng.range(0, 15));
     if (rng.chance(slip_rate, 1000)) phase_slip = phase_slip + 32;
     phase_valid = at_z.valid;

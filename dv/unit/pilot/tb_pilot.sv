@@ -289,6 +289,8 @@ module tb_pilot
     z_valid = valid;
     position = counter_blocks + counter_offset;
     z_tag.tag.format = format_e'(format);
+    z_tag.tag.format_prev = format_e'(format);
+    z_tag.tag.format_lane = '0;
     z_tag.tag.frame_pos = FRAME_POS_W'(position % FRAME_BLOCKS);
     z_tag.tag.frame_num = FRAME_NUM_W'(position / FRAME_BLOCKS);
     z_tag.tag.frame_start = (position % FRAME_BLOCKS) == 0;
@@ -416,6 +418,9 @@ module tb_pilot
       end
       if (int'(frame_align.num_delta) != m_align[2]) begin
         mismatch("align.num_delta", 0, m_align[2], frame_align.num_delta);
+      end
+      if (int'(frame_align.lane) != m_align[3]) begin
+        mismatch("align.lane", 0, m_align[3], frame_align.lane);
       end
     end
     if (frame_align.valid) align_count++;

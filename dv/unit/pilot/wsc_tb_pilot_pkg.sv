@@ -15,7 +15,7 @@ package wsc_tb_pilot_pkg;
   localparam int unsigned TAG_WORDS     = 5;
   localparam int unsigned STATUS_WORDS  = 9;
   localparam int unsigned EVENT_WORDS   = 5;
-  localparam int unsigned ALIGN_WORDS   = 3;
+  localparam int unsigned ALIGN_WORDS   = 4;
 
   import "DPI-C" function chandle wsc_dpi_pilot_new(input int symbols);
   import "DPI-C" function void wsc_dpi_pilot_free(input chandle stage);
