@@ -84,9 +84,8 @@ exist yet says so.
        counter to the received frame once the pilot unit is locked.
      - Top-level tests ``commit_boundary`` for the local side and
        ``format_target``, in which the emulated transmitter switches at a
-       frame number of its own. The switch happens at the block that holds
-       the first symbol of the frame, so up to S - 1 symbols before it are
-       demapped in the new format (a known issue).
+       frame number of its own, with the received frame start at every
+       lane.
    * - The layout build is near 300,000 cells, far past the size at which
        a block would be laid out in parts.
      - medium
@@ -112,6 +111,20 @@ exist yet says so.
        boundary they name, and a target that passed applies at the next
        boundary.
      - Top-level test ``commit_gap``.
+   * - A target-frame commit 1,000 frames ahead completes at once after a
+       gap longer than L clocks or a short LOS, because the plan still
+       completed commits during idle time.
+     - high
+     - Only coefficient loads complete during idle time or LOS. A commit
+       waits for the frame it names, and the new format starts at exactly
+       the first symbol of that frame in every unit that reads the format,
+       from the lane of the received frame start that the control unit
+       tags on each block.
+     - Top-level tests ``format_target`` (a gap longer than L before the
+       target frame, a LOS before it and a LOS spanning it, QPSK to 16-QAM
+       to 64-QAM and back, the frame start at every lane, bit-exact and
+       without bit errors at 35 dB), ``format_outage``, ``commit_gap`` and
+       ``commit_boundary``.
    * - Corner pilots judged by quadrant cannot reveal a DPC false lock of
        about 28 degrees, so tracking holds a state in which most symbols
        are wrong.

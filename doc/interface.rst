@@ -392,13 +392,13 @@ its active copy at the end of the clock in which the boundary block is on
 the input port. A commit is never applied by a gap or by loss of signal
 alone: it waits for its boundary, however long the input is idle.
 
-The new format starts at exactly the first symbol of frame ``F``, the start
-symbol, in every unit that reads the format: the carrier recovery and its
+The new format starts at exactly the first symbol of the frame that the
+boundary block opens, the start symbol, in every unit that reads the format: the carrier recovery and its
 short estimate, the blind and decision-directed error units, the false-lock
 search, the frequency estimator, the demapper and the SNR monitor. The
 start symbol is symbol ``LANE`` of the boundary block, where ``LANE`` is
 given in the following table. Symbols ``0`` to ``LANE - 1`` of the boundary
-block are the last symbols of frame ``F - 1`` and keep the old format, and
+block are the last symbols of the frame before and keep the old format, and
 the symbols from ``LANE`` on and every later block carry the new format
 through the whole pipeline.
 

@@ -69,7 +69,10 @@ builds unless the table says otherwise. The channel tests formats_identity,
 formats_ber, cma_qpsk, cma_qam16, cma_example and carrier_noise run the
 blind path alone, with the sequencer held in CMA-QAM and the oscillator set
 from FREQ_WORD, so that they compare with the double-precision model in its
-blind mode.
+blind mode. The lane tests of format_target and commit_boundary move the
+received frame start by one symbol delay per lane. On the product build
+four seeds run four lanes each (``+LANES=4``), and on the layout build one
+run takes all four lanes.
 
 ==================  ===========================================================
 Test                What it checks
@@ -84,7 +87,12 @@ resets              hard and soft reset in mid-traffic, an APB access and an
                     input block in the first clock after each, what each keeps
 commit_boundary     commits at the next boundary and at a target frame, the
                     collisions of a commit with shadow writes, requests and
-                    cancels, a format change end to end
+                    cancels, a format change end to end, then, locked to the
+                    emulated transmitter, a next-boundary commit written in
+                    the frame before each of its switches, alone, after an
+                    input gap longer than ``L`` and with a loss of signal
+                    over the switch, the output format changing only at the
+                    received frame start symbol of every lane
 commit_gap          a commit pending over a gap longer than ``L`` and over a
                     loss of signal waits for its frame boundary
 coef_load           staging writes, loads in traffic, in a long gap and in LOS,
@@ -123,12 +131,24 @@ pilot_swap          exchanged lanes reported and undone, with no wrong data at
 pilot_relock        pilots moved by a few symbols drop the lock and lock again
                     at the new position, a common slip reported once, one lane
                     turned alone reported as wrong data
-format_target       a format change at a frame number chosen by the transmitter
-                    and committed for that frame, every symbol demapped in the
-                    format it was sent in
-format_outage       the same change with an input gap longer than ``L`` and
-                    then a loss of signal between the commit and the target
-                    frame
+format_target       format changes at frame numbers chosen by the transmitter
+                    and committed for those frames, with the received frame
+                    start at every lane: QPSK to 16-QAM to 64-QAM and back,
+                    and single changes after an input gap longer than ``L``,
+                    after a loss of signal before the target and with a loss
+                    of signal over it; every symbol demapped in the format it
+                    was sent in, no bit error on either side of a switch at
+                    35 dB, and the output format changing only at the
+                    received frame start symbol
+format_outage       one change with an input gap longer than ``L`` and then a
+                    loss of signal between the commit and the target frame,
+                    with the frame start at lane 0
+format_tracking     a change from QPSK to 16-QAM at a target frame in
+                    SEQ_TRACK after the whole acquisition on a random unitary
+                    matrix, with MDDA, DPC, the frequency loop and the
+                    automatic LLR scale running, bit-exact, no bit error at
+                    30 dB and the output format changing at the received
+                    frame start symbol
 dup_sync            both rows on polarization X one symbol apart raise one
                     singularity, the re-initialization puts row 1 on the
                     orthogonal complement of row 0, and the pilots then lock
@@ -278,12 +298,15 @@ phase error                     starts at 31 degrees and checks the escape by
                                 the search, not the pilot phase error)
 two rows converged on one       dup_sync and pilot duplicate
 polarization one symbol apart
-a format change at a frame      format_target
-number chosen by the
-transmitter
-the same change with a gap      format_outage
+a format change at a frame      format_target, with the received frame start
+number chosen by the            at every lane, and commit_boundary for
+transmitter                     next-boundary commits
+the same change with a gap      format_target and format_outage
 longer than ``L`` and a LOS
 before the target
+a target frame that passes      format_target, whose commit then applies at the
+during a loss of signal         first received frame start after the
+                                realignment
 loss of signal mid-track and    los_resume, and los_restart with the pilots
 resume                          moved during the outage
 ==============================  ===============================================
