@@ -123,8 +123,9 @@ exist yet says so.
      - Top-level tests ``format_target`` (a gap longer than L before the
        target frame, a LOS before it and a LOS spanning it, QPSK to 16-QAM
        to 64-QAM and back, the frame start at every lane, bit-exact and
-       without bit errors at 35 dB), ``format_outage``, ``commit_gap`` and
-       ``commit_boundary``.
+       without bit errors at 35 dB), ``format_tracking`` (a switch in
+       SEQ_TRACK with every unit that reads the format adapting),
+       ``format_outage``, ``commit_gap`` and ``commit_boundary``.
    * - Corner pilots judged by quadrant cannot reveal a DPC false lock of
        about 28 degrees, so tracking holds a state in which most symbols
        are wrong.
