@@ -180,7 +180,52 @@ acq_false_lock      escape from a DPC false lock of 31 degrees by the
 acq_slips           QPSK with a linewidth of 1e-3 near the BER 1e-3 SNR, cycle
                     slips corrected, the right quadrant kept and the BER within
                     five times that of ideal detection 1 dB lower
+dpc_false_lock      64-QAM from a staged set with row 0 turned by 20 degrees
+                    against row 1, held in SEQ_DPC at a DPC gain of 2^-8 with
+                    no search: the differential phase of the centre taps stays
+                    in the DPC false lock; a short DPC duration then lets the
+                    search rotate out of it, and the slice tracks with the
+                    right assignment and quadrant
+dpc_false_missed    the same false lock, then a search of no pairs and the
+                    hunt: the phase check must keep the sequencer out of
+                    SEQ_TRACK while the false lock lasts
+dpc_phase_wrong     16-QAM with 28 degrees left after a search of no pairs,
+                    adaptation off: the pilots lock, the phase check raises
+                    WRONG and PILOT_STATUS.WRONG_DATA and keeps the sequencer
+                    out of SEQ_TRACK; the search run again by the hunt rotates
+                    the set and the slice tracks with clean frames
+dpc_lock_rotate     a search started by FLS_CMD in SEQ_TRACK turns the
+                    differential phase by about 82 degrees while the pilots
+                    hold frame lock: the quadrant is resolved again with no
+                    WRONG, UNLOCK or LOCK event, the sequencer stays in
+                    SEQ_TRACK and the frames after it are clean
+acquire_qpsk,       QPSK, 16-QAM and 64-QAM, one test each, from the centre
+acquire_qam16,      tap through the whole sequence into SEQ_TRACK, on a random
+acquire_qam64       unitary matrix with 2 dB PDL at the format's BER 1e-3 SNR,
+                    with the right assignment and quadrant, and the BER within
+                    the bound below of the double-precision model's on the
+                    same window
 ==================  ===========================================================
+
+The dpc tests run on the identity channel with no frequency offset, so
+that the differential phase of the slice can be read from its centre taps.
+The common carrier recovery leaves each output half of the differential
+phase away from its ideal point, so the phase check sees 14 degrees for a
+difference of 28 degrees.
+
+The double-precision model in the acquire tests runs its timed sequence
+with the reset durations and gains of the slice, and tracks after a fixed
+hunt instead of pilots, so its downstream model resolves the quadrants.
+Both downstream models count the same window of blocks, which starts two
+frames after both the slice and the model track. The slice passes when
+
+``BER_slice <= 1.5 * BER_model + 20 / bits``,
+
+where ``bits`` is the number of bits that the slice's window counted. A
+required SNR 0.3 dB higher raises the BER by a factor of 1.37 to 1.42 at
+1e-3 in the three formats, so the factor of 1.5 holds the 0.3 dB accuracy
+target with a small allowance for the spread of the counts, and the 20
+errors cover windows with few errors.
 
 2.2 Unit tests
 --------------
@@ -244,8 +289,9 @@ pilot phase           a static 28 degree error on one output raises wrong data,
 pilot epochs          single epochs, epochs in consecutive clocks, new
                       quadrants at an epoch and a swap while locked, without
                       loss of lock
-pilot duplicate       one polarization on both outputs 0, 1, S/2 and S symbols
-                      apart raises duplicate events and never locks
+pilot duplicate       one polarization on both outputs at six offsets from 0 to
+                      more than half a frame raises duplicate events and never
+                      locks
 pilot unlock          shifted pilots drop the lock and lock again, pilots
                       switched off drop the lock
 pilot resets          hard and soft resets in mid-traffic, a block in the first
@@ -289,13 +335,13 @@ rotation                        loop_timing
 a swapped channel that          acquire_swap, pilot_swap and pilot acquire
 acquires with no wrong-data
 event
-a false-lock rotation while     not covered at the top level, and pilot epochs
-frame-locked                    for the pilot unit's part (new epochs and
-                                quadrants while locked)
-a DPC false lock of about 28    not covered at the top level, and pilot phase
-degrees revealed by the pilot   for the pilot unit's part (acq_false_lock
-phase error                     starts at 31 degrees and checks the escape by
-                                the search, not the pilot phase error)
+a false-lock rotation while     dpc_lock_rotate, and pilot epochs for the
+frame-locked                    pilot unit's part (new epochs and quadrants
+                                while locked)
+a DPC false lock of about 28    dpc_phase_wrong (28 degrees staged with
+degrees revealed by the pilot   adaptation off) and pilot phase;
+phase error                     dpc_false_missed for the 64-QAM false lock of
+                                DPC, which fails (a known issue)
 two rows converged on one       dup_sync and pilot duplicate
 polarization one symbol apart
 a format change at a frame      format_target, with the received frame start
@@ -311,6 +357,80 @@ loss of signal mid-track and    los_resume, and los_restart with the pilots
 resume                          moved during the outage
 ==============================  ===============================================
 
+2.4 Cover points
+----------------
+
+The cover properties of the RTL are listed in the following table. Each
+must be hit in both builds by the Verilator runs of ``make test``, summed
+over the instances and tests. ``make coverage`` prints the count of each,
+and fails when one is never hit or when the RTL holds a cover property that
+the table does not list.
+
+===============  =====================  =======================================
+Module           Cover property         Situation
+===============  =====================  =======================================
+wsc_blind_error  cma_block_c            a block updated with the plain CMA
+                                        error
+wsc_blind_error  dpc_weighted_c         a DPC term weighted by the ring powers
+wsc_blind_error  dpc_extreme_c          a DPC phase beyond plus or minus 6000
+wsc_false_lock   rotation_c             a search that ends in a rotation
+                                        request
+wsc_false_lock   no_rotation_c          a search that ends without a rotation
+wsc_false_lock   restart_collect_c      a restart while the sums are collected
+wsc_false_lock   restart_pick_c         a restart while the best offset is
+                                        picked
+wsc_false_lock   start_busy_c           a start while a search runs
+wsc_false_lock   held_pair_c            a pair arriving during a hold
+wsc_false_lock   saturated_c            a saturated sum reaching the pick
+wsc_false_lock   empty_search_c         a search that counted no pair
+wsc_dd_error     c_err_saturated        an MDDA error at either limit
+wsc_freq_est     c_coarse_step_applied  a coarse frequency step applied
+wsc_freq_est     c_fine_step_applied    a fine frequency step applied
+wsc_freq_est     c_step_held            a step dropped during a hold
+wsc_freq_est     c_saturated            the frequency word at its limit
+wsc_freq_angle   c_result_dropped       a non-zero sum arriving while the angle
+                                        unit is busy
+wsc_freq_angle   c_half_turn            a sum in the left half-plane
+wsc_butterfly    c_xsat                 a butterfly output saturated
+wsc_butterfly    c_load_with_block      a coefficient load in the clock of a
+                                        block
+wsc_butterfly    c_gap                  a single-clock input gap
+wsc_coef_window  identity_load_c        an identity load acknowledged
+wsc_coef_window  load_request_at_ack_c  a new load request in the clock of an
+                                        acknowledge
+wsc_coef_ops     both_pending_c         a re-initialization and a rotation
+                                        pending together
+wsc_coef_ops     dropped_c              a request dropped
+wsc_coef_ops     rotate_stale_c         a rotation request of an old epoch
+wsc_coef_ops     rotate_cancelled_c     a pending rotation cancelled
+wsc_commit       commit_at_target_c     a commit applied at its target frame
+wsc_commit       realign_carry_c        a frame realignment that carries into
+                                        the frame number
+wsc_commit       target_held_stale_c    a target held at a boundary while the
+                                        frame number is stale
+wsc_commit       request_at_commit_c    a commit request in the clock of a
+                                        commit
+wsc_seq          init_entered_c         SEQ_INIT entered
+wsc_seq          init_frozen_c          SEQ_INIT held by a loss of signal
+wsc_seq          hunt_retry_c           a failed pilot hunt that searches again
+wsc_seq          hunt_restart_c         a failed pilot hunt that restarts
+                                        acquisition
+wsc_seq          resume_confirmed_c     a resume confirmed by the pilots
+wsc_seq          resume_timeout_c       a resume that times out and restarts
+wsc_seq          reinit_search_c        a re-initialization during the search,
+                                        settle or hunt
+wsc_singular     decision_low_c         a singularity check that finds a low
+                                        determinant
+wsc_singular     declared_c             a singularity declared
+wsc_singular     aborted_by_epoch_c     a singularity check abandoned on a new
+                                        epoch
+wsc_mon_snr      window_end_c           an SNR window ended
+wsc_mon_snr      error_zero_c           a zero error in the SNR sums
+wsc_mon_taps     written_c              the tap monitors written
+wsc_mon_taps     pdl_nonzero_c          a non-zero PDL reading
+wsc_mon_taps     dgd_nonzero_c          a non-zero DGD reading
+===============  =====================  =======================================
+
 3 Mutants
 =========
 
@@ -324,7 +444,291 @@ units whose own tests pass. The pilot and freq benches run the rows of
 their own units. A build error or a time-out counts as an error, never as a
 kill.
 
-4 Results
+A surviving mutant is proved equivalent by ``make mutant-proofs``, with the
+proofs listed in ``dv/mutants/equivalent.list``. Each proof compares the
+module that holds the fault with and without it in eqy. A module without
+feedback and with few input bits can instead be proved by a bench in
+``dv/mutants/proofs`` that drives every input word through both designs in
+Verilator, which is how the false-lock grid is proved.
+
+4 Formal proofs
+===============
+
+4.1 Proofs
+----------
+
+The properties that simulation reaches least easily are proved with
+SymbiYosys on small builds of the units. Each proof has a formal bench in
+``dv/formal`` that instantiates the unit, or the units wired as in the
+slice where several take part, and leaves every other input free. The
+properties sit in one checker module per unit, written twice: as immediate
+assertions, which yosys reads through ``read_slang``, and as concurrent SVA
+with the project's assertion macros. The testbenches bind the checkers
+into the units (``wsc_ctrl_bind.sv`` in the top-level bench,
+``wsc_adapt_bind.sv`` in the top-level and adaptation benches), so every
+proved property is also checked in every test of both simulators.
+
+The formal benches assume a reset in the first clock and nothing else,
+with three exceptions. The commit bench takes a realignment delta inside
+one frame, as the pilot unit gives it. The sequencer bench takes a
+boundary only with an accepted block and a CONFIRM other than 0, which the
+register file refuses, and treats a pending load as applied in every
+clock outside soft reset, which the coefficient proof shows. The increment
+bench takes accumulators and DPC terms without the most negative code, as
+the accumulators (accum_sat) and the saturation of the DPC unit give them;
+the DPC unit itself has no proof. Yosys turns
+some case statements into ROMs, whose contents are free state in an
+induction step, so every proof maps memories to logic before its engine
+runs.
+
+``make formal`` runs the proofs of ``dv/formal/proofs.list``, ``JOBS`` at a
+time, each with a limit of ``FORMAL_TIMEOUT`` seconds (240 by default). A
+proof passes only when sby ends in PASS and its model holds the number of
+assertions that the list gives. FAIL, UNKNOWN, ERROR, a missing status and
+a time-out fail the target. A proof listed in ``dv/tests/known_issues.list``
+may end in FAIL with a counterexample. The proofs are given in the
+following table, with the run time of each measured by ``make formal``
+with ``JOBS=2`` on an 8-core machine shared with other runs, whose load
+average stood at about 45.
+
+==============  ====================================  ================  ======================  ======  ======
+Proof           Units and size                        Engine            Bound                   Result  Time
+==============  ====================================  ================  ======================  ======  ======
+coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    12 s
+                wsc_grad_accum, wsc_event_counters,
+                T = 3
+commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    3 s
+commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    3 s
+seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    5 s
+seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               fail    21 s
+accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    31 s
+                T = 3                                                   at depth 2)
+increment_sat   wsc_grad_increment, T = 3             smtbmc bitwuzla   unbounded (k-induction  pass    48 s
+                                                                        at depth 2)
+counters        wsc_event_counters                    smtbmc yices      unbounded (k-induction  pass    3 s
+                                                                        at depth 2)
+apb             wsc_apb_regs, S = 4, T = 3            smtbmc yices      unbounded (k-induction  pass    17 s
+                                                                        at depth 2)
+==============  ====================================  ================  ======================  ======  ======
+
+The whole run took 93 s with ``JOBS=2`` and 69 s with ``JOBS=8`` at that
+load. A k-induction proof that passes holds in every reachable state, like one
+by abc pdr. The seq_retries proof fails with a counterexample at step 101
+and is listed as a known issue: the failed-hunt count also counts a
+re-initialization applied in SEQ_HUNT and wraps after 32 of them, so the
+hunt is then retried more often than ACQ_HUNT.RETRIES allows.
+
+4.2 Properties
+--------------
+
+The properties of each proof are given in the following table under the
+names of their assertions. Each holds in every clock outside reset, and a
+property of two clocks compares the clock with the one before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Property
+     - Proof
+     - Rule
+   * - one_writer_a
+     - coef_ops
+     - at most one of an operation, a rotation write and an update writes the
+       accumulators in a clock
+   * - ack_of_request_a
+     - coef_ops
+     - an operation is applied only when requested, never in soft reset
+   * - load_first_a
+     - coef_ops
+     - a pending load outside soft reset is applied in that clock
+   * - rotation_idle_a
+     - coef_ops
+     - no re-initialization or rotation starts while a rotation is in flight
+   * - epoch_step_a
+     - coef_ops
+     - the epoch advances by exactly one per applied operation and clears in
+       soft reset
+   * - reinit_kept_a, rotate_kept_a, load_kept_a
+     - coef_ops
+     - a raised request is pending in the next clock, or its clock raises
+       CANCEL (outside soft reset), and a load request is always pending in
+       the next clock
+   * - reinit_left_a, rotate_left_a, load_left_a
+     - coef_ops
+     - a pending request leaves only when applied, cancelled (with CANCEL) or
+       cleared by soft reset, and a pending load only when applied
+   * - ack_pending_a
+     - coef_ops
+     - an acknowledge names a pending request
+   * - applied_once_a, load_once_a
+     - coef_ops
+     - no request is pending in the clock after an operation, and a load is
+       not pending after its application unless requested again
+   * - cancel_real_a
+     - coef_ops
+     - CANCEL is raised only in a clock that cancels or drops a request
+   * - events_match_a
+     - coef_ops
+     - LOAD, REINIT and ROTATE are raised exactly in the clock of their
+       operation
+   * - load_counted_a, cancel_counted_a
+     - coef_ops
+     - CNT_LOAD and CNT_CANCEL step by one per event, saturate and follow the
+       clear rule
+   * - at_boundary_a
+     - commit
+     - a commit applies only with an accepted block at position 0
+   * - on_time_a
+     - commit
+     - a commit applies only when pending and, with AT_FRAME, only while the
+       frame number is not stale and meets the target
+   * - not_late_a
+     - commit
+     - a pending commit applies at the first boundary that meets its rule
+   * - once_a, registered_a
+     - commit
+     - an applied commit is no longer pending, unless requested in the same
+       clock, and the copy to the active registers follows one clock later
+   * - kept_a, taken_a, dropped_a
+     - commit
+     - a pending commit stays pending through gaps and loss of signal, a
+       request takes AT_FRAME and TARGET, a cancel drops it
+   * - counter_step_a, counter_hold_a, counter_cleared_a
+     - commit
+     - the frame counter steps once per accepted block, holds in a gap and
+       clears in soft reset
+   * - position_range_a
+     - commit
+     - the position stays below 2048/S
+   * - stale_rule_a
+     - commit
+     - the frame number becomes stale on UNLOCK or LOS while aligned and only
+       a realignment or soft reset clears it
+   * - format_tag_a
+     - commit
+     - the boundary block of a commit carries the shadow format
+   * - legal_a
+     - seq_progress
+     - the state is one of the eleven states
+   * - idle_left_a, load_left_a
+     - seq_progress
+     - SEQ_IDLE is left in the first clock without LOS, SEQ_INIT and
+       SEQ_RESTART in the first such clock once no load is pending
+   * - dwell_left_a, hunt_left_a
+     - seq_progress
+     - SEQ_CMA, SEQ_CMA_QAM, SEQ_DPC, SEQ_SETTLE and SEQ_HUNT are left at the
+       latest with the counted block that brings the count to the duration
+       register (at least one)
+   * - search_left_a, search_started_a
+     - seq_progress
+     - SEQ_SEARCH starts a search in the clock after entry and is left when
+       the search completes
+   * - resume_left_a
+     - seq_progress
+     - SEQ_RESUME is left at the boundary whose count exceeds CONFIRM
+   * - dwell_count_a, boundary_count_a
+     - seq_progress
+     - the dwell count equals the counted blocks since entry, and the
+       boundary count those of SEQ_RESUME since entry or LOS
+   * - retries_bounded_a
+     - seq_retries
+     - a hunt timeout retries the search only while fewer timeouts than
+       RETRIES have occurred since the last entry to SEQ_IDLE, SEQ_RESTART or
+       SEQ_TRACK
+   * - acc_no_wrap_a
+     - accum_sat
+     - no accumulator part holds the most negative code
+   * - coef_no_wrap_a
+     - accum_sat
+     - no coefficient part holds -2048
+   * - sum_exact_a
+     - accum_sat
+     - an update writes acc + inc, computed exactly and saturated
+       symmetrically
+   * - negate_exact_a
+     - accum_sat
+     - the negations of a re-initialization are exact
+   * - coef_exact_a
+     - accum_sat
+     - a coefficient is the accumulator rounded at bit 14 and saturated,
+       computed exactly
+   * - round_exact_a, write_exact_a
+     - accum_sat
+     - the rotation sums round without overflow, and a rotation writes the
+       rounded sum saturated symmetrically
+   * - shift_range_a
+     - increment_sat
+     - the gain shift never exceeds 12
+   * - shift_exact_a
+     - increment_sat
+     - the shifted gradient is the gradient times 2^shift, computed exactly
+       and saturated symmetrically
+   * - leak_exact_a
+     - increment_sat
+     - the leakage is the accumulator divided by 2^LEAK, truncated toward
+       zero, and zero for a LEAK of 0
+   * - net_exact_a
+     - increment_sat
+     - the shifted gradient less the leakage is computed without a wrap
+   * - inc_exact_a
+     - increment_sat
+     - an increment is the sum of the terms that count, computed exactly and
+       saturated symmetrically
+   * - counts_step_a
+     - counters
+     - every counter steps by one per event of its own, sticks at all ones
+       and follows the clear rule
+   * - flags_step_a
+     - counters
+     - a flag is set by its event, cleared by W1C, and an event wins
+   * - irq_level_a
+     - counters
+     - ``irq_o`` is the OR of the masked flags
+   * - ready_rule_a
+     - apb
+     - ``pready_o`` is low in hard reset and high outside it
+   * - reset_blocks_a
+     - apb
+     - a clock in hard reset changes no register
+   * - error_rule_a
+     - apb
+     - ``pslverr_o`` is raised exactly in the access phase of an unmapped,
+       misaligned, read-only or out-of-range access
+   * - read_zero_a, read_shadow_a
+     - apb
+     - read data is zero outside a successful read, and a read of a shadow or
+       active register returns it
+   * - no_commands_a, no_effect_a
+     - apb
+     - a failed write gives no command and changes no register
+   * - active_rule_a
+     - apb
+     - the active copies change only in the clock after a commit, to the
+       shadows of the commit clock
+   * - fields_legal_a
+     - apb
+     - no range-checked field holds an illegal value
+
+4.3 Fault checks
+----------------
+
+Each property was shown able to fail. For each, a one-line fault was applied to
+a scratch copy of the RTL (for events_match_a, to the formal bench's copy
+of the event wiring) and its proof was run. These faults are deliberate
+test bugs and were never committed. Each proof failed on its property: 42
+with a counterexample from reset found by abc pdr (coef_ops, commit_s16,
+seq_progress), 22 with a counterexample from reset found by smtbmc (the
+base case, or BMC to depth 6 or 8 where the base case of depth 2 was too
+short),
+and two in the induction step alone. These two are counts_step_a, whose
+fault removes the saturation of a counter, which wraps only after 2^32
+events, and write_exact_a, whose fault lets a rotation result one below
+ACC_MIN through, which BMC to depth 8 did not reach within 600 s. An
+induction step that fails leaves the proof undecided, which fails
+``make formal``. The failing property of seq_retries needed no fault.
+
+5 Results
 =========
 
 The figures measured by ``make test`` and by the target runs are given in
@@ -344,8 +748,57 @@ model, dfT = 2e-4
 tracking penalty, 500 krad/s, 16-QAM           0.13 dB                               ``make tracking``
 cycle slips at dfT = 1e-3, QPSK                8 slips corrected in 32 frames,       ``make test``
                                                BER 6.8e-3
+BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.45e-3     ``make test``
+1e-3 SNR, S = 16, one channel per format       and 2.37e-3, 16-QAM 2.45e-3 and
+                                               2.29e-3, 64-QAM 4.30e-3 and no
+                                               alignment of the model (known issue)
+BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.04e-3     ``make test``
+1e-3 SNR, S = 4, one channel per format        and 1.95e-3, 16-QAM 2.08e-3 and
+                                               1.96e-3, 64-QAM 3.11e-3 and 2.26e-3
+64-QAM DPC false lock held with no search      14 to 15 degrees over 8 frames        ``make test``
+(S = 4) and over 12 frames (S = 16)            (S = 4), 17 to 18 degrees (S = 16)
 =============================================  ====================================  ==================
 
 The target runs ran once, in Verilator on the product build, and not in the
 team simulator or on the layout build. The tests that fail for a known
 reason are listed, each with its reason, in ``dv/tests/known_issues.list``.
+
+6 Coverage
+==========
+
+Line and branch coverage of the RTL is measured by Verilator on the runs of
+``make test``. The Verilator binaries are built with coverage on the RTL
+files only, and every run writes its own data file. ``make coverage``
+merges the data of each build with ``verilator_coverage``, writes an
+annotated copy of the sources to ``build/coverage/product`` and
+``build/coverage/layout``, and checks each build on its own against the
+limits of 90 % of lines and 90 % of branches. When called alone, it builds
+and runs what it needs first.
+
+A source line counts as hit when a block that holds it ran in any instance.
+A branch is one arm of an ``if`` or a ``case`` at one place in the source,
+hit when it was taken in any instance. A test that stops at a failure
+writes no data, so the known failures add nothing to the figures. Lines of
+functions that Verilator evaluates only at elaboration, such as the level
+count of the carry-save tree and the identity sets of the coefficient
+banks, never count as run and stay in the figures.
+
+Exclusions are kept in ``dv/coverage/exclusions.list``, each with its build,
+its lines and its reason. Three kinds are allowed: the entries of a
+generated constant table, a line that cannot be reached at the parameters
+of one build, and code that only serves an assertion. An exclusion that
+matches no coverage point of its build fails the check. A cover property
+never hit, or a limit missed, fails the check unless it stands on the
+known-issues list with its reason.
+
+The coverage measured by ``make coverage`` is given in the following table.
+
+=======  =======================  =====================  ================  =========================
+Build    Lines                    Branches               Cover properties  Excluded
+=======  =======================  =====================  ================  =========================
+product  2,879 of 3,005 (95.8 %)  699 of 742 (94.2 %)    38 of 46 hit      1,024 lines, sine tables
+layout   2,879 of 3,006 (95.8 %)  699 of 742 (94.2 %)    38 of 46 hit      1,024 lines, sine tables
+=======  =======================  =====================  ================  =========================
+
+Eight cover properties are never hit in each build, six of them in both.
+They are listed, each with its reason, in ``dv/tests/known_issues.list``.
