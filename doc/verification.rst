@@ -410,6 +410,8 @@ wsc_commit       target_held_stale_c    a target held at a boundary while the
                                         frame number is stale
 wsc_commit       request_at_commit_c    a commit request in the clock of a
                                         commit
+wsc_commit       commit_split_c         a format commit that starts inside its
+                                        boundary block, at a lane above 0
 wsc_seq          init_entered_c         SEQ_INIT entered
 wsc_seq          init_frozen_c          SEQ_INIT held by a loss of signal
 wsc_seq          hunt_retry_c           a failed pilot hunt that searches again
