@@ -35,3 +35,26 @@ TEAM_SYNTH_RUN   = $(TEAM_SYNTH) tools/synth.tcl
 
 # Timing, worst path and cells per unit of a synthesis log
 TEAM_SYNTH_SUMMARY = python3 tools/synth_report.py
+
+# -----------------------------------------------------------------------------
+# Layout build
+# -----------------------------------------------------------------------------
+
+# Synthesis of the layout netlist by tools/layout_synth.tcl, with the words
+# output folder, top, S, T, constraints, file list, threads and platform
+# folder; the stages it writes guide the equivalence check
+TEAM_LAYOUT_SYNTH  = $(TEAM_SYNTH) tools/layout_synth.tcl
+ASAP7_PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+
+# The stock flow runs the router as its OpenROAD
+TEAM_FLOW_VARS     = OPENROAD_EXE=$(shell command -v $(TEAM_PNR))
+
+# Equivalence of the routed netlist against the reference of the RTL, by
+# tools/equiv.sh with the words work folder, netlist, stages folder, S, T,
+# file list and threads; the liberty files follow
+TEAM_EQUIV_RUN     = sh tools/equiv.sh
+
+# Netlist simulation with the ASAP7 cell models, timing checks off
+ASAP7_CELL_MODELS  = $(wildcard $(ASAP7_PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+                     $(ASAP7_PLATFORM_DIR)/verilog/stdcell/empty.v
+TEAM_GATE_SIM      = $(TEAM_SIM) -nospecify

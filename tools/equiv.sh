@@ -1,0 +1,54 @@
+#!/bin/sh
+# =============================================================================
+# equiv.sh: routed netlist against the RTL reference
+# =============================================================================
+
+# Words: work folder, netlist, stages folder, top, S, T, file list, threads,
+# then the liberty files. eqcheck refuses links and inputs in its own
+# folder, so the inputs are copied one folder below the work folder.
+set -e
+work=$1
+netlist=$2
+stages=$3
+top=$4
+symbols=$5
+taps=$6
+file_list=$7
+threads=$8
+shift 8
+
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$netlist" "$work/in/netlist.v"
+cp -r "$stages" "$work/in/stages"
+
+# Reference
+gatesyn ref --top "$top" -G S="$symbols" -G T="$taps" -f "$file_list" \
+  --findings "$work/in/ref.found" -o "$work/in/ref.v" > "$work/ref.log" 2>&1
+
+# Job
+libraries=""
+for library in "$@"; do
+  libraries="$libraries${libraries:+, }'$library'"
+done
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/netlist.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$libraries]
+mode: replace
+golden_x: dont_care
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+threads: $threads
+budget_wall_s: 5400
+report_json: 'report.json'
+log_file: 'equiv.log'
+JOB
+
+# Only exit 0 is a proof
+cd "$work"
+eqcheck --config job.yaml
