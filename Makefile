@@ -185,6 +185,68 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 	cat $(dir $@)summary.txt
 
 # =============================================================================
+# Layout
+# =============================================================================
+
+# The layout build is synthesized on its own, with the stages that guide the
+# equivalence check, and placed and routed by the stock flow from that
+# netlist. Synthesis shares the lock of heavy runs on the machine, and
+# layout runs one at a time under a lock of their own. The flow gets none of
+# this make's command line, whose variables would override its own.
+
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-equiv gate-smoke
+
+HEAVY_LOCK    ?= flock /tmp/wsc_heavy.lock
+PNR_LOCK      ?= flock /tmp/wsc_pnr.lock
+PNR_CORES     ?= 4
+PNR_DIR       := $(abspath $(BUILD))/pnr
+PNR_NETLIST   := $(PNR_DIR)/syn/netlist.v
+PNR_WORK      := $(PNR_DIR)/flow
+PNR_RESULTS   := $(PNR_WORK)/results/asap7/wsc_slice/base
+PNR_REPORTS   := $(PNR_WORK)/reports/asap7/wsc_slice/base
+PNR_FLOW       = env -u MAKEFLAGS -u MFLAGS $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(PNR_WORK) \
+                 SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_CORES) $(TEAM_FLOW_VARS)
+
+pnr: pnr-flow
+	$(PYTHON) pnr/layout_report.py $(PNR_REPORTS)
+
+pnr-synth: $(PNR_NETLIST)
+
+$(PNR_NETLIST): $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
+	@mkdir -p $(dir $@)
+	$(HEAVY_LOCK) $(TEAM_LAYOUT_SYNTH) $(dir $@) wsc_slice $(S_layout) $(T_layout) \
+	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
+	  > $(dir $@)synth.log 2>&1
+
+# A full run from the netlist, every stage anew
+pnr-flow: $(PNR_NETLIST)
+	rm -rf $(PNR_WORK)
+	@mkdir -p $(PNR_WORK)
+	$(PNR_LOCK) $(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1
+
+pnr-report:
+	$(PYTHON) pnr/layout_report.py $(PNR_REPORTS)
+
+pnr-equiv: $(PNR_RESULTS)/6_final.v
+	$(TEAM_EQUIV_RUN) $(PNR_DIR)/equiv $(PNR_RESULTS)/6_final.v $(PNR_DIR)/syn/stages \
+	  wsc_slice $(S_layout) $(T_layout) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+
+# Smoke test of the top-level bench on the layout netlist, from unknown
+# register values
+GATE_DIR      := $(PNR_DIR)/gate
+
+gate-smoke: $(PNR_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module wsc_slice\b/module wsc_slice_netlist/' $(PNR_NETLIST) > $(GATE_DIR)/netlist.v
+	$(TEAM_GATE_SIM) +incdir+rtl/include rtl/pkg/wsc_pkg.sv $(ASAP7_CELL_MODELS) \
+	  $(GATE_DIR)/netlist.v dv/gate/wsc_slice_netlist.sv -f $(TB_F) $(DPI_SRC) \
+	  $(TEAM_SIM_TOP) tb_top $(TEAM_SIM_SEED) 1 -G S=$(S_layout) -G T=$(T_layout) \
+	  +TEST=smoke +SEED=1 > $(GATE_DIR)/smoke.log 2>&1; \
+	  status=$$?; grep -E "TEST (PASSED|FAILED)|Error|error" $(GATE_DIR)/smoke.log | head -20; \
+	  test $$status -eq 0 && grep -q "TEST PASSED" $(GATE_DIR)/smoke.log
+
+# =============================================================================
 # Mutants
 # =============================================================================
 

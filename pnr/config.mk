@@ -1,0 +1,47 @@
+# =============================================================================
+# config.mk: layout settings of the slice for the stock flow
+# =============================================================================
+
+# The netlist comes from synthesis outside the flow, given by make as
+# SYNTH_NETLIST_FILES.
+LAYOUT_DIR              := $(dir $(abspath $(DESIGN_CONFIG)))
+
+export DESIGN_NAME       = wsc_slice
+export DESIGN_NICKNAME   = wsc_slice
+export PLATFORM          = asap7
+
+export SDC_FILE          = $(LAYOUT_DIR)wsc_slice.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER            = WC
+export CORNERS           = WC BC
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  = 60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.70
+
+# -----------------------------------------------------------------------------
+# Repair
+# -----------------------------------------------------------------------------
+
+# Every failing endpoint is repaired, not only the worst tenth
+export TNS_END_PERCENT   = 100
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN = 5
+
+# -----------------------------------------------------------------------------
+# Hooks
+# -----------------------------------------------------------------------------
+
+export PRE_CTS_TCL           = $(LAYOUT_DIR)reset_delays.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)corner_report.tcl

@@ -1,0 +1,12 @@
+# =============================================================================
+# reset_delays.tcl: reset port delays, added before the clock tree
+# =============================================================================
+
+# The release of the asynchronous reset is timed from the clock tree on,
+# once placement has buffered the reset tree. The clock tree step writes
+# these delays into its SDC, which every later step reads.
+set reset_max 400
+set reset_min 50
+
+set_input_delay -clock clk -max $reset_max [get_ports rst_ni]
+set_input_delay -clock clk -min $reset_min [get_ports rst_ni]
