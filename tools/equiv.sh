@@ -4,7 +4,9 @@
 # =============================================================================
 
 # Words: work folder, netlist, stages folder, top, S, T, file list, threads,
-# then the liberty files. eqcheck refuses links and inputs in its own
+# then the liberty files. EQUIV_WALL_S and EQUIV_RSS_GB bound the run.
+# The whole slice is over the default limit of 2^27 on the flat design,
+# so the job allows 2^28. eqcheck refuses links and inputs in its own
 # folder, so the inputs are copied one folder below the work folder.
 set -e
 work=$1
@@ -44,7 +46,9 @@ coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
 threads: $threads
-budget_wall_s: 5400
+budget_wall_s: ${EQUIV_WALL_S:-5400}
+budget_rss_gb: ${EQUIV_RSS_GB:-8}
+max_size: 268435456
 report_json: 'report.json'
 log_file: 'equiv.log'
 JOB
