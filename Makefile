@@ -204,9 +204,11 @@ PNR_NETLIST   := $(PNR_DIR)/syn/netlist.v
 PNR_WORK      := $(PNR_DIR)/flow
 PNR_RESULTS   := $(PNR_WORK)/results/asap7/wsc_slice/base
 PNR_REPORTS   := $(PNR_WORK)/reports/asap7/wsc_slice/base
-PNR_FLOW       = env -u MAKEFLAGS -u MFLAGS $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-                 DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(PNR_WORK) \
-                 SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_CORES) $(TEAM_FLOW_VARS)
+
+# The flow in a work folder ($(1)) from a netlist ($(2))
+pnr_flow       = env -u MAKEFLAGS -u MFLAGS $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(1) \
+                 SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(PNR_CORES) $(TEAM_FLOW_VARS)
 
 pnr: pnr-flow
 	$(PYTHON) pnr/layout_report.py $(PNR_REPORTS)
@@ -223,10 +225,24 @@ $(PNR_NETLIST): $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
 pnr-flow: $(PNR_NETLIST)
 	rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_WORK)
-	$(PNR_LOCK) $(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1
+	$(PNR_LOCK) $(call pnr_flow,$(PNR_WORK),$(PNR_NETLIST)) > $(PNR_DIR)/flow.log 2>&1
 
 pnr-report:
 	$(PYTHON) pnr/layout_report.py $(PNR_REPORTS)
+
+# One unit synthesized and laid out alone, from the same settings and
+# constraints (make pnr-unit-wsc_ctrl), for a run-time estimate or a layout
+# unit by unit
+pnr-unit-%: $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
+	@mkdir -p $(PNR_DIR)/unit/$*/syn
+	$(TEAM_LAYOUT_SYNTH) $(PNR_DIR)/unit/$*/syn $* $(S_layout) $(T_layout) \
+	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
+	  > $(PNR_DIR)/unit/$*/syn/synth.log 2>&1
+	rm -rf $(PNR_DIR)/unit/$*/flow
+	@mkdir -p $(PNR_DIR)/unit/$*/flow
+	$(PNR_LOCK) $(call pnr_flow,$(PNR_DIR)/unit/$*/flow,$(PNR_DIR)/unit/$*/syn/netlist.v) \
+	  DESIGN_NAME=$* DESIGN_NICKNAME=$* > $(PNR_DIR)/unit/$*/flow.log 2>&1
+	$(PYTHON) pnr/layout_report.py $(PNR_DIR)/unit/$*/flow/reports/asap7/$*/base
 
 pnr-equiv: $(PNR_RESULTS)/6_final.v
 	$(TEAM_EQUIV_RUN) $(PNR_DIR)/equiv $(PNR_RESULTS)/6_final.v $(PNR_DIR)/syn/stages \
