@@ -2,6 +2,8 @@
 // wsc_slice_netlist.sv: layout netlist under the slice's ports
 // =============================================================================
 
+`include "wsc_assert.svh"
+
 module wsc_slice
   import wsc_pkg::*;
 #(
@@ -70,6 +72,10 @@ module wsc_slice
   );
 
   assign out_format_o = format_e'(out_format);
+
+  // The netlist starts from unknown register values, and the reset alone
+  // must make every control output known, the read data included.
+  `WSC_ASSERT_KNOWN(control_known, {out_valid_o, pready_o, prdata_o, pslverr_o, irq_o}, clk_i, rst_ni)
 
   // ===========================================================================
   // Inner signals that the bench reads
