@@ -14,9 +14,10 @@ both polarizations by blind phase search, and demaps QPSK, 16-QAM and 64-QAM
 into hard decisions and 5-bit LLRs. It takes 16 symbols per polarization in
 every clock of 600 MHz and has a fixed latency.
 
-The documentation has four parts:
+The documentation has five parts:
 
 * ``interface.rst`` gives the ports, the registers and the rules of access,
 * ``microarchitecture.rst`` gives the units, their arithmetic and timing,
 * ``verification.rst`` gives the testbench, the test plan and the results,
+* ``layout.rst`` gives the place and route of the layout build,
 * ``design_review.rst`` records the review findings and their coverage.
