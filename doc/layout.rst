@@ -138,7 +138,8 @@ at the products of the gradient engine (``u_gradient/u_product``), behind
 the select of its source (``u_gradient/source_dd_q``). These paths are
 for the RTL to mend, and the clock stays at 1667 ps.
 
-The whole slice is over the equivalence checker's default limit on the size of a
-flat design (175 million against 2^27), so ``make pnr-equiv`` allows
-2^28. A trial of the same job on the synthesized netlist was stopped
-before it ended, to leave memory to the layout, and gave no answer.
+The whole slice is over the equivalence checker's default limit on the
+size of a flat design (175 million against 2^27), so ``make pnr-equiv``
+allows 2^28. A trial of the same job on the synthesized netlist was
+stopped before it ended, to leave memory to the layout, and gave no
+answer.
