@@ -107,8 +107,9 @@ an unrouted net, a DRC violation or negative slack at either corner.
 =========
 
 The figures measured so far are given in the following table, with the
-make target that measured each. Timing is at the slow corner (WC) with
-ideal clocks, as the flow reports it before the clock tree.
+make target that measured each. Setup is timed at the slow corner (WC),
+with ideal clocks before the clock tree and with the tree after it, on
+the parasitics of placement.
 
 =================================  ==========================================  ====================
 Figure                             Measured                                    Make target
@@ -123,6 +124,10 @@ placement, after repair            WNS -436 ps, TNS -948 ns, 980,258           `
 global placement run time          20 minutes, peak 6.8 GB, 4 threads          ``make pnr-flow``
 netlist simulation from unknown    ``smoke`` passes: 700 blocks compared,      ``make gate-smoke``
 register values                    every control output known out of reset
+clock tree stage, after setup      WNS -116 ps, TNS -30.7 ns, 1,410            ``make pnr-flow``
+repair                             endpoints
+clock tree stage, hold before      7,093 endpoints, worst -413 ps (inputs)     ``make pnr-flow``
+repair
 routed timing, DRC, unrouted nets  not measured, the run did not finish        ``make pnr``
 equivalence of the routed netlist  not run                                     ``make pnr-equiv``
 =================================  ==========================================  ====================
@@ -130,13 +135,27 @@ equivalence of the routed netlist  not run                                     `
 The first run of ``make pnr-flow`` on the present RTL did not reach
 routing, so the layout is not signed off and the figures of the routed
 block, the report of ``make pnr-report`` and the equivalence check are
-still to come. The run shared the machine with other work and used 4
-threads. Its clock tree has 104,963 sinks, 8 levels, a latency of 450 to
-459 ps and a skew of 9 ps. Before the repair of the clock tree stage,
-8,243 endpoints missed the clock at the slow corner, the worst by 457 ps
-at the products of the gradient engine (``u_gradient/u_product``), behind
-the select of its source (``u_gradient/source_dd_q``). These paths are
-for the RTL to mend, and the clock stays at 1667 ps.
+still to come. The run shared the machine with other work, used 4
+threads and took up to 10.2 GB. After 100 minutes it was in the hold
+repair of the clock tree stage. Its clock tree has 104,963 sinks, 8
+levels, a latency of 450 to 459 ps and a skew of 9 ps.
+
+Before the repair of the clock tree stage, 8,243 endpoints missed the
+clock at the slow corner, the worst by 457 ps at the products of the
+gradient engine (``u_gradient/u_product``), behind the select of its
+source (``u_gradient/source_dd_q``). The repair left 1,410 endpoints and
+a worst slack of -116 ps, at the tap monitor of the control unit
+(``u_ctrl/u_mon_taps``). These paths are for the RTL to mend, and the
+clock stays at 1667 ps.
+
+The hold repair of the same stage started from 7,093 failing endpoints,
+the worst by 413 ps at the input registers of the ingress
+(``u_ingress/sample_q``). The port delays count from the clock at the
+port, while the registers see it 450 ps later behind the tree, so every
+path from an input with a short minimum delay fails hold by about the
+latency of the tree. The port delays have to count from the clock at the
+registers (a virtual clock with the latency of the tree) before the
+layout can close hold at the inputs.
 
 The whole slice is over the equivalence checker's default limit on the
 size of a flat design (175 million against 2^27), so ``make pnr-equiv``
