@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile: lint, test, elaboration and mutants of the slice
+# Makefile: lint, test, elaboration, proofs and mutants of the slice
 # =============================================================================
 
 include tools/tools.mk
@@ -9,6 +9,7 @@ JOBS         ?= $(shell nproc)
 PYTHON       ?= python3
 CC           ?= gcc
 VERILATOR    ?= verilator
+VERILATOR_COV ?= verilator_coverage
 SLANG        ?= slang
 
 # Product and layout builds
@@ -58,10 +59,10 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # Lint and elaboration
 # =============================================================================
 
-.PHONY: ci lint elab test mutants mutant-proofs clean gain-sweep algo-acquire acquire accuracy \
-        tracking
+.PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
+        accuracy tracking monitor-accuracy monitors-long
 
-ci: lint elab test mutants mutant-proofs
+ci: lint elab test coverage formal mutants mutant-proofs
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -79,25 +80,28 @@ elab-%:
 # =============================================================================
 
 VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-                --x-assign unique --x-initial unique \
+                --x-assign unique --x-initial unique --coverage-line --coverage-user \
+                dv/coverage/coverage.vlt \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
                 -CFLAGS -O1 -LDFLAGS -lm
 TB_F         := dv/tb/tb.f
-COMMON_TB    := $(wildcard dv/common/*)
+COMMON_TB    := $(wildcard dv/common/*) dv/coverage/coverage.vlt
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
 CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
 FREQ_F       := dv/unit/freq/tb_freq.f
+EVENTS_F     := dv/unit/events/tb_events.f
 TRACK_F      := rtl/track/wsc_track.f
+CHECKERS     := $(wildcard dv/formal/*_checker.sv dv/formal/*_bind.sv)
 
 # Top-level testbench, one binary per build
-$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(COMMON_TB) $(DPI_OBJ)
+$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(COMMON_TB) $(CHECKERS) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(TB_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_top -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_top
 
 # Unit testbenches
-$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(COMMON_TB) $(DPI_OBJ)
+$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(COMMON_TB) $(CHECKERS) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(ADAPT_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_adapt -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_adapt
@@ -117,9 +121,15 @@ $(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(COMMON_TB) 
 	$(VERILATOR) $(VL_FLAGS) -f $(TRACK_F) -f $(FREQ_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_freq -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_freq
 
+$(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMON_TB)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
+	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
+
 VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
              $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
-             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq)
+             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq \
+             $(BUILD)/vl/events-$(b)/Vtb_events)
 
 # =============================================================================
 # Tests
@@ -127,16 +137,50 @@ VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
 
 RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
                 --known dv/tests/known_issues.list
+TEST_LISTS   := dv/tests/unit.list dv/tests/top.list
+COV_DIR      := $(BUILD)/coverage
+VL_DONE      := $(COV_DIR)/tests.done
 
-test: test-models $(VL_BINS)
-	$(RUN_TESTS) --sim verilator --list dv/tests/unit.list dv/tests/top.list
+# The Verilator runs write the coverage data that make coverage merges. They
+# run again only when a binary, a test list or the known-issues list changed.
+$(VL_DONE): $(VL_BINS) $(TEST_LISTS) dv/tests/known_issues.list
+	@rm -f $@
+	$(RUN_TESTS) --sim verilator --list $(TEST_LISTS) --coverage $(COV_DIR)/data
+	@touch $@
+
+test: test-models $(VL_DONE)
 	$(RUN_TESTS) --sim team --list dv/tests/unit.list dv/tests/top.list --team-cmd='$(TEAM_SIM)' \
 	  --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' --team-random='$(TEAM_SIM_RANDOM)'
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+COV_LINE_MIN   := 90
+COV_BRANCH_MIN := 90
+
+.PHONY: $(addprefix coverage-,$(BUILDS))
+
+coverage: $(addprefix coverage-,$(BUILDS))
+
+$(addprefix coverage-,$(BUILDS)): coverage-%: $(VL_DONE)
+	@rm -rf $(COV_DIR)/$* $(COV_DIR)/$*.dat
+	@ls $(COV_DIR)/data/*-$*-*.dat > /dev/null
+	$(VERILATOR_COV) --write $(COV_DIR)/$*.dat $(COV_DIR)/data/*-$*-*.dat
+	$(VERILATOR_COV) --annotate $(COV_DIR)/$* --annotate-min 1 $(COV_DIR)/$*.dat > /dev/null
+	$(PYTHON) dv/bin/coverage_check.py --build $* --data $(COV_DIR)/$*.dat \
+	  --manifest $(COV_DIR)/data/manifest.txt --exclusions dv/coverage/exclusions.list \
+	  --plan doc/verification.rst --known dv/tests/known_issues.list \
+	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN)
 
 # Stable gain per mode and acquisition from the centre tap in the
 # double-precision model, outside CI (about 15 minutes at JOBS=3)
 gain-sweep: $(BUILD)/bin/run_algo
 	sh dv/algo/gain_sweep.sh $(BUILD)/bin/run_algo $(JOBS)
+
+# Expected readings of the monitors on the emulated channel
+monitor-accuracy:
+	$(PYTHON) dv/algo/monitor_accuracy.py
 
 algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10
@@ -149,7 +193,8 @@ TARGET_CYCLES := +MAX_CYCLES=200000000
 
 define target_run
 	@mkdir -p $(BUILD)/targets
-	$(TARGET_BIN) +TEST=$(1) +SEED=1 $(TARGET_CYCLES) $(2) > $(BUILD)/targets/$(1).log 2>&1; \
+	$(TARGET_BIN) +TEST=$(1) +SEED=1 $(TARGET_CYCLES) $(2) \
+	  +verilator+coverage+file+$(BUILD)/targets/$(1).dat > $(BUILD)/targets/$(1).log 2>&1; \
 	  status=$$?; grep -E "$(3)|TEST (PASSED|FAILED)" $(BUILD)/targets/$(1).log; exit $$status
 endef
 
@@ -161,6 +206,15 @@ accuracy: $(TARGET_BIN)
 
 tracking: $(TARGET_BIN)
 	$(call target_run,target_tracking,,^REQUIRED|^TRACKING)
+
+# Every channel point of the monitors test, both builds, outside CI
+monitors-long: $(BUILD)/vl/top-layout/Vtb_top $(BUILD)/vl/top-product/Vtb_top
+	@mkdir -p $(BUILD)/targets
+	status=0; for build in layout product; do for test in monitors monitors_dgd; do \
+	  $(BUILD)/vl/top-$$build/Vtb_top +TEST=$$test +SEED=1 +MON_FULL=1 \
+	    > $(BUILD)/targets/$${test}_long_$$build.log 2>&1 || status=1; \
+	  grep -E "reads|SNR of|TEST (PASSED|FAILED)" $(BUILD)/targets/$${test}_long_$$build.log; \
+	done; done; exit $$status
 
 test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan $(BUILD)/bin/test_freq
 	$(BUILD)/bin/test_model
@@ -261,6 +315,19 @@ gate-smoke: $(PNR_NETLIST)
 	  +TEST=smoke +SEED=1 > $(GATE_DIR)/smoke.log 2>&1; \
 	  status=$$?; grep -E "TEST (PASSED|FAILED)|Error|error" $(GATE_DIR)/smoke.log | head -20; \
 	  test $$status -eq 0 && grep -q "TEST PASSED" $(GATE_DIR)/smoke.log
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+
+# Every proof of dv/formal/proofs.list by SymbiYosys; an undecided or
+# timed-out proof fails
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD) --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # =============================================================================
 # Mutants
