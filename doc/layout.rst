@@ -128,17 +128,20 @@ clock tree stage, after setup      WNS -116 ps, TNS -30.7 ns, 1,410            `
 repair                             endpoints
 clock tree stage, hold before      7,093 endpoints, worst -413 ps (inputs)     ``make pnr-flow``
 repair
-routed timing, DRC, unrouted nets  not measured, the run did not finish        ``make pnr``
+routed timing, DRC, unrouted nets  not measured, the run ended in the clock     ``make pnr``
+                                   tree stage
 equivalence of the routed netlist  not run                                     ``make pnr-equiv``
 =================================  ==========================================  ====================
 
 The first run of ``make pnr-flow`` on the present RTL did not reach
 routing, so the layout is not signed off and the figures of the routed
 block, the report of ``make pnr-report`` and the equivalence check are
-still to come. The run shared the machine with other work, used 4
-threads and took up to 10.2 GB. After 100 minutes it was in the hold
-repair of the clock tree stage. Its clock tree has 104,963 sinks, 8
-levels, a latency of 450 to 459 ps and a skew of 9 ps.
+still to come. The run shared the machine with other work and used 4
+threads. It was ended from outside (signal 15) after 109 minutes, while
+the memory of the machine was used up, in the hold repair of the clock
+tree stage, which had taken 66 minutes and up to 10.4 GB. Its clock tree
+has 104,963 sinks, 8 levels, a latency of 450 to 459 ps and a skew of
+9 ps.
 
 Before the repair of the clock tree stage, 8,243 endpoints missed the
 clock at the slow corner, the worst by 457 ps at the products of the
