@@ -32,7 +32,7 @@ module wsc_slice
     output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_o,
     output logic    [NUM_POL-1:0][S-1:0]                           out_pilot_o,
     output logic                                                   out_frame_start_o,
-    output format_e                                                out_format_o,
+    output format_e [       S-1:0]                                 out_format_o,
 
     output logic irq_o
 );
@@ -71,7 +71,11 @@ module wsc_slice
       .irq_o            (irq_o)
   );
 
-  assign out_format_o = format_e'(out_format);
+  always_comb begin
+    for (int k = 0; k < S; k++) begin
+      out_format_o[k] = format_e'(out_format[2*k+:2]);
+    end
+  end
 
   // The netlist starts from unknown register values, and the reset alone
   // must make every control output known, the read data included.
