@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile: lint, test, elaboration and mutants of the slice
+# Makefile: lint, test, elaboration, proofs and mutants of the slice
 # =============================================================================
 
 include tools/tools.mk
@@ -9,6 +9,7 @@ JOBS         ?= $(shell nproc)
 PYTHON       ?= python3
 CC           ?= gcc
 VERILATOR    ?= verilator
+VERILATOR_COV ?= verilator_coverage
 SLANG        ?= slang
 
 # Product and layout builds
@@ -58,10 +59,10 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # Lint and elaboration
 # =============================================================================
 
-.PHONY: ci lint elab test mutants mutant-proofs clean gain-sweep algo-acquire acquire accuracy \
-        tracking
+.PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
+        accuracy tracking monitor-accuracy monitors-long
 
-ci: lint elab test mutants mutant-proofs
+ci: lint elab test coverage formal mutants mutant-proofs
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -79,25 +80,28 @@ elab-%:
 # =============================================================================
 
 VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-                --x-assign unique --x-initial unique \
+                --x-assign unique --x-initial unique --coverage-line --coverage-user \
+                dv/coverage/coverage.vlt \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
                 -CFLAGS -O1 -LDFLAGS -lm
 TB_F         := dv/tb/tb.f
-COMMON_TB    := $(wildcard dv/common/*)
+COMMON_TB    := $(wildcard dv/common/*) dv/coverage/coverage.vlt
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
 CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
 FREQ_F       := dv/unit/freq/tb_freq.f
+EVENTS_F     := dv/unit/events/tb_events.f
 TRACK_F      := rtl/track/wsc_track.f
+CHECKERS     := $(wildcard dv/formal/*_checker.sv dv/formal/*_bind.sv)
 
 # Top-level testbench, one binary per build
-$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(COMMON_TB) $(DPI_OBJ)
+$(BUILD)/vl/top-%/Vtb_top: $(RTL_SRC) $(wildcard dv/tb/*) $(COMMON_TB) $(CHECKERS) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(TB_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_top -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_top
 
 # Unit testbenches
-$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(COMMON_TB) $(DPI_OBJ)
+$(BUILD)/vl/adapt-%/Vtb_adapt: $(RTL_SRC) $(wildcard dv/unit/adapt/*) $(COMMON_TB) $(CHECKERS) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(ADAPT_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_adapt -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_adapt
@@ -117,9 +121,15 @@ $(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(COMMON_TB) 
 	$(VERILATOR) $(VL_FLAGS) -f $(TRACK_F) -f $(FREQ_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_freq -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_freq
 
+$(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMON_TB)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
+	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
+
 VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
              $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
-             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq)
+             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq \
+             $(BUILD)/vl/events-$(b)/Vtb_events)
 
 # =============================================================================
 # Tests
@@ -127,16 +137,50 @@ VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
 
 RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
                 --known dv/tests/known_issues.list
+TEST_LISTS   := dv/tests/unit.list dv/tests/top.list
+COV_DIR      := $(BUILD)/coverage
+VL_DONE      := $(COV_DIR)/tests.done
 
-test: test-models $(VL_BINS)
-	$(RUN_TESTS) --sim verilator --list dv/tests/unit.list dv/tests/top.list
+# The Verilator runs write the coverage data that make coverage merges. They
+# run again only when a binary, a test list or the known-issues list changed.
+$(VL_DONE): $(VL_BINS) $(TEST_LISTS) dv/tests/known_issues.list
+	@rm -f $@
+	$(RUN_TESTS) --sim verilator --list $(TEST_LISTS) --coverage $(COV_DIR)/data
+	@touch $@
+
+test: test-models $(VL_DONE)
 	$(RUN_TESTS) --sim team --list dv/tests/unit.list dv/tests/top.list --team-cmd='$(TEAM_SIM)' \
 	  --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' --team-random='$(TEAM_SIM_RANDOM)'
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+COV_LINE_MIN   := 90
+COV_BRANCH_MIN := 90
+
+.PHONY: $(addprefix coverage-,$(BUILDS))
+
+coverage: $(addprefix coverage-,$(BUILDS))
+
+$(addprefix coverage-,$(BUILDS)): coverage-%: $(VL_DONE)
+	@rm -rf $(COV_DIR)/$* $(COV_DIR)/$*.dat
+	@ls $(COV_DIR)/data/*-$*-*.dat > /dev/null
+	$(VERILATOR_COV) --write $(COV_DIR)/$*.dat $(COV_DIR)/data/*-$*-*.dat
+	$(VERILATOR_COV) --annotate $(COV_DIR)/$* --annotate-min 1 $(COV_DIR)/$*.dat > /dev/null
+	$(PYTHON) dv/bin/coverage_check.py --build $* --data $(COV_DIR)/$*.dat \
+	  --manifest $(COV_DIR)/data/manifest.txt --exclusions dv/coverage/exclusions.list \
+	  --plan doc/verification.rst --known dv/tests/known_issues.list \
+	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN)
 
 # Stable gain per mode and acquisition from the centre tap in the
 # double-precision model, outside CI (about 15 minutes at JOBS=3)
 gain-sweep: $(BUILD)/bin/run_algo
 	sh dv/algo/gain_sweep.sh $(BUILD)/bin/run_algo $(JOBS)
+
+# Expected readings of the monitors on the emulated channel
+monitor-accuracy:
+	$(PYTHON) dv/algo/monitor_accuracy.py
 
 algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10
@@ -149,7 +193,8 @@ TARGET_CYCLES := +MAX_CYCLES=200000000
 
 define target_run
 	@mkdir -p $(BUILD)/targets
-	$(TARGET_BIN) +TEST=$(1) +SEED=1 $(TARGET_CYCLES) $(2) > $(BUILD)/targets/$(1).log 2>&1; \
+	$(TARGET_BIN) +TEST=$(1) +SEED=1 $(TARGET_CYCLES) $(2) \
+	  +verilator+coverage+file+$(BUILD)/targets/$(1).dat > $(BUILD)/targets/$(1).log 2>&1; \
 	  status=$$?; grep -E "$(3)|TEST (PASSED|FAILED)" $(BUILD)/targets/$(1).log; exit $$status
 endef
 
@@ -161,6 +206,15 @@ accuracy: $(TARGET_BIN)
 
 tracking: $(TARGET_BIN)
 	$(call target_run,target_tracking,,^REQUIRED|^TRACKING)
+
+# Every channel point of the monitors test, both builds, outside CI
+monitors-long: $(BUILD)/vl/top-layout/Vtb_top $(BUILD)/vl/top-product/Vtb_top
+	@mkdir -p $(BUILD)/targets
+	status=0; for build in layout product; do for test in monitors monitors_dgd; do \
+	  $(BUILD)/vl/top-$$build/Vtb_top +TEST=$$test +SEED=1 +MON_FULL=1 \
+	    > $(BUILD)/targets/$${test}_long_$$build.log 2>&1 || status=1; \
+	  grep -E "reads|SNR of|TEST (PASSED|FAILED)" $(BUILD)/targets/$${test}_long_$$build.log; \
+	done; done; exit $$status
 
 test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan $(BUILD)/bin/test_freq
 	$(BUILD)/bin/test_model
@@ -183,6 +237,97 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 	  $(TEAM_SYNTH_LIBS) > $(dir $@)synth.log 2>&1
 	$(TEAM_SYNTH_SUMMARY) $(dir $@)synth.log > $(dir $@)summary.txt
 	cat $(dir $@)summary.txt
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+# The layout build is synthesized on its own, with the stages that guide the
+# equivalence check, and placed and routed by the stock flow from that
+# netlist. Synthesis shares the lock of heavy runs on the machine, and
+# layout runs one at a time under a lock of their own. The flow gets none of
+# this make's command line, whose variables would override its own.
+
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-equiv gate-smoke
+
+HEAVY_LOCK    ?= flock /tmp/wsc_heavy.lock
+PNR_LOCK      ?= flock /tmp/wsc_pnr.lock
+PNR_CORES     ?= 4
+PNR_DIR       := $(abspath $(BUILD))/pnr
+PNR_NETLIST   := $(PNR_DIR)/syn/netlist.v
+PNR_WORK      := $(PNR_DIR)/flow
+PNR_RESULTS   := $(PNR_WORK)/results/asap7/wsc_slice/base
+PNR_REPORTS   := $(PNR_WORK)/reports/asap7/wsc_slice/base
+
+# The flow in a work folder ($(1)) from a netlist ($(2))
+pnr_flow       = env -u MAKEFLAGS -u MFLAGS $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(1) \
+                 SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(PNR_CORES) $(TEAM_FLOW_VARS)
+
+pnr: pnr-flow
+	$(PYTHON) pnr/layout_report.py $(PNR_REPORTS)
+
+pnr-synth: $(PNR_NETLIST)
+
+$(PNR_NETLIST): $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
+	@mkdir -p $(dir $@)
+	$(HEAVY_LOCK) $(TEAM_LAYOUT_SYNTH) $(dir $@) wsc_slice $(S_layout) $(T_layout) \
+	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
+	  > $(dir $@)synth.log 2>&1
+
+# A full run from the netlist, every stage anew
+pnr-flow: $(PNR_NETLIST)
+	rm -rf $(PNR_WORK)
+	@mkdir -p $(PNR_WORK)
+	$(PNR_LOCK) $(call pnr_flow,$(PNR_WORK),$(PNR_NETLIST)) > $(PNR_DIR)/flow.log 2>&1
+
+pnr-report:
+	$(PYTHON) pnr/layout_report.py $(PNR_REPORTS)
+
+# One unit synthesized and laid out alone, from the same settings and
+# constraints (make pnr-unit-wsc_ctrl), for a run-time estimate or a layout
+# unit by unit
+pnr-unit-%: $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
+	@mkdir -p $(PNR_DIR)/unit/$*/syn
+	$(TEAM_LAYOUT_SYNTH) $(PNR_DIR)/unit/$*/syn $* $(S_layout) $(T_layout) \
+	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
+	  > $(PNR_DIR)/unit/$*/syn/synth.log 2>&1
+	rm -rf $(PNR_DIR)/unit/$*/flow
+	@mkdir -p $(PNR_DIR)/unit/$*/flow
+	$(PNR_LOCK) $(call pnr_flow,$(PNR_DIR)/unit/$*/flow,$(PNR_DIR)/unit/$*/syn/netlist.v) \
+	  DESIGN_NAME=$* DESIGN_NICKNAME=$* > $(PNR_DIR)/unit/$*/flow.log 2>&1
+	$(PYTHON) pnr/layout_report.py $(PNR_DIR)/unit/$*/flow/reports/asap7/$*/base
+
+pnr-equiv: $(PNR_RESULTS)/6_final.v
+	$(TEAM_EQUIV_RUN) $(PNR_DIR)/equiv $(PNR_RESULTS)/6_final.v $(PNR_DIR)/syn/stages \
+	  wsc_slice $(S_layout) $(T_layout) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+
+# Smoke test of the top-level bench on the layout netlist, from unknown
+# register values
+GATE_DIR      := $(PNR_DIR)/gate
+
+gate-smoke: $(PNR_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module wsc_slice\b/module wsc_slice_netlist/' $(PNR_NETLIST) > $(GATE_DIR)/netlist.v
+	$(TEAM_GATE_SIM) +incdir+rtl/include rtl/pkg/wsc_pkg.sv $(ASAP7_CELL_MODELS) \
+	  $(GATE_DIR)/netlist.v dv/gate/wsc_slice_netlist.sv -f $(TB_F) $(DPI_SRC) \
+	  $(TEAM_SIM_TOP) tb_top $(TEAM_SIM_SEED) 1 -G S=$(S_layout) -G T=$(T_layout) \
+	  +TEST=smoke +SEED=1 > $(GATE_DIR)/smoke.log 2>&1; \
+	  status=$$?; grep -E "TEST (PASSED|FAILED)|Error|error" $(GATE_DIR)/smoke.log | head -20; \
+	  test $$status -eq 0 && grep -q "TEST PASSED" $(GATE_DIR)/smoke.log
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+
+# Every proof of dv/formal/proofs.list by SymbiYosys; an undecided or
+# timed-out proof fails
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD) --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # =============================================================================
 # Mutants

@@ -37,7 +37,9 @@ exist yet says so.
        of a rotation request, a rotation and a re-initialization in one
        clock, a load during a rotation, each with its epoch, cancellation
        flag and counters). Unit tests ``adapt coef_ops`` and ``adapt
-       resets``.
+       resets``, and the formal proof ``coef_ops`` (one operation a clock,
+       load first, every request applied or cancelled and counted, one
+       epoch step per operation, at T = 3), run by ``make formal``.
    * - A swap or rotation lands about 17 blocks before its effect reaches
        the pilots, so a part of a frame is judged against the wrong
        sequence and trips wrong-data.
@@ -47,8 +49,11 @@ exist yet says so.
      - Unit tests ``pilot acquire`` (swapped channels acquire with no
        wrong-data event) and ``pilot epochs`` (epochs and a swap while
        locked, without loss of lock), and top-level tests
-       ``acquire_swap`` and ``pilot_swap``. A false-lock rotation while
-       frame-locked has no top-level test.
+       ``acquire_swap`` and ``pilot_swap``, and top-level test
+       ``dpc_lock_rotate`` (a false-lock rotation of about 82 degrees of
+       differential phase in SEQ_TRACK while frame-locked, after which the
+       quadrant of one output is resolved again with no WRONG, UNLOCK or
+       LOCK event and the frames stay clean).
    * - A 30 dB drop of input power is hidden by the AGC, which raises its
        gain while the decision-directed loop walks the taps on noise.
      - high
@@ -68,8 +73,12 @@ exist yet says so.
      - Saturation is symmetric and applied after every rounding, negation
        and rotation, with an assertion at each point.
      - Unit test ``adapt full_scale`` (full scale at both signs followed by
-       re-initialization and rotation, with the no-wrap assertions on). The
-       formal proof does not exist yet.
+       re-initialization and rotation, with the no-wrap assertions on), and
+       the formal proofs ``accum_sat`` (accumulators, coefficients, the
+       negations of a re-initialization and the rounding and saturation of
+       a rotation, at T = 3), ``increment_sat`` (the gain shift, leakage
+       and increment, at T = 3) and ``counters`` (the event counters), run
+       by ``make formal``.
    * - With the block update and a loop delay of about 17 blocks, gains
        above about 0.09 per block diverge.
      - medium
@@ -84,9 +93,8 @@ exist yet says so.
        counter to the received frame once the pilot unit is locked.
      - Top-level tests ``commit_boundary`` for the local side and
        ``format_target``, in which the emulated transmitter switches at a
-       frame number of its own. The switch happens at the block that holds
-       the first symbol of the frame, so up to S - 1 symbols before it are
-       demapped in the new format (a known issue).
+       frame number of its own, with the received frame start at every
+       lane.
    * - The layout build is near 300,000 cells, far past the size at which
        a block would be laid out in parts.
      - medium
@@ -111,7 +119,25 @@ exist yet says so.
      - Commits are never completed by idle time or LOS. They wait for the
        boundary they name, and a target that passed applies at the next
        boundary.
-     - Top-level test ``commit_gap``.
+     - Top-level test ``commit_gap``, and the formal proofs ``commit_s4``
+       and ``commit_s16`` (a commit applies once, only at the boundary or
+       target frame it names, and never early after a gap or LOS), run by
+       ``make formal``.
+   * - A target-frame commit 1,000 frames ahead completes at once after a
+       gap longer than L clocks or a short LOS, because the plan still
+       completed commits during idle time.
+     - high
+     - Only coefficient loads complete during idle time or LOS. A commit
+       waits for the frame it names, and the new format starts at exactly
+       the first symbol of that frame in every unit that reads the format,
+       from the lane of the received frame start that the control unit
+       tags on each block.
+     - Top-level tests ``format_target`` (a gap longer than L before the
+       target frame, a LOS before it and a LOS spanning it, QPSK to 16-QAM
+       to 64-QAM and back, the frame start at every lane, bit-exact and
+       without bit errors at 35 dB), ``format_tracking`` (a switch in
+       SEQ_TRACK with every unit that reads the format adapting),
+       ``format_outage``, ``commit_gap`` and ``commit_boundary``.
    * - Corner pilots judged by quadrant cannot reveal a DPC false lock of
        about 28 degrees, so tracking holds a state in which most symbols
        are wrong.
@@ -121,9 +147,18 @@ exist yet says so.
        a threshold well below the smallest false-lock angle (10.6 degrees
        by default), and the sequencer requires this check before tracking.
      - Unit test ``pilot phase`` (28 degrees on one output raise
-       wrong-data). No top-level test holds a 28 degree false lock, because
-       DPC left no static 16-QAM false lock in the runs of
-       ``acq_false_lock``.
+       wrong-data) and top-level test ``dpc_phase_wrong`` (16-QAM with 28
+       degrees left after a search of no pairs raises WRONG and
+       PILOT_STATUS.WRONG_DATA, keeps the sequencer in SEQ_HUNT, and the
+       search run again by the hunt leads to clean tracking). The 28
+       degrees are staged with adaptation off, because DPC left no static
+       16-QAM false lock in the runs of ``acq_false_lock``. Top-level test
+       ``dpc_false_lock`` holds the 64-QAM false lock of DPC with no search
+       and leaves it by the search. Top-level test ``dpc_false_missed``
+       fails (a known issue): that 64-QAM false lock, 15 to 17 degrees,
+       passes the phase check, because the common carrier recovery leaves
+       each output half the difference away, below the 10.6 degree
+       threshold, and the sequencer enters SEQ_TRACK in it.
    * - Both rows converge on one polarization with different delays, so
        the centre-tap determinant looks orthogonal and no
        re-initialization follows.
@@ -145,3 +180,56 @@ exist yet says so.
      - ``make acquire`` (100 of 100 channels within 50,000 symbols) and
        top-level tests ``acquire_easy`` and ``acq_target``, with a
        polarization-isolation measure in the double-precision model.
+   * - A re-initialization puts row 1 at tap T-1-c when the main tap of
+       row 0 lies at c. At T = 7, rows on X at taps 5 and 3 become X and Y
+       two symbols apart, beyond the shift range of one symbol, so
+       acquisition restarts. At T = 11, rows at taps 7 and 3 lie two T/2
+       positions either side of the centre, and shifting one row onto the
+       other leaves both off the centre with only sidelobes on the centre
+       tap.
+     - high
+     - The shift moves each row by its own even number of T/2 positions,
+       chosen from the tap-energy centroids of the rows so that both main
+       taps land as near the centre tap as the split allows, with ties
+       going to the split with the earlier outputs. A re-initialization
+       first centres row 0 by the even shift that brings its centroid
+       nearest the centre tap and then forms row 1 from it.
+     - Top-level tests ``skew_shift`` (skews of +1 and -1 symbol in both
+       builds, +2 and -2 in the product build, from staged rows with
+       off-centre main taps), ``skew_dgd`` (the same on a channel with
+       half a symbol of DGD) and ``dup_centre`` (rows on X at taps 5 and 3
+       at T = 7, 7 and 3 at T = 11), each reaching SEQ_TRACK with the
+       transmitted assignment and quadrants, the main taps on the centre
+       tap (within one T/2 position with DGD), one shift or none and no
+       restart. Unit test ``adapt coef_ops`` (shifts and centred
+       re-initializations at random against the model).
+   * - A skew of one symbol is reported and shifted, but the pilot unit
+       keeps the old position of the shifted output, so the same skew is
+       reported again and the control unit shifts a second time or
+       restarts. A shift cancelled by a load or a re-initialization is
+       requested again from the stale report.
+     - high
+     - Every skew report carries the coefficient epoch of the blocks it
+       was made on, and the control unit acts only on a report of the
+       current accumulator epoch. The butterfly passes the row shifts of an
+       epoch in the block tag, and the pilot unit moves the tracked
+       position of each output by its shift in the first block of the new
+       epoch, taking the aligned pair as its frame lock without a new hunt.
+     - Unit test ``pilot skew`` (reports of skews from -4 to 3 symbols,
+       the move and the frame lock at the shift epoch, no report beyond 15
+       symbols). Top-level tests ``skew_shift`` (one shift, no second shift
+       and no restart), ``skew_load`` (a software load while the shift is
+       computed), ``skew_reinit`` (a singularity while it is computed, so
+       the re-initialization replaces it) and ``skew_los`` (a loss of
+       signal while it is computed). Every skew test checks that no shift
+       is applied while the report holds an epoch other than that of the
+       bank.
+   * - With 3 dB PDL along the X and Y axes the AGC gains are 1 and
+       1.41 and the taps converge to the identity. Scaling only the
+       columns of the tap sums by the gains reads 1.5 dB.
+     - medium
+     - The PDL and DGD estimates work on ``G*S*G``, which scales entry
+       ``(q, r)`` of the Hermitian tap sums by ``g_q*g_r``.
+     - Top-level test ``monitors`` (PDL of 0 to 3 dB along the X and Y
+       axes and at 45 degrees, DGD of 0 to 1 symbol; the points other
+       than 3 dB and 1 symbol run in ``make monitors-long``).

@@ -52,6 +52,8 @@
 #define WSC_PILOT                    0x0D8u
 #define WSC_SING                     0x0DCu
 #define WSC_MON                      0x0E0u
+#define WSC_CMA_MOD_A                0x0E4u
+#define WSC_CMA_MOD_B                0x0E8u
 
 /* Read-only active copy of a shadowed register */
 #define WSC_ACTIVE_OFFSET            0x100u
@@ -75,6 +77,10 @@
 #define WSC_CNT_WRONG                0x0B8u
 #define WSC_CNT_ZSAT                 0x0BCu
 #define WSC_CNT_MAX                  0xFFFFFFFFu
+
+/* Skew alignment */
+#define WSC_SKEW                     0x0F0u
+#define WSC_CNT_SHIFT                0x0F4u
 
 /* Coefficient windows, 4T words each */
 #define WSC_COEF_STAGE               0x400u
@@ -140,6 +146,8 @@
 #define WSC_STATUS_ROTATE_PEND_MASK  0x00200000u
 #define WSC_STATUS_FREQ_FINE_SHIFT   22u
 #define WSC_STATUS_FREQ_FINE_MASK    0x00400000u
+#define WSC_STATUS_SHIFT_PEND_SHIFT  23u
+#define WSC_STATUS_SHIFT_PEND_MASK   0x00800000u
 
 /* Sequencer states in STATUS.SEQ_STATE */
 #define WSC_SEQ_IDLE                 0u
@@ -275,6 +283,19 @@
 #define WSC_DGD_EPOCH_MASK           0x000F0000u
 #define WSC_DGD_VALID_SHIFT          31u
 #define WSC_DGD_VALID_MASK           0x80000000u
+
+/* SKEW: pilot skew of output Y against X in symbols and the row shifts of
+ * the last shift applied, all signed */
+#define WSC_SKEW_SKEW_SHIFT          0u
+#define WSC_SKEW_SKEW_MASK           0x0000003Fu
+#define WSC_SKEW_VALID_SHIFT         6u
+#define WSC_SKEW_VALID_MASK          0x00000040u
+#define WSC_SKEW_EPOCH_SHIFT         8u
+#define WSC_SKEW_EPOCH_MASK          0x00000F00u
+#define WSC_SKEW_SHIFT_X_SHIFT       16u
+#define WSC_SKEW_SHIFT_X_MASK        0x00070000u
+#define WSC_SKEW_SHIFT_Y_SHIFT       20u
+#define WSC_SKEW_SHIFT_Y_MASK        0x00700000u
 
 /* FORMAT */
 #define WSC_FORMAT_FORMAT_SHIFT      0u
@@ -415,6 +436,14 @@
 #define WSC_MON_LLR_AUTO_SHIFT       4u
 #define WSC_MON_LLR_AUTO_MASK        0x00000010u
 
+/* CMA_MOD_A and CMA_MOD_B, plain-CMA modulus, unity 16384 */
+#define WSC_CMA_MOD_A_QPSK_SHIFT     0u
+#define WSC_CMA_MOD_A_QPSK_MASK      0x0000FFFFu
+#define WSC_CMA_MOD_A_QAM16_SHIFT    16u
+#define WSC_CMA_MOD_A_QAM16_MASK     0xFFFF0000u
+#define WSC_CMA_MOD_B_QAM64_SHIFT    0u
+#define WSC_CMA_MOD_B_QAM64_MASK     0x0000FFFFu
+
 /* Coefficient window words, 12-bit two's complement, unity 1024 */
 #define WSC_COEF_RE_SHIFT            0u
 #define WSC_COEF_RE_MASK             0x00000FFFu
@@ -468,6 +497,8 @@
 #define WSC_PILOT_RESET              0x18102233u
 #define WSC_SING_RESET               0x00001420u
 #define WSC_MON_RESET                0x00000008u
+#define WSC_CMA_MOD_A_RESET          0x547B4000u
+#define WSC_CMA_MOD_B_RESET          0x00005862u
 #define WSC_CNT_RESET                0x00000000u
 #define WSC_COEF_SNAP_RESET          0x00000000u
 

@@ -74,6 +74,10 @@ extern "C" {
 #define WSC_REG_PILOT       0x0D8u
 #define WSC_REG_SING        0x0DCu
 #define WSC_REG_MON         0x0E0u
+#define WSC_REG_CMA_MOD_A   0x0E4u
+#define WSC_REG_CMA_MOD_B   0x0E8u
+#define WSC_REG_SKEW        0x0F0u
+#define WSC_REG_CNT_SHIFT   0x0F4u
 #define WSC_ACTIVE_OFFSET   0x100u
 #define WSC_REG_COEF_STAGE  0x400u
 #define WSC_REG_COEF_SNAP   0x600u
@@ -82,9 +86,9 @@ extern "C" {
 #define WSC_ID_VALUE        0x57534350u
 #define WSC_VERSION         0x02u
 
-/* Shadowed registers: 0x040 to 0x07C, then 0x0C0 to 0x0E0 */
+/* Shadowed registers: 0x040 to 0x07C, then 0x0C0 to 0x0E8 */
 #define WSC_SHADOW_LOW      16
-#define WSC_SHADOW_REGS     25
+#define WSC_SHADOW_REGS     27
 #define WSC_COUNTERS        16
 #define WSC_EVENT_BITS      21
 #define WSC_EVENT_MASK_ALL  0x001FFFFFu
@@ -146,6 +150,9 @@ typedef struct {
   int wrong_data;
   int phase_ok;
   int frame_num;
+  int skew_valid;
+  int skew;
+  int skew_epoch;
 } wsc_pilot_status_t;
 
 /* One-clock pilot events (pilot_events_t) */
@@ -162,6 +169,7 @@ typedef struct {
   int valid;
   int pos_delta;
   int num_delta;
+  int lane;
 } wsc_frame_align_t;
 
 /* State of other units held in the clock, seen by reads and snapshots */
@@ -178,7 +186,7 @@ typedef struct {
   wsc_pilot_status_t pilot;
   /* Block in the pilot output register, read by the SNR monitor */
   int                zp_valid;
-  int                zp_format;
+  wsc_xtag_t         zp_tag;
   wsc_cplx_t         zp[WSC_NUM_POL][WSC_MAX_SYMBOLS];
 } wsc_ctrl_view_t;
 
@@ -198,6 +206,8 @@ typedef struct {
   int        clear;
   int        in_accept;
   int        in_format;
+  int        in_format_prev;
+  int        in_format_lane;
   int        in_frame_start;
   int        in_frame_pos;
   int        in_frame_num;
@@ -213,6 +223,9 @@ typedef struct {
   int        fls_start;
   int        op_load;
   int        op_reinit;
+  int        centre_shift;
+  int        op_shift;
+  int        shift[WSC_NUM_POL];
   int        op_rotate;
   int        rot_angle;
   wsc_cplx_t stage[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
@@ -270,6 +283,22 @@ typedef struct {
   int      reinit_pending;
   int      rotate_pending;
   int      rotate_angle;
+  int      centred;
+  int      centre_shift;
+  int      shift_pending;
+  int      shift_value[WSC_NUM_POL];
+  int      last_shift[WSC_NUM_POL];
+
+  /* Skew alignment engine: the result is computed at the start and
+   * delivered at the last step */
+  int      skew_busy;
+  int      skew_split;
+  int      skew_step;
+  int      skew_k;
+  int      skew_centre;
+  int      skew_shift[WSC_NUM_POL];
+  int      shifted;
+  uint32_t shift_count;
 
   /* False-lock search status */
   int      fls_start;
@@ -282,6 +311,7 @@ typedef struct {
   uint32_t frame_position;
   int      frame_aligned;
   int      frame_stale;
+  int      frame_lane;
 
   /* Sequencer */
   int      seq_state;
@@ -364,9 +394,10 @@ int      wsc_mon_dgd_code(int u);
  * tap): the terms D and q of step 4 */
 void     wsc_sing_terms(const wsc_cplx_t m[WSC_NUM_POL][WSC_NUM_POL], int64_t *power,
                         int64_t *ref);
-/* PDL and DGD codes of a coefficient set; returns 0 when not valid */
+/* PDL and DGD codes of a coefficient set behind the AGC gains (unity 256);
+ * returns 0 when not valid */
 int      wsc_mon_taps(const wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS], int taps,
-                      int *pdl, int *dgd);
+                      const int gain[WSC_NUM_POL], int *pdl, int *dgd);
 
 /* Configuration of a set of shadowed register words */
 void wsc_ctrl_decode(const uint32_t *words, wsc_cfg_t *cfg);

@@ -60,7 +60,8 @@ enum {
   WSC_OP_NONE   = 0,
   WSC_OP_LOAD   = 1,
   WSC_OP_REINIT = 2,
-  WSC_OP_ROTATE = 3
+  WSC_OP_ROTATE = 3,
+  WSC_OP_SHIFT  = 4
 };
 
 enum {
@@ -93,14 +94,25 @@ typedef struct {
   int im;
 } wsc_cplx_t;
 
-/* Tag of a block behind the butterfly (xtag_t) */
+/* Tag of a block behind the butterfly (xtag_t). Symbol k is in format_prev
+ * when k < format_lane and in format otherwise. */
 typedef struct {
   int format;
+  int format_prev;
+  int format_lane;
   int frame_start;
   int epoch;
   int frame_pos;
   int frame_num;
+  /* Row shifts in symbols of the operation that began the epoch */
+  int shift[WSC_NUM_POL];
 } wsc_xtag_t;
+
+/* Format of symbol k of a block */
+static inline int wsc_symbol_format(const wsc_xtag_t *tag, int k)
+{
+  return k < tag->format_lane ? tag->format_prev : tag->format;
+}
 
 /* Active configuration (cfg_t) */
 typedef struct {
@@ -154,6 +166,8 @@ typedef struct {
   int     sing_tap_sum;
   int     snr_window;
   int     llr_auto;
+  /* Plain-CMA modulus by format */
+  int     cma_modulus[3];
 } wsc_cfg_t;
 
 /* Flat cfg word layout used by the DPI wrappers (int cfg[WSC_CFG_WORDS]) */
@@ -202,6 +216,9 @@ enum {
   WSC_CFG_SNR_WINDOW       = 56,
   WSC_CFG_LLR_AUTO         = 57,
   WSC_CFG_SING_TAP_SUM     = 58,
+  WSC_CFG_CMA_MOD_QPSK     = 59,
+  WSC_CFG_CMA_MOD_QAM16    = 60,
+  WSC_CFG_CMA_MOD_QAM64    = 61,
   WSC_CFG_WORDS            = 64
 };
 

@@ -12,7 +12,7 @@
     logic [31:0]           reset;
   } reg_info_t;
 
-  localparam int unsigned NUM_RW = 27;
+  localparam int unsigned NUM_RW = 29;
   localparam int unsigned FIRST_SHADOW = 2;
 
   function automatic reg_info_t rw_reg(input int unsigned index);
@@ -43,7 +43,9 @@
       23:      return '{REG_FREQ, 32'h0000_FFF1, 32'h0000_4641};
       24:      return '{REG_PILOT, 32'hFFFF_7777, 32'h1810_2233};
       25:      return '{REG_SING, 32'h0000_1FFF, 32'h0000_1420};
-      default: return '{REG_MON, 32'h0000_001F, 32'h0000_0008};
+      26:      return '{REG_MON, 32'h0000_001F, 32'h0000_0008};
+      27:      return '{REG_CMA_MOD_A, 32'hFFFF_FFFF, 32'h547B_4000};
+      default: return '{REG_CMA_MOD_B, 32'h0000_FFFF, 32'h0000_5862};
     endcase
   endfunction
 
@@ -153,6 +155,8 @@
     for (logic [APB_ADDR_W-1:0] a = REG_CNT_RSAT; a <= REG_CNT_ZSAT; a += 4) begin
       expect_reg(a, (a == REG_CNT_SEQ) ? 32'h1 : 32'h0, '1, "counter");
     end
+    expect_reg(REG_SKEW, 32'h0, '1, "SKEW");
+    expect_reg(REG_CNT_SHIFT, 32'h0, '1, "CNT_SHIFT");
     for (int i = 0; i < COEF_WORDS; i++) begin
       expect_reg(REG_COEF_STAGE + 12'(4 * i), identity_word(T, i), '1, "staging identity");
       expect_reg(REG_COEF_SNAP + 12'(4 * i), 32'h0, '1, "snapshot reset");
@@ -169,7 +173,8 @@
         REG_FREQ_EST,
         REG_SNR,
         REG_PDL,
-        REG_DGD
+        REG_DGD,
+        REG_SKEW
     };
     for (int i = FIRST_SHADOW; i < NUM_RW; i++) read_only.push_back(rw_reg(i).addr + ACTIVE_OFFSET);
     read_only.push_back(REG_COEF_SNAP);
@@ -182,10 +187,12 @@
     end
 
     // Unmapped addresses
-    for (logic [APB_ADDR_W-1:0] a = 12'h0E4; a <= 12'h0FC; a += 4) unmapped.push_back(a);
+    for (logic [APB_ADDR_W-1:0] a = 12'h0EC; a <= 12'h0FC; a += 4) begin
+      if (a != REG_SKEW && a != REG_CNT_SHIFT) unmapped.push_back(a);
+    end
     for (logic [APB_ADDR_W-1:0] a = 12'h100; a <= 12'h13C; a += 4) unmapped.push_back(a);
     for (logic [APB_ADDR_W-1:0] a = 12'h180; a <= 12'h1BC; a += 4) unmapped.push_back(a);
-    for (logic [APB_ADDR_W-1:0] a = 12'h1E4; a <= 12'h1FC; a += 4) unmapped.push_back(a);
+    for (logic [APB_ADDR_W-1:0] a = 12'h1EC; a <= 12'h1FC; a += 4) unmapped.push_back(a);
     unmapped.push_back(12'h200);
     unmapped.push_back(12'h3FC);
     unmapped.push_back(REG_COEF_STAGE + 12'(4 * COEF_WORDS));

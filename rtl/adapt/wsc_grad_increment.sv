@@ -34,7 +34,7 @@ module wsc_grad_increment
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_set_t;
 
-  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][SHIFT_W-1:0] shift_q;
+  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][wsc_adapt_pkg::SHIFT_W-1:0] shift_q;
 
   acc_set_t leak_d, leak_q;
 
@@ -84,8 +84,9 @@ module wsc_grad_increment
   // Gain shift less the leakage, a clock ahead of the increment
   // ===========================================================================
 
-  function automatic logic [SHIFT_W-1:0] shift_of(logic [MU_SHIFT_W-1:0] mu);
-    return (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 : SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
+  function automatic logic [wsc_adapt_pkg::SHIFT_W-1:0] shift_of(logic [MU_SHIFT_W-1:0] mu);
+    return (mu >= MU_SHIFT_W'(GRAD_SHIFT_BASE)) ? '0 :
+        wsc_adapt_pkg::SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
   endfunction
 
   // The shift of the next gradient's source is chosen a clock ahead and

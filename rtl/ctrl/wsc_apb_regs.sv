@@ -75,6 +75,7 @@ module wsc_apb_regs
     output logic                                 mask_write_o,
     output logic [     EVENT_W-1:0]              event_clear_o,
     output logic [NUM_COUNTERS-1:0]              counter_clear_o,
+    output logic                                 shift_count_clear_o,
     input  logic [     EVENT_W-1:0]              event_flags_i,
     input  logic [     EVENT_W-1:0]              event_mask_i,
     input  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] counters_i,
@@ -89,6 +90,9 @@ module wsc_apb_regs
     input logic                                 frame_stale_i,
     input logic                                 reinit_pending_i,
     input logic                                 rotate_pending_i,
+    input logic                                 shift_pending_i,
+    input logic signed [NUM_POL-1:0][SHIFT_W-1:0] last_shift_i,
+    input logic       [COUNT_W-1:0]             shift_count_i,
     input logic       [EPOCH_W-1:0]             active_epoch_i,
     input logic       [NUM_POL-1:0][GAIN_W-1:0] agc_gain_i,
     input pilot_status_t                        pilot_status_i,
@@ -104,7 +108,7 @@ module wsc_apb_regs
   // ===========================================================================
 
   localparam int unsigned NUM_SHADOW = (32'(REG_FREQ_WORD) - 32'(REG_FORMAT)) / 4 + 1;
-  localparam int unsigned NUM_SHADOW2 = (32'(REG_MON) - 32'(REG_GAINS)) / 4 + 1;
+  localparam int unsigned NUM_SHADOW2 = (32'(REG_CMA_MOD_B) - 32'(REG_GAINS)) / 4 + 1;
   localparam int unsigned COEF_WORDS = NUM_POL * NUM_POL * T;
   localparam int unsigned LATENCY = slice_lat(S);
 
@@ -139,6 +143,8 @@ module wsc_apb_regs
   localparam int unsigned W_PILOT = (32'(REG_PILOT) - 32'(REG_GAINS)) / 4;
   localparam int unsigned W_SING = (32'(REG_SING) - 32'(REG_GAINS)) / 4;
   localparam int unsigned W_MON = (32'(REG_MON) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_CMA_MOD_A = (32'(REG_CMA_MOD_A) - 32'(REG_GAINS)) / 4;
+  localparam int unsigned W_CMA_MOD_B = (32'(REG_CMA_MOD_B) - 32'(REG_GAINS)) / 4;
 
   // CTRL fields
   localparam int unsigned CTRL_SOFT_RESET = 0;
@@ -164,6 +170,12 @@ module wsc_apb_regs
   localparam int unsigned STATUS_DPC_EN = 20;
   localparam int unsigned STATUS_ROTATE_PEND = 21;
   localparam int unsigned STATUS_FREQ_FINE = 22;
+  localparam int unsigned STATUS_SHIFT_PEND = 23;
+  localparam int unsigned SKEW_SKEW = 0;
+  localparam int unsigned SKEW_VALID = 6;
+  localparam int unsigned SKEW_EPOCH = 8;
+  localparam int unsigned SKEW_SHIFT_X = 16;
+  localparam int unsigned SKEW_SHIFT_Y = 20;
 
   // FLS_CMD, PILOT_STATUS and FREQ_EST fields
   localparam int unsigned FLS_START = 0;
@@ -266,7 +278,9 @@ module wsc_apb_regs
       W_FREQ:     return 32'h0000_FFF1;
       W_PILOT:    return 32'hFFFF_7777;
       W_SING:     return 32'h0000_1FFF;
-      W_MON:      return 32'h0000_001F;
+      W_MON:       return 32'h0000_001F;
+      W_CMA_MOD_A: return 32'hFFFF_FFFF;
+      W_CMA_MOD_B: return 32'h0000_FFFF;
       default:    return '0;
     endcase
   endfunction
@@ -281,7 +295,9 @@ module wsc_apb_regs
       W_FREQ:     return 32'h0000_4641;
       W_PILOT:    return 32'h1810_2233;
       W_SING:     return 32'h0000_1420;
-      W_MON:      return 32'h0000_0008;
+      W_MON:       return 32'h0000_0008;
+      W_CMA_MOD_A: return {16'd21627, 16'd16384};
+      W_CMA_MOD_B: return {16'd0, 16'd22626};
       default:    return '0;
     endcase
   endfunction
@@ -360,6 +376,9 @@ module wsc_apb_regs
     cfg.sing_tap_sum        = words2[W_SING][12];
     cfg.snr_window          = words2[W_MON][3:0];
     cfg.llr_auto            = words2[W_MON][4];
+    cfg.cma_modulus[FMT_QPSK]  = words2[W_CMA_MOD_A][15:0];
+    cfg.cma_modulus[FMT_QAM16] = words2[W_CMA_MOD_A][31:16];
+    cfg.cma_modulus[FMT_QAM64] = words2[W_CMA_MOD_B][15:0];
     return cfg;
   endfunction
 
@@ -546,6 +565,7 @@ module wsc_apb_regs
           read_word[STATUS_DPC_EN] = dpc_en_i;
           read_word[STATUS_ROTATE_PEND] = rotate_pending_i;
           read_word[STATUS_FREQ_FINE] = freq_fine_i;
+          read_word[STATUS_SHIFT_PEND] = shift_pending_i;
           read_word[STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
           read_word[STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
           read_word[STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
@@ -610,6 +630,17 @@ module wsc_apb_regs
         REG_DGD: begin
           read_word = dgd_word_i;
           read_only = 1'b1;
+        end
+        REG_SKEW: begin
+          read_word[SKEW_SKEW+:SKEW_W]          = pilot_status_i.skew;
+          read_word[SKEW_VALID]                 = pilot_status_i.skew_valid;
+          read_word[SKEW_EPOCH+:EPOCH_W]        = pilot_status_i.skew_epoch;
+          read_word[SKEW_SHIFT_X+:SHIFT_W]      = last_shift_i[0];
+          read_word[SKEW_SHIFT_Y+:SHIFT_W]      = last_shift_i[1];
+          read_only                             = 1'b1;
+        end
+        REG_CNT_SHIFT: begin
+          read_word = shift_count_i;
         end
         default: begin
           mapped = 1'b0;
@@ -695,6 +726,7 @@ module wsc_apb_regs
   assign write_strobe_o = pstrb_i;
 
   assign mask_write_o = write_ok && (paddr_i == REG_EVENT_MASK);
+  assign shift_count_clear_o = write_ok && (paddr_i == REG_CNT_SHIFT);
   always_comb begin
     event_clear_o = '0;
     for (int unsigned b = 0; b < EVENT_W; b++) begin

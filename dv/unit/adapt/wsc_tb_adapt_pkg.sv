@@ -55,6 +55,10 @@ package wsc_tb_adapt_pkg;
     input  int     stage_re   [COEF_WORDS],
     input  int     stage_im   [COEF_WORDS],
     input  int     op_reinit,
+    input  int     centre_shift,
+    input  int     op_shift,
+    input  int     shift_0,
+    input  int     shift_1,
     input  int     op_rotate,
     input  int     rot_angle,
     output int     sel_slot   [NUM_SELECTED],
@@ -64,6 +68,7 @@ package wsc_tb_adapt_pkg;
     output int     coef_re    [COEF_WORDS],
     output int     coef_im    [COEF_WORDS],
     output int     coef_epoch,
+    output int     coef_shift,
     output int     coef_load,
     output int     acc_epoch
   );
@@ -284,6 +289,9 @@ package wsc_tb_adapt_pkg;
     cfg.dpc_weight = 1'b0;
     cfg.fls_pairs = 16'd128;
     cfg.fls_margin = 16'd256;
+    cfg.cma_modulus[FMT_QPSK] = 16'd16384;
+    cfg.cma_modulus[FMT_QAM16] = 16'd21627;
+    cfg.cma_modulus[FMT_QAM64] = 16'd22626;
     return cfg;
   endfunction
 
@@ -313,6 +321,7 @@ package wsc_tb_adapt_pkg;
     words[34] = int'(cfg.dpc_weight);
     words[42] = int'(cfg.fls_pairs);
     words[43] = int'(cfg.fls_margin);
+    for (int f = 0; f < 3; f++) words[59+f] = int'(cfg.cma_modulus[f]);
   endfunction
 
 endpackage
