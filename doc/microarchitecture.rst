@@ -396,8 +396,7 @@ Clock     Register
 ========  ====================================================================
 c + 1     the four real products of every ``e * conj(R)``, with the source
 c + 2     ``Gr``, the sum over the four selected symbols, and ``leak(A3)``,
-          ``A3`` read in clock ``c + 1``, with the gain shift ``12 - m``
-          of the block's source copied for every tap
+          ``A3`` read in clock ``c + 1``
 c + 3     ``Gr * 2^(12 - m) - leak(A3)``
 c + 4     ``inc``
 ========  ====================================================================

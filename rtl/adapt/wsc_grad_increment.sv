@@ -18,7 +18,7 @@ module wsc_grad_increment
     input  logic     [    LEAK_W-1:0]                        leak_i,
     input  logic                                             grad_valid_i,
     input  logic     [   EPOCH_W-1:0]                        grad_epoch_i,
-    input  logic                                             grad_dd_next_i,
+    input  logic                                             grad_dd_i,
     input  grad_t    [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    grad_i,
     input  logic                                             dpc_valid_i,
     input  logic     [   EPOCH_W-1:0]                        dpc_epoch_i,
@@ -34,7 +34,8 @@ module wsc_grad_increment
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_set_t;
 
-  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][wsc_adapt_pkg::SHIFT_W-1:0] shift_q;
+  logic [wsc_adapt_pkg::SHIFT_W-1:0] shift_cma_q, shift_dd_q;
+  logic [wsc_adapt_pkg::SHIFT_W-1:0] shift;
 
   acc_set_t leak_d, leak_q;
 
@@ -89,30 +90,25 @@ module wsc_grad_increment
         wsc_adapt_pkg::SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
   endfunction
 
-  // The shift of the next gradient's source is chosen a clock ahead and
-  // copied for every tap, which keeps the source select and its fanout off
-  // the shifters. The copies are kept, as synthesis would otherwise join
-  // equal registers.
+  // Shifts of both sources, taken with the leakage a clock ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_q <= '0;
+      shift_cma_q <= '0;
+      shift_dd_q  <= '0;
     end else begin
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          for (int t = 0; t < T; t++) begin
-            shift_q[p][q][t] <= grad_dd_next_i ? shift_of(mu_dd_i) : shift_of(mu_cma_i);
-          end
-        end
-      end
+      shift_cma_q <= shift_of(mu_cma_i);
+      shift_dd_q  <= shift_of(mu_dd_i);
     end
   end
+
+  assign shift = grad_dd_i ? shift_dd_q : shift_cma_q;
 
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
-          shifted[p][q][t].re = sat_shifted(SHIFTED_W'(grad_i[p][q][t].re) <<< shift_q[p][q][t]);
-          shifted[p][q][t].im = sat_shifted(SHIFTED_W'(grad_i[p][q][t].im) <<< shift_q[p][q][t]);
+          shifted[p][q][t].re = sat_shifted(SHIFTED_W'(grad_i[p][q][t].re) <<< shift);
+          shifted[p][q][t].im = sat_shifted(SHIFTED_W'(grad_i[p][q][t].im) <<< shift);
           net_d[p][q][t].re = NET_W'(shifted[p][q][t].re) - NET_W'(leak_q[p][q][t].re);
           net_d[p][q][t].im = NET_W'(shifted[p][q][t].im) - NET_W'(leak_q[p][q][t].im);
         end

@@ -21,8 +21,7 @@ module wsc_grad_product
     input  sample_t [NUM_SELECTED-1:0][     NUM_POL-1:0][T-1:0] window_i,
     output logic                                                grad_valid_o,
     output logic    [     EPOCH_W-1:0]                          grad_epoch_o,
-    // Source of the gradient of the next clock
-    output logic                                                grad_dd_next_o,
+    output logic                                                grad_dd_o,
     output grad_t   [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] grad_o
 );
 
@@ -30,7 +29,7 @@ module wsc_grad_product
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][EPOCH_W-1:0] epoch_q;
-  logic dd_q;
+  logic [STAGES-1:0] dd_q;
 
   grad_prod_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0] prod_q;
   grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad_d, grad_q;
@@ -47,7 +46,7 @@ module wsc_grad_product
     end else begin
       valid_q <= clear_i ? '0 : {valid_q[STAGES-2:0], e_valid_i};
       epoch_q <= {epoch_q[STAGES-2:0], e_epoch_i};
-      dd_q    <= e_dd_i;
+      dd_q    <= {dd_q[STAGES-2:0], e_dd_i};
     end
   end
 
@@ -98,17 +97,15 @@ module wsc_grad_product
     end
   end
 
-  assign grad_valid_o   = valid_q[STAGES-1];
-  assign grad_epoch_o   = epoch_q[STAGES-1];
-  assign grad_dd_next_o = dd_q;
-  assign grad_o         = grad_q;
+  assign grad_valid_o = valid_q[STAGES-1];
+  assign grad_epoch_o = epoch_q[STAGES-1];
+  assign grad_dd_o    = dd_q[STAGES-1];
+  assign grad_o       = grad_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  // The source is one clock deep because the products take two
-  `WSC_ASSERT_STATIC(g_two_stages, STAGES == 2)
   `WSC_ASSERT(a_window_with_error, e_valid_i |-> window_valid_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_grad_valid_known, grad_valid_o, clk_i, rst_ni)
 

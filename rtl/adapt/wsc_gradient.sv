@@ -78,7 +78,7 @@ module wsc_gradient
 
   logic grad_valid;
   logic [EPOCH_W-1:0] grad_epoch;
-  logic grad_dd_next;
+  logic grad_dd;
   grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad;
 
   logic dpc_term_valid;
@@ -192,7 +192,7 @@ module wsc_gradient
       .window_i      (window),
       .grad_valid_o  (grad_valid),
       .grad_epoch_o  (grad_epoch),
-      .grad_dd_next_o(grad_dd_next),
+      .grad_dd_o     (grad_dd),
       .grad_o        (grad)
   );
 
@@ -231,7 +231,7 @@ module wsc_gradient
       .leak_i      (cfg_i.leak),
       .grad_valid_i(grad_valid),
       .grad_epoch_i(grad_epoch),
-      .grad_dd_next_i(grad_dd_next),
+      .grad_dd_i   (grad_dd),
       .grad_i      (grad),
       .dpc_valid_i (dpc_term_valid),
       .dpc_epoch_i (dpc_term_epoch),
