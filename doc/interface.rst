@@ -73,8 +73,8 @@ microarchitecture gives the breakdown).
 ======================  ===  ========
 Build                   S    L
 ======================  ===  ========
-product                 16   29
-layout                  4    32
+product                 16   31
+layout                  4    34
 ======================  ===  ========
 
 The output of a block carries, per polarization and symbol, six bit lanes.
@@ -624,8 +624,11 @@ declares a singularity and when the pilot unit reports the same sync word
 on both outputs, and both raise a re-initialization request. SLIP, LOCK,
 UNLOCK and WRONG are the events of the pilot unit, FREQ_SAT that of the
 frequency estimator and FLS_DONE the completion of a false-lock search.
-ZSAT counts blocks in which the carrier recovery saturated a component of
-Z, and stays zero while the carrier recovery reports none.
+ZSAT is raised for a block in which the carrier recovery saturated a
+component of Z. The data rotation turns X by a unit phasor, which can take
+a component up to a factor of sqrt(2) past the range of Z, and such a
+component is held at +-2047. The event is raised in the clock in which the
+block is in the carrier output register.
 
 10 Accesses that meet
 =====================

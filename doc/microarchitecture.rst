@@ -43,11 +43,11 @@ carrier recovery is ``ceil(16/S)`` blocks (1 at ``S = 16``, 4 at
 Register                   Clock                 S = 16  S = 4
 =========================  ====================  ======  =====
 ingress input register     c + 1                 1       1
-ingress output (R)         c + 6                 6       6
-butterfly output (X)       c + 11                11      11
-carrier output (Z)         c + 11 + 12 + A       24      27
-pilot output               c + 12 + 12 + A       25      28
-slice output               c + 29 + A - 1        29      32
+ingress output (R)         c + 8                 8       8
+butterfly output (X)       c + 13                13      13
+carrier output (Z)         c + 13 + 12 + A       26      29
+pilot output               c + 14 + 12 + A       27      30
+slice output               c + 31 + A - 1        31      34
 =========================  ====================  ======  =====
 
 The measured latency is checked on every block by ``make test``.
@@ -92,6 +92,25 @@ and the output sample is ``R = (sat(rnd(P.re, 11), 8), sat(rnd(P.im, 11), 8))``
 with ``P = x*C``, where ``x`` is the input sample. A block in which any
 component of ``R`` saturated is an RSAT event.
 
+The registers of a block that is held in the ingress input register at
+clock ``c + 1`` are given in the following table. Every multiplier of a
+signal by a signal has a clock to itself, and the word and the gain are
+copied for every sample a clock before they are used, so that no single
+register drives all the samples.
+
+========  ===============  ===================================================
+Clock     Register         Contents
+========  ===============  ===================================================
+c + 2     step             copies of ``FW`` for every sample, and of ``PA``
+c + 3     index            ``i_n``
+c + 4     table part       the four quarter-wave parts of each table
+c + 5     phasor           ``cos_tab[i_n]`` and ``-sin_tab[i_n]``, with copies
+                           of ``G_p`` for every sample
+c + 6     scale            ``C``
+c + 7     sample product   the four real products of ``x*C``
+c + 8     output           ``R`` and RSAT, with the valid bit
+========  ===============  ===================================================
+
 3.2 AGC
 -------
 
@@ -103,9 +122,9 @@ gain register ``GA`` is 20 bits, unsigned, with ``G = floor(GA / 256)``.
 The update is ``GA = min(max(GA + floor(E / 2^SHIFT), 0), 2^20 - 1)``.
 
 The window whose last block entered at clock ``c`` writes ``GA`` at the end
-of clock ``c + 10``, so blocks that enter from clock ``c + 10`` on use the new
+of clock ``c + 12``, so blocks that enter from clock ``c + 12`` on use the new
 gain. The update is skipped when AGC_EN is clear or the fast-loss flag is
-held at clock ``c + 10``. Window membership is decided as blocks enter. The
+held at clock ``c + 12``. Window membership is decided as blocks enter. The
 first block after reset or soft reset and the boundary block of every
 commit start a new window, and a partial window before them is discarded.
 A window uses the WINDOW, TARGET and SHIFT held while its blocks are in the
@@ -555,6 +574,13 @@ with ``rc7[j] = round(2047*cos(j*pi/64))`` and
 ``rs7[j] = round(2047*sin(j*pi/64))``. Each block in the carrier output
 register carries the ``Phi`` of its last group.
 
+The phasor of each group is copied for every symbol and polarization when
+it is read, so that no phasor register drives the multipliers of a whole
+group. The rotation can take a component up to a factor of ``sqrt(2)``
+past the range of ``Z``, and a block in which ``sat`` held any component is
+flagged with ``zsat`` in the carrier output register, which the control unit
+counts as a ZSAT event.
+
 6.4 Short estimate
 ------------------
 
@@ -588,10 +614,13 @@ with b = 0 of (y - l)^2) / (4*A_f)``,
 which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
 polarization held when the block is in the pilot output register, and
-the hard decision is 1 when ``Lambda_b < 0``. Symbol ``k`` is demapped, and
-its lanes ordered, in its own format from the tag (section 8.4), which is
-also the format of ``out_format_o[k]``. The pilot flags of the block and
-the frame start of its tag pass through the demapper unchanged.
+the hard decision is 1 when ``Lambda_b < 0``. The product by the scale has
+a clock to itself, and the scale is copied for every symbol a clock before
+it, so that no register drives the multipliers of a whole polarization.
+Symbol ``k`` is demapped, and its lanes ordered, in its own format from the
+tag (section 8.4), which is also the format of ``out_format_o[k]``. The
+pilot flags of the block and the frame start of its tag pass through the
+demapper unchanged.
 
 The metric is a piecewise-linear function of ``y`` and ``u = |y|``. The
 following table gives it for every bit, with ``A = A_f`` and ``sgn(y)``
@@ -1514,7 +1543,7 @@ clocks, and the angle engine is idle again before the next window ends.
 
 Each applied coarse step removes the fraction ``2^-ACQ_SHIFT`` of the offset
 measured over one window. A block that enters the ingress at clock ``c`` is
-added to a window in clock ``c + 29``, and its step reaches ``FW`` 19 clocks
+added to a window in clock ``c + 31``, and its step reaches ``FW`` 19 clocks
 after that, so the loop sees its own steps about three windows late at
 WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and more, and
 unstable at 1 and 0.
@@ -2282,72 +2311,58 @@ shifts.
 ==============
 
 The cell budget of each unit is its cell count from synthesis at the ASAP7
-slow corner with a clock of 1667 ps, with the units kept apart. The
-figures of the following table were measured by ``make synth-layout``
-(``S = 4``, ``T = 7``) and ``make synth`` (``S = 16``, ``T = 11``) on the
-RTL of commit 8d921b6, and the summary of each build lists them again.
+slow corner with a clock of 1667 ps and a setup margin of 150 ps, with the
+units kept apart. The figures of the following table were measured by
+``make synth-layout`` (``S = 4``, ``T = 7``) on the RTL of this revision
+and by ``make synth`` (``S = 16``, ``T = 11``) on the RTL of commit
+8d921b6, before the setup margin, and the summary of each build lists them
+again.
 
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
 =================  ==============  ================
-Control unit               10,550            13,207
-Ingress                    46,601           198,781
-Butterfly                 108,361           682,301
-Blind error unit           28,201            28,894
-Gradient engine           192,766           320,110
-Carrier recovery          218,181           848,825
-Demapper                   19,921            81,462
-Top level                     259             1,586
-Total                     624,840         2,175,166
+Control unit               40,961            13,207
+Ingress                    49,765           198,781
+Butterfly                 108,641           682,301
+Blind error unit           51,913            28,894
+Gradient engine           282,376           320,110
+Carrier recovery          266,160           848,825
+Demapper                   19,234            81,462
+Top level                 102,014             1,586
+Total                     921,064         2,175,166
 =================  ==============  ================
 
-The slice was synthesized with the decision-directed and DPC inputs of the
-gradient engine held at zero at the top level, which leaves the DPC term
-and the DD window out of the figures of the gradient engine. The gradient
-engine synthesized alone with every input live, by the same script with
-``wsc_gradient`` as the top, has 269,980 cells at ``S = 4``, ``T = 7``
-and 454,973 cells at ``S = 16``, ``T = 11``, and these are its budget.
+The layout build holds 107,254 registers in 123,611 um2 of cells. The
+product build held 211,513 registers in 288,981 um2 at commit 8d921b6.
+Both totals are well above the estimates of the slice architecture
+(300,000 and 1.2 million cells). A unit that grows by more than a tenth
+past its figure updates this section with the new measurement and its
+reason.
 
-The layout build holds 66,727 registers in 83,369 um2 of cells and the
-product build 211,513 registers in 288,981 um2. Both totals are about
-twice the estimates of the slice architecture (300,000 and 1.2 million
-cells). A unit that grows by more than a tenth past its figure updates
-this section with the new measurement and its reason.
+The synthesis gives two timing figures, and both include the setup
+margin. Its estimate of the layout, with wires, clock tree and port
+buffers, misses the clock by 139 ps in the layout build, on the path from
+the sequencer state through the step select of the frequency estimator
+into its loop register. Its timing report, which takes longer wires and
+less repair, gives a worst slack of -442 ps (sample products of the
+ingress) and a total of -2,437,114 ps. While the estimate misses the
+clock, synthesis aims at what is in reach for the whole design, so every
+unit of the report is later than when built alone. The worst endpoint of
+each unit in that report is given in the following table, in
+picoseconds, for the layout build of this revision.
 
-The synthesis gives two timing figures. Its estimate of the layout, with
-wires, clock tree and port buffers, meets the clock with 42 ps to spare
-in the layout build and misses it by 70 ps in the product build, where the
-latest path is the scale multiply of the demapper. Its timing report,
-which takes longer wires and less repair, gives a worst slack of -273 ps
-in the layout build (data rotation of the carrier recovery) and -452 ps in
-the product build (tables of the ingress oscillator). The worst endpoint
-of each unit in that report is given in the following table, in
-picoseconds. An entry in parentheses is the bound below which the unit
-has no endpoint among the 5,000 worst.
+=================  ==============
+Unit               S = 4, T = 7
+=================  ==============
+Control unit               -378.3
+Ingress                    -442.0
+Butterfly                  -278.5
+Blind error unit           -281.0
+Gradient engine            -303.4
+Carrier recovery           -354.4
+Demapper                   -258.3
+=================  ==============
 
-=================  ==============  ================
-Unit               S = 4, T = 7    S = 16, T = 11
-=================  ==============  ================
-Control unit                 44.8           (-88.7)
-Ingress                    -196.3            -451.8
-Butterfly                  -121.9            -201.7
-Blind error unit            -60.7            -195.9
-Gradient engine            -120.2            -199.1
-Carrier recovery           -272.6            -297.1
-Demapper                    -99.1            -151.5
-=================  ==============  ================
-
-In the gradient engine the worst endpoints of the timing report are the
-registers of the leakage-corrected gradient, behind the gain shift, whose
-shift amount drives every bit of every shifter. The accumulator update,
-whose path missed the clock before the gain shift and the leakage left its
-clock, has its worst endpoint at -11 ps in the layout build and -134 ps in
-the product build. Alone, the gradient engine meets the estimate with 5 ps
-to spare at ``S = 4`` and misses it by 58 ps at ``S = 16``, on a path from
-the phase-difference input, whose constraint of 400 ps before the edge
-stands for the register of the blind error unit, into the DPC products.
-Its latest path between its own registers at ``S = 16`` misses by 42 ps,
-from the source register through the error selection into the gradient
-products, where the select drives every error bit. The phase selection of
-the carrier recovery (section 6.2) has its worst endpoint at -32 ps in the
-layout build and -99 ps in the product build.
+The worst endpoint of the control unit is in the tap monitor. The
+rotation decision of the false-lock search has no endpoint among the
+5,000 worst, whose bound is -172 ps.
