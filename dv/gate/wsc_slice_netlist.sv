@@ -73,7 +73,7 @@ module wsc_slice
 
   always_comb begin
     for (int k = 0; k < S; k++) begin
-      out_format_o[k] = format_e'(out_format[2*k+:2]);
+      out_format_o[k] = format_e'(out_format[$bits(format_e)*k+:$bits(format_e)]);
     end
   end
 
