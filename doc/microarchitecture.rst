@@ -43,11 +43,11 @@ carrier recovery is ``ceil(16/S)`` blocks (1 at ``S = 16``, 4 at
 Register                   Clock                 S = 16  S = 4
 =========================  ====================  ======  =====
 ingress input register     c + 1                 1       1
-ingress output (R)         c + 6                 6       6
-butterfly output (X)       c + 11                11      11
-carrier output (Z)         c + 11 + 12 + A       24      27
-pilot output               c + 12 + 12 + A       25      28
-slice output               c + 29 + A - 1        29      32
+ingress output (R)         c + 8                 8       8
+butterfly output (X)       c + 13                13      13
+carrier output (Z)         c + 13 + 12 + A       26      29
+pilot output               c + 14 + 12 + A       27      30
+slice output               c + 31 + A - 1        31      34
 =========================  ====================  ======  =====
 
 The measured latency is checked on every block by ``make test``.
@@ -92,6 +92,25 @@ and the output sample is ``R = (sat(rnd(P.re, 11), 8), sat(rnd(P.im, 11), 8))``
 with ``P = x*C``, where ``x`` is the input sample. A block in which any
 component of ``R`` saturated is an RSAT event.
 
+The registers of a block that is held in the ingress input register at
+clock ``c + 1`` are given in the following table. Every multiplier of a
+signal by a signal has a clock to itself, and the word and the gain are
+copied for every sample a clock before they are used, so that no single
+register drives all the samples.
+
+========  ===============  ===================================================
+Clock     Register         Contents
+========  ===============  ===================================================
+c + 2     step             copies of ``FW`` for every sample, and of ``PA``
+c + 3     index            ``i_n``
+c + 4     table part       the four quarter-wave parts of each table
+c + 5     phasor           ``cos_tab[i_n]`` and ``-sin_tab[i_n]``, with copies
+                           of ``G_p`` for every sample
+c + 6     scale            ``C``
+c + 7     sample product   the four real products of ``x*C``
+c + 8     output           ``R`` and RSAT, with the valid bit
+========  ===============  ===================================================
+
 3.2 AGC
 -------
 
@@ -103,9 +122,9 @@ gain register ``GA`` is 20 bits, unsigned, with ``G = floor(GA / 256)``.
 The update is ``GA = min(max(GA + floor(E / 2^SHIFT), 0), 2^20 - 1)``.
 
 The window whose last block entered at clock ``c`` writes ``GA`` at the end
-of clock ``c + 10``, so blocks that enter from clock ``c + 10`` on use the new
+of clock ``c + 12``, so blocks that enter from clock ``c + 12`` on use the new
 gain. The update is skipped when AGC_EN is clear or the fast-loss flag is
-held at clock ``c + 10``. Window membership is decided as blocks enter. The
+held at clock ``c + 12``. Window membership is decided as blocks enter. The
 first block after reset or soft reset and the boundary block of every
 commit start a new window, and a partial window before them is discarded.
 A window uses the WINDOW, TARGET and SHIFT held while its blocks are in the
@@ -165,7 +184,8 @@ block, and zero before the first block after reset. The centre tap is
 ``t = (T-1)/2``. A block in the ingress output register at clock ``c`` is
 filtered with the active bank held at clock ``c``. The active bank takes a
 whole coefficient set from the gradient engine in one clock together with
-its epoch, and the block carries that epoch. A block in which any component
+its epoch and the row shifts of the operation that began the epoch
+(section 5.4), and the block carries both in its tag. A block in which any component
 of ``X`` saturated is an XSAT event.
 
 4.1 History and active bank
@@ -229,9 +249,10 @@ and a soft reset loads them from the active PATTERN, which it keeps.
 The blind error unit gives one error per selected symbol. Plain CMA drives
 every symbol toward one modulus, which acquisition uses first, and CMA-QAM
 drives it toward the nearest ring power of the format. The error mode
-(``err_mode``), the format of the block (from its tag), the ring powers
-``Phat_h`` of that format and DPC_WEIGHT are taken as held at the block's
-butterfly output clock. In ERR_DD the blind errors are computed as in
+(``err_mode``), the ring powers and DPC_WEIGHT are taken as held at the
+block's butterfly output clock. Each selected symbol uses the format of its
+own slot ``k_i`` (section 8.4) and the ring powers ``Phat_h`` of that
+format, so the symbols of one block may use two formats. In ERR_DD the blind errors are computed as in
 ERR_CMA_QAM but are not used. The control unit never drives the code 3,
 which an assertion flags, and the unit then computes as in ERR_CMA_QAM.
 
@@ -427,15 +448,23 @@ without a wrap at ``m = 2``.
 
 A coefficient operation replaces every accumulator in one clock ``u`` and
 advances the epoch by one, modulo 16. At most one operation applies per
-clock, in the priority load, re-initialization, rotation. A request that
-is pending in a clock is applied in that clock, and when one applies every
-other pending re-initialization or rotation is cancelled, which is a CANCEL
-event. A load is never cancelled. The operations are:
+clock, in the priority load, re-initialization, shift, rotation. A request
+that is pending in a clock is applied in that clock, and when one applies
+every other pending re-initialization, shift or rotation is cancelled,
+which is a CANCEL event. A load is never cancelled. The shift sits below
+the re-initialization, which centres row 0 itself and replaces row 1, and
+above the rotation, because it writes in its own clock and a rotation
+computed on the unshifted rows is derived from the old matrix like any
+other. The operations are:
 
 * load: ``acc = sat(stage, 12) * 2^14``, from the staging window as held at
   clock ``u``;
-* re-initialization: row 0 is kept, ``acc_10[t] = -conj(acc_01[T-1-t])`` and
-  ``acc_11[t] = conj(acc_00[T-1-t])``;
+* shift by ``(s_0, s_1)``, with ``s_p`` in ``[-R, R]`` and
+  ``R = floor((T-1)/4)``: ``acc_pq[t] = acc_pq[t - 2*s_p]`` for both columns
+  ``q`` when ``0 <= t - 2*s_p < T``, and zero otherwise;
+* re-initialization with the centring shift ``s_c`` in ``[-R, R]``: row 0
+  is first shifted by ``s_c`` as above, giving ``a_0q``, and then
+  ``acc_10[t] = -conj(a_01[T-1-t])`` and ``acc_11[t] = conj(a_00[T-1-t])``;
 * rotation by a 10-bit binary angle ``a``: row 0 is multiplied by
   ``(rc[a], rs[a])`` and row 1 by ``(rc[a], -rs[a])``, each product followed
   by ``sat(rnd(., 15), 26)``, with ``rc[a] = round(32767*cos(2*pi*a/1024))``
@@ -446,6 +475,13 @@ the two products that form it are added, for example
 ``sat(rnd(acc.re*rc[a] - acc.im*rs[a], 15), 26)`` for the real part in row 0.
 The negations of a re-initialization are saturated as well, although a
 symmetric accumulator never overflows there.
+
+A positive ``s_p`` moves the taps of row ``p`` to higher indices, which
+delays output ``p`` by ``s_p`` symbols. The gradient engine registers the
+row shifts of the operation that began the epoch with the coefficient set:
+``(s_0, s_1)`` for a shift, ``(s_c, 0)`` for a re-initialization and zero
+for a load or a rotation. The active bank takes them with the epoch, and
+the butterfly passes them in the tag of every block of that epoch.
 
 An operation is applied in the clock in which it is pending: it is
 acknowledged to the control unit in that clock, and every other pending
@@ -459,8 +495,8 @@ its own clock ``u``. It reads the angle and the accumulators held at clock
 set tap by tap, so the last tap is written at the end of clock ``u + T + 3``,
 which counts as the write of the whole set for the coefficient timing of
 section 5.3. In clocks ``u + 1`` to ``u + T + 3`` no update is written and no
-re-initialization or rotation is applied; such a request stays pending and
-is applied in the first clock after. A load is applied in those clocks as
+re-initialization, shift or rotation is applied; such a request stays
+pending and is applied in the first clock after. A load is applied in those clocks as
 in any other, and it overwrites the accumulators and abandons the rotation.
 Until the rotated set is complete, the coefficients and epoch sent to the
 active bank stay those from before the rotation.
@@ -496,7 +532,8 @@ rotated symbol is
 
 The distance of a symbol is ``D_i = DT_f(Y_i.re) + DT_f(Y_i.im)`` with the
 table ``DT_f(y) = min(255, round((y - l)^2))`` for the level ``l`` of format
-``f`` nearest to ``y``. The levels, in units of 1/16, are
+``f`` nearest to ``y``, where ``f`` is the format of the symbol (section
+8.4). The levels, in units of 1/16, are
 ``16/sqrt(2)`` for QPSK, ``16*{1,3}/sqrt(10)`` for 16-QAM and
 ``16*{1,3,5,7}/sqrt(42)`` for 64-QAM, each with both signs.
 
@@ -537,6 +574,13 @@ with ``rc7[j] = round(2047*cos(j*pi/64))`` and
 ``rs7[j] = round(2047*sin(j*pi/64))``. Each block in the carrier output
 register carries the ``Phi`` of its last group.
 
+The phasor of each group is copied for every symbol and polarization when
+it is read, so that no phasor register drives the multipliers of a whole
+group. The rotation can take a component up to a factor of ``sqrt(2)``
+past the range of ``Z``, and a block in which ``sat`` held any component is
+flagged with ``zsat`` in the carrier output register, which the control unit
+counts as a ZSAT event.
+
 6.4 Short estimate
 ------------------
 
@@ -546,7 +590,8 @@ sum of ``GS_i`` over the block's own groups (lowest ``i`` on a tie), and
 for the four selected symbols of each polarization the nearest level index
 of each dimension of ``Y_i`` at every test phase. Both are held six clocks
 after the block's butterfly output clock. The level index counts the levels
-of the block's format from the most negative one, which is index 0, upward,
+of the format of the selected symbol's slot (section 8.4) from the most
+negative one, which is index 0, upward,
 and a component of zero takes the lowest positive level. The selected
 symbols are those of the slots ``k_i`` that the block uses in the blind
 error unit.
@@ -569,9 +614,13 @@ with b = 0 of (y - l)^2) / (4*A_f)``,
 which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
 polarization held when the block is in the pilot output register, and
-the hard decision is 1 when ``Lambda_b < 0``. The format of a block comes
-from its tag. The pilot flags of the block and the frame start of its tag
-pass through the demapper unchanged.
+the hard decision is 1 when ``Lambda_b < 0``. The product by the scale has
+a clock to itself, and the scale is copied for every symbol a clock before
+it, so that no register drives the multipliers of a whole polarization.
+Symbol ``k`` is demapped, and its lanes ordered, in its own format from the
+tag (section 8.4), which is also the format of ``out_format_o[k]``. The
+pilot flags of the block and the frame start of its tag pass through the
+demapper unchanged.
 
 The metric is a piecewise-linear function of ``y`` and ``u = |y|``. The
 following table gives it for every bit, with ``A = A_f`` and ``sgn(y)``
@@ -667,15 +716,19 @@ Rule   From                           To             Condition
 10     SEQ_SEARCH                     SEQ_SETTLE     the false-lock unit signals a completed search
 11     SEQ_SETTLE                     SEQ_HUNT       ``D' >= ACQ_DPC.SETTLE``
 12     SEQ_HUNT                       SEQ_TRACK      ``P``
-13     SEQ_HUNT                       SEQ_SEARCH     ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 <= RETRIES``
-14     SEQ_HUNT                       SEQ_RESTART    ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 > RETRIES``
-15     SEQ_TRACK                      SEQ_RESUME     LOS was held in the previous clock
-16     SEQ_TRACK                      SEQ_DPC        an UNLOCK or WRONG event of the pilot unit
-17     SEQ_RESUME                     SEQ_TRACK      a boundary block, ``B' >= 2`` and ``P``
-18     SEQ_RESUME                     SEQ_RESTART    a boundary block and ``B' > CONFIRM``
+13     SEQ_HUNT                       SEQ_RESTART    a skew restart (section 14.4)
+14     SEQ_HUNT                       SEQ_SEARCH     ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 <= RETRIES``
+15     SEQ_HUNT                       SEQ_RESTART    ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 > RETRIES``
+16     SEQ_TRACK                      SEQ_RESUME     LOS was held in the previous clock
+17     SEQ_TRACK                      SEQ_DPC        an UNLOCK or WRONG event of the pilot unit
+18     SEQ_RESUME                     SEQ_TRACK      a boundary block, ``B' >= 2`` and ``P``
+19     SEQ_RESUME                     SEQ_RESTART    a boundary block and ``B' > CONFIRM``
 =====  =============================  =============  ==============================================
 
-Rules 13 and 14 add one to ``H``. A state whose rules do not match is kept.
+Rules 14 and 15 add one to ``H``. A state whose rules do not match is kept.
+In SEQ_HUNT the control unit also aligns outputs whose pilots lie whole
+symbols apart with a shift operation, which leaves the state and its dwell
+count unchanged (section 14.4).
 Rule 3 in SEQ_SEARCH keeps the state, so it is no SEQ event, and restarts
 the search.
 
@@ -715,7 +768,8 @@ block-carrying signal travels with a valid bit.
 =====================  ===============  ===============  ==================================================
 Signal                 From             To               Contents
 =====================  ===============  ===============  ==================================================
-``in_tag``             control          ingress          format and frame start of the block on the port
+``in_tag``             control          ingress          formats, format lane and frame start of the block
+                                                         on the port
 ``r_*``                ingress          butterfly,       R block, tag
                                         gradient
 ``x_*``                butterfly        carrier, blind   X block, tag with epoch
@@ -723,8 +777,11 @@ Signal                 From             To               Contents
 ``sel_slot``           gradient         blind error,     slot indices of the block at the butterfly output
                                         carrier
 ``e_*``                blind error      gradient         errors of the selected symbols, epoch
-``coef``               gradient         butterfly        whole coefficient set, epoch, load strobe
-``coef_op``            control          gradient         pending load with staging set
+``coef``               gradient         butterfly        whole coefficient set, epoch, row shifts of the
+                                                         epoch, load strobe
+``coef_op``            control          gradient         pending load with staging set, re-initialization
+                                                         with its centring shift, shift with its row
+                                                         shifts, rotation with its angle
 ``z_*``                carrier          demapper         Z block, tag
 ``cfg``                control          all              active configuration
 ``cfg_commit``         control          ingress,         high in the first clock that holds a newly
@@ -754,8 +811,8 @@ Signal                 From             To               Contents
 ``freq_hold``          control          frequency        hold the loop (fast loss or LOS)
                                         estimator
 ``zp_*``               pilot            demapper         corrected Z block, tag, pilot flags
-``pilot_status``       pilot            control          lock, swap, quadrants, position, frame number
-                                                         (``pilot_status_t``)
+``pilot_status``       pilot            control          lock, swap, quadrants, position, frame number,
+                                                         skew with its epoch (``pilot_status_t``)
 ``pilot_events``       pilot            control          one-clock events (``pilot_events_t``)
 ``frame_align``        pilot            control          received frame of a block against the counter
                                                          (``frame_align_t``)
@@ -787,7 +844,8 @@ or when the frame number is not stale and the boundary's frame number ``F``
 and TARGET satisfy ``(F - TARGET) mod 2^16 < 2^15``. The comparison uses
 registered values and the input valid only. A realignment from
 ``frame_align`` at clock ``c`` (interface document, section 6.1) sets the
-counter held from ``c + 1``. The stale flag is set at the end of a clock
+counter and the lane register ``LANE`` held from ``c + 1``, ``LANE`` taking
+``frame_align.lane``. Reset and soft reset clear ``LANE``. The stale flag is set at the end of a clock
 with an UNLOCK or LOS_SET event while the counter is aligned, and cleared
 at the end of a clock with a realignment, which also sets the aligned flag.
 
@@ -802,9 +860,9 @@ SOFT_RESET set                         ``clear`` high and no block accepted from
                                        frame counter and sequencer at reset from ``c + 2``
 SOFT_RESET cleared                     ``clear`` low and blocks accepted from ``c + 1``
 COMMIT request                         commit pending from ``c + 1``
-boundary block with a commit due       ``in_tag`` format is the shadow FORMAT at ``c``,
-                                       ``cfg`` holds the new values from ``c + 1`` and
-                                       ``cfg_commit`` is high at ``c + 1``
+boundary block with a commit due       ``in_tag`` carries the formats and lane of
+                                       section 8.4, ``cfg`` holds the new values from
+                                       ``c + 1`` and ``cfg_commit`` is high at ``c + 1``
 COEF_CMD.LOAD                          load request high from ``c + 1``
 load acknowledged by the gradient      load request low from ``c + 1``, unless a new load
                                        was requested at ``c``
@@ -814,7 +872,45 @@ event                                  flag and counter updated at ``c + 1``, ``
                                        follows at ``c + 1``
 =====================================  ===================================================
 
-8.4 Events and counters
+8.4 Format of each symbol
+-------------------------
+
+The tag of every block (``blk_tag_t``) carries the format in three fields:
+``format``, ``format_prev`` and ``format_lane``. Symbol ``k`` of the block,
+of both polarizations, is in ``format_prev`` when ``k < format_lane`` and in
+``format`` otherwise, which the function ``symbol_format`` of ``wsc_pkg``
+gives. The control unit sets the fields of the block on the input port as
+listed in the following table, where ``A`` is the active FORMAT and ``N``
+the shadow FORMAT held in the clock.
+
+====================================  ============  ===============  ================
+Block                                 ``format``    ``format_prev``  ``format_lane``
+====================================  ============  ===============  ================
+boundary block with a commit due,     ``N``         ``A``            ``LANE``
+``N != A`` and ``LANE != 0``
+boundary block with a commit due,     ``N``         ``N``            0
+``N == A`` or ``LANE == 0``
+any other block                       ``A``         ``A``            0
+====================================  ============  ===============  ================
+
+A block therefore has ``format_prev == format`` whenever ``format_lane`` is
+0. The fields travel unchanged with the block to the output port, and no
+unit reads the active FORMAT of ``cfg`` for its data, except the false-lock
+search, which compares it with the format of each pair. Each unit applies
+the rule to the symbols it reads, as stated in its own section: the carrier
+recovery to every symbol and to the selected symbols of its short estimate,
+the blind and decision-directed error units to the selected symbols, the
+false-lock search through the format of pair 0, the frequency estimator to
+every symbol, the demapper to every symbol and the SNR monitor to the four
+symbols it reads. The pipeline depth of every unit is the same as with one
+format per block.
+
+Because the latency is fixed and blocks keep their order, the lane of the
+received frame start at the output is also its lane at the input. Before
+the first realignment a boundary of the free-running counter is a block
+boundary, so ``LANE`` is 0.
+
+8.5 Events and counters
 -----------------------
 
 The events of a clock are the input pulses RSAT, XSAT, ZSAT, ACC_SAT,
@@ -962,8 +1058,9 @@ the mean phase difference in radians is ``dpc_phase*2*pi/16384``.
 Every block also exports selected pair 0 (slot ``k_0``) to the false-lock
 search as ``pair_t``: the angle ``A_0``, which is ``arg X1 - arg X2`` modulo
 a full turn and before any test phase, and the ring classes of ``X1``
-(``ring[0]``) and ``X2`` (``ring[1]``). The block's format and epoch go with
-it. The pair is exported in every error mode and whether DPC is enabled or
+(``ring[0]``) and ``X2`` (``ring[1]``). The format of slot ``k_0``
+(section 8.4), in which the classes were found, and the block's epoch go
+with it. The pair is exported in every error mode and whether DPC is enabled or
 not.
 
 9.5 Ports and timing
@@ -977,7 +1074,7 @@ Port               Type                  Clock  Contents
 =================  ====================  =====  ==============================================
 ``pair_valid_o``   logic                 7      the block was valid
 ``pair_o``         ``pair_t``            7      angle and classes of selected pair 0
-``pair_format_o``  ``format_e``          7      format of the block
+``pair_format_o``  ``format_e``          7      format of slot ``k_0`` of the block
 ``pair_epoch_o``   ``[EPOCH_W-1:0]``     7      epoch of the block
 ``dpc_valid_o``    logic                 9      the block was valid and ``dpc_en`` was high
 ``dpc_phase_o``    signed ``[13:0]``     9      ``dpc_phase`` of the block
@@ -1113,7 +1210,7 @@ Port                   Dir    Type                      Contents
 ``hold_i``             in     logic                     fast loss or loss of signal
 ``pair_valid_i``       in     logic                     pair of a valid block (section 9.5)
 ``pair_i``             in     ``pair_t``                angle and ring classes
-``pair_format_i``      in     ``format_e``              format of the block
+``pair_format_i``      in     ``format_e``              format of the pair's symbol
 ``pair_epoch_i``       in     ``[EPOCH_W-1:0]``         epoch of the block
 ``fls_start_i``        in     logic                     start a search
 ``fls_busy_o``         out    logic                     search collecting or picking
@@ -1178,7 +1275,9 @@ with
 * ``cr = DC_f[n_re][i_s] - DS_f[n_im][i_s]``,
 * ``ci = DS_f[n_re][i_s] + DC_f[n_im][i_s]``.
 
-The format ``f`` is the one in the block's tag. The constant tables are
+The format ``f`` is that of the selected symbol's slot ``k_i`` (section
+8.4), so the unit reads the rows of both formats of the tag at ``i_s`` and
+picks one per selected symbol. The constant tables are
 
 * ``DC_f[n][i] = round(128*(2n - m_f + 1)*cos(phi_i)/sqrt(E_f))``,
 * ``DS_f[n][i] = round(128*(2n - m_f + 1)*sin(phi_i)/sqrt(E_f))``,
@@ -1257,7 +1356,8 @@ Every symbol ``X`` of both polarizations of a valid block is reduced to
 with unit amplitude at 32, and its power is ``P = V.re^2 + V.im^2``. The
 symbol qualifies when ``P`` falls in the interval of a ring whose points all
 lie at odd multiples of pi/4, and it is then scaled by that ring's constant
-``G``. The intervals and constants, for the format in the block's tag, are
+``G``. The intervals and constants, for the format of the symbol (section
+8.4), are
 given in the following table. The interval bounds are ``round(1024*b)`` for
 the midpoints ``b`` between neighbouring ring powers. ``G`` is
 ``round(64/sqrt(p))`` for the ring power ``p``, which scales the ring to unit
@@ -1443,7 +1543,7 @@ clocks, and the angle engine is idle again before the next window ends.
 
 Each applied coarse step removes the fraction ``2^-ACQ_SHIFT`` of the offset
 measured over one window. A block that enters the ingress at clock ``c`` is
-added to a window in clock ``c + 29``, and its step reaches ``FW`` 19 clocks
+added to a window in clock ``c + 31``, and its step reaches ``FW`` 19 clocks
 after that, so the loop sees its own steps about three windows late at
 WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and more, and
 unstable at 1 and 0.
@@ -1552,9 +1652,9 @@ In H3 a candidate that the block updated has a pair hit when lane 0 matches
 ``SW_X`` and lane 1 matches ``SW_Y`` (kind normal) or lane 0 matches
 ``SW_Y`` and lane 1 matches ``SW_X`` (kind swapped). A pair hit marks the
 candidate as pilot 7 of a frame. Both outputs must therefore carry their
-pilots in the same symbol, and outputs that converged one or more symbols
-apart never lock, which leaves that case to the hunt timeout of the
-sequencer. The alignment ``P7`` is the received
+pilots in the same symbol for frame lock. Outputs whose pilots lie whole
+symbols apart are found by the lane trackers below and aligned by a shift
+operation. The alignment ``P7`` is the received
 symbol index of pilot 7 of the tracked frame, ``{r[10:5], c}`` for the hit
 of a block with index ``r``. The block holds the expected sync of the
 alignment when ``r[10:5] == P7[10:5]`` and it updates position
@@ -1617,6 +1717,50 @@ reaches ``m(DUPLICATE)`` the block raises a ``duplicate`` event and sets ``d
 = 0``. A duplicate block sets ``a = 0``, and any other valid block sets ``a
 = min(a + 1, NB + 2)``. A true duplicate repeats every ``NB`` blocks, while
 a stray match of one lane does not chain.
+
+Each raw lane ``l`` also has a lane tracker, which follows a sync word in
+that lane alone: the index ``A[l]`` of its pilot 7, its word ``w[l]`` (0 for
+X, 1 for Y), its frame count ``n[l]`` (3 bits, saturating at 7) and the seen
+flag ``v[l]``, set once the tracker has seen its sync in the current epoch.
+A block
+holds the expected sync of lane ``l`` when ``r[10:5] == A[l][10:5]`` and it
+updates position ``A[l][4:0]``. In H3 a valid block is worked in this
+order.
+
+1. Move. When the block's epoch differs from that of the previous valid
+   block worked in H3 (0 before the first), ``v[l]`` clears and each
+   tracker with ``n[l] > 0`` takes ``A[l] = (A[l] + sh[l]) mod 2048``, with
+   the row shifts ``sh`` of the block's tag. If then the lock flag is clear, ``n[0]`` and ``n[1]``
+   are both above 0, ``w[0] != w[1]``, ``A[0] == A[1]`` and either shift is
+   not zero, the hunt state adopts the pair: ``P7 = A[0]``, the tracked
+   kind is ``w[0]`` and ``n = min(n[0], n[1])``.
+2. The hunt state steps as above, without lock by rules 1 to 3 and with
+   lock by the good and bad blocks.
+3. Lane trackers. For each lane, when ``n[l] > 0`` and the block holds the
+   expected sync of the lane, ``n[l]`` becomes ``min(n[l] + 1, 7)`` and
+   ``v[l]`` is set when ``m_w[l][A[l][4:0]]`` is set for ``w = w[l]``, and
+   ``n[l]`` becomes 0 otherwise. If ``n[l]`` is then 0 and the lane has a
+   match of either word, the match of the lowest position ``c`` starts a
+   new track: ``A[l] = {r[10:5], c}``, ``w[l]`` is its word, ``n[l] = 1``
+   and ``v[l]`` is set.
+4. Skew report. With ``d = (A[1] - A[0]) mod 2048`` read as a signed
+   11-bit number, SKEW_VALID is set when the lock flag is clear, ``v[0]``
+   and ``v[1]`` are set, ``n[0]`` and ``n[1]`` are both at least
+   ``m(LOCK)``, ``w[0] != w[1]``, ``d`` is
+   not zero and ``-16 <= d <= 15``. SKEW is ``d`` while SKEW_VALID is set
+   and 0 otherwise, and SKEW_EPOCH is the epoch of the block.
+
+Without lock no exchange is made, so lane ``l`` is output ``l`` and row
+``l`` of the butterfly. SKEW is the number of symbols by which the pilots
+of output 1 come later than those of output 0. A shift applied to the rows
+reaches the trackers with the first block filtered by the shifted set, so
+their positions follow it in that block and no report from before the
+shift is repeated under the new epoch. A load or a re-initialization can
+move an output without a shift, so every new epoch clears the report until
+both trackers have seen their sync again, which takes at most a frame. The move does not touch the
+candidate histories, so a sync word whose pilots straddle the shift is not
+matched, and the trackers and the hunt state then confirm at the next
+frame.
 
 13.3 Pilot step
 ---------------
@@ -1705,6 +1849,9 @@ A block that holds a received frame start while ``NUMBER_VALID`` is set
 tag's values of the block and ``FN`` is held in clock ``t``. The delta is a
 two-digit number: added to the tag's number and position with a carry from
 the position into the number, it gives position 0 and number ``FN + 1``.
+``frame_align.lane`` is ``P7_p[log2 S - 1:0]``, the symbol of the received
+frame start (pilot 0) in the block, from which the control unit starts a
+committed format (section 8.4).
 
 13.5 Frame check
 ----------------
@@ -1816,12 +1963,13 @@ Output                                   Clock    Contents
                                                   valid
 ``zp_tag``                               ``t+1``  tag with the frame start of section 13.3
 ``zp_pilot``                             ``t+1``  pilot flag per output and symbol
-``frame_align``                          ``t+1``  one clock, section 13.4
+``frame_align``                          ``t+1``  one clock with the lane, section 13.4
 ``slip`` event                           ``t+1``  one clock
 ``QUAD_X``, ``QUAD_Y``                   ``t+1``  ``C[0]``, ``C[1]``
 ``NUMBER_VALID``, ``FN``                 ``t+1``  section 13.4
 ``lock``, ``unlock``, ``duplicate``      ``t+3``  one clock each
 ``LOCK``, ``SWAP``, ``POSITION``         ``t+3``  hunt lock flag, swap flag, ``P7[4:0]``
+``SKEW_VALID``, ``SKEW``, ``SKEW_EPOCH``  ``t+3``  skew report of section 13.2
 ``wrong`` event                          ``t+7``  one clock
 ``WRONG_DATA``, ``PHASE_OK``             ``t+7``  section 13.5
 =======================================  =======  =============================================
@@ -1838,7 +1986,8 @@ quadrants resolved under the current swap.
 
 Reset and soft reset return every register of the unit to its reset
 value: the valid bits of its steps, ``r``, the histories, the hunt state,
-``P7``, the lane indices, the ages ``g`` and ``a`` (to ``NB`` and
+``P7``, the lane trackers, the skew report and the epoch of the last block
+worked in H3, the lane indices, the ages ``g`` and ``a`` (to ``NB`` and
 ``NB + 2``), the duplicate count, the pilot-step state, the number state,
 ``FN``, the window and its sums, the status and the events, all zero
 unless stated. While the soft reset is held, no
@@ -1846,12 +1995,15 @@ block enters step P, so the unit starts again from an empty hunt at the
 first block after it. A new coefficient epoch keeps frame lock, ``P7``,
 the swap, ``C`` and the number state, and restarts quadrant resolution,
 the slip run and the window from the first block of the new epoch, so no
-block filtered by the old coefficients is judged.
+block filtered by the old coefficients is judged. It also moves the lane
+trackers by the row shifts of its tag (section 13.2).
 
 14 Singularity check and monitors
 =================================
 
-All three engines are sequential and share one multiplier each. ``msb(x)``
+The singularity check and the monitors are sequential and share one
+multiplier each, and the tap centroids of section 14.4 are found by a
+sequential engine as well. ``msb(x)``
 is the index of the highest set bit of ``x > 0``. The logarithm used by the
 monitors, in units of 1/64 of an octave, is
 
@@ -1927,9 +2079,10 @@ the re-initialization is applied (section 8.1).
 ----------------
 
 The SNR monitor reads the blocks that enter the demapper, which are held in
-the pilot output register, with their valid bit and format. It uses symbols
+the pilot output register, with their valid bit and tag. It uses symbols
 ``k = 0, S/4, S/2, 3S/4`` of each polarization. Each dimension ``y`` of a
-symbol is decided against the levels of the demapper (section 7):
+symbol is decided against the levels of the demapper (section 7) in the
+format of that symbol (section 8.4):
 ``n = min(N, 2*floor(|y|/(2A)) + 1)``, with ``A = A_f`` and ``N`` equal to 1,
 3 and 7 for QPSK, 16-QAM and 64-QAM, and ``l = n*A`` for ``y >= 0`` and
 ``-n*A`` otherwise. The error power of a block of polarization ``p`` is the
@@ -1955,7 +2108,8 @@ to 63.75 dB.
 
 With the same write, the monitor sets the automatic LLR scale of each
 polarization from its SNR code ``x`` and the format ``f`` of the last block
-of the window:
+of the window (the ``format`` field of its tag, which is that of its last
+symbol):
 
 ``SCALE_p = min(255, round(K_f * 10^(x/40)))`` with ``K_f = 1536/(A_f*(M_f - 1))``,
 
@@ -2108,76 +2262,160 @@ The part of the start outside the signal band makes the PDL at 45 degrees
 and the DGD read low, whatever the arithmetic. Leakage (ADAPT.LEAK) lets
 that part decay, and the estimates then approach the channel values.
 
+14.4 Skew alignment
+-------------------
+
+Output ``p`` of the butterfly is delayed by about ``(c_p - (T-1)/2)/2``
+symbols when the main tap of row ``p`` lies at ``c_p``, so two rows that
+adapt to different taps give outputs whose pilots lie whole symbols apart.
+The control unit aligns them with a shift operation (section 5.4), and it
+centres row 0 before every re-initialization. Both need the tap-energy
+centroid of the rows, which a sequential engine finds on the active bank
+by counting, without a divider. ``C = (T-1)/2`` is the centre tap and
+``R = floor((T-1)/4)`` the largest shift in symbols (1 at ``T = 7``, 2 at
+``T = 11``).
+
+**Centroids.** For row ``p`` and tap ``t``,
+``e_p[t] = floor((|M_p0[t]|^2 + |M_p1[t]|^2) / 64)``, ``E_p`` is the sum of
+``e_p[t]`` over the taps and ``N_p`` the sum of ``t*e_p[t]``. The centroid
+in quarter taps is ``Q_p``, the number of ``x`` in ``1 .. 4(T-1)`` with
+``x*E_p <= 4*N_p``, which is ``floor(4*N_p/E_p)``, and ``Q_p = 4C`` when
+``E_p`` is 0. A row shifted by ``s`` symbols has its centroid at
+``Q_p + 8s``.
+
+**Choice.** The split for a skew ``k`` with ``|k| <= R`` is the pair
+``(s_0, s_1)`` with ``s_0 - s_1 = k``, both in ``[-R, R]``, that gives the
+smallest ``|Q_0 + 8*s_0 - 4C| + |Q_1 + 8*s_1 - 4C|``. The candidates are
+taken in ascending ``s_1`` and the first with the smallest sum wins, so a
+tie goes to the split with the earlier outputs. The pilots of output ``p``
+then come ``s_p`` symbols later, which puts both in the same symbol. The
+centring shift ``s_c`` is the ``s`` in ``[-R, R]`` with the smallest
+``|Q_0 + 8s - 4C|``, again the first in ascending order.
+
+**Engine.** The engine is idle after reset and soft reset. In a clock ``c``
+in which it is idle, SOFT_RESET reads 0, no operation is applied and the
+epoch of the active bank equals the accumulator epoch, it starts a job, and
+it copies the active bank held at ``c`` with the job's inputs:
+
+1. a centring job when a re-initialization is pending whose centring
+   shift is not known;
+2. otherwise a split job for the skew ``k = SKEW`` when a skew act is due.
+
+The steps, in clocks after ``c``, are given in the following table.
+
+==============================  ============================================================
+Clock                           Work
+==============================  ============================================================
+``c + 1 + j``, ``j < T``        the squares of the components of the four coefficients of
+                                tap ``T - 1 - j`` of each row pair, registered
+``c + 2 + j``, ``j < T``        ``e_p[T - 1 - j]``, registered
+``c + 3 + j``, ``j < T``        ``N_p = N_p + U_p`` and ``U_p = U_p + e_p[T - 1 - j]``, from
+                                zero, so ``U_p`` ends at ``E_p`` and ``N_p`` at the moment
+``c + T + 3``                   ``a_p = E_p`` and ``Q_p = 0``
+``c + T + 3 + x``,              ``Q_p = Q_p + 1`` when ``a_p <= 4*N_p``, and
+``1 <= x <= 4(T-1)``            ``a_p = a_p + E_p``
+``c + 5T``                      choice and result
+==============================  ============================================================
+
+The engine is idle again from ``c + 5T + 1``. A job is dropped, and the
+engine is idle from the next clock, at the end of any clock ``c + 1`` to
+``c + 5T - 1`` in which an operation is applied, and at the end of any clock
+``c + 1`` to ``c + 5T`` in which SOFT_RESET reads 1 or, for a split job, a
+re-initialization is pending or fast loss or LOS is held. The result of a centring job makes the
+centring shift known from ``c + 5T + 1``. A split job raises the shift
+request with ``(s_0, s_1)`` in clock ``c + 5T``, which is pending from the
+next clock unless an operation is applied in that clock, which cancels
+it.
+
+**Requests.** The control unit hands a pending re-initialization to the
+gradient engine only once its centring shift is known, and a pending shift
+or rotation only while no re-initialization is pending. The centring shift
+is forgotten when the re-initialization request is cleared. The shifted
+flag is set at the end of a clock in which a shift is applied and cleared
+at the end of a clock in which any other operation is applied, and by
+reset and soft reset.
+
+**Skew act and restart.** A skew report is current when SKEW_VALID is set
+and SKEW_EPOCH equals the accumulator epoch. In SEQ_HUNT a current report
+gives
+
+* a skew act when ``|SKEW| <= R``, the shifted flag is clear, neither a
+  shift nor a re-initialization is pending, and neither fast loss nor LOS
+  is held;
+* a skew restart (rule 13 of section 8.1) when ``|SKEW| > R`` or the
+  shifted flag is set.
+
+The act starts the engine as above. No shift is computed across a loss of
+signal, because the pilots that would confirm it are not there, and the
+report is acted on again once the signal is back and the trackers have
+seen both syncs. A report that the pilot unit made on
+blocks filtered before the last operation carries an older epoch and is
+never acted on. After a shift, the pilot unit moves its trackers with the
+first block of the new epoch, so the current report is clear unless the
+outputs are still apart, which is a restart because the shift did not
+align them. In every other state the reports are ignored.
+
+A skew shift changes no latency of the slice. STATUS.SHIFT_PEND reads the
+pending shift, SKEW.SHIFT_X and SKEW.SHIFT_Y the row shifts of the last
+applied shift (kept by soft reset), and CNT_SHIFT counts the applied
+shifts.
+
 15 Cell budget
 ==============
 
 The cell budget of each unit is its cell count from synthesis at the ASAP7
-slow corner with a clock of 1667 ps, with the units kept apart. The
-figures of the following table were measured by ``make synth-layout``
-(``S = 4``, ``T = 7``) and ``make synth`` (``S = 16``, ``T = 11``) on the
-RTL of commit 8d921b6, and the summary of each build lists them again.
+slow corner with a clock of 1667 ps and a setup margin of 150 ps, with the
+units kept apart. The figures of the following table were measured by
+``make synth-layout`` (``S = 4``, ``T = 7``) on the RTL of this revision
+and by ``make synth`` (``S = 16``, ``T = 11``) on the RTL of commit
+8d921b6, before the setup margin, and the summary of each build lists them
+again.
 
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
 =================  ==============  ================
-Control unit               10,550            13,207
-Ingress                    46,601           198,781
-Butterfly                 108,361           682,301
-Blind error unit           28,201            28,894
-Gradient engine           192,766           320,110
-Carrier recovery          218,181           848,825
-Demapper                   19,921            81,462
-Top level                     259             1,586
-Total                     624,840         2,175,166
+Control unit               40,961            13,207
+Ingress                    49,765           198,781
+Butterfly                 108,641           682,301
+Blind error unit           51,913            28,894
+Gradient engine           282,376           320,110
+Carrier recovery          266,160           848,825
+Demapper                   19,234            81,462
+Top level                 102,014             1,586
+Total                     921,064         2,175,166
 =================  ==============  ================
 
-The slice was synthesized with the decision-directed and DPC inputs of the
-gradient engine held at zero at the top level, which leaves the DPC term
-and the DD window out of the figures of the gradient engine. The gradient
-engine synthesized alone with every input live, by the same script with
-``wsc_gradient`` as the top, has 269,980 cells at ``S = 4``, ``T = 7``
-and 454,973 cells at ``S = 16``, ``T = 11``, and these are its budget.
+The layout build holds 107,254 registers in 123,611 um2 of cells. The
+product build held 211,513 registers in 288,981 um2 at commit 8d921b6.
+Both totals are well above the estimates of the slice architecture
+(300,000 and 1.2 million cells). A unit that grows by more than a tenth
+past its figure updates this section with the new measurement and its
+reason.
 
-The layout build holds 66,727 registers in 83,369 um2 of cells and the
-product build 211,513 registers in 288,981 um2. Both totals are about
-twice the estimates of the slice architecture (300,000 and 1.2 million
-cells). A unit that grows by more than a tenth past its figure updates
-this section with the new measurement and its reason.
+The synthesis gives two timing figures, and both include the setup
+margin. Its estimate of the layout, with wires, clock tree and port
+buffers, misses the clock by 139 ps in the layout build, on the path from
+the sequencer state through the step select of the frequency estimator
+into its loop register. Its timing report, which takes longer wires and
+less repair, gives a worst slack of -442 ps (sample products of the
+ingress) and a total of -2,437,114 ps. While the estimate misses the
+clock, synthesis aims at what is in reach for the whole design, so every
+unit of the report is later than when built alone. The worst endpoint of
+each unit in that report is given in the following table, in
+picoseconds, for the layout build of this revision.
 
-The synthesis gives two timing figures. Its estimate of the layout, with
-wires, clock tree and port buffers, meets the clock with 42 ps to spare
-in the layout build and misses it by 70 ps in the product build, where the
-latest path is the scale multiply of the demapper. Its timing report,
-which takes longer wires and less repair, gives a worst slack of -273 ps
-in the layout build (data rotation of the carrier recovery) and -452 ps in
-the product build (tables of the ingress oscillator). The worst endpoint
-of each unit in that report is given in the following table, in
-picoseconds. An entry in parentheses is the bound below which the unit
-has no endpoint among the 5,000 worst.
+=================  ==============
+Unit               S = 4, T = 7
+=================  ==============
+Control unit               -378.3
+Ingress                    -442.0
+Butterfly                  -278.5
+Blind error unit           -281.0
+Gradient engine            -303.4
+Carrier recovery           -354.4
+Demapper                   -258.3
+=================  ==============
 
-=================  ==============  ================
-Unit               S = 4, T = 7    S = 16, T = 11
-=================  ==============  ================
-Control unit                 44.8           (-88.7)
-Ingress                    -196.3            -451.8
-Butterfly                  -121.9            -201.7
-Blind error unit            -60.7            -195.9
-Gradient engine            -120.2            -199.1
-Carrier recovery           -272.6            -297.1
-Demapper                    -99.1            -151.5
-=================  ==============  ================
-
-In the gradient engine the worst endpoints of the timing report are the
-registers of the leakage-corrected gradient, behind the gain shift, whose
-shift amount drives every bit of every shifter. The accumulator update,
-whose path missed the clock before the gain shift and the leakage left its
-clock, has its worst endpoint at -11 ps in the layout build and -134 ps in
-the product build. Alone, the gradient engine meets the estimate with 5 ps
-to spare at ``S = 4`` and misses it by 58 ps at ``S = 16``, on a path from
-the phase-difference input, whose constraint of 400 ps before the edge
-stands for the register of the blind error unit, into the DPC products.
-Its latest path between its own registers at ``S = 16`` misses by 42 ps,
-from the source register through the error selection into the gradient
-products, where the select drives every error bit. The phase selection of
-the carrier recovery (section 6.2) has its worst endpoint at -32 ps in the
-layout build and -99 ps in the product build.
+The worst endpoint of the control unit is in the tap monitor. The
+rotation decision of the false-lock search has no endpoint among the
+5,000 worst, whose bound is -172 ps.

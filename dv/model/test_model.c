@@ -700,7 +700,7 @@ static void test_latency_and_zero_block(int symbols, int taps, int latency)
       if (first_out < 0) {
         first_out = b.clock - 1;
         CHECK_EQ("first block frame start", b.out.frame_start, 1);
-        CHECK_EQ("first block format", b.out.format, WSC_FMT_QAM16);
+        CHECK_EQ("first block format", b.out.format[0], WSC_FMT_QAM16);
         CHECK_EQ("zero block hard", b.out.hard[0][0], 0xA);
         CHECK_EQ("zero block llr lane 0", b.out.llr[0][0][0], 0);
         CHECK_EQ("zero block llr lane 1", b.out.llr[1][symbols - 1][1], -10);
@@ -741,7 +741,7 @@ static void test_registers(void)
   CHECK_EQ("ID", v, 0x57534350u);
   CHECK_EQ("pready", b.out.pready, 1);
   v = bench_read(&b, WSC_REG_BUILD, &err);
-  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (29u << 16) | (2u << 24));
+  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (31u << 16) | (2u << 24));
   v = bench_read(&b, WSC_REG_CTRL, &err);
   CHECK_EQ("CTRL reset", v, 6);
   v = bench_read(&b, WSC_REG_PATTERN, &err);
@@ -817,12 +817,12 @@ static void test_commit(void)
   for (i = 0; i < 400; i++) {
     bench_clock(&b, 0, 0, 0, 0, 0, 0);
     if (b.out.out_valid) {
-      if (b.out.format == WSC_FMT_QAM64 && first_qam64 < 0) {
+      if (b.out.format[0] == WSC_FMT_QAM64 && first_qam64 < 0) {
         first_qam64 = (int)out_index;
         CHECK_EQ("format change at frame start", b.out.frame_start, 1);
       }
       if (first_qam64 < 0) {
-        CHECK_EQ("QPSK before change", b.out.format, WSC_FMT_QPSK);
+        CHECK_EQ("QPSK before change", b.out.format[0], WSC_FMT_QPSK);
       }
       out_index++;
     }
@@ -893,12 +893,12 @@ static void test_agc(void)
   }
   bench_block(&b, 0, 0, 0);
 
-  /* Last block entered at clock 7: written at the end of clock 17 */
-  bench_idle(&b, 9);
-  CHECK_EQ("clock before update", b.clock, 17);
-  CHECK_EQ("gain held at 17", wsc_model_agc_gain(b.model, 0), 256);
+  /* Last block entered at clock 7: written at the end of clock 19 */
+  bench_idle(&b, 11);
+  CHECK_EQ("clock before update", b.clock, 19);
+  CHECK_EQ("gain held at 19", wsc_model_agc_gain(b.model, 0), 256);
   bench_idle(&b, 1);
-  CHECK_EQ("gain held at 18", wsc_model_agc_gain(b.model, 0), 259);
+  CHECK_EQ("gain held at 20", wsc_model_agc_gain(b.model, 0), 259);
   v = bench_read(&b, WSC_REG_AGC_GAIN, &err);
   CHECK_EQ("AGC_GAIN", v, 259u | (259u << 16));
   wsc_model_free(b.model);
@@ -1051,12 +1051,12 @@ static void test_soft_reset(void)
   /* Clear: the block of the next clock is block 0 of frame 0 */
   bench_write(&b, WSC_REG_CTRL, 0x6, 0x1);
   CHECK_EQ("seq idle in the first clock", wsc_model_seq_state(b.model), WSC_SEQ_IDLE);
-  for (i = 0; i < 30; i++) {
+  for (i = 0; i < 32; i++) {
     bench_clock(&b, 0, 0, 0, 0, 0, 0);
     if (b.out.out_valid && !seen_start) {
       seen_start = 1;
       CHECK_EQ("first block after soft reset starts frame", b.out.frame_start, 1);
-      CHECK_EQ("first output clock after soft reset", i, 29);
+      CHECK_EQ("first output clock after soft reset", i, 31);
     }
   }
   CHECK_EQ("seq blind after release", wsc_model_seq_state(b.model), WSC_SEQ_CMA);
@@ -1170,7 +1170,7 @@ static void test_dpi(void)
       CHECK_EQ("dpi frame start", frame_start, 1);
     }
   }
-  CHECK_EQ("dpi latency", first, 29);
+  CHECK_EQ("dpi latency", first, 31);
   CHECK_EQ("dpi coef probe", wsc_dpi_coef(model, 5), 1024);
   CHECK_EQ("dpi seq probe", wsc_dpi_seq_state(model), WSC_SEQ_CMA);
   CHECK_EQ("dpi reg probe", wsc_dpi_reg(model, WSC_REG_FRAME), 1 << 16);
@@ -1531,6 +1531,66 @@ static void test_ctrl_frames(void)
   ctrl_blocks(&b, 1);
   CHECK_EQ("passed target applies at the next boundary", b.ctrl.commit_pending, 0);
   CHECK_EQ("format committed", ctrl_reg(&b, WSC_REG_FORMAT + WSC_ACTIVE_OFFSET), 0);
+}
+
+/* Tags of a commit before and after a realignment that reports a lane */
+static void test_ctrl_lanes(void)
+{
+  ctrl_bench_t b;
+  wsc_xtag_t   tag;
+
+  ctrl_open(&b);
+  ctrl_blocks(&b, 3);
+
+  /* Before alignment the boundary is a block boundary */
+  ctrl_write(&b, WSC_REG_FORMAT, 2);
+  ctrl_write(&b, WSC_REG_COMMIT, 1);
+  while (b.ctrl.frame_position != 0u) {
+    ctrl_blocks(&b, 1);
+  }
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("unaligned commit format", b.drive.in_format, 2);
+  CHECK_EQ("unaligned commit previous format", b.drive.in_format_prev, 2);
+  CHECK_EQ("unaligned commit lane", b.drive.in_format_lane, 0);
+
+  /* A realignment reports lane 5 of the received frame start */
+  b.events.align.valid     = 1;
+  b.events.align.pos_delta = 7;
+  b.events.align.lane      = 5;
+  b.pins.in_valid          = 1;
+  ctrl_clock(&b);
+  CHECK_EQ("lane held", b.ctrl.frame_lane, 5);
+  ctrl_write(&b, WSC_REG_FORMAT, 0);
+  ctrl_write(&b, WSC_REG_COMMIT, 1);
+  while (b.ctrl.frame_position != 0u) {
+    ctrl_blocks(&b, 1);
+    CHECK_EQ("no lane away from the commit", b.drive.in_format_lane, 0);
+  }
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("aligned commit format", b.drive.in_format, 0);
+  CHECK_EQ("aligned commit previous format", b.drive.in_format_prev, 2);
+  CHECK_EQ("aligned commit lane", b.drive.in_format_lane, 5);
+  memset(&tag, 0, sizeof(tag));
+  tag.format      = b.drive.in_format;
+  tag.format_prev = b.drive.in_format_prev;
+  tag.format_lane = b.drive.in_format_lane;
+  CHECK_EQ("symbol 4 in the old format", wsc_symbol_format(&tag, 4), 2);
+  CHECK_EQ("symbol 5 in the new format", wsc_symbol_format(&tag, 5), 0);
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("next block in one format", b.drive.in_format_prev, 0);
+
+  /* A commit of the active format has no lane */
+  ctrl_write(&b, WSC_REG_COMMIT, 1);
+  while (b.ctrl.frame_position != 0u) {
+    ctrl_blocks(&b, 1);
+  }
+  ctrl_blocks(&b, 1);
+  CHECK_EQ("same-format commit lane", b.drive.in_format_lane, 0);
+
+  /* Soft reset clears the lane */
+  ctrl_write(&b, WSC_REG_CTRL, 1);
+  ctrl_clock(&b);
+  CHECK_EQ("lane cleared by a soft reset", b.ctrl.frame_lane, 0);
 }
 
 static void test_ctrl_monitors(void)
@@ -2413,8 +2473,8 @@ int main(void)
   test_grad_dpc_and_source();
   test_butterfly();
   test_carrier();
-  test_latency_and_zero_block(16, 11, 29);
-  test_latency_and_zero_block(4, 7, 32);
+  test_latency_and_zero_block(16, 11, 31);
+  test_latency_and_zero_block(4, 7, 34);
   test_registers();
   test_commit();
   test_load_timing();
@@ -2426,6 +2486,7 @@ int main(void)
   test_ctrl_sequencer();
   test_ctrl_requests();
   test_ctrl_frames();
+  test_ctrl_lanes();
   test_ctrl_monitors();
   test_ctrl_singularity();
   test_pilot();

@@ -197,7 +197,7 @@ static void view_of(const held_t *h, wsc_ctrl_view_t *view)
   view->freq_sat    = h->fq.freq_sat;
   view->pilot       = h->pi.status;
   view->zp_valid    = h->pi.zp_valid;
-  view->zp_format   = h->pi.zp_tag.format;
+  view->zp_tag      = h->pi.zp_tag;
   memcpy(view->zp, h->pi.zp, sizeof(view->zp));
 }
 
@@ -271,6 +271,8 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
     }
   }
   ing_in.in_format      = drive.in_format;
+  ing_in.in_format_prev = drive.in_format_prev;
+  ing_in.in_format_lane = drive.in_format_lane;
   ing_in.in_frame_start = drive.in_frame_start;
   wsc_ingress_step(m->ingress, &ing_in, &ing_o);
 
@@ -281,9 +283,13 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
   bf_in.r_valid       = h.ing.r_valid;
   memcpy(bf_in.r, h.ing.r, sizeof(bf_in.r));
   bf_in.r_format      = h.ing.r_format;
+  bf_in.r_format_prev = h.ing.r_format_prev;
+  bf_in.r_format_lane = h.ing.r_format_lane;
   bf_in.r_frame_start = h.ing.r_frame_start;
   memcpy(bf_in.coef, h.gr.coef, sizeof(bf_in.coef));
   bf_in.coef_epoch    = h.gr.coef_epoch;
+  bf_in.coef_shift[0] = h.gr.coef_shift[0];
+  bf_in.coef_shift[1] = h.gr.coef_shift[1];
   bf_in.coef_load     = h.gr.coef_load;
   wsc_butterfly_step(m->butterfly, &bf_in, &bf_o);
 
@@ -354,6 +360,10 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
   gr_in.op_load    = drive.op_load;
   memcpy(gr_in.stage, drive.stage, sizeof(gr_in.stage));
   gr_in.op_reinit  = drive.op_reinit;
+  gr_in.centre_shift = drive.centre_shift;
+  gr_in.op_shift   = drive.op_shift;
+  gr_in.shift[0]   = drive.shift[0];
+  gr_in.shift[1]   = drive.shift[1];
   gr_in.op_rotate  = drive.op_rotate;
   gr_in.rot_angle  = drive.rot_angle;
   wsc_grad_step(m->grad, &gr_in, &gr_o);
@@ -428,6 +438,7 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
   memset(&events, 0, sizeof(events));
   events.rsat      = h.ing.rsat;
   events.xsat      = h.bf.xsat;
+  events.zsat      = h.ca.zsat;
   events.acc_sat   = gr_o.acc_sat;
   events.op_ack    = gr_o.op_ack;
   events.op_cancel = gr_o.op_cancel;
@@ -482,7 +493,9 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
       }
     }
     out->frame_start = h.dm.frame_start;
-    out->format      = h.dm.format;
+    for (k = 0; k < m->symbols; k++) {
+      out->format[k] = h.dm.format[k];
+    }
   }
   (void)ing_o;
   (void)bf_o;
@@ -556,6 +569,14 @@ int32_t wsc_model_acc_im(const wsc_model_t *model, int idx)
 int wsc_model_seq_state(const wsc_model_t *model)
 {
   return model->ctrl.seq_state;
+}
+
+int wsc_model_skew_engine(const wsc_model_t *model, int *split)
+{
+  if (split != NULL) {
+    *split = model->ctrl.skew_split;
+  }
+  return model->ctrl.skew_busy ? model->ctrl.skew_step + 1 : 0;
 }
 
 int wsc_model_fast_loss(const wsc_model_t *model)

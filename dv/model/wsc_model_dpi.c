@@ -60,11 +60,13 @@ void wsc_dpi_step(void *model,
   *pslverr     = out.pslverr;
   *out_valid   = out.out_valid;
   *frame_start = out.frame_start;
-  *format      = out.format;
   *irq         = out.irq;
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (n = 0; n < WSC_MAX_SYMBOLS; n++) {
       hard[p * 16 + n]  = out.hard[p][n];
+      if (p == 0) {
+        format[n] = out.format[n];
+      }
       pilot[p * 16 + n] = out.pilot[p][n];
       for (j = 0; j < WSC_LLR_LANES; j++) {
         llr[(p * 16 + n) * 6 + j] = out.llr[p][n][j];
@@ -125,6 +127,14 @@ int wsc_dpi_acc_saturations(void *model)
 int wsc_dpi_agc_gain(void *model, int pol)
 {
   return wsc_model_agc_gain((const wsc_model_t *)model, pol);
+}
+
+int wsc_dpi_skew_engine(void *model)
+{
+  int split = 0;
+  int step  = wsc_model_skew_engine((const wsc_model_t *)model, &split);
+
+  return step == 0 ? 0 : (split ? 0x100 : 0) | step;
 }
 
 int wsc_dpi_reg(void *model, int paddr)

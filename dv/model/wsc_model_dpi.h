@@ -14,7 +14,8 @@ extern "C" {
  * ============================================================================= */
 
 /* Sample arrays are indexed pol*32 + sample, symbol arrays pol*16 + symbol
- * and LLR lanes (pol*16 + symbol)*6 + lane, for both builds. */
+ * and LLR lanes (pol*16 + symbol)*6 + lane, for both builds. format holds
+ * the format of each symbol, 16 entries. */
 void *wsc_dpi_new(int symbols, int taps);
 void  wsc_dpi_free(void *model);
 void  wsc_dpi_step(void *model,
@@ -47,6 +48,9 @@ int wsc_dpi_los(void *model);
 int wsc_dpi_acc_saturations(void *model);
 /* AGC gain G of a polarization, unity 256 */
 int wsc_dpi_agc_gain(void *model, int pol);
+/* Step of the skew engine plus one (0 when idle), with bit 8 set for a
+ * split job */
+int wsc_dpi_skew_engine(void *model);
 /* Register read at a byte address, as an APB read would return it */
 int wsc_dpi_reg(void *model, int paddr);
 
@@ -89,9 +93,10 @@ void  wsc_dpi_grad_step(void *stage,
                         int dd_valid, const int *dd_re, const int *dd_im, int dd_epoch,
                         int dpc_valid, int dpc_phase, int dpc_epoch,
                         int op_load, const int *stage_re, const int *stage_im,
-                        int op_reinit, int op_rotate, int rot_angle,
+                        int op_reinit, int centre_shift, int op_shift, int shift_0,
+                        int shift_1, int op_rotate, int rot_angle,
                         int *sel_slot, int *op_ack, int *op_cancel, int *acc_sat,
-                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_load,
+                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_shift, int *coef_load,
                         int *acc_epoch);
 int   wsc_dpi_grad_acc_re(void *stage, int idx);
 int   wsc_dpi_grad_acc_im(void *stage, int idx);
@@ -145,6 +150,8 @@ void  wsc_dpi_carrier_step(void *stage,
                            int *z_format, int *z_frame_start, int *z_epoch,
                            int *phase, int *short_valid, int *short_phase,
                            int *short_dec);
+/* Saturation flag of z given by the last step */
+int   wsc_dpi_carrier_zsat(void *stage);
 
 /* =============================================================================
  * Pilot unit stage
@@ -154,7 +161,7 @@ void  wsc_dpi_carrier_step(void *stage,
  * frame_start, epoch, frame_pos and frame_num; status holds lock,
  * number_valid, swap, quad_x, quad_y, position, wrong_data, phase_ok and
  * frame_num; events lock, unlock, slip, wrong and duplicate; align valid,
- * pos_delta and num_delta. */
+ * pos_delta, num_delta and lane. */
 void *wsc_dpi_pilot_new(int symbols);
 void  wsc_dpi_pilot_free(void *stage);
 void  wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int unlock_frames,

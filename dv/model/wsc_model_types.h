@@ -35,13 +35,13 @@ extern "C" {
  * Pipeline timing, in clocks
  * ============================================================================= */
 
-#define WSC_INGRESS_LAT      6
+#define WSC_INGRESS_LAT      8
 #define WSC_BUTTERFLY_LAT    5
 #define WSC_CARRIER_LAT_BASE 13
 #define WSC_PILOT_LAT        1
 #define WSC_DEMAP_LAT        4
 #define WSC_LOS_STEP_LAT     3
-#define WSC_AGC_LAT          10
+#define WSC_AGC_LAT          12
 #define WSC_UPDATE_CLK       9
 #define WSC_ACC_TO_USE       3
 #define WSC_SHORT_LAT        6
@@ -60,7 +60,8 @@ enum {
   WSC_OP_NONE   = 0,
   WSC_OP_LOAD   = 1,
   WSC_OP_REINIT = 2,
-  WSC_OP_ROTATE = 3
+  WSC_OP_ROTATE = 3,
+  WSC_OP_SHIFT  = 4
 };
 
 enum {
@@ -93,14 +94,25 @@ typedef struct {
   int im;
 } wsc_cplx_t;
 
-/* Tag of a block behind the butterfly (xtag_t) */
+/* Tag of a block behind the butterfly (xtag_t). Symbol k is in format_prev
+ * when k < format_lane and in format otherwise. */
 typedef struct {
   int format;
+  int format_prev;
+  int format_lane;
   int frame_start;
   int epoch;
   int frame_pos;
   int frame_num;
+  /* Row shifts in symbols of the operation that began the epoch */
+  int shift[WSC_NUM_POL];
 } wsc_xtag_t;
+
+/* Format of symbol k of a block */
+static inline int wsc_symbol_format(const wsc_xtag_t *tag, int k)
+{
+  return k < tag->format_lane ? tag->format_prev : tag->format;
+}
 
 /* Active configuration (cfg_t) */
 typedef struct {

@@ -42,8 +42,10 @@ module wsc_ingress_derot
     logic signed [PRODUCT_W-1:0] im_re;
   } product_t;
 
-  sample_t [NUM_POL-1:0][2*S-1:0] sample_lookup_q, sample_scale_q, sample_mult_q;
-  logic [NUM_POL-1:0][GAIN_W-1:0] gain_lookup_q, gain_scale_q;
+  sample_t [NUM_POL-1:0][2*S-1:0] sample_step_q, sample_index_q, sample_part_q;
+  sample_t [NUM_POL-1:0][2*S-1:0] sample_scale_q, sample_mult_q;
+  logic [NUM_POL-1:0][GAIN_W-1:0] gain_step_q, gain_index_q, gain_part_q;
+  (* keep *) logic [NUM_POL-1:0][2*S-1:0][GAIN_W-1:0] gain_scale_q;
   scale_t [NUM_POL-1:0][2*S-1:0] scale_d, scale_q;
   product_t [NUM_POL-1:0][2*S-1:0] product_d, product_q;
   sample_t [NUM_POL-1:0][2*S-1:0] r_sample_d, r_sample_q;
@@ -53,12 +55,23 @@ module wsc_ingress_derot
   // Wait for the phasors
   // ===========================================================================
 
+  // The gain of each polarization is copied for every sample a clock ahead
+  // of the scale products, to keep its fanout off the multipliers. The copies
+  // are kept, as synthesis would otherwise join equal registers.
   always_ff @(posedge clk_i) begin
-    sample_lookup_q <= sample_i;
-    gain_lookup_q   <= gain_i;
-    sample_scale_q  <= sample_lookup_q;
-    gain_scale_q    <= gain_lookup_q;
-    sample_mult_q   <= sample_scale_q;
+    sample_step_q  <= sample_i;
+    gain_step_q    <= gain_i;
+    sample_index_q <= sample_step_q;
+    gain_index_q   <= gain_step_q;
+    sample_part_q  <= sample_index_q;
+    gain_part_q    <= gain_index_q;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int n = 0; n < 2 * S; n++) begin
+        gain_scale_q[p][n] <= gain_part_q[p];
+      end
+    end
+    sample_scale_q <= sample_part_q;
+    sample_mult_q  <= sample_scale_q;
   end
 
   // ===========================================================================
@@ -69,7 +82,7 @@ module wsc_ingress_derot
     for (int p = 0; p < NUM_POL; p++) begin
       for (int n = 0; n < 2 * S; n++) begin
         logic signed [GAIN_W:0] gain;
-        gain = $signed({1'b0, gain_scale_q[p]});
+        gain = $signed({1'b0, gain_scale_q[p][n]});
         scale_d[p][n].re = SCALE_W'((gain * $signed(cos_i[n]) + GAIN_HALF) >>> GAIN_SHIFT);
         scale_d[p][n].im = SCALE_W'((gain * $signed(neg_sin_i[n]) + GAIN_HALF) >>> GAIN_SHIFT);
       end
