@@ -1938,7 +1938,7 @@ is only 4.3 deviations from the QPSK noise, which would raise wrong data in
 about one frame in 10^5 and return a tracking slice to blind mode many
 times a second. QPSK has no DPC false lock short of a quarter turn, which
 the quadrant resolution handles, so the higher threshold costs nothing. In
-64-QAM the threshold lies 3.7 degrees, 10 deviations, below 14.3 degrees,
+64-QAM the threshold lies 3.5 degrees, 9 deviations, below 14.1 degrees,
 the smallest angle at which the top-level test ``dpc_false_missed`` has
 held the false lock (layout build). With 2 dB of PDL, one output
 2 dB worse, every distance from the noise shrinks by about 12 percent.
