@@ -226,7 +226,7 @@ ID              31:0     ID            0x5753_4350               constant
 BUILD           7:0      SYMBOLS       S                         symbols per clock
 BUILD           15:8     TAPS          T                         butterfly taps
 BUILD           23:16    LATENCY       L                         input to output latency in clocks
-BUILD           31:24    VERSION       0x02                      register map version
+BUILD           31:24    VERSION       0x03                      register map version
 CTRL            0        SOFT_RESET    0                         holds data path and sequencer in reset
 CTRL            1        ADAPT_EN      1                         coefficient adaptation enabled
 CTRL            2        AGC_EN        1                         AGC loop enabled

@@ -84,7 +84,7 @@ extern "C" {
 #define WSC_COEF_WINDOW     0x200u
 
 #define WSC_ID_VALUE        0x57534350u
-#define WSC_VERSION         0x02u
+#define WSC_VERSION         0x03u
 
 /* Shadowed registers: 0x040 to 0x07C, then 0x0C0 to 0x0E8 */
 #define WSC_SHADOW_LOW      16

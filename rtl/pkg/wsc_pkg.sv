@@ -460,7 +460,7 @@ package wsc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COEF_SNAP   = 12'h600;
 
   localparam logic [31:0] ID_VALUE                  = 32'h5753_4350;
-  localparam logic [7:0]  VERSION                   = 8'h02;
+  localparam logic [7:0]  VERSION                   = 8'h03;
 
   // Event flag bits
   localparam int unsigned EV_RSAT        = 0;
