@@ -2366,10 +2366,11 @@ shifts.
 The cell budget of each unit is its cell count from synthesis at the ASAP7
 slow corner with a clock of 1667 ps and a setup margin of 150 ps, with the
 units kept apart. The figures of the following table were measured by
-``make synth-layout`` (``S = 4``, ``T = 7``) on the RTL of this revision
-and by ``make synth`` (``S = 16``, ``T = 11``) on the RTL of commit
-8d921b6, before the setup margin, and the summary of each build lists them
-again.
+``make synth-layout`` (``S = 4``, ``T = 7``) on the RTL before the exact
+format switch, the skew alignment, the PDL on the gain-scaled tap sums and
+the differential pilot phase check were added, and by ``make synth``
+(``S = 16``, ``T = 11``) on the RTL of commit 8d921b6, before the setup
+margin. Neither build has been synthesized on the RTL of this revision.
 
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
@@ -2402,7 +2403,7 @@ ingress) and a total of -2,437,114 ps. While the estimate misses the
 clock, synthesis aims at what is in reach for the whole design, so every
 unit of the report is later than when built alone. The worst endpoint of
 each unit in that report is given in the following table, in
-picoseconds, for the layout build of this revision.
+picoseconds, for the same run of the layout build.
 
 =================  ==============
 Unit               S = 4, T = 7
