@@ -365,6 +365,7 @@ module tb_top
   `include "wsc_tb_tests_events.svh"
   `include "wsc_tb_tests_acq.svh"
   `include "wsc_tb_tests_dpc.svh"
+  `include "wsc_tb_tests_cover.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -417,6 +418,12 @@ module tb_top
       "dpc_false_missed": test_dpc_false_lock_missed();
       "dpc_phase_wrong":  test_dpc_phase_wrong();
       "dpc_lock_rotate":  test_dpc_lock_rotate();
+      "load_at_ack":      test_load_at_ack();
+      "init_los":         test_init_los();
+      "rotate_stale":     test_rotate_stale();
+      "seq_reinit":       test_seq_reinit();
+      "hunt_restart":     test_hunt_restart();
+      "snr_zero":         test_snr_zero();
       "acquire_qpsk":     test_acquire_format(0);
       "acquire_qam16":    test_acquire_format(1);
       "acquire_qam64":    test_acquire_format(2);

@@ -1143,6 +1143,7 @@ module tb_adapt
   `include "wsc_tb_adapt_tests.svh"
   `include "wsc_tb_adapt_timing.svh"
   `include "wsc_tb_adapt_acq.svh"
+  `include "wsc_tb_adapt_cover.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -1193,6 +1194,9 @@ module tb_adapt
       "dd_error":    test_dd_error();
       "mode_switch": test_mode_switch();
       "gain_timing": test_gain_timing();
+      "fls_saturate": test_fls_saturate();
+      "fls_restart": test_fls_restart();
+      "dd_saturate": test_dd_saturate();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

@@ -434,6 +434,7 @@ module tb_freq
       "manual":     test_manual();
       "fine":       test_fine();
       "random":     test_random();
+      "angle_busy": test_angle_busy();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

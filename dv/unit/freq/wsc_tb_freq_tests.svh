@@ -143,3 +143,53 @@
       wait_clocks(rng.range(200, 1500));
     end
   endtask
+
+  // Windows of one, two and four blocks with a block in every clock end
+  // faster than the angle engine converts: a result that arrives within 14
+  // clocks of the last accepted one is dropped, so the word steps at most
+  // once in 15 clocks while the model counts the dropped results
+  task automatic test_angle_busy();
+    int              state[10];
+    int              dropped_before;
+    int              word_before;
+    longint unsigned last_step;
+    longint unsigned shortest;
+    int              steps;
+
+    start_test();
+    format_fixed = 0;
+    pull_in(30.0e6, 1500, 3.0e6);
+    for (int w = 0; w < 3; w++) begin
+      window = w;
+      offset_hz = (w % 2 == 0) ? 90.0e6 : -20.0e6;
+      wait_clocks(4);
+      wsc_dpi_freq_state(model, state);
+      dropped_before = state[9];
+      word_before = int'(freq_word);
+      last_step = 0;
+      shortest = 0;
+      steps = 0;
+      repeat (1500 * CLOCK_SCALE) begin
+        @(negedge clk);
+        if (int'(freq_word) != word_before) begin
+          if (last_step != 0 && (shortest == 0 || cycle - last_step < shortest)) begin
+            shortest = cycle - last_step;
+          end
+          last_step = cycle;
+          word_before = int'(freq_word);
+          steps++;
+        end
+      end
+      wsc_dpi_freq_state(model, state);
+      note($sformatf("window of %0d blocks: %0d steps, shortest spacing %0d clocks, %0d results dropped",
+                     1 << w, steps, shortest, state[9] - dropped_before));
+      check(steps > 1, $sformatf("window of %0d blocks: the word stepped %0d times", 1 << w,
+                                 steps));
+      check(shortest >= 15, $sformatf("window of %0d blocks: two steps %0d clocks apart",
+                                      1 << w, shortest));
+      check(state[9] > dropped_before, $sformatf("window of %0d blocks: no result dropped",
+                                                 1 << w));
+    end
+    window = 4 + WINDOW_EXTRA;
+    pull_in(-50.0e6, 2000, 3.0e6);
+  endtask
