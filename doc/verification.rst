@@ -179,6 +179,29 @@ dpc_lock_rotate     a search started by FLS_CMD in SEQ_TRACK turns the
                     hold frame lock: the quadrant is resolved again with no
                     WRONG, UNLOCK or LOCK event, the sequencer stays in
                     SEQ_TRACK and the frames after it are clean
+load_at_ack         a software load left pending through a soft reset and
+                    the load that the move to SEQ_INIT requests in the clock
+                    of its acknowledge: both are applied, in consecutive
+                    clocks, and SEQ_INIT moves on with the second
+init_los            LOS declared in the first clock of SEQ_INIT (GAP_LIMIT of
+                    1, DEBOUNCE of 1): the staged load is applied under LOS,
+                    the state is frozen for the whole loss and moves on at the
+                    end of the first clock without LOS
+rotate_stale        a load applied in the clock in which the false-lock search
+                    decides, so that its rotation request carries an old
+                    epoch: the request is dropped, counted as a CANCEL and
+                    read as CANCELLED; then a load in the picking clocks
+                    restarts the search, which ends K pairs later and rotates
+seq_reinit          re-initializations of a singular set applied in SEQ_HUNT
+                    (one SEQ event to SEQ_SEARCH and a new search) and in
+                    SEQ_SEARCH (no SEQ event, the search ends K pairs after the
+                    re-initialization)
+hunt_restart        hunts of 8 blocks with RETRIES of 1 on random input: one
+                    retry, then SEQ_RESTART with an identity load although a
+                    staged set was loaded, round after round
+snr_zero            a constant input that lands exactly on the QPSK levels
+                    gives a zero error power and an SNR of 255 over a window
+                    of one block, and a nearby input reads below 255
 acquire_qpsk,       QPSK, 16-QAM and 64-QAM, one test each, from the centre
 acquire_qam16,      tap through the whole sequence into SEQ_TRACK, on a random
 acquire_qam64       unitary matrix with 2 dB PDL at the format's BER 1e-3 SNR,
@@ -246,6 +269,15 @@ adapt false_lock      the best offset of the search within one step at static
 adapt dd_error        the MDDA loop latency of 16 clocks, random traffic in
                       every format with random and estimated phases, MDDA
                       tracking a slightly mixed 16-QAM channel
+adapt fls_saturate    a QPSK search of 18,000 pairs at a differential phase of
+                      pi/4 that takes W_0 to 2^32 - 1 and still picks offset 8
+                      and rotates
+adapt fls_restart     a load in the picking clocks of a search: the result is
+                      abandoned, K new pairs are collected and the same offset
+                      is picked
+adapt dd_saturate     butterfly outputs at full scale with random level
+                      indices: the MDDA error saturates at 2047 and -2048 and
+                      never wraps to the other sign
 adapt mode_switch     every coefficient step equal to one blind or one MDDA
                       update across switches of the error mode, one of them in
                       a gap
@@ -289,6 +321,9 @@ freq manual           manual words, auto mode from a manual word, soft and hard
                       resets in mid-traffic
 freq fine             the fine path on the carrier phase with phase noise and
                       slips, and the switch back to coarse
+freq angle_busy       windows of one, two and four blocks in back-to-back traffic:
+                      results that arrive while the angle engine is busy are
+                      dropped, and the word steps at most once in 15 clocks
 freq random           gaps, formats, commits, holds, configuration moves, soft
                       resets and fine switches at random
 ====================  =========================================================
