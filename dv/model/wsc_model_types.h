@@ -60,7 +60,8 @@ enum {
   WSC_OP_NONE   = 0,
   WSC_OP_LOAD   = 1,
   WSC_OP_REINIT = 2,
-  WSC_OP_ROTATE = 3
+  WSC_OP_ROTATE = 3,
+  WSC_OP_SHIFT  = 4
 };
 
 enum {
@@ -100,6 +101,8 @@ typedef struct {
   int epoch;
   int frame_pos;
   int frame_num;
+  /* Row shifts in symbols of the operation that began the epoch */
+  int shift[WSC_NUM_POL];
 } wsc_xtag_t;
 
 /* Active configuration (cfg_t) */
@@ -154,6 +157,8 @@ typedef struct {
   int     sing_tap_sum;
   int     snr_window;
   int     llr_auto;
+  /* Plain-CMA modulus by format */
+  int     cma_modulus[3];
 } wsc_cfg_t;
 
 /* Flat cfg word layout used by the DPI wrappers (int cfg[WSC_CFG_WORDS]) */
@@ -202,6 +207,9 @@ enum {
   WSC_CFG_SNR_WINDOW       = 56,
   WSC_CFG_LLR_AUTO         = 57,
   WSC_CFG_SING_TAP_SUM     = 58,
+  WSC_CFG_CMA_MOD_QPSK     = 59,
+  WSC_CFG_CMA_MOD_QAM16    = 60,
+  WSC_CFG_CMA_MOD_QAM64    = 61,
   WSC_CFG_WORDS            = 64
 };
 

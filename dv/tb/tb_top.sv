@@ -366,6 +366,7 @@ module tb_top
   `include "wsc_tb_tests_acq.svh"
   `include "wsc_tb_tests_dpc.svh"
   `include "wsc_tb_tests_cover.svh"
+  `include "wsc_tb_tests_skew.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -411,6 +412,8 @@ module tb_top
       "sing_start":       test_sing_start();
       "op_collide":       test_op_collide();
       "monitors":         test_monitors();
+      "monitors_dgd":     test_monitors_dgd();
+      "cma_modulus":      test_cma_modulus();
       "acq_target":       test_acq_target();
       "acq_false_lock":   test_acq_false_lock();
       "acq_slips":        test_acq_slips();
@@ -429,6 +432,12 @@ module tb_top
       "acquire_qam64":    test_acquire_format(2);
       "target_accuracy":  test_target_accuracy();
       "target_tracking":  test_target_tracking();
+      "skew_shift":       test_skew_shift();
+      "skew_dgd":         test_skew_dgd();
+      "dup_centre":       test_dup_centre();
+      "skew_load":        test_skew_load();
+      "skew_reinit":      test_skew_reinit();
+      "skew_los":         test_skew_los();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();
