@@ -32,7 +32,7 @@ module wsc_slice
     output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_o,
     output logic    [NUM_POL-1:0][S-1:0]                           out_pilot_o,
     output logic                                                   out_frame_start_o,
-    output format_e                                                out_format_o,
+    output format_e [        S-1:0]                                out_format_o,
 
     output logic irq_o
 );
@@ -201,7 +201,7 @@ module wsc_slice
       .ev_freq_sat_i (ev_freq_sat),
       .mon_valid_i   (zp_valid),
       .mon_sym_i     (zp_sym),
-      .mon_format_i  (zp_tag.tag.format),
+      .mon_tag_i     (zp_tag.tag),
       .rsat_i        (rsat),
       .xsat_i        (xsat),
       .acc_sat_i     (acc_sat),
@@ -275,6 +275,7 @@ module wsc_slice
       .z_valid_o    (z_valid),
       .z_sym_o      (z_sym),
       .z_tag_o      (z_tag),
+      .zsat_o       (zsat),
       .phase_o      (carrier_phase),
       .short_valid_o(short_valid),
       .short_phase_o(short_phase),
@@ -318,9 +319,6 @@ module wsc_slice
       .out_frame_start_o(out_frame_start_o),
       .out_format_o     (out_format_o)
   );
-
-  // The carrier recovery reports no saturation of Z
-  assign zsat = 1'b0;
 
   // The control unit keeps the result of the last search itself
   logic unused_fls_rotated;

@@ -104,6 +104,7 @@ void wsc_dpi_adapt_step(void *stage,
     }
   }
   in.x_tag.format      = x_format & 3;
+  in.x_tag.format_prev = x_format & 3;
   in.x_tag.frame_start = x_frame_start != 0;
   in.x_tag.epoch       = x_epoch & (WSC_EPOCH_MODULO - 1);
   in.op_load           = op_load != 0;
@@ -409,7 +410,8 @@ void wsc_dpi_blind_step(void *stage,
   in.dpc_en         = dpc_en != 0;
   in.x_valid        = x_valid != 0;
   symbols_from_words(h->symbols, x_re, x_im, in.x);
-  in.x_tag.format = x_format & 3;
+  in.x_tag.format      = x_format & 3;
+  in.x_tag.format_prev = x_format & 3;
   in.x_tag.epoch  = x_epoch & (WSC_EPOCH_MODULO - 1);
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
     in.sel_slot[i] = sel_slot[i] & 15;
@@ -535,7 +537,8 @@ void wsc_dpi_dd_step(void *stage,
   in.clear   = clear != 0;
   in.x_valid = x_valid != 0;
   symbols_from_words(h->symbols, x_re, x_im, in.x);
-  in.x_tag.format = x_format & 3;
+  in.x_tag.format      = x_format & 3;
+  in.x_tag.format_prev = x_format & 3;
   in.x_tag.epoch  = x_epoch & (WSC_EPOCH_MODULO - 1);
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
     in.sel_slot[i] = sel_slot[i] & 15;
@@ -564,6 +567,7 @@ void wsc_dpi_dd_step(void *stage,
 typedef struct {
   wsc_carrier_t *stage;
   int            symbols;
+  int            zsat;
 } carrier_handle_t;
 
 void *wsc_dpi_carrier_new(int symbols)
@@ -581,6 +585,7 @@ void *wsc_dpi_carrier_new(int symbols)
   }
   h->stage   = stage;
   h->symbols = symbols;
+  h->zsat    = 0;
   return (void *)h;
 }
 
@@ -623,6 +628,7 @@ void wsc_dpi_carrier_step(void *stage,
     }
   }
   in.x_tag.format      = x_format & 3;
+  in.x_tag.format_prev = x_format & 3;
   in.x_tag.frame_start = x_frame_start != 0;
   in.x_tag.epoch       = x_epoch & (WSC_EPOCH_MODULO - 1);
   for (i = 0; i < WSC_NUM_SELECTED; i++) {
@@ -632,6 +638,7 @@ void wsc_dpi_carrier_step(void *stage,
   wsc_carrier_step(h->stage, &in, &out);
 
   *z_valid = out.z_valid;
+  h->zsat  = out.zsat;
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (n = 0; n < WSC_MAX_SYMBOLS; n++) {
       z_re[p * 16 + n] = out.z[p][n].re;
@@ -651,6 +658,14 @@ void wsc_dpi_carrier_step(void *stage,
       }
     }
   }
+}
+
+/* Saturation flag of the outputs of the last step */
+int wsc_dpi_carrier_zsat(void *stage)
+{
+  const carrier_handle_t *h = (const carrier_handle_t *)stage;
+
+  return h->zsat;
 }
 
 /* =============================================================================
@@ -720,6 +735,7 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
     }
   }
   in.z_tag.format      = z_tag[0] & 3;
+  in.z_tag.format_prev = z_tag[0] & 3;
   in.z_tag.frame_start = z_tag[1] != 0;
   in.z_tag.epoch       = z_tag[2] & (WSC_EPOCH_MODULO - 1);
   in.z_tag.frame_pos   = z_tag[3] & 0x1FF;
@@ -764,4 +780,5 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   align[0]  = out.align.valid;
   align[1]  = out.align.pos_delta;
   align[2]  = out.align.num_delta;
+  align[3]  = out.align.lane;
 }

@@ -134,6 +134,7 @@ package wsc_pkg;
   localparam int unsigned FRAME_NUM_W     = 16;
   localparam int unsigned FRAME_POS_W     = 9;
   localparam int unsigned FRAME_SYM_W     = 11;
+  localparam int unsigned LANE_W          = 4;
 
   // Loss of signal
   localparam int unsigned LOS_THRESH_W    = 16;
@@ -151,7 +152,7 @@ package wsc_pkg;
   // ===========================================================================
 
   // Input port to ingress output register
-  localparam int unsigned INGRESS_LAT     = 6;
+  localparam int unsigned INGRESS_LAT     = 8;
   // Ingress output register to butterfly output register
   localparam int unsigned BUTTERFLY_LAT   = 5;
   // Butterfly output register to carrier output register, for one block of
@@ -167,7 +168,7 @@ package wsc_pkg;
   localparam int unsigned LOS_LAT         = 4;
   // A gain computed from a window whose last block entered at clock c is
   // used by blocks that enter at clock c + AGC_LAT and later
-  localparam int unsigned AGC_LAT         = 10;
+  localparam int unsigned AGC_LAT         = 12;
   // Terms of the block in the butterfly output register at clock 0 are
   // written into the accumulators at the end of these clocks
   localparam int unsigned UPDATE_CLK_CMA  = 11;
@@ -295,6 +296,7 @@ package wsc_pkg;
     logic                   valid;
     logic [FRAME_POS_W-1:0] pos_delta;
     logic [FRAME_NUM_W-1:0] num_delta;
+    logic [LANE_W-1:0]      lane;
   } frame_align_t;
 
   // Travels with every block from the input port to the output port. The
@@ -302,10 +304,19 @@ package wsc_pkg;
   // the block entered.
   typedef struct packed {
     format_e                 format;
+    format_e                 format_prev;
+    logic [LANE_W-1:0]       format_lane;
     logic                    frame_start;
     logic [FRAME_POS_W-1:0]  frame_pos;
     logic [FRAME_NUM_W-1:0]  frame_num;
   } blk_tag_t;
+
+  // Symbols before the lane keep the format of the previous frame
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic format_e symbol_format(blk_tag_t tag, int unsigned k);
+    return (k < 32'(tag.format_lane)) ? tag.format_prev : tag.format;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Block tag behind the butterfly, with the coefficient epoch and the row
   // shifts of the operation that began it
