@@ -741,7 +741,7 @@ static void test_registers(void)
   CHECK_EQ("ID", v, 0x57534350u);
   CHECK_EQ("pready", b.out.pready, 1);
   v = bench_read(&b, WSC_REG_BUILD, &err);
-  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (31u << 16) | (2u << 24));
+  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (31u << 16) | (3u << 24));
   v = bench_read(&b, WSC_REG_CTRL, &err);
   CHECK_EQ("CTRL reset", v, 6);
   v = bench_read(&b, WSC_REG_PATTERN, &err);
