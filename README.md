@@ -119,3 +119,77 @@ synthesize the product and layout builds at the ASAP7 slow corner, and the
 layout flow of the layout build (`make pnr`, `make pnr-unit-U` for one unit,
 `make pnr-equiv` and `make gate-smoke`, section 1 of `doc/layout.rst`). The
 tools and their versions are listed in `tools/README.rst`.
+
+## Measured results
+
+The following table gives each target of the specification with the figure
+measured and the make target that measured it.
+
+| Target | Limit | Measured | Make target |
+|---|---|---|---|
+| Input to LLR latency, S = 16 | at most 40 clocks, fixed | 31 clocks on every block of every test | `make test` |
+| Input to LLR latency, S = 4 | at most 40 clocks, fixed | 34 clocks on every block of every test | `make test` |
+| Butterfly output to updated coefficient in use | at most 16 clocks | CMA and CMA-QAM 14 (`loop_latency` and `adapt loop_timing`), DPC 15 (`adapt dpc`), MDDA 16 (`adapt dd_error`) | `make test` |
+| Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
+| Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `commit_boundary`, `format_tracking`) | `make test` |
+| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 100 of 100, mean 29,223 symbols, product build, on the RTL before the skew alignment, the format switch and the timing changes (not run again) | `make acquire` |
+| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 0.05 dB, 16-QAM 0.09 dB, product build, on the same earlier RTL (not run again) | `make accuracy` |
+| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.13 dB, product build, on the same earlier RTL (not run again) | `make tracking` |
+| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds, 64-QAM in the layout build; 64-QAM in the product build is a known issue | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
+| Cycle slips at dfT = 1e-3 repaired by pilots | | 8 slips corrected over 32 frames, BER 6.8e-3 (bound 1.2e-2) | `make test` (`acq_slips`) |
+| Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL on the X/Y axes and SNR within their derived bounds; DGD far below (known issue) | `make test` (`monitors`, `monitors_dgd`), `make monitors-long` |
+| Line and branch coverage of the RTL | at least 90 % each | COVERAGE_FIGURES | `make coverage` |
+| Formal proofs | every proof decided | 9 of 9 proofs pass, all unbounded (PDR or k-induction), at reduced sizes | `make formal` |
+| Mutants | each killed, proved equivalent or one of two waived | MUTANT_FIGURES | `make mutants`, `make mutant-proofs` |
+| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -498 ps (gradient rotation products), layout estimate -209 ps, 2,694,375 cells | `make synth` |
+| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | LAYOUT_SYNTH | `make synth-layout` |
+| Layout of the layout build | routed, no DRC, no negative slack | not reached: the run of the whole block stopped in clock-tree synthesis (known issue) | `make pnr` |
+
+The synthesis figures of both builds are for the RTL of this revision. The
+figures of the target runs `make acquire`, `make accuracy` and `make
+tracking` come from one run each in Verilator on an earlier revision.
+
+## Known issues
+
+Every test, cover point and weakness below stands, with its reason, in
+`dv/tests/known_issues.list`.
+
+- Timing is not met at 600 MHz in either build. With a setup margin of
+  150 ps, the product build misses by 498 ps in the timing report of
+  synthesis (209 ps in its layout estimate), and the worst paths are in the
+  gradient engine (rotation and gradient products behind the source
+  select), the butterfly input fan-out, the demapper, the ingress sample
+  products, the carrier test rotations and the DPC products. Both builds
+  are more than twice the cell count of the architecture's estimate.
+- The layout flow has not yet reached a routed layout of the layout build.
+  Its first run of the whole block stopped in clock-tree synthesis after
+  109 minutes, with setup at -116 ps and hold failing at the inputs. The
+  port delays of the layout constraints must count from a virtual clock
+  that carries the clock-tree latency. The control unit alone was laid out
+  by the same flow with no DRC violation and no negative slack, and its
+  routed netlist was proved equal to its RTL. The netlist smoke test runs
+  on the synthesized netlist without delays.
+- The DGD monitor reads far below the channel DGD (0 at one symbol), and
+  PDL at 45 degrees to the X/Y axes reads about half the channel PDL,
+  because CMA never adapts the part of the centre-tap start outside the
+  signal band (`monitors_dgd`).
+- 64-QAM does not acquire reliably in the product build at its BER 1e-3
+  SNR with 2 dB PDL, and the double-precision model fails on the same
+  channels (`acquire_qam64`).
+- The differential pilot phase check passes below 10.6 degrees, 3.5
+  degrees under the smallest 64-QAM DPC false lock held in a test, and its
+  false-alarm rate is derived, not measured.
+- A shift epoch that no valid block carries leaves the pilot unit's tracked
+  positions unmoved until the next hunt, and the shift operation has no
+  formal proof.
+- Between frame lock and the first realignment of the frame counter, a
+  format commit lands on the free-running boundary, which is not the
+  received frame start.
+- The target runs `make acquire`, `make accuracy` and `make tracking` have
+  not been run on this revision.
+- The tests `formats_ber`, `cma_qpsk`, `cma_qam16` and `cma_example` run the
+  blind path alone, which cannot serve random unitary channels with one
+  carrier recovery, and no static DPC false lock in 16-QAM persists for
+  `acq_false_lock` (the 64-QAM one of `dpc_false_lock` does).
+- Mutants 25 and 29 of `dv/mutants/mutants.tsv` survive their tests and are
+  waived with a reason in `dv/mutants/waived.list`.
