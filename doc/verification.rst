@@ -255,6 +255,9 @@ skew_reinit         a singularity while the shift is computed: the
 skew_los            a loss of signal while the shift is computed: the
                     computation is dropped, and the one shift follows once the
                     signal is back
+skew_restart        rows one symbol further apart than a shift can take, with
+                    adaptation off: the skew is reported in SEQ_HUNT and
+                    restarts acquisition with no shift
 ==================  ===========================================================
 
 Every skew test also checks, in every clock, that no shift is applied while
@@ -505,6 +508,8 @@ wsc_seq          init_frozen_c          SEQ_INIT held by a loss of signal
 wsc_seq          hunt_retry_c           a failed pilot hunt that searches again
 wsc_seq          hunt_restart_c         a failed pilot hunt that restarts
                                         acquisition
+wsc_seq          skew_restart_c         a skew beyond the shift range that
+                                        restarts acquisition
 wsc_seq          resume_confirmed_c     a resume confirmed by the pilots
 wsc_seq          resume_timeout_c       a resume that times out and restarts
 wsc_seq          reinit_search_c        a re-initialization during the search,

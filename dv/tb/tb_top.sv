@@ -444,6 +444,7 @@ module tb_top
       "skew_load":        test_skew_load();
       "skew_reinit":      test_skew_reinit();
       "skew_los":         test_skew_los();
+      "skew_restart":     test_skew_restart();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();

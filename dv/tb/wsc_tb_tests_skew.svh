@@ -172,6 +172,38 @@
   endtask
 
   // ===========================================================================
+  // skew_restart
+  // ===========================================================================
+
+  // Rows staged one symbol further apart than a shift can take, with
+  // adaptation off so that the skew stays: the skew is reported in SEQ_HUNT
+  // and restarts acquisition with no shift applied
+  task automatic test_skew_restart();
+    int              skew = SHIFT_MAX + 1;
+    int              row0 = -(skew / 2);
+    int              row1 = row0 + skew;
+    longint unsigned limit;
+    logic [31:0]     status;
+    logic [31:0]     report = '0;
+    skew_start(CENTRE_TAP + 2 * row0, 0, CENTRE_TAP + 2 * row1, 1, 1'b0, 0.0);
+    limit = u_src.blocks_sent + 2 * ACQUIRE_SYMBOLS / S;
+    do begin
+      @(negedge clk);
+      status = 32'(wsc_dpi_reg(u_sb.model, int'(REG_STATUS)));
+      if ((status & STATUS_SEQ_MASK) == seq_field(SEQ_HUNT)) begin
+        report = 32'(wsc_dpi_reg(u_sb.model, int'(REG_SKEW)));
+      end
+    end while ((status & STATUS_SEQ_MASK) != seq_field(SEQ_RESTART) &&
+               u_src.blocks_sent < limit);
+    check((status & STATUS_SEQ_MASK) == seq_field(SEQ_RESTART),
+          "skew beyond the shift range: acquisition not restarted");
+    check((report & SKEW_VALID) != 0 && int'($signed(report[5:0])) == skew, $sformatf(
+          "skew report 0x%08h before the restart, expected a skew of %0d", report, skew));
+    expect_reg(REG_CNT_SHIFT, 32'h0, '1, "a shift applied for a skew beyond the shift range");
+    link_stop();
+  endtask
+
+  // ===========================================================================
   // skew_dgd
   // ===========================================================================
 
