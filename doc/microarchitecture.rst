@@ -2365,58 +2365,51 @@ shifts.
 
 The cell budget of each unit is its cell count from synthesis at the ASAP7
 slow corner with a clock of 1667 ps and a setup margin of 150 ps, with the
-units kept apart. The figures of the following table were measured by
-``make synth-layout`` (``S = 4``, ``T = 7``) on the RTL before the exact
-format switch, the skew alignment, the PDL on the gain-scaled tap sums and
-the differential pilot phase check were added, and by ``make synth``
-(``S = 16``, ``T = 11``) on the RTL of commit 8d921b6, before the setup
-margin. Neither build has been synthesized on the RTL of this revision.
+units kept apart. The figures of the following table were measured on the
+RTL of this revision by ``make synth-layout`` (``S = 4``, ``T = 7``) and
+``make synth`` (``S = 16``, ``T = 11``).
 
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
 =================  ==============  ================
-Control unit               40,961            13,207
-Ingress                    49,765           198,781
-Butterfly                 108,641           682,301
-Blind error unit           51,913            28,894
-Gradient engine           282,376           320,110
-Carrier recovery          266,160           848,825
-Demapper                   19,234            81,462
-Top level                 102,014             1,586
-Total                     921,064         2,175,166
+Control unit               51,705            57,854
+Ingress                    50,674           193,743
+Butterfly                 110,644           687,228
+Blind error unit           56,240            56,263
+Gradient engine           313,534           500,920
+Carrier recovery          269,961           921,378
+Demapper                   19,671            77,003
+Top level                 108,287           199,986
+Total                     980,716         2,694,375
 =================  ==============  ================
 
-The layout build holds 107,254 registers in 123,611 um2 of cells. The
-product build held 211,513 registers in 288,981 um2 at commit 8d921b6.
-Both totals are well above the estimates of the slice architecture
-(300,000 and 1.2 million cells). A unit that grows by more than a tenth
-past its figure updates this section with the new measurement and its
-reason.
+The layout build holds 110,201 registers in 130,199 um2 of cells and the
+product build 279,062 registers in 358,979 um2. Both totals are well above
+the estimates of the slice architecture (300,000 and 1.2 million cells). A
+unit that grows by more than a tenth past its figure updates this section
+with the new measurement and its reason.
 
 The synthesis gives two timing figures, and both include the setup
 margin. Its estimate of the layout, with wires, clock tree and port
-buffers, misses the clock by 139 ps in the layout build, on the path from
-the sequencer state through the step select of the frequency estimator
-into its loop register. Its timing report, which takes longer wires and
-less repair, gives a worst slack of -442 ps (sample products of the
-ingress) and a total of -2,437,114 ps. While the estimate misses the
-clock, synthesis aims at what is in reach for the whole design, so every
-unit of the report is later than when built alone. The worst endpoint of
-each unit in that report is given in the following table, in
-picoseconds, for the same run of the layout build.
+buffers, misses the clock by 12 ps in the layout build, on the path from
+the APB address to ``pslverr_o`` between the port delays, and by 209 ps in
+the product build, from the error-source select of the gradient engine
+into its products. Its timing report, which takes longer wires and less
+repair, gives a worst slack of -389.7 ps in the layout build (sample
+products of the ingress) and -498.0 ps in the product build (rotation
+products of the gradient engine). While the estimate misses the clock,
+synthesis aims at what is in reach for the whole design, so every unit of
+the report is later than when built alone. The worst endpoint of each unit
+in that report is given in the following table, in picoseconds.
 
-=================  ==============
-Unit               S = 4, T = 7
-=================  ==============
-Control unit               -378.3
-Ingress                    -442.0
-Butterfly                  -278.5
-Blind error unit           -281.0
-Gradient engine            -303.4
-Carrier recovery           -354.4
-Demapper                   -258.3
-=================  ==============
-
-The worst endpoint of the control unit is in the tap monitor. The
-rotation decision of the false-lock search has no endpoint among the
-5,000 worst, whose bound is -172 ps.
+=================  ==============  ================
+Unit               S = 4, T = 7    S = 16, T = 11
+=================  ==============  ================
+Control unit               -267.6            -324.8
+Ingress                    -389.7            -374.2
+Butterfly                  -271.5            -463.0
+Blind error unit           -352.0            -408.1
+Gradient engine            -200.4            -498.0
+Carrier recovery           -332.3            -333.6
+Demapper                   -158.3            -482.9
+=================  ==============  ================

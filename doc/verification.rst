@@ -832,15 +832,15 @@ the following table, each with the make target that measured it.
 =============================================  ====================================  ==================
 Figure                                         Measured                              Make target
 =============================================  ====================================  ==================
-latency, S = 16                                29 clocks on every block              ``make test``
-latency, S = 4                                 32 clocks on every block              ``make test``
+latency, S = 16                                31 clocks on every block              ``make test``
+latency, S = 4                                 34 clocks on every block              ``make test``
 butterfly output to coefficient in use         14 (CMA, CMA-QAM), 15 (DPC),          ``make test``
                                                16 (MDDA) clocks
 acquisition of 16-QAM, 100 channels            100 of 100 within 50,000 symbols,     ``make acquire``
-                                               mean 29,223 symbols
-required SNR against the double-precision      QPSK 0.05 dB, 16-QAM 0.09 dB          ``make accuracy``
+                                               mean 29,201 symbols
+required SNR against the double-precision      QPSK 0.05 dB, 16-QAM 0.10 dB          ``make accuracy``
 model, dfT = 2e-4
-tracking penalty, 500 krad/s, 16-QAM           0.13 dB                               ``make tracking``
+tracking penalty, 500 krad/s, 16-QAM           0.16 dB                               ``make tracking``
 cycle slips at dfT = 1e-3, QPSK                8 slips corrected in 32 frames,       ``make test``
                                                BER 6.8e-3
 BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.45e-3     ``make test``
@@ -880,8 +880,8 @@ centre tap, and a DGD of one symbol is met by shifting both rows the same
 way, which a blind equalizer cannot tell from a one-symbol offset of one
 output, so ``monitors_dgd`` fails and is on the known-issues list.
 
-The target runs ran once, in Verilator on the product build, and not in the
-team simulator or on the layout build. The tests that fail for a known
+The target runs ran once each on the RTL of this revision, in Verilator on
+the product build, and not in the team simulator or on the layout build. The tests that fail for a known
 reason are listed, each with its reason, in ``dv/tests/known_issues.list``.
 
 6 Coverage
