@@ -132,22 +132,22 @@ measured and the make target that measured it.
 | Butterfly output to updated coefficient in use | at most 16 clocks | CMA and CMA-QAM 14 (`loop_latency` and `adapt loop_timing`), DPC 15 (`adapt dpc`), MDDA 16 (`adapt dd_error`) | `make test` |
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
 | Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `commit_boundary`, `format_tracking`) | `make test` |
-| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 100 of 100, mean 29,223 symbols, product build, on the RTL before the skew alignment, the format switch and the timing changes (not run again) | `make acquire` |
-| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 0.05 dB, 16-QAM 0.09 dB, product build, on the same earlier RTL (not run again) | `make accuracy` |
-| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.13 dB, product build, on the same earlier RTL (not run again) | `make tracking` |
+| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 100 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,201 symbols, product build | `make acquire` |
+| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.34 dB against 10.29 dB (0.05 dB), 16-QAM 17.84 dB against 17.75 dB (0.10 dB), product build | `make accuracy` |
+| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.16 dB (17.14 dB still, 17.30 dB rotating), product build | `make tracking` |
 | BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds, 64-QAM in the layout build; 64-QAM in the product build is a known issue | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | 8 slips corrected over 32 frames, BER 6.8e-3 (bound 1.2e-2) | `make test` (`acq_slips`) |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL on the X/Y axes and SNR within their derived bounds; DGD far below (known issue) | `make test` (`monitors`, `monitors_dgd`), `make monitors-long` |
-| Line and branch coverage of the RTL | at least 90 % each | COVERAGE_FIGURES | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.1 % of lines and 95.0 % of branches, layout build 96.1 % and 95.0 %, each of the 48 cover points of the test plan hit in both builds | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass, all unbounded (PDR or k-induction), at reduced sizes | `make formal` |
-| Mutants | each killed, proved equivalent or one of two waived | MUTANT_FIGURES | `make mutants`, `make mutant-proofs` |
+| Mutants | each killed, proved equivalent or one of two waived | 38 rows: 31 killed, 5 proved equivalent (13, 15, 21, 28, 30), 2 waived (25, 29) | `make mutants`, `make mutant-proofs` |
 | Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -498 ps (gradient rotation products), layout estimate -209 ps, 2,694,375 cells | `make synth` |
-| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | LAYOUT_SYNTH | `make synth-layout` |
+| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -389.7 ps (ingress sample products), layout estimate -12 ps, 980,716 cells | `make synth-layout` |
 | Layout of the layout build | routed, no DRC, no negative slack | not reached: the run of the whole block stopped in clock-tree synthesis (known issue) | `make pnr` |
 
-The synthesis figures of both builds are for the RTL of this revision. The
-figures of the target runs `make acquire`, `make accuracy` and `make
-tracking` come from one run each in Verilator on an earlier revision.
+The synthesis figures and the target runs `make acquire`, `make accuracy`
+and `make tracking` are for the RTL of this revision, each from one run, the
+target runs in Verilator.
 
 ## Known issues
 
@@ -156,7 +156,8 @@ Every test, cover point and weakness below stands, with its reason, in
 
 - Timing is not met at 600 MHz in either build. With a setup margin of
   150 ps, the product build misses by 498 ps in the timing report of
-  synthesis (209 ps in its layout estimate), and the worst paths are in the
+  synthesis (209 ps in its layout estimate) and the layout build by 390 ps
+  (12 ps), and the worst paths are in the
   gradient engine (rotation and gradient products behind the source
   select), the butterfly input fan-out, the demapper, the ingress sample
   products, the carrier test rotations and the DPC products. Both builds
@@ -185,8 +186,6 @@ Every test, cover point and weakness below stands, with its reason, in
 - Between frame lock and the first realignment of the frame counter, a
   format commit lands on the free-running boundary, which is not the
   received frame start.
-- The target runs `make acquire`, `make accuracy` and `make tracking` have
-  not been run on this revision.
 - The tests `formats_ber`, `cma_qpsk`, `cma_qam16` and `cma_example` run the
   blind path alone, which cannot serve random unitary channels with one
   carrier recovery, and no static DPC false lock in 16-QAM persists for
