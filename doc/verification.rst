@@ -917,9 +917,6 @@ The coverage measured by ``make coverage`` is given in the following table.
 =======  =======================  =====================  ================  =========================
 Build    Lines                    Branches               Cover properties  Excluded
 =======  =======================  =====================  ================  =========================
-product  2,879 of 3,005 (95.8 %)  699 of 742 (94.2 %)    38 of 46 hit      1,024 lines, sine tables
-layout   2,879 of 3,006 (95.8 %)  699 of 742 (94.2 %)    38 of 46 hit      1,024 lines, sine tables
+product  3,234 of 3,364 (96.1 %)  792 of 834 (95.0 %)    48 of 48 hit      1,024 lines, sine tables
+layout   3,236 of 3,365 (96.2 %)  792 of 834 (95.0 %)    48 of 48 hit      1,024 lines, sine tables
 =======  =======================  =====================  ================  =========================
-
-Eight cover properties are never hit in each build, six of them in both.
-They are listed, each with its reason, in ``dv/tests/known_issues.list``.

@@ -138,7 +138,7 @@ measured and the make target that measured it.
 | BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds, 64-QAM in the layout build; 64-QAM in the product build is a known issue | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | 8 slips corrected over 32 frames, BER 6.8e-3 (bound 1.2e-2) | `make test` (`acq_slips`) |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL on the X/Y axes and SNR within their derived bounds; DGD far below (known issue) | `make test` (`monitors`, `monitors_dgd`), `make monitors-long` |
-| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.1 % of lines and 95.0 % of branches, layout build 96.1 % and 95.0 %, each of the 48 cover points of the test plan hit in both builds | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.1 % of lines and 95.0 % of branches, layout build 96.2 % and 95.0 %, each of the 48 cover points of the test plan hit in both builds | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass, all unbounded (PDR or k-induction), at reduced sizes | `make formal` |
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows: 31 killed, 5 proved equivalent (13, 15, 21, 28, 30), 2 waived (25, 29) | `make mutants`, `make mutant-proofs` |
 | Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -498 ps (gradient rotation products), layout estimate -209 ps, 2,694,375 cells | `make synth` |
