@@ -10,7 +10,8 @@ set libraries [lrange $argv 8 end]
 set_thread_count $threads
 
 # Units kept as modules, as in the synthesis of the cell budget
-set units {wsc_ctrl wsc_ingress wsc_butterfly wsc_blind_error wsc_gradient wsc_carrier wsc_demap}
+set units {wsc_ctrl wsc_ingress wsc_butterfly wsc_blind_error wsc_dd_error wsc_gradient
+  wsc_false_lock wsc_carrier wsc_freq_est wsc_pilot wsc_demap}
 
 # -----------------------------------------------------------------------------
 # Libraries and wires

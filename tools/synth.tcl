@@ -9,7 +9,8 @@ set libraries [lrange $argv 7 end]
 
 # Units of the slice kept as modules of their own, so that each has its
 # cell count
-set units {wsc_ctrl wsc_ingress wsc_butterfly wsc_blind_error wsc_gradient wsc_carrier wsc_demap}
+set units {wsc_ctrl wsc_ingress wsc_butterfly wsc_blind_error wsc_dd_error wsc_gradient
+  wsc_false_lock wsc_carrier wsc_freq_est wsc_pilot wsc_demap}
 
 set_thread_count $threads
 

@@ -13,7 +13,8 @@ import re
 import sys
 
 UNITS = ("wsc_ctrl", "wsc_ingress", "wsc_butterfly", "wsc_blind_error",
-         "wsc_gradient", "wsc_carrier", "wsc_demap")
+         "wsc_dd_error", "wsc_gradient", "wsc_false_lock", "wsc_carrier",
+         "wsc_freq_est", "wsc_pilot", "wsc_demap")
 
 
 def section(text, name):
@@ -66,8 +67,10 @@ def main():
     for name, count in re.findall(r"^=== (\w+) ===\n(?:.*\n){0,6}?\s+(\d+)\s+[\d.]+ cells$",
                                   section(text, "cells"), re.M):
         counts[name] = int(count)
+    # A unit synthesized alone keeps no units of the slice
+    alone = not any(unit in counts for unit in UNITS)
     missing = [unit for unit in UNITS if unit not in counts]
-    if missing:
+    if missing and not alone:
         sys.exit("synthesis log: no cell count of " + ", ".join(missing))
 
     print(f"period {period} ps")
@@ -78,6 +81,8 @@ def main():
     print(f"timing report: worst slack {float(slack.group(1)):.1f} ps")
     print(f"  from {worst.group(3)}")
     print(f"  to   {worst.group(1)}")
+    if alone:
+        return
     print(f"cells and worst slack per unit (report over the {listed} worst endpoints):")
     for unit in UNITS:
         instance = "u_" + unit[len("wsc_"):]
