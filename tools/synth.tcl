@@ -42,8 +42,11 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-# A unit without taps takes "-" for T
-set parameters [list -parameter S=$symbols]
+# A unit without symbols or taps takes "-" for S or T
+set parameters {}
+if {$symbols ne "-"} {
+  lappend parameters -parameter S=$symbols
+}
 if {$taps ne "-"} {
   lappend parameters -parameter T=$taps
 }

@@ -67,8 +67,8 @@ def main():
     for name, count in re.findall(r"^=== (\w+) ===\n(?:.*\n){0,6}?\s+(\d+)\s+[\d.]+ cells$",
                                   section(text, "cells"), re.M):
         counts[name] = int(count)
-    # A unit synthesized alone keeps no units of the slice
-    alone = not any(unit in counts for unit in UNITS)
+    # A unit synthesized alone is the only unit of its log
+    alone = sum(unit in counts for unit in UNITS) <= 1
     missing = [unit for unit in UNITS if unit not in counts]
     if missing and not alone:
         sys.exit("synthesis log: no cell count of " + ", ".join(missing))
