@@ -73,8 +73,8 @@ microarchitecture gives the breakdown).
 ======================  ===  ========
 Build                   S    L
 ======================  ===  ========
-product                 16   31
-layout                  4    34
+product                 16   32
+layout                  4    35
 ======================  ===  ========
 
 The output of a block carries, per polarization and symbol, six bit lanes.

@@ -47,7 +47,7 @@ ingress output (R)         c + 8                 8       8
 butterfly output (X)       c + 13                13      13
 carrier output (Z)         c + 13 + 12 + A       26      29
 pilot output               c + 14 + 12 + A       27      30
-slice output               c + 31 + A - 1        31      34
+slice output               c + 32 + A - 1        32      35
 =========================  ====================  ======  =====
 
 The measured latency is checked on every block by ``make test``.
@@ -614,9 +614,13 @@ with b = 0 of (y - l)^2) / (4*A_f)``,
 which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
 polarization held when the block is in the pilot output register, and
-the hard decision is 1 when ``Lambda_b < 0``. The product by the scale has
-a clock to itself, and the scale is copied for every symbol a clock before
-it, so that no register drives the multipliers of a whole polarization.
+the hard decision is 1 when ``Lambda_b < 0``. The product by the scale takes
+two clocks. In the first, the lower seven bits of ``Lambda_b`` and the
+upper seven bits, the top one of weight ``-2^6``, are each multiplied by the
+scale in digits of two bits, each of which selects 0, 1, 2 or 3 times the
+scale. The second clock adds the two products. The scale and three times the
+scale are copied for every lane a clock before the first, so that no
+register drives the multipliers of a whole polarization.
 Symbol ``k`` is demapped, and its lanes ordered, in its own format from the
 tag (section 8.4), which is also the format of ``out_format_o[k]``. The
 pilot flags of the block and the frame start of its tag pass through the

@@ -741,7 +741,7 @@ static void test_registers(void)
   CHECK_EQ("ID", v, 0x57534350u);
   CHECK_EQ("pready", b.out.pready, 1);
   v = bench_read(&b, WSC_REG_BUILD, &err);
-  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (31u << 16) | (3u << 24));
+  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (32u << 16) | (3u << 24));
   v = bench_read(&b, WSC_REG_CTRL, &err);
   CHECK_EQ("CTRL reset", v, 6);
   v = bench_read(&b, WSC_REG_PATTERN, &err);
@@ -1051,12 +1051,12 @@ static void test_soft_reset(void)
   /* Clear: the block of the next clock is block 0 of frame 0 */
   bench_write(&b, WSC_REG_CTRL, 0x6, 0x1);
   CHECK_EQ("seq idle in the first clock", wsc_model_seq_state(b.model), WSC_SEQ_IDLE);
-  for (i = 0; i < 32; i++) {
+  for (i = 0; i < 33; i++) {
     bench_clock(&b, 0, 0, 0, 0, 0, 0);
     if (b.out.out_valid && !seen_start) {
       seen_start = 1;
       CHECK_EQ("first block after soft reset starts frame", b.out.frame_start, 1);
-      CHECK_EQ("first output clock after soft reset", i, 31);
+      CHECK_EQ("first output clock after soft reset", i, 32);
     }
   }
   CHECK_EQ("seq blind after release", wsc_model_seq_state(b.model), WSC_SEQ_CMA);
@@ -1170,7 +1170,7 @@ static void test_dpi(void)
       CHECK_EQ("dpi frame start", frame_start, 1);
     }
   }
-  CHECK_EQ("dpi latency", first, 31);
+  CHECK_EQ("dpi latency", first, 32);
   CHECK_EQ("dpi coef probe", wsc_dpi_coef(model, 5), 1024);
   CHECK_EQ("dpi seq probe", wsc_dpi_seq_state(model), WSC_SEQ_CMA);
   CHECK_EQ("dpi reg probe", wsc_dpi_reg(model, WSC_REG_FRAME), 1 << 16);
@@ -2473,8 +2473,8 @@ int main(void)
   test_grad_dpc_and_source();
   test_butterfly();
   test_carrier();
-  test_latency_and_zero_block(16, 11, 31);
-  test_latency_and_zero_block(4, 7, 34);
+  test_latency_and_zero_block(16, 11, 32);
+  test_latency_and_zero_block(4, 7, 35);
   test_registers();
   test_commit();
   test_load_timing();

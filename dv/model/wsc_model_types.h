@@ -39,7 +39,7 @@ extern "C" {
 #define WSC_BUTTERFLY_LAT    5
 #define WSC_CARRIER_LAT_BASE 13
 #define WSC_PILOT_LAT        1
-#define WSC_DEMAP_LAT        4
+#define WSC_DEMAP_LAT        5
 #define WSC_LOS_STEP_LAT     3
 #define WSC_AGC_LAT          12
 #define WSC_UPDATE_CLK       9

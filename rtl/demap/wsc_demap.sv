@@ -28,12 +28,15 @@ module wsc_demap
     output logic    [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_W-1:0] out_llr_o,
     output logic    [NUM_POL-1:0][S-1:0]                           out_pilot_o,
     output logic                                                   out_frame_start_o,
-    output format_e [        S-1:0]                                out_format_o
+    output format_e [      S-1:0]                                  out_format_o
 );
 
   localparam int unsigned LAMBDA_W = Z_W + 2;
   localparam int unsigned PRODUCT_W = LAMBDA_W + LLR_SCALE_W;
   localparam int unsigned ROUNDED_W = PRODUCT_W - LLR_SCALE_SHIFT;
+  localparam int unsigned MULTIPLE_W = LLR_SCALE_W + 2;
+  localparam int unsigned LANE_LOW_W = LAMBDA_W / 2;
+  localparam int unsigned PARTIAL_W = LLR_SCALE_W + LANE_LOW_W + 1;
   localparam int unsigned BITS_PER_DIM = LLR_LANES / 2;
   localparam logic signed [PRODUCT_W-1:0] LLR_HALF = 1 << (LLR_SCALE_SHIFT - 1);
   localparam logic signed [ROUNDED_W-1:0] LLR_MAX = (1 << (LLR_W - 1)) - 1;
@@ -41,21 +44,27 @@ module wsc_demap
 
   // Stage numbers count clocks after the block is in the carrier output register
   localparam int unsigned STAGE_LANE = 2;
-  localparam int unsigned STAGE_PRODUCT = 3;
+  localparam int unsigned STAGE_PARTIAL = 3;
+  localparam int unsigned STAGE_PRODUCT = 4;
 
   typedef logic signed [LAMBDA_W-1:0] lambda_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
 
   logic [DEMAP_LAT-1:1] valid_d, valid_q;
   blk_tag_t [DEMAP_LAT-1:1] tag_q;
   logic [DEMAP_LAT-1:1][NUM_POL-1:0][S-1:0] pilot_q;
   logic [NUM_POL-1:0][LLR_SCALE_W-1:0] scale_metric_q;
-  (* keep *) logic [NUM_POL-1:0][S-1:0][LLR_SCALE_W-1:0] scale_lane_q;
+  logic [NUM_POL-1:0][MULTIPLE_W-1:0] triple_metric_q;
+  (* keep *) logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_SCALE_W-1:0] scale_lane_q;
+  (* keep *) logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][MULTIPLE_W-1:0] triple_lane_q;
 
   lambda_t metric[NUM_POL][S][2][BITS_PER_DIM];
   lambda_t [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] lane_d, lane_q;
+  partial_t [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] partial_low_d, partial_low_q;
+  partial_t [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] partial_high_d, partial_high_q;
   product_t [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] product_d, product_q;
-  logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] hard_q;
+  logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] hard_partial_q, hard_q;
 
   logic out_valid_d, out_valid_q;
   logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0] out_hard_d, out_hard_q;
@@ -87,14 +96,18 @@ module wsc_demap
     end
   end
 
-  // Every symbol gets a copy of its polarization's scale, which keeps the
-  // fanout of the scale off the multipliers. The copies are kept, as
-  // synthesis would otherwise join equal registers.
+  // Every lane gets a copy of its polarization's scale and of three times
+  // the scale, which keeps the fanout of the scale off the multipliers. The
+  // copies are kept, as synthesis would otherwise join equal registers.
   always_ff @(posedge clk_i) begin
     scale_metric_q <= cfg_i.llr_scale;
     for (int p = 0; p < NUM_POL; p++) begin
+      triple_metric_q[p] <= MULTIPLE_W'(cfg_i.llr_scale[p]) + (MULTIPLE_W'(cfg_i.llr_scale[p]) << 1);
       for (int k = 0; k < S; k++) begin
-        scale_lane_q[p][k] <= scale_metric_q[p];
+        for (int j = 0; j < LLR_LANES; j++) begin
+          scale_lane_q[p][k][j]  <= scale_metric_q[p];
+          triple_lane_q[p][k][j] <= triple_metric_q[p];
+        end
       end
     end
   end
@@ -137,7 +150,9 @@ module wsc_demap
     lane_d = '0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int k = 0; k < S; k++) begin
-        unique case (symbol_format(tag_q[1], k))
+        unique case (symbol_format(
+            tag_q[1], k
+        ))
           FMT_QAM16: begin
             lane_d[p][k][0] = metric[p][k][0][0];
             lane_d[p][k][1] = metric[p][k][0][1];
@@ -167,11 +182,68 @@ module wsc_demap
   // Scale
   // ===========================================================================
 
+  // The product by the scale takes two clocks: the products of the lower
+  // and upper halves of the metric first, and their sum in the next clock.
+  // Each half is taken in digits of two bits, which pick 0, 1, 2 or 3 times
+  // the scale, so that no digit needs an adder before the sum of the rows.
+  function automatic logic [MULTIPLE_W-1:0] multiple(
+      logic [1:0] digit, logic [LLR_SCALE_W-1:0] scale, logic [MULTIPLE_W-1:0] triple);
+    unique case (digit)
+      2'd0:    return '0;
+      2'd1:    return MULTIPLE_W'(scale);
+      2'd2:    return MULTIPLE_W'(scale) << 1;
+      default: return triple;
+    endcase
+  endfunction
+
+  // Lower half unsigned; the upper half signed, its top bit of weight -2^6
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int k = 0; k < S; k++) begin
         for (int j = 0; j < LLR_LANES; j++) begin
-          product_d[p][k][j] = $signed(lane_q[p][k][j]) * $signed({1'b0, scale_lane_q[p][k]});
+          logic [LAMBDA_W:0] bits;
+          logic [LLR_SCALE_W-1:0] scale;
+          logic [MULTIPLE_W-1:0] triple;
+          bits = {1'b0, lane_q[p][k][j]};
+          scale = scale_lane_q[p][k][j];
+          triple = triple_lane_q[p][k][j];
+          partial_low_d[p][k][j] = '0;
+          partial_high_d[p][k][j] = '0;
+          for (int d = 0; d < (LANE_LOW_W + 1) / 2; d++) begin
+            logic [1:0] digit;
+            digit = (2 * d + 1 < LANE_LOW_W) ? bits[2*d+:2] : {1'b0, bits[2*d]};
+            partial_low_d[p][k][j] += PARTIAL_W'(multiple(digit, scale, triple)) << (2 * d);
+          end
+          for (int d = 0; d < (LAMBDA_W - LANE_LOW_W - 1) / 2; d++) begin
+            partial_high_d[p][k][j] +=
+                PARTIAL_W'(multiple(bits[LANE_LOW_W+2*d+:2], scale, triple)) << (2 * d);
+          end
+          if (bits[LAMBDA_W-1]) begin
+            partial_high_d[p][k][j] -= PARTIAL_W'(scale) << (LAMBDA_W - LANE_LOW_W - 1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    partial_low_q  <= partial_low_d;
+    partial_high_q <= partial_high_d;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int k = 0; k < S; k++) begin
+        for (int j = 0; j < LLR_LANES; j++) begin
+          hard_partial_q[p][k][j] <= lane_q[p][k][j][LAMBDA_W-1];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int k = 0; k < S; k++) begin
+        for (int j = 0; j < LLR_LANES; j++) begin
+          product_d[p][k][j] = (PRODUCT_W'(partial_high_q[p][k][j]) <<< LANE_LOW_W) +
+              PRODUCT_W'(partial_low_q[p][k][j]);
         end
       end
     end
@@ -179,13 +251,7 @@ module wsc_demap
 
   always_ff @(posedge clk_i) begin
     product_q <= product_d;
-    for (int p = 0; p < NUM_POL; p++) begin
-      for (int k = 0; k < S; k++) begin
-        for (int j = 0; j < LLR_LANES; j++) begin
-          hard_q[p][k][j] <= lane_q[p][k][j][LAMBDA_W-1];
-        end
-      end
-    end
+    hard_q    <= hard_partial_q;
   end
 
   // ===========================================================================
@@ -313,7 +379,10 @@ module wsc_demap
       !out_valid_o |-> {out_hard_o, out_llr_o, out_pilot_o, out_frame_start_o, out_format_o} == '0,
       clk_i, rst_ni)
 
-  `WSC_ASSERT_STATIC(g_stage_count, STAGE_PRODUCT == DEMAP_LAT - 1 && STAGE_LANE == 2)
+  `WSC_ASSERT_STATIC(g_stage_count,
+                     STAGE_PRODUCT == DEMAP_LAT - 1 && STAGE_PARTIAL == 3 && STAGE_LANE == 2)
+  `WSC_ASSERT_STATIC(g_partial_fits, PARTIAL_W + LANE_LOW_W <= PRODUCT_W + 1)
+  `WSC_ASSERT_STATIC(g_halves, LAMBDA_W == 14 && LANE_LOW_W == 7)
   `WSC_ASSERT_STATIC(g_lanes_even, LLR_LANES == 2 * BITS_PER_DIM)
 
 endmodule

@@ -22,12 +22,13 @@ module wsc_demap_dim
 
   logic signed [Z_W-1:0] y_q;
   logic [Z_W-1:0] magnitude_d, magnitude_q;
-  logic negative_q;
   logic [2:0] far_d, far_q;
   format_e format_q;
+  logic signed [LAMBDA_W-1:0] triple_d, triple_q;
+  logic signed [LAMBDA_W-1:0] offset_d, offset_q;
 
   logic signed [LAMBDA_W-1:0] y, u;
-  logic signed [LAMBDA_W-1:0] sign_term, offset;
+  logic signed [LAMBDA_W-1:0] sign_term;
 
   // ===========================================================================
   // Segment selection
@@ -55,12 +56,28 @@ module wsc_demap_dim
 
   assign magnitude_d = y_i[Z_W-1] ? -y_i : y_i;
 
+  // Slope 3 and the signed offset of the sign bit are formed a clock
+  // early, so that the metric clock holds a single adder. The offset has
+  // the sign opposite to y.
+  always_comb begin
+    logic signed [LAMBDA_W-1:0] offset;
+    triple_d = (LAMBDA_W'(y_i) <<< 1) + LAMBDA_W'(y_i);
+    unique case (far_d)
+      3'b001:  offset = LAMBDA_W'(2 * (format_i == FMT_QAM16 ? A_QAM16 : A_QAM64));
+      3'b011:  offset = LAMBDA_W'(6 * A_QAM64);
+      3'b111:  offset = LAMBDA_W'(12 * A_QAM64);
+      default: offset = '0;
+    endcase
+    offset_d = y_i[Z_W-1] ? offset : -offset;
+  end
+
   always_ff @(posedge clk_i) begin
     y_q         <= y_i;
     magnitude_q <= magnitude_d;
-    negative_q  <= y_i[Z_W-1];
     far_q       <= far_d;
     format_q    <= format_i;
+    triple_q    <= triple_d;
+    offset_q    <= offset_d;
   end
 
   // ===========================================================================
@@ -74,24 +91,12 @@ module wsc_demap_dim
   // always takes slope 1 and no offset, whatever its amplitude.
   always_comb begin
     unique case (far_q)
-      3'b001: begin
-        sign_term = y <<< 1;
-        offset    = LAMBDA_W'(2 * (format_q == FMT_QAM16 ? A_QAM16 : A_QAM64));
-      end
-      3'b011: begin
-        sign_term = (y <<< 1) + y;
-        offset    = LAMBDA_W'(6 * A_QAM64);
-      end
-      3'b111: begin
-        sign_term = y <<< 2;
-        offset    = LAMBDA_W'(12 * A_QAM64);
-      end
-      default: begin
-        sign_term = y;
-        offset    = '0;
-      end
+      3'b001:  sign_term = y <<< 1;
+      3'b011:  sign_term = triple_q;
+      3'b111:  sign_term = y <<< 2;
+      default: sign_term = y;
     endcase
-    lambda_o[0] = sign_term + (negative_q ? offset : -offset);
+    lambda_o[0] = sign_term + offset_q;
   end
 
   // Bits 1 and 2 depend on |y| only

@@ -161,7 +161,7 @@ package wsc_pkg;
   // Carrier output register to the pilot output register
   localparam int unsigned PILOT_LAT       = 1;
   // Pilot output register to the slice output register
-  localparam int unsigned DEMAP_LAT       = 4;
+  localparam int unsigned DEMAP_LAT       = 5;
 
   // Block that enters the input port at clock c moves the fast-loss flag
   // from clock c + LOS_LAT on
