@@ -1317,10 +1317,14 @@ Clock  Register
 0      ``X``, tag and epoch of the block, slots ``k_i`` (inputs)
 1      selected symbols, format, epoch and valid
 6      short estimate ``i_s`` and level indices at every test phase (inputs)
-7      level indices at ``i_s`` and the table row of ``f`` and ``i_s``
+7      ``i_s`` and, for each group of four test phases, the level indices
+       at the two lower bits of ``i_s``
 8      ``cr`` and ``ci``
 9      ``e``, epoch and valid in the output register (``dd_*``)
 =====  ===================================================================
+
+The group of ``i_s`` among the level indices and the table row of ``f``
+and ``i_s`` are read in clock 7, ahead of ``cr`` and ``ci``.
 
 ``dd_valid`` at clock 9 is the block's valid at clock 0, and the short
 estimate of the same block is valid at clock 6. The errors and the epoch have

@@ -39,6 +39,8 @@ module wsc_dd_error
   localparam int unsigned LEVELS_MAX = 1 << LEVEL_W;
   localparam int unsigned POINT_W = DD_TABLE_W + 1;
   localparam int unsigned DIFF_W = X_W + 1;
+  localparam int unsigned GROUP_W = 2;
+  localparam int unsigned PHASE_GROUPS = BPS_PHASES >> GROUP_W;
 
   localparam logic signed [DIFF_W-1:0] ERR_MAX = DIFF_W'((1 << (ERR_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] ERR_MIN = -ERR_MAX;
@@ -47,23 +49,32 @@ module wsc_dd_error
   typedef xsym_t [NUM_POL-1:0][NUM_SELECTED-1:0] pick_t;
   typedef logic [NUM_POL-1:0][NUM_SELECTED-1:0][LEVEL_W-1:0] index_t;
   typedef logic signed [DD_TABLE_W-1:0] entry_t;
+  typedef logic [NUM_POL-1:0][NUM_SELECTED-1:0][2*LEVEL_W-1:0] decisions_t;
 
   // Stage n is held at clock n after the butterfly output clock
   logic    [ DD_LAT:1]              valid_q;
   logic    [ DD_LAT:1][EPOCH_W-1:0] epoch_q;
   format_e [CLK_ROW:1]              format_q;
-  format_e [CLK_SHORT:1]            format_prev_q;
+  format_e [CLK_ROW:1]              format_prev_q;
   logic    [CLK_ROW:1][NUM_SELECTED-1:0] prev_q;
   logic    [NUM_SELECTED-1:0]       prev;
 
   pick_t                            pick;
   pick_t                            pick_q   [DD_LAT-1];
 
-  index_t index_re_d, index_re_q;
-  index_t index_im_d, index_im_q;
+  // Level indices of each group of four phases, at the lower phase bits
+  decisions_t [PHASE_GROUPS-1:0] group_dec_q;
+  logic [BPS_PHASE_W-1:0] phase_q;
+
+  // Group of the short estimate, one-hot, copied for every index read
+  (* keep *) logic [NUM_POL-1:0][NUM_SELECTED-1:0][1:0][PHASE_GROUPS-1:0] group_hot_q;
+
+  index_t index_re, index_im;
+  // Row of each selected symbol, one copy for each table read of clock 7
+  (* keep *) logic [NUM_POL-1:0][NUM_SELECTED-1:0][3:0] row_q;
   // Rows of the block's format (0) and of the previous format (1)
-  entry_t row_cos_d[2][LEVELS_MAX], row_cos_q[2][LEVELS_MAX];
-  entry_t row_sin_d[2][LEVELS_MAX], row_sin_q[2][LEVELS_MAX];
+  entry_t row_cos[2][LEVELS_MAX];
+  entry_t row_sin[2][LEVELS_MAX];
 
   logic signed [POINT_W-1:0] point_re_d[NUM_POL][NUM_SELECTED];
   logic signed [POINT_W-1:0] point_im_d[NUM_POL][NUM_SELECTED];
@@ -87,7 +98,7 @@ module wsc_dd_error
   always_ff @(posedge clk_i) begin
     epoch_q  <= {epoch_q[DD_LAT-1:1], x_tag_i.epoch};
     format_q <= {format_q[CLK_ROW-1:1], x_tag_i.tag.format};
-    format_prev_q <= {format_prev_q[CLK_SHORT-1:1], x_tag_i.tag.format_prev};
+    format_prev_q <= {format_prev_q[CLK_ROW-1:1], x_tag_i.tag.format_prev};
     prev_q <= {prev_q[CLK_ROW-1:1], prev};
   end
 
@@ -118,7 +129,7 @@ module wsc_dd_error
   end
 
   // ===========================================================================
-  // Clock 6: decisions at the short estimate, table row of the block
+  // Clocks 6 and 7: level indices at the short estimate, table rows
   // ===========================================================================
 
   function automatic logic signed [DD_TABLE_W-1:0] table_cos(format_e format, int unsigned n,
@@ -139,26 +150,46 @@ module wsc_dd_error
     endcase
   endfunction
 
-  always_comb begin
-    for (int p = 0; p < NUM_POL; p++) begin
-      for (int i = 0; i < NUM_SELECTED; i++) begin
-        index_re_d[p][i] = short_dec_i[short_phase_i][p][i][LEVEL_W-1:0];
-        index_im_d[p][i] = short_dec_i[short_phase_i][p][i][2*LEVEL_W-1:LEVEL_W];
+  // The phase port is late in clock 6, so the index read is split: its two
+  // lower bits pick one index in every group of four phases, and the group
+  // is picked in clock 7 by the upper bits, decoded into one-hot copies.
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < PHASE_GROUPS; g++) begin
+      group_dec_q[g] <= short_dec_i[(g<<GROUP_W)+32'(short_phase_i[GROUP_W-1:0])];
+    end
+    for (int c = 0; c < 2; c++) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int i = 0; i < NUM_SELECTED; i++) begin
+          group_hot_q[p][i][c] <= PHASE_GROUPS'(1) << short_phase_i[BPS_PHASE_W-1:GROUP_W];
+        end
       end
     end
-    for (int n = 0; n < LEVELS_MAX; n++) begin
-      row_cos_d[0][n] = table_cos(format_q[CLK_SHORT], n, short_phase_i);
-      row_sin_d[0][n] = table_sin(format_q[CLK_SHORT], n, short_phase_i);
-      row_cos_d[1][n] = table_cos(format_prev_q[CLK_SHORT], n, short_phase_i);
-      row_sin_d[1][n] = table_sin(format_prev_q[CLK_SHORT], n, short_phase_i);
+    phase_q <= short_phase_i;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int i = 0; i < NUM_SELECTED; i++) begin
+        row_q[p][i] <= {4{prev_q[CLK_SHORT][i]}};
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    index_re_q <= index_re_d;
-    index_im_q <= index_im_d;
-    row_cos_q  <= row_cos_d;
-    row_sin_q  <= row_sin_d;
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int i = 0; i < NUM_SELECTED; i++) begin
+        index_re[p][i] = '0;
+        index_im[p][i] = '0;
+        for (int g = 0; g < PHASE_GROUPS; g++) begin
+          index_re[p][i] |= group_hot_q[p][i][0][g] ? group_dec_q[g][p][i][LEVEL_W-1:0] : '0;
+          index_im[p][i] |= group_hot_q[p][i][1][g] ?
+              group_dec_q[g][p][i][2*LEVEL_W-1:LEVEL_W] : '0;
+        end
+      end
+    end
+    for (int n = 0; n < LEVELS_MAX; n++) begin
+      row_cos[0][n] = table_cos(format_q[CLK_ROW], n, phase_q);
+      row_sin[0][n] = table_sin(format_q[CLK_ROW], n, phase_q);
+      row_cos[1][n] = table_cos(format_prev_q[CLK_ROW], n, phase_q);
+      row_sin[1][n] = table_sin(format_prev_q[CLK_ROW], n, phase_q);
+    end
   end
 
   // ===========================================================================
@@ -168,12 +199,10 @@ module wsc_dd_error
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        logic row;
-        row = prev_q[CLK_ROW][i];
-        point_re_d[p][i] = POINT_W'(row_cos_q[row][index_re_q[p][i]]) -
-            POINT_W'(row_sin_q[row][index_im_q[p][i]]);
-        point_im_d[p][i] = POINT_W'(row_sin_q[row][index_re_q[p][i]]) +
-            POINT_W'(row_cos_q[row][index_im_q[p][i]]);
+        point_re_d[p][i] = POINT_W'(row_cos[row_q[p][i][0]][index_re[p][i]]) -
+            POINT_W'(row_sin[row_q[p][i][1]][index_im[p][i]]);
+        point_im_d[p][i] = POINT_W'(row_sin[row_q[p][i][2]][index_re[p][i]]) +
+            POINT_W'(row_cos[row_q[p][i][3]][index_im[p][i]]);
       end
     end
   end
@@ -221,6 +250,7 @@ module wsc_dd_error
   `WSC_ASSERT_STATIC(s_symbols, S >= NUM_SELECTED && S <= 16 && (1 << SLOT_W) == S)
   `WSC_ASSERT_STATIC(s_phases, (1 << BPS_PHASE_W) == BPS_PHASES)
   `WSC_ASSERT_STATIC(s_point_fits, POINT_W < DIFF_W)
+  `WSC_ASSERT_STATIC(s_groups, PHASE_GROUPS << GROUP_W == BPS_PHASES)
 
   `WSC_COVER(
       c_err_saturated,
@@ -258,16 +288,11 @@ module wsc_dd_error
   `WSC_ASSERT(a_dd_origin, dd_valid_o |-> x_valid_seen_q[DD_LAT], clk_i, rst_ni)
 
   // The carrier recovery gives only level indices of the symbol's format
-  format_e [CLK_ROW:CLK_ROW] format_prev_row_q;
   format_e [NUM_SELECTED-1:0] row_format;
-
-  always_ff @(posedge clk_i) begin
-    format_prev_row_q <= format_prev_q[CLK_SHORT];
-  end
 
   always_comb begin
     for (int i = 0; i < NUM_SELECTED; i++) begin
-      row_format[i] = prev_q[CLK_ROW][i] ? format_prev_row_q[CLK_ROW] : format_q[CLK_ROW];
+      row_format[i] = prev_q[CLK_ROW][i] ? format_prev_q[CLK_ROW] : format_q[CLK_ROW];
     end
   end
 
@@ -275,8 +300,8 @@ module wsc_dd_error
     for (genvar i = 0; i < NUM_SELECTED; i++) begin : g_sel_check
       `WSC_ASSERT(a_index_legal,
                   valid_q[CLK_ROW] |-> (row_format[i] == FMT_QAM64 ||
-                  (row_format[i] == FMT_QAM16 && index_re_q[p][i] < 4 && index_im_q[p][i] < 4) ||
-                  (index_re_q[p][i] < 2 && index_im_q[p][i] < 2)),
+                  (row_format[i] == FMT_QAM16 && index_re[p][i] < 4 && index_im[p][i] < 4) ||
+                  (index_re[p][i] < 2 && index_im[p][i] < 2)),
                   clk_i, rst_ni)
       `WSC_ASSERT(a_err_no_wrap,
                   dd_valid_o |-> (dd_err_o[p][i].re != ERR_WRAP && dd_err_o[p][i].im != ERR_WRAP),
