@@ -1093,7 +1093,9 @@ given in the following table, for information.
 =====  ==============================================================
 Clock  Register
 =====  ==============================================================
-1      the four real products of ``X1*conj(X2)`` of each pair
+1      ``u`` and ``w`` of every slot, each in two parts, from the upper
+       six bits and from the lower six bits of ``X2``, and the slot of each
+       pair
 2      ``x_0``, ``y_0`` and the start quadrant
 3      state after CORDIC steps 0 and 1
 4      state after steps 2 and 3, ring classes

@@ -52,6 +52,8 @@ module wsc_blind_error
   localparam logic [DPC_WEIGHT_W-1:0] WEIGHT_MAX = '1;
   localparam logic [DPC_WEIGHT_W-1:0] WEIGHT_ONE = DPC_WEIGHT_W'(DPC_WEIGHT_ONE);
   localparam int unsigned TERM_SUM_W = DPC_TERM_W - DPC_WEIGHT_FRAC + 2;
+  localparam int unsigned X_LOW_W = X_W / 2;
+  localparam int unsigned DOT_PART_W = X_W + X_LOW_W + 2;
 
   typedef xsym_t [NUM_POL-1:0][NUM_SELECTED-1:0] pick_t;
   typedef logic [RING_MAX-1:0][RING_W-1:0] rings_t;
@@ -115,6 +117,17 @@ module wsc_blind_error
   logic signed [DPC_SUM_W-1:0] dpc_sum_d, dpc_sum_q;
 
   pair_t pair_q;
+
+  // Dot products of X1*conj(X2) of every slot, in parts by the upper and
+  // lower bits of X2, and the slot of each pair as one-hot copies, one for
+  // each part
+  logic signed [DOT_PART_W-1:0] slot_re_high_q[S];
+  logic signed [DOT_PART_W-1:0] slot_re_low_q[S];
+  logic signed [DOT_PART_W-1:0] slot_im_high_q[S];
+  logic signed [DOT_PART_W-1:0] slot_im_low_q[S];
+  (* keep *) logic [NUM_SELECTED-1:0][3:0][S-1:0] slot_hot_q;
+  logic signed [CORDIC_DOT_W-1:0] dot_re[NUM_SELECTED];
+  logic signed [CORDIC_DOT_W-1:0] dot_im[NUM_SELECTED];
 
   // ===========================================================================
   // Valid and epoch pipeline
@@ -400,14 +413,56 @@ module wsc_blind_error
   // DPC: angle of each pair, clocks 0 to 5
   // ===========================================================================
 
+  // The dot products are formed for every slot, ahead of the slot select,
+  // because the select and a product do not fit one clock together. Each
+  // is split at bit X_LOW_W of X2, and the parts are added after the select.
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < S; s++) begin
+      logic signed [X_W-X_LOW_W-1:0] re_high, im_high;
+      logic signed [X_LOW_W:0] re_low, im_low;
+      re_high = x_sym_i[1][s].re[X_W-1:X_LOW_W];
+      im_high = x_sym_i[1][s].im[X_W-1:X_LOW_W];
+      re_low  = {1'b0, x_sym_i[1][s].re[X_LOW_W-1:0]};
+      im_low  = {1'b0, x_sym_i[1][s].im[X_LOW_W-1:0]};
+      slot_re_high_q[s] <= x_sym_i[0][s].re * re_high + x_sym_i[0][s].im * im_high;
+      slot_re_low_q[s]  <= x_sym_i[0][s].re * re_low + x_sym_i[0][s].im * im_low;
+      slot_im_high_q[s] <= x_sym_i[0][s].im * re_high - x_sym_i[0][s].re * im_high;
+      slot_im_low_q[s]  <= x_sym_i[0][s].im * re_low - x_sym_i[0][s].re * im_low;
+    end
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      for (int c = 0; c < 4; c++) begin
+        slot_hot_q[i][c] <= S'(1) << sel_slot_i[i][SLOT_W-1:0];
+      end
+    end
+  end
+
+  // Clock 1: dot products of the selected slots
+  always_comb begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      logic signed [DOT_PART_W-1:0] re_high, re_low, im_high, im_low;
+      re_high = '0;
+      re_low  = '0;
+      im_high = '0;
+      im_low  = '0;
+      for (int s = 0; s < S; s++) begin
+        re_high |= slot_hot_q[i][0][s] ? slot_re_high_q[s] : '0;
+        re_low |= slot_hot_q[i][1][s] ? slot_re_low_q[s] : '0;
+        im_high |= slot_hot_q[i][2][s] ? slot_im_high_q[s] : '0;
+        im_low |= slot_hot_q[i][3][s] ? slot_im_low_q[s] : '0;
+      end
+      dot_re[i] = (CORDIC_DOT_W'(re_high) <<< X_LOW_W) + CORDIC_DOT_W'(re_low);
+      dot_im[i] = (CORDIC_DOT_W'(im_high) <<< X_LOW_W) + CORDIC_DOT_W'(im_low);
+    end
+  end
+
   for (genvar i = 0; i < NUM_SELECTED; i++) begin : g_pair
     wsc_dpc_cordic u_cordic (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(x_valid_i),
-        .x1_i   (pick[0][i]),
-        .x2_i   (pick[1][i]),
-        .angle_o(angle[i])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (x_valid_i),
+        .dot_re_i(dot_re[i]),
+        .dot_im_i(dot_im[i]),
+        .angle_o (angle[i])
     );
 
     wsc_dpc_select u_select (
@@ -492,11 +547,11 @@ module wsc_blind_error
     pair_q.ring[1] <= class_6_q[1][0];
   end
 
-  assign pair_valid_o  = valid_q[BLIND_PAIR_LAT];
-  assign pair_o        = pair_q;
+  assign pair_valid_o = valid_q[BLIND_PAIR_LAT];
+  assign pair_o = pair_q;
   assign pair_format_o = prev_q[BLIND_PAIR_LAT][0] ? format_prev_q[BLIND_PAIR_LAT] :
                                                      format_q[BLIND_PAIR_LAT];
-  assign pair_epoch_o  = epoch_q[BLIND_PAIR_LAT];
+  assign pair_epoch_o = epoch_q[BLIND_PAIR_LAT];
 
   // ===========================================================================
   // Assertions
@@ -505,6 +560,7 @@ module wsc_blind_error
   `WSC_ASSERT_STATIC(g_symbols_pow2, S >= NUM_SELECTED && S <= 16 && (1 << SLOT_W) == S)
   `WSC_ASSERT_STATIC(g_pair_lat, BLIND_PAIR_LAT == BLIND_LAT)
   `WSC_ASSERT_STATIC(g_sum_width, DPC_SUM_W >= TERM_SUM_W - 1)
+  `WSC_ASSERT_STATIC(g_dot_parts, 2 * X_LOW_W == X_W && DOT_PART_W >= X_W + X_LOW_W + 2)
 
 `ifndef SYNTHESIS
   logic [BLIND_DPC_LAT:1] clear_seen_q;

@@ -9,17 +9,17 @@ module wsc_dpc_cordic
   import wsc_dpc_pkg::*;
   import wsc_dpc_tables_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Block valid at clock 0, for the range checks only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                    valid_i,
+    input  logic                           valid_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Selected symbols in the clock of the butterfly output register
-    input  xsym_t                   x1_i,
-    input  xsym_t                   x2_i,
+    // Real and imaginary parts of X1*conj(X2), held at clock 1
+    input  logic signed [CORDIC_DOT_W-1:0] dot_re_i,
+    input  logic signed [CORDIC_DOT_W-1:0] dot_im_i,
     // Held at clock 6
-    output logic  [DPC_ANGLE_W-1:0] angle_o
+    output logic        [ DPC_ANGLE_W-1:0] angle_o
 );
 
   typedef logic signed [CORDIC_W-1:0] state_t;
@@ -33,9 +33,6 @@ module wsc_dpc_cordic
       CORDIC_DOT_W'((1 << (CORDIC_IN_W + CORDIC_SHIFT_1 - 1)) - 1);
   localparam logic signed [CORDIC_DOT_W-1:0] MID_MIN = -MID_MAX - 1'b1;
 
-  logic signed [CORDIC_PROD_W-1:0] prod_rr_q, prod_ii_q, prod_ir_q, prod_ri_q;
-
-  logic signed [CORDIC_DOT_W-1:0] dot_re, dot_im;
   logic signed [CORDIC_IN_W-1:0] in_re, in_im;
   state_t x0_d, y0_d, x0_q, y0_q;
   logic upper_d, upper_q;
@@ -90,34 +87,20 @@ module wsc_dpc_cordic
   endfunction
 
   // ===========================================================================
-  // Clock 0: products
-  // ===========================================================================
-
-  always_ff @(posedge clk_i) begin
-    prod_rr_q <= x1_i.re * x2_i.re;
-    prod_ii_q <= x1_i.im * x2_i.im;
-    prod_ir_q <= x1_i.im * x2_i.re;
-    prod_ri_q <= x1_i.re * x2_i.im;
-  end
-
-  // ===========================================================================
-  // Clock 1: sums, range shift and quarter-turn start
+  // Clock 1: range shift and quarter-turn start
   // ===========================================================================
 
   always_comb begin
-    dot_re = CORDIC_DOT_W'(prod_rr_q) + CORDIC_DOT_W'(prod_ii_q);
-    dot_im = CORDIC_DOT_W'(prod_ir_q) - CORDIC_DOT_W'(prod_ri_q);
-
-    if (dot_re >= IN_MIN && dot_re <= IN_MAX && dot_im >= IN_MIN && dot_im <= IN_MAX) begin
-      in_re = dot_re[CORDIC_IN_W-1:0];
-      in_im = dot_im[CORDIC_IN_W-1:0];
-    end else if (dot_re >= MID_MIN && dot_re <= MID_MAX && dot_im >= MID_MIN && dot_im <= MID_MAX)
-    begin
-      in_re = dot_re[CORDIC_IN_W+CORDIC_SHIFT_1-1:CORDIC_SHIFT_1];
-      in_im = dot_im[CORDIC_IN_W+CORDIC_SHIFT_1-1:CORDIC_SHIFT_1];
+    if (dot_re_i >= IN_MIN && dot_re_i <= IN_MAX && dot_im_i >= IN_MIN && dot_im_i <= IN_MAX) begin
+      in_re = dot_re_i[CORDIC_IN_W-1:0];
+      in_im = dot_im_i[CORDIC_IN_W-1:0];
+    end else if (dot_re_i >= MID_MIN && dot_re_i <= MID_MAX && dot_im_i >= MID_MIN &&
+                 dot_im_i <= MID_MAX) begin
+      in_re = dot_re_i[CORDIC_IN_W+CORDIC_SHIFT_1-1:CORDIC_SHIFT_1];
+      in_im = dot_im_i[CORDIC_IN_W+CORDIC_SHIFT_1-1:CORDIC_SHIFT_1];
     end else begin
-      in_re = dot_re[CORDIC_IN_W+CORDIC_SHIFT_2-1:CORDIC_SHIFT_2];
-      in_im = dot_im[CORDIC_IN_W+CORDIC_SHIFT_2-1:CORDIC_SHIFT_2];
+      in_re = dot_re_i[CORDIC_IN_W+CORDIC_SHIFT_2-1:CORDIC_SHIFT_2];
+      in_im = dot_im_i[CORDIC_IN_W+CORDIC_SHIFT_2-1:CORDIC_SHIFT_2];
     end
 
     // Quarter turn by inversion, which is -v - 1 and needs no adder
