@@ -1140,7 +1140,10 @@ counted pair adds to the sums
 
 ``W_f = min(W_f + q_f, 2^32 - 1)``, for every ``f < F``.
 
-The sums saturate and never wrap.
+The sums saturate and never wrap. Each sum is held in two halves of 16
+bits, and the carry out of the lower half reaches the upper half one clock
+later. A flag is set by the first carry out of the upper half, and the sum
+reads as ``2^32 - 1`` while it is set.
 
 10.2 Search control
 -------------------
@@ -1154,7 +1157,7 @@ FLS.PAIRS and the margin from FLS.MARGIN, all as held in clock ``t``. A
 start during a search starts it again in the same way. The search is busy
 from clock ``t + 1`` on.
 
-A pair is counted in the clock in which its squares are held, four clocks
+A pair is counted in the clock in which its squares are held, five clocks
 after the pair is held at the output of the blind error unit, when all of
 the following hold in that clock:
 
@@ -1181,7 +1184,8 @@ their epoch differs, so the sums never mix two coefficient sets.
 
 In the first clock ``t`` in which the search is collecting with ``n = K``
 and neither a start nor a restart happens, it starts picking, and the sums
-no longer change. The smallest sum is found by a tree of six levels of
+no longer change once the last carries of their lower halves are added at
+the end of that clock. The smallest sum is then found by a tree of six levels of
 pairwise comparisons over the 64 sums, one level per clock, in which an offset ``f >= F`` enters as ``2^32 - 1``, and a pair
 of sums keeps the lower offset unless the higher one is strictly smaller.
 The best offset ``b`` is therefore the lowest offset with the smallest sum.
@@ -1190,12 +1194,12 @@ is in units of 1024 squared binary angles (about 2.4e-3 rad^2). With
 ``K = 0`` the search picks at once from sums of zero and ends with
 ``b = 0`` and no rotation.
 
-The results are held from clock ``t + 7``: ``fls_done_o`` is high for that
+The results are held from clock ``t + 8``: ``fls_done_o`` is high for that
 one clock, ``fls_best_o`` holds ``b`` and ``fls_rotated_o`` whether a
 rotation was requested, until the end of the next search. ``fls_busy_o`` is
-low from clock ``t + 7``. A restart during the picking clocks abandons the
+low from clock ``t + 8``. A restart during the picking clocks abandons the
 result. When a rotation is requested, ``rot_req_valid_o`` is high in clock
-``t + 7`` with ``rot_req_angle_o = b*128/F`` and ``rot_req_epoch_o`` the
+``t + 8`` with ``rot_req_angle_o = b*128/F`` and ``rot_req_epoch_o`` the
 search epoch. The angle is in the rotation units of section 5.4, where row
 0 is multiplied by ``e^(j*2*pi*a/1024)`` and row 1 by its conjugate, which
 turns ``arg X1 - arg X2`` by ``phi_b``. The control unit holds the request
@@ -1230,16 +1234,17 @@ Port                   Dir    Type                      Contents
 
 The pair held at the blind error output at clock ``p`` passes the following
 registers. The pair count and the sums are those written at the end of
-clock ``p + 4``.
+clock ``p + 5``.
 
 =====  ==============================================================
 Clock  Register
 =====  ==============================================================
 p + 1  pair, valid, format and epoch
-p + 2  ``wrap(A - T_c)`` for every test phase of the pair's classes
-p + 3  ``m`` at the 64 grid points
-p + 4  ``q = m^2`` at the 64 grid points
-p + 5  ``W_f`` and ``n`` after the pair is counted
+p + 2  angle and test phases of the pair's classes
+p + 3  ``wrap(A - T_c)`` for every test phase, the pair's format
+p + 4  ``m_f`` at the grid point of every offset ``f`` of the pair's format
+p + 5  ``q_f = m_f^2``
+p + 6  ``W_f`` and ``n`` after the pair is counted
 =====  ==============================================================
 
 Reset and soft reset make the search idle, clear ``n``, the best offset,

@@ -2174,7 +2174,7 @@ static void test_fls(void)
   CHECK_EQ("square at the quarter edge", wsc_fls_square(WSC_FMT_QPSK, 0, 0, 512, 0), 262144);
 
   /* QPSK pairs at a static 100 units: start at clock 0, 8 pairs from clock
-   * 2, counted at 6..13, picking from clock 15, result at 21 */
+   * 2, counted at 7..14, picking from clock 16, result at 23 */
   for (clock = 0; clock < 30; clock++) {
     fls_inputs(&in, WSC_FMT_QPSK, 8, 1);
     in.acc_epoch = 3;
@@ -2192,10 +2192,10 @@ static void test_fls(void)
     if (clock == 1) {
       CHECK_EQ("busy after start", out.fls_busy, 1);
     }
-    if (clock == 6) {
-      CHECK_EQ("no pair counted before clock 6", wsc_fls_count(stage), 1);
+    if (clock == 7) {
+      CHECK_EQ("no pair counted before clock 7", wsc_fls_count(stage), 1);
     }
-    if (clock == 13) {
+    if (clock == 14) {
       CHECK_EQ("eight pairs", wsc_fls_count(stage), 8);
       CHECK_EQ("sum of offset 0", wsc_fls_sum(stage, 0), 80000);
     }
@@ -2213,7 +2213,7 @@ static void test_fls(void)
       CHECK_EQ("best held", out.fls_best, 14);
     }
   }
-  CHECK_EQ("done at t + 7 after the 8th pair", done_at, 21);
+  CHECK_EQ("done at t + 8 after the 8th pair", done_at, 23);
 
   /* A new accumulator epoch restarts the sums */
   for (clock = 0; clock < 12; clock++) {
@@ -2234,8 +2234,8 @@ static void test_fls(void)
     fls_inputs(&in, WSC_FMT_QAM16, 0, 0);
     in.fls_start = clock == 0;
     wsc_fls_step(stage, &in, &out);
-    if (clock == 8) {
-      CHECK_EQ("K = 0 done at start + 8", out.fls_done, 1);
+    if (clock == 9) {
+      CHECK_EQ("K = 0 done at start + 9", out.fls_done, 1);
       CHECK_EQ("K = 0 best", out.fls_best, 0);
       CHECK_EQ("K = 0 no rotation", out.rot_req_valid, 0);
     }

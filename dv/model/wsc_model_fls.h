@@ -12,8 +12,8 @@ extern "C" {
 #endif
 
 #define WSC_FLS_GRID       64
-#define WSC_FLS_PAIR_CLK   4
-#define WSC_FLS_PICK_CLK   7
+#define WSC_FLS_PAIR_CLK   5
+#define WSC_FLS_PICK_CLK   8
 
 /* =============================================================================
  * Stage pins

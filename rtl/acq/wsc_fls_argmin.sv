@@ -17,6 +17,7 @@ module wsc_fls_argmin
 );
 
   localparam int unsigned HALF = FLS_GRID / 2;
+  localparam int unsigned SPLIT = FLS_SUM_W / 2;
 
   // Level l holds FLS_GRID >> l candidates in its lowest entries, so the
   // upper entries of the later levels are never read
@@ -28,6 +29,16 @@ module wsc_fls_argmin
   // ===========================================================================
   // Comparison levels
   // ===========================================================================
+
+  // a < b from the compares of the upper and the lower halves, which run in
+  // parallel
+  function automatic logic less(logic [FLS_SUM_W-1:0] a, logic [FLS_SUM_W-1:0] b);
+    logic less_high, equal_high, less_low;
+    less_high  = a[FLS_SUM_W-1:SPLIT] < b[FLS_SUM_W-1:SPLIT];
+    equal_high = a[FLS_SUM_W-1:SPLIT] == b[FLS_SUM_W-1:SPLIT];
+    less_low   = a[SPLIT-1:0] < b[SPLIT-1:0];
+    return less_high || (equal_high && less_low);
+  endfunction
 
   // The lower index is kept unless the higher one is strictly smaller. The
   // entries above a level's width are held at zero.
@@ -56,7 +67,7 @@ module wsc_fls_argmin
           if (n >= (FLS_GRID >> l)) begin
             sum_q[l][n]   <= '0;
             index_q[l][n] <= '0;
-          end else if (sum_odd < sum_even) begin
+          end else if (less(sum_odd, sum_even)) begin
             sum_q[l][n]   <= sum_odd;
             index_q[l][n] <= index_odd;
           end else begin

@@ -9,48 +9,63 @@ module wsc_fls_grid
   import wsc_dpc_pkg::*;
   import wsc_dpc_tables_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    // Held at clock p + 1
-    input  logic                                     valid_i,
-    input  pair_t                                    pair_i,
-    input  format_e                                  format_i,
-    // Held at clock p + 4
-    output logic    [FLS_GRID-1:0][FLS_SQUARE_W-1:0] square_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // Held at clock p + 2
+    input  logic                                             valid_i,
+    // Angle modulo a quarter turn
+    input  logic          [DPC_DIFF_W-1:0]                   angle_i,
+    input  dpc_test_set_t                                    set_i,
+    input  format_e                                          format_i,
+    // Held at clock p + 5, in the order of the offsets of the pair's format
+    output logic          [  FLS_GRID-1:0][FLS_SQUARE_W-1:0] square_o
 );
 
   typedef logic signed [DPC_DIFF_W-1:0] diff_t;
 
-  dpc_test_set_t set;
   logic [DPC_TEST_MAX-1:0] used_q;
   logic [DPC_TEST_MAX-1:0][DPC_ARC_W-1:0] lower_q, upper_q;
   diff_t base_d[DPC_TEST_MAX];
   diff_t base_q[DPC_TEST_MAX];
 
-  logic [FLS_GRID-1:0][DPC_MAG_W-1:0] mag_d, mag_q;
+  logic [FLS_GRID-1:0][DPC_MAG_W-1:0] mag_d, offset_mag, mag_q;
+  // Format of the pair once more for every offset, as the select of its
+  // grid point
+  (* keep *) logic [FLS_GRID-1:0][2:0] offset_format_q;
   logic [FLS_GRID-1:0][FLS_SQUARE_W-1:0] square_q;
   logic [FLS_GRID-1:0][DPC_TEST_MAX-1:0] win;
 
   // ===========================================================================
-  // Clock p + 1: test phases of the pair and the difference to each
+  // Clock p + 2: difference to each test phase of the pair
   // ===========================================================================
 
   always_comb begin
-    set = DPC_TEST_SET[format_i][pair_i.ring[0]][pair_i.ring[1]];
     for (int c = 0; c < DPC_TEST_MAX; c++) begin
-      base_d[c] = diff_t'(pair_i.angle[DPC_DIFF_W-1:0] - set.phase[c]);
+      base_d[c] = diff_t'(angle_i - set_i.phase[c]);
     end
   end
 
+  // One-hot format: QPSK, 16-QAM, 64-QAM, with QPSK for any other code
+  function automatic logic [2:0] format_hot(format_e format);
+    unique case (format)
+      FMT_QAM16: return 3'b010;
+      FMT_QAM64: return 3'b100;
+      default:   return 3'b001;
+    endcase
+  endfunction
+
   always_ff @(posedge clk_i) begin
     base_q  <= base_d;
-    used_q  <= set.used;
-    lower_q <= set.lower;
-    upper_q <= set.upper;
+    used_q  <= set_i.used;
+    lower_q <= set_i.lower;
+    upper_q <= set_i.upper;
+    for (int f = 0; f < FLS_GRID; f++) begin
+      offset_format_q[f] <= format_hot(format_i);
+    end
   end
 
   // ===========================================================================
-  // Clock p + 2: distance to the nearest test phase at every grid point
+  // Clock p + 3: distance to the nearest test phase at every grid point
   // ===========================================================================
 
   // Grid point g adds g*16 to the difference, which moves only its upper six
@@ -77,12 +92,21 @@ module wsc_fls_grid
     end
   end
 
+  // Offset f of a format with F offsets takes grid point f*64/F
+  always_comb begin
+    for (int f = 0; f < FLS_GRID; f++) begin
+      offset_mag[f] = ({DPC_MAG_W{offset_format_q[f][0]}} & mag_d[(4*f)%FLS_GRID]) |
+          ({DPC_MAG_W{offset_format_q[f][1]}} & mag_d[(2*f)%FLS_GRID]) |
+          ({DPC_MAG_W{offset_format_q[f][2]}} & mag_d[f]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    mag_q <= mag_d;
+    mag_q <= offset_mag;
   end
 
   // ===========================================================================
-  // Clock p + 3: squares
+  // Clock p + 4: squares
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin

@@ -59,9 +59,9 @@ package wsc_dpc_pkg;
   localparam int unsigned FLS_MARGIN_W = 16;
   localparam int unsigned FLS_COUNT_W = 16;
   // Clocks from the first clock with n = K to the clock that holds the result
-  localparam int unsigned FLS_PICK_LAT = FLS_LEVELS + 1;
-  // Pair held at the blind error output at clock p is counted in clock p + 4
-  localparam int unsigned FLS_COUNT_CLK = 4;
+  localparam int unsigned FLS_PICK_LAT = FLS_LEVELS + 2;
+  // Pair held at the blind error output at clock p is counted in clock p + 5
+  localparam int unsigned FLS_COUNT_CLK = 5;
 
   // Rotation angle a = f*128/F: a shift of f by 3, 2 or 1
   localparam int unsigned FLS_ROT_SHIFT_QPSK = 3;

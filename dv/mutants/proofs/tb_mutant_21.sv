@@ -8,6 +8,7 @@
 module tb_mutant_21
   import wsc_pkg::*;
   import wsc_dpc_pkg::*;
+  import wsc_dpc_tables_pkg::*;
 ;
 
   localparam int unsigned WORD_W = $bits(format_e) + $bits(pair_t);
@@ -20,6 +21,7 @@ module tb_mutant_21
   logic    [                  WORD_W-1:0] word = '0;
   format_e                                format;
   pair_t                                  pair;
+  dpc_test_set_t                          set;
   logic    [FLS_GRID-1:0][FLS_SQUARE_W-1:0] square_gold;
   logic    [FLS_GRID-1:0][FLS_SQUARE_W-1:0] square_gate;
 
@@ -31,12 +33,14 @@ module tb_mutant_21
 
   assign format = format_e'(word[WORD_W-1-:$bits(format_e)]);
   assign pair   = pair_t'(word[$bits(pair_t)-1:0]);
+  assign set    = DPC_TEST_SET[format][pair.ring[0]][pair.ring[1]];
 
   wsc_fls_grid u_gold (
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .valid_i (valid),
-      .pair_i  (pair),
+      .angle_i (pair.angle[DPC_DIFF_W-1:0]),
+      .set_i   (set),
       .format_i(format),
       .square_o(square_gold)
   );
@@ -45,7 +49,8 @@ module tb_mutant_21
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .valid_i (valid),
-      .pair_i  (pair),
+      .angle_i (pair.angle[DPC_DIFF_W-1:0]),
+      .set_i   (set),
       .format_i(format),
       .square_o(square_gate)
   );

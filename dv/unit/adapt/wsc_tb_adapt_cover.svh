@@ -14,7 +14,7 @@ longint unsigned pick_clocks = 0;
 always @(negedge clk) begin
   if (rst_ni && u_false_lock.state_q == 2'd2) begin
     pick_clocks++;
-    if (u_false_lock.sum_q[0] == 32'hFFFF_FFFF) pick_saturated++;
+    if (u_false_lock.sum_zero == 32'hFFFF_FFFF) pick_saturated++;
   end
 end
 
