@@ -96,7 +96,14 @@ The registers of a block that is held in the ingress input register at
 clock ``c + 1`` are given in the following table. Every multiplier of a
 signal by a signal has a clock to itself, and the word and the gain are
 copied for every sample a clock before they are used, so that no single
-register drives all the samples.
+register drives all the samples. The phasor register holds the sign ``s``
+and the magnitude of each phasor, once for each polarization, and the gain
+is held once for each scale product. The scale register holds
+``|C| = floor((G_p*|phasor| + 128 - s) / 256)``, which equals the magnitude
+of ``rnd(G_p*phasor, 8)``, in two copies, and the sample is held with the
+sign of the part of ``C`` that it meets, once for each real product. The
+product is taken in two parts, ``x*C_H`` and ``x*C_L`` with
+``|C| = 256*C_H + C_L``, and the rounding adder joins them.
 
 ========  ===============  ===================================================
 Clock     Register         Contents
@@ -104,11 +111,15 @@ Clock     Register         Contents
 c + 2     step             copies of ``FW`` for every sample, and of ``PA``
 c + 3     index            ``i_n``
 c + 4     table part       the four quarter-wave parts of each table
-c + 5     phasor           ``cos_tab[i_n]`` and ``-sin_tab[i_n]``, with copies
-                           of ``G_p`` for every sample
-c + 6     scale            ``C``
-c + 7     sample product   the four real products of ``x*C``
-c + 8     output           ``R`` and RSAT, with the valid bit
+c + 5     phasor           sign and magnitude of ``cos_tab[i_n]`` and
+                           ``-sin_tab[i_n]``, with copies of ``G_p`` for every
+                           scale product
+c + 6     scale            ``|C|`` in two copies, and ``x`` with the sign of
+                           the part of ``C`` for each real product
+c + 7     sample product   ``x*C_H`` and ``x*C_L`` for the four real products
+                           of ``x*C``, 16 bits each
+c + 8     output           ``R`` and RSAT, with the valid bit, and four copies
+                           of ``R`` for the butterfly
 ========  ===============  ===================================================
 
 3.2 AGC
@@ -214,14 +225,20 @@ block.
 ------------
 
 Every real product of a coefficient component and a sample component has
-its own register, and the sums are exact. The registers of a block held in
-the ingress output register at clock ``c`` are given in the following
+its own register, and the sums are exact. A product is taken in two parts,
+by the upper half ``M_H`` and the unsigned lower half ``M_L`` of the
+coefficient component (``M = 64*M_H + M_L``), and the pair sums join the
+parts. The butterfly reads its own copy of ``R`` and of the history for
+each output row and coefficient component, so that a sample bit drives the
+multipliers of one row and component only. The registers of a block held
+in the ingress output register at clock ``c`` are given in the following
 table.
 
 ========  ==========  =========================================================
 Clock     Register    Contents
 ========  ==========  =========================================================
-c + 1     product     the four real products of every complex product, 19 bits
+c + 1     product     the parts of the four real products of every complex
+                      product, 14 bits each
 c + 2     pair sum    two complex products per symbol and component, 21 bits
 c + 3     quad sum    up to four pair sums, 23 bits
 c + 4     rounded     ``rnd(A, 8)`` of each component, 17 bits

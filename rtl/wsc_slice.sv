@@ -54,6 +54,7 @@ module wsc_slice
 
   logic                                           r_valid;
   sample_t   [     NUM_POL-1:0][         2*S-1:0] r_sample;
+  sample_t   [R_COPIES-1:0][NUM_POL-1:0][2*S-1:0] r_copy;
   blk_tag_t                                       r_tag;
   logic                                           rsat;
   logic                                           fast_loss;
@@ -229,6 +230,7 @@ module wsc_slice
       .in_tag_i      (in_tag),
       .r_valid_o     (r_valid),
       .r_sample_o    (r_sample),
+      .r_copy_o      (r_copy),
       .r_tag_o       (r_tag),
       .rsat_o        (rsat),
       .fast_loss_o   (fast_loss),
@@ -247,7 +249,7 @@ module wsc_slice
       .rst_ni        (rst_ni),
       .clear_i       (clear),
       .r_valid_i     (r_valid),
-      .r_sample_i    (r_sample),
+      .r_copy_i      (r_copy),
       .r_tag_i       (r_tag),
       .coef_i        (coef),
       .coef_epoch_i  (coef_epoch),

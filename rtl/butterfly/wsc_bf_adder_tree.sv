@@ -9,17 +9,18 @@ module wsc_bf_adder_tree
 #(
     parameter int unsigned NUM_TERMS = NUM_POL * TAPS_PRODUCT,
     parameter int unsigned PRODUCT_W = COEF_W + SAMPLE_W - 1,
+    parameter int unsigned PART_W    = SAMPLE_W + COEF_W / 2,
     parameter int unsigned SHIFT     = BF_SHIFT,
     parameter int unsigned SUM_W     = PRODUCT_W + 6,
     parameter int unsigned ROUNDED_W = SUM_W - SHIFT
 ) (
-    input  logic                        clk_i,
-    input  logic signed [PRODUCT_W-1:0] re_re_i     [NUM_TERMS],
-    input  logic signed [PRODUCT_W-1:0] im_im_i     [NUM_TERMS],
-    input  logic signed [PRODUCT_W-1:0] re_im_i     [NUM_TERMS],
-    input  logic signed [PRODUCT_W-1:0] im_re_i     [NUM_TERMS],
-    output logic signed [ROUNDED_W-1:0] rounded_re_o,
-    output logic signed [ROUNDED_W-1:0] rounded_im_o
+    input  logic                                    clk_i,
+    input  logic signed [          1:0][PART_W-1:0] re_re_i     [NUM_TERMS],
+    input  logic signed [          1:0][PART_W-1:0] im_im_i     [NUM_TERMS],
+    input  logic signed [          1:0][PART_W-1:0] re_im_i     [NUM_TERMS],
+    input  logic signed [          1:0][PART_W-1:0] im_re_i     [NUM_TERMS],
+    output logic signed [ROUNDED_W-1:0]             rounded_re_o,
+    output logic signed [ROUNDED_W-1:0]             rounded_im_o
 );
 
   // verilog_format: off
@@ -30,6 +31,8 @@ module wsc_bf_adder_tree
   localparam int unsigned PAIR_W    = PRODUCT_W + 2;
   localparam int unsigned QUAD_W    = PAIR_W + 2;
   // verilog_format: on
+
+  localparam int unsigned LOW_W = COEF_W / 2;
 
   localparam logic signed [SUM_W-1:0] ROUND_OFFSET = SUM_W'(1 << (SHIFT - 1));
 
@@ -47,12 +50,17 @@ module wsc_bf_adder_tree
   // Pair sums: two complex products per adder
   // ===========================================================================
 
+  // Upper half of a product at 2^LOW_W
+  function automatic logic signed [PAIR_W-1:0] join_halves(logic signed [1:0][PART_W-1:0] halves);
+    return (PAIR_W'($signed(halves[1])) <<< LOW_W) + PAIR_W'($signed(halves[0]));
+  endfunction
+
   always_comb begin
     for (int g = 0; g < NUM_PAIRS; g++) begin
-      pair_re_d[g] = PAIR_W'(re_re_i[2*g]) - PAIR_W'(im_im_i[2*g])
-                   + PAIR_W'(re_re_i[2*g+1]) - PAIR_W'(im_im_i[2*g+1]);
-      pair_im_d[g] = PAIR_W'(re_im_i[2*g]) + PAIR_W'(im_re_i[2*g])
-                   + PAIR_W'(re_im_i[2*g+1]) + PAIR_W'(im_re_i[2*g+1]);
+      pair_re_d[g] = join_halves(re_re_i[2*g]) - join_halves(im_im_i[2*g])
+                   + join_halves(re_re_i[2*g+1]) - join_halves(im_im_i[2*g+1]);
+      pair_im_d[g] = join_halves(re_im_i[2*g]) + join_halves(im_re_i[2*g])
+                   + join_halves(re_im_i[2*g+1]) + join_halves(im_re_i[2*g+1]);
     end
   end
 

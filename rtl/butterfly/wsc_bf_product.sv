@@ -8,33 +8,46 @@ module wsc_bf_product
   import wsc_pkg::*;
 #(
     parameter int unsigned NUM_TERMS = NUM_POL * TAPS_PRODUCT,
-    parameter int unsigned PRODUCT_W = COEF_W + SAMPLE_W - 1
+    parameter int unsigned PART_W    = SAMPLE_W + COEF_W / 2
 ) (
-    input  logic                        clk_i,
-    input  coef_t       [NUM_TERMS-1:0] coef_i,
-    input  sample_t     [NUM_TERMS-1:0] sample_i,
-    output logic signed [PRODUCT_W-1:0] re_re_o [NUM_TERMS],
-    output logic signed [PRODUCT_W-1:0] im_im_o [NUM_TERMS],
-    output logic signed [PRODUCT_W-1:0] re_im_o [NUM_TERMS],
-    output logic signed [PRODUCT_W-1:0] im_re_o [NUM_TERMS]
+    input  logic                                    clk_i,
+    input  coef_t       [NUM_TERMS-1:0]             coef_i,
+    input  sample_t     [NUM_TERMS-1:0]             coef_re_sample_i,
+    input  sample_t     [NUM_TERMS-1:0]             coef_im_sample_i,
+    output logic signed [          1:0][PART_W-1:0] re_re_o         [NUM_TERMS],
+    output logic signed [          1:0][PART_W-1:0] im_im_o         [NUM_TERMS],
+    output logic signed [          1:0][PART_W-1:0] re_im_o         [NUM_TERMS],
+    output logic signed [          1:0][PART_W-1:0] im_re_o         [NUM_TERMS]
 );
 
+  localparam int unsigned LOW_W = COEF_W / 2;
+
   // Coefficient part times sample part, as named
-  logic signed [PRODUCT_W-1:0] re_re_d[NUM_TERMS], re_re_q[NUM_TERMS];
-  logic signed [PRODUCT_W-1:0] im_im_d[NUM_TERMS], im_im_q[NUM_TERMS];
-  logic signed [PRODUCT_W-1:0] re_im_d[NUM_TERMS], re_im_q[NUM_TERMS];
-  logic signed [PRODUCT_W-1:0] im_re_d[NUM_TERMS], im_re_q[NUM_TERMS];
+  logic signed [1:0][PART_W-1:0] re_re_d[NUM_TERMS], re_re_q[NUM_TERMS];
+  logic signed [1:0][PART_W-1:0] im_im_d[NUM_TERMS], im_im_q[NUM_TERMS];
+  logic signed [1:0][PART_W-1:0] re_im_d[NUM_TERMS], re_im_q[NUM_TERMS];
+  logic signed [1:0][PART_W-1:0] im_re_d[NUM_TERMS], im_re_q[NUM_TERMS];
 
   // ===========================================================================
   // Real products
   // ===========================================================================
 
+  // Each product is taken by the upper and the lower half of the
+  // coefficient, and the pair sums join the halves
+  function automatic logic signed [1:0][PART_W-1:0] multiply(logic signed [COEF_W-1:0] coef,
+                                                             logic signed [SAMPLE_W-1:0] sample);
+    logic signed [PART_W-1:0] high, low;
+    high = sample * $signed(coef[COEF_W-1:LOW_W]);
+    low  = sample * $signed({1'b0, coef[LOW_W-1:0]});
+    return {high, low};
+  endfunction
+
   always_comb begin
     for (int i = 0; i < NUM_TERMS; i++) begin
-      re_re_d[i] = PRODUCT_W'(coef_i[i].re) * PRODUCT_W'(sample_i[i].re);
-      im_im_d[i] = PRODUCT_W'(coef_i[i].im) * PRODUCT_W'(sample_i[i].im);
-      re_im_d[i] = PRODUCT_W'(coef_i[i].re) * PRODUCT_W'(sample_i[i].im);
-      im_re_d[i] = PRODUCT_W'(coef_i[i].im) * PRODUCT_W'(sample_i[i].re);
+      re_re_d[i] = multiply(coef_i[i].re, coef_re_sample_i[i].re);
+      im_im_d[i] = multiply(coef_i[i].im, coef_im_sample_i[i].im);
+      re_im_d[i] = multiply(coef_i[i].re, coef_re_sample_i[i].im);
+      im_re_d[i] = multiply(coef_i[i].im, coef_im_sample_i[i].re);
     end
   end
 
@@ -54,6 +67,6 @@ module wsc_bf_product
   // Assertions
   // ===========================================================================
 
-  `WSC_ASSERT_STATIC(s_product_width, PRODUCT_W >= COEF_W + SAMPLE_W - 1)
+  `WSC_ASSERT_STATIC(s_part_width, PART_W >= SAMPLE_W + COEF_W - LOW_W)
 
 endmodule

@@ -10,22 +10,22 @@ module wsc_butterfly
     parameter int unsigned S = SYMBOLS_PRODUCT,
     parameter int unsigned T = TAPS_PRODUCT
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       clear_i,
-    input  logic                                       r_valid_i,
-    input  sample_t  [NUM_POL-1:0][    2*S-1:0]        r_sample_i,
-    input  blk_tag_t                                   r_tag_i,
-    input  coef_t    [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_i,
-    input  logic     [EPOCH_W-1:0]                     coef_epoch_i,
-    input  logic signed [NUM_POL-1:0][SHIFT_W-1:0]     coef_shift_i,
-    input  logic                                       coef_load_i,
-    output logic                                       x_valid_o,
-    output xsym_t    [NUM_POL-1:0][      S-1:0]        x_sym_o,
-    output xtag_t                                      x_tag_o,
-    output logic                                       xsat_o,
-    output coef_t    [NUM_POL-1:0][NUM_POL-1:0][T-1:0] active_coef_o,
-    output logic     [EPOCH_W-1:0]                     active_epoch_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  logic                                             r_valid_i,
+    input  sample_t     [R_COPIES-1:0][NUM_POL-1:0][2*S-1:0] r_copy_i,
+    input  blk_tag_t                                         r_tag_i,
+    input  coef_t       [ NUM_POL-1:0][NUM_POL-1:0][  T-1:0] coef_i,
+    input  logic        [ EPOCH_W-1:0]                       coef_epoch_i,
+    input  logic signed [ NUM_POL-1:0][SHIFT_W-1:0]          coef_shift_i,
+    input  logic                                             coef_load_i,
+    output logic                                             x_valid_o,
+    output xsym_t       [ NUM_POL-1:0][      S-1:0]          x_sym_o,
+    output xtag_t                                            x_tag_o,
+    output logic                                             xsat_o,
+    output coef_t       [ NUM_POL-1:0][NUM_POL-1:0][  T-1:0] active_coef_o,
+    output logic        [ EPOCH_W-1:0]                       active_epoch_o
 );
 
   // verilog_format: off
@@ -34,6 +34,7 @@ module wsc_butterfly
   localparam int unsigned WINDOW    = HISTORY + 2 * S;
   localparam int unsigned NUM_TERMS = NUM_POL * T;
   localparam int unsigned PRODUCT_W = COEF_W + SAMPLE_W - 1;
+  localparam int unsigned PART_W    = SAMPLE_W + COEF_W / 2;
   localparam int unsigned SUM_W     = PRODUCT_W + 6;
   localparam int unsigned ROUNDED_W = SUM_W - BF_SHIFT;
 
@@ -53,8 +54,9 @@ module wsc_butterfly
   logic [EPOCH_W-1:0] active_epoch;
   logic signed [NUM_POL-1:0][SHIFT_W-1:0] active_shift;
 
-  sample_t [NUM_POL-1:0][HISTORY-1:0] history_d, history_q;
-  sample_t [NUM_POL-1:0][WINDOW-1:0] window;
+  sample_t [R_COPIES-1:0][NUM_POL-1:0][HISTORY-1:0] history_d;
+  (* keep *) sample_t [R_COPIES-1:0][NUM_POL-1:0][HISTORY-1:0] history_q;
+  sample_t [R_COPIES-1:0][NUM_POL-1:0][WINDOW-1:0] window;
 
   logic [BUTTERFLY_LAT-1:0] valid_d, valid_q;
   xtag_t [BUTTERFLY_LAT-1:0] tag_d, tag_q;
@@ -91,13 +93,18 @@ module wsc_butterfly
   // Sample history
   // ===========================================================================
 
+  // The ingress output register comes in one copy for each row and
+  // coefficient part, so that a sample bit drives few multipliers, and the
+  // history is kept in the same copies
   always_comb begin
     history_d = history_q;
     if (clear_i) begin
       history_d = '0;
     end else if (r_valid_i) begin
-      for (int q = 0; q < NUM_POL; q++) begin
-        history_d[q] = r_sample_i[q][2*S-1-:HISTORY];
+      for (int c = 0; c < R_COPIES; c++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          history_d[c][q] = r_copy_i[c][q][2*S-1-:HISTORY];
+        end
       end
     end
   end
@@ -112,8 +119,10 @@ module wsc_butterfly
 
   // Window position w holds sample w - HISTORY of the block
   always_comb begin
-    for (int q = 0; q < NUM_POL; q++) begin
-      window[q] = {r_sample_i[q], history_q[q]};
+    for (int c = 0; c < R_COPIES; c++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        window[c][q] = {r_copy_i[c][q], history_q[c][q]};
+      end
     end
   end
 
@@ -146,38 +155,42 @@ module wsc_butterfly
   for (genvar p = 0; p < NUM_POL; p++) begin : g_row
     for (genvar k = 0; k < S; k++) begin : g_symbol
       coef_t [NUM_TERMS-1:0] symbol_coef;
-      sample_t [NUM_TERMS-1:0] symbol_sample;
-      logic signed [PRODUCT_W-1:0] re_re[NUM_TERMS];
-      logic signed [PRODUCT_W-1:0] im_im[NUM_TERMS];
-      logic signed [PRODUCT_W-1:0] re_im[NUM_TERMS];
-      logic signed [PRODUCT_W-1:0] im_re[NUM_TERMS];
+      sample_t [NUM_TERMS-1:0] coef_re_sample;
+      sample_t [NUM_TERMS-1:0] coef_im_sample;
+      logic signed [1:0][PART_W-1:0] re_re[NUM_TERMS];
+      logic signed [1:0][PART_W-1:0] im_im[NUM_TERMS];
+      logic signed [1:0][PART_W-1:0] re_im[NUM_TERMS];
+      logic signed [1:0][PART_W-1:0] im_re[NUM_TERMS];
 
       // Term q*T + t pairs M_pq[t] with R_q[2k + 1 - t]
       always_comb begin
         for (int q = 0; q < NUM_POL; q++) begin
           for (int t = 0; t < T; t++) begin
-            symbol_coef[q*T+t]   = active_coef[p][q][t];
-            symbol_sample[q*T+t] = window[q][HISTORY+2*k+1-t];
+            symbol_coef[q*T+t]    = active_coef[p][q][t];
+            coef_re_sample[q*T+t] = window[2*p][q][HISTORY+2*k+1-t];
+            coef_im_sample[q*T+t] = window[2*p+1][q][HISTORY+2*k+1-t];
           end
         end
       end
 
       wsc_bf_product #(
           .NUM_TERMS(NUM_TERMS),
-          .PRODUCT_W(PRODUCT_W)
+          .PART_W   (PART_W)
       ) u_product (
-          .clk_i   (clk_i),
-          .coef_i  (symbol_coef),
-          .sample_i(symbol_sample),
-          .re_re_o (re_re),
-          .im_im_o (im_im),
-          .re_im_o (re_im),
-          .im_re_o (im_re)
+          .clk_i           (clk_i),
+          .coef_i          (symbol_coef),
+          .coef_re_sample_i(coef_re_sample),
+          .coef_im_sample_i(coef_im_sample),
+          .re_re_o         (re_re),
+          .im_im_o         (im_im),
+          .re_im_o         (re_im),
+          .im_re_o         (im_re)
       );
 
       wsc_bf_adder_tree #(
           .NUM_TERMS(NUM_TERMS),
           .PRODUCT_W(PRODUCT_W),
+          .PART_W   (PART_W),
           .SHIFT    (BF_SHIFT),
           .SUM_W    (SUM_W),
           .ROUNDED_W(ROUNDED_W)
@@ -263,7 +276,7 @@ module wsc_butterfly
   `WSC_ASSERT_KNOWN(a_clear_known, clear_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_x_valid_known, x_valid_o, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_xsat_known, xsat_o, clk_i, rst_ni)
-  `WSC_ASSERT(a_r_block_known, r_valid_i |-> !$isunknown({r_sample_i, r_tag_i}), clk_i, rst_ni)
+  `WSC_ASSERT(a_r_block_known, r_valid_i |-> !$isunknown({r_copy_i, r_tag_i}), clk_i, rst_ni)
   `WSC_ASSERT(a_x_block_known, x_valid_o |-> !$isunknown({x_sym_o, x_tag_o}), clk_i, rst_ni)
 
   `WSC_ASSERT(a_x_range, x_valid_o |-> symbols_in_range(x_sym_o), clk_i, rst_ni)

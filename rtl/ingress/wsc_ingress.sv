@@ -24,6 +24,7 @@ module wsc_ingress
     input  blk_tag_t                              in_tag_i,
     output logic                                  r_valid_o,
     output sample_t     [NUM_POL-1:0][   2*S-1:0] r_sample_o,
+    output sample_t     [R_COPIES-1:0][NUM_POL-1:0][2*S-1:0] r_copy_o,
     output blk_tag_t                              r_tag_o,
     output logic                                  rsat_o,
     output logic                                  fast_loss_o,
@@ -38,7 +39,8 @@ module wsc_ingress
   blk_tag_t [INGRESS_LAT:1] tag_q;
   sample_t [NUM_POL-1:0][2*S-1:0] sample_q;
 
-  logic signed [2*S-1:0][PHASOR_W-1:0] cos, neg_sin;
+  logic [NUM_POL-1:0][2*S-1:0][PHASOR_W-2:0] cos_magnitude, neg_sin_magnitude;
+  logic [NUM_POL-1:0][2*S-1:0] cos_negative, neg_sin_negative;
   logic [NUM_POL-1:0][GAIN_W-1:0] gain;
   logic sat;
   logic fast_loss;
@@ -75,26 +77,31 @@ module wsc_ingress
   wsc_ingress_osc #(
       .S(S)
   ) u_osc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .valid_i    (valid_q[1]),
-      .freq_word_i(freq_word_i),
-      .cos_o      (cos),
-      .neg_sin_o  (neg_sin)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .valid_i            (valid_q[1]),
+      .freq_word_i        (freq_word_i),
+      .cos_magnitude_o    (cos_magnitude),
+      .cos_negative_o     (cos_negative),
+      .neg_sin_magnitude_o(neg_sin_magnitude),
+      .neg_sin_negative_o (neg_sin_negative)
   );
 
   wsc_ingress_derot #(
       .S(S)
   ) u_derot (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .sample_i  (sample_q),
-      .gain_i    (gain),
-      .cos_i     (cos),
-      .neg_sin_i (neg_sin),
-      .r_sample_o(r_sample_o),
-      .sat_o     (sat)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .sample_i           (sample_q),
+      .gain_i             (gain),
+      .cos_magnitude_i    (cos_magnitude),
+      .cos_negative_i     (cos_negative),
+      .neg_sin_magnitude_i(neg_sin_magnitude),
+      .neg_sin_negative_i (neg_sin_negative),
+      .r_sample_o         (r_sample_o),
+      .r_copy_o           (r_copy_o),
+      .sat_o              (sat)
   );
 
   assign r_valid_o = valid_q[INGRESS_LAT];

@@ -9,55 +9,87 @@ module wsc_ingress_derot
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  sample_t     [NUM_POL-1:0][     2*S-1:0] sample_i,
-    input  logic        [NUM_POL-1:0][  GAIN_W-1:0] gain_i,
-    input  logic signed [    2*S-1:0][PHASOR_W-1:0] cos_i,
-    input  logic signed [    2*S-1:0][PHASOR_W-1:0] neg_sin_i,
-    output sample_t     [NUM_POL-1:0][     2*S-1:0] r_sample_o,
-    output logic                                    sat_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  sample_t [ NUM_POL-1:0][    2*S-1:0]               sample_i,
+    input  logic    [ NUM_POL-1:0][ GAIN_W-1:0]               gain_i,
+    input  logic    [ NUM_POL-1:0][    2*S-1:0][PHASOR_W-2:0] cos_magnitude_i,
+    input  logic    [ NUM_POL-1:0][    2*S-1:0]               cos_negative_i,
+    input  logic    [ NUM_POL-1:0][    2*S-1:0][PHASOR_W-2:0] neg_sin_magnitude_i,
+    input  logic    [ NUM_POL-1:0][    2*S-1:0]               neg_sin_negative_i,
+    output sample_t [ NUM_POL-1:0][    2*S-1:0]               r_sample_o,
+    output sample_t [R_COPIES-1:0][NUM_POL-1:0][     2*S-1:0] r_copy_o,
+    output logic                                              sat_o
 );
 
   localparam int unsigned GAIN_SHIFT = 8;
   localparam int unsigned SAMPLE_SHIFT = 11;
-  localparam int unsigned SCALE_PRODUCT_W = GAIN_W + PHASOR_W + 1;
+  localparam int unsigned MAGNITUDE_W = PHASOR_W - 1;
+  localparam int unsigned SCALE_PRODUCT_W = GAIN_W + MAGNITUDE_W;
+  localparam int unsigned SCALE_MAGNITUDE_W = SCALE_W - 1;
+  localparam int unsigned SIGNED_SAMPLE_W = SAMPLE_W + 1;
   localparam int unsigned PRODUCT_W = SAMPLE_W + SCALE_W;
+  localparam int unsigned PART_SCALE_W = SCALE_W / 2;
+  localparam int unsigned PART_W = SIGNED_SAMPLE_W + PART_SCALE_W - 1;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned ROUNDED_W = SUM_W - SAMPLE_SHIFT;
-  localparam logic signed [SCALE_PRODUCT_W-1:0] GAIN_HALF = 1 << (GAIN_SHIFT - 1);
+  localparam logic [SCALE_PRODUCT_W-1:0] GAIN_HALF = 1 << (GAIN_SHIFT - 1);
   localparam logic signed [SUM_W-1:0] SAMPLE_HALF = 1 << (SAMPLE_SHIFT - 1);
   localparam logic signed [ROUNDED_W-1:0] R_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam logic signed [ROUNDED_W-1:0] R_MIN = -R_MAX;
 
+  typedef logic signed [SAMPLE_W-1:0] sample_part_t;
+
+  // Magnitude of C, whose sign goes with the sample
   typedef struct packed {
-    logic signed [SCALE_W-1:0] re;
-    logic signed [SCALE_W-1:0] im;
+    logic [SCALE_MAGNITUDE_W-1:0] re;
+    logic [SCALE_MAGNITUDE_W-1:0] im;
   } scale_t;
 
+  // The sample with the sign of the part of C that it meets, one copy for
+  // each real product
   typedef struct packed {
-    logic signed [PRODUCT_W-1:0] re_re;
-    logic signed [PRODUCT_W-1:0] im_im;
-    logic signed [PRODUCT_W-1:0] re_im;
-    logic signed [PRODUCT_W-1:0] im_re;
+    logic signed [SIGNED_SAMPLE_W-1:0] re_re;
+    logic signed [SIGNED_SAMPLE_W-1:0] im_im;
+    logic signed [SIGNED_SAMPLE_W-1:0] re_im;
+    logic signed [SIGNED_SAMPLE_W-1:0] im_re;
+  } signed_sample_t;
+
+  // x*C as x*C_high*2^8 + x*C_low, from the bytes of |C| and x with the
+  // sign of C
+  typedef struct packed {
+    logic signed [PART_W-1:0] high;
+    logic signed [PART_W-1:0] low;
+  } part_product_t;
+
+  typedef struct packed {
+    part_product_t re_re;
+    part_product_t im_im;
+    part_product_t re_im;
+    part_product_t im_re;
   } product_t;
 
-  sample_t [NUM_POL-1:0][2*S-1:0] sample_step_q, sample_index_q, sample_part_q;
-  sample_t [NUM_POL-1:0][2*S-1:0] sample_scale_q, sample_mult_q;
+  sample_t [NUM_POL-1:0][2*S-1:0] sample_step_q, sample_index_q, sample_part_q, sample_scale_q;
+  signed_sample_t [NUM_POL-1:0][2*S-1:0] sample_mult_d;
+  (* keep *) signed_sample_t [NUM_POL-1:0][2*S-1:0] sample_mult_q;
   logic [NUM_POL-1:0][GAIN_W-1:0] gain_step_q, gain_index_q, gain_part_q;
-  (* keep *) logic [NUM_POL-1:0][2*S-1:0][GAIN_W-1:0] gain_scale_q;
-  scale_t [NUM_POL-1:0][2*S-1:0] scale_d, scale_q;
+  (* keep *) logic [NUM_POL-1:0][2*S-1:0][GAIN_W-1:0] gain_cos_q;
+  (* keep *) logic [NUM_POL-1:0][2*S-1:0][GAIN_W-1:0] gain_sin_q;
+  scale_t [NUM_POL-1:0][2*S-1:0] scale_d;
+  (* keep *) scale_t [NUM_POL-1:0][2*S-1:0] scale_real_q;
+  (* keep *) scale_t [NUM_POL-1:0][2*S-1:0] scale_imag_q;
   product_t [NUM_POL-1:0][2*S-1:0] product_d, product_q;
   sample_t [NUM_POL-1:0][2*S-1:0] r_sample_d, r_sample_q;
+  (* keep *) sample_t [R_COPIES-1:0][NUM_POL-1:0][2*S-1:0] r_copy_q;
   logic sat_d, sat_q;
 
   // ===========================================================================
   // Wait for the phasors
   // ===========================================================================
 
-  // The gain of each polarization is copied for every sample a clock ahead
-  // of the scale products, to keep its fanout off the multipliers. The copies
-  // are kept, as synthesis would otherwise join equal registers.
+  // The gain of each polarization is copied for every scale product a clock
+  // ahead, to keep its fanout off the multipliers. The copies are kept, as
+  // synthesis would otherwise join equal registers.
   always_ff @(posedge clk_i) begin
     sample_step_q  <= sample_i;
     gain_step_q    <= gain_i;
@@ -67,43 +99,84 @@ module wsc_ingress_derot
     gain_part_q    <= gain_index_q;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int n = 0; n < 2 * S; n++) begin
-        gain_scale_q[p][n] <= gain_part_q[p];
+        gain_cos_q[p][n] <= gain_part_q[p];
+        gain_sin_q[p][n] <= gain_part_q[p];
       end
     end
     sample_scale_q <= sample_part_q;
-    sample_mult_q  <= sample_scale_q;
+  end
+
+  // ===========================================================================
+  // Sample with the sign of C
+  // ===========================================================================
+
+  function automatic logic signed [SIGNED_SAMPLE_W-1:0] with_sign(sample_part_t value,
+                                                                  logic negative);
+    return negative ? -SIGNED_SAMPLE_W'(value) : SIGNED_SAMPLE_W'(value);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int n = 0; n < 2 * S; n++) begin
+        sample_mult_d[p][n].re_re = with_sign(sample_scale_q[p][n].re, cos_negative_i[p][n]);
+        sample_mult_d[p][n].im_im = with_sign(sample_scale_q[p][n].im, neg_sin_negative_i[p][n]);
+        sample_mult_d[p][n].re_im = with_sign(sample_scale_q[p][n].re, neg_sin_negative_i[p][n]);
+        sample_mult_d[p][n].im_re = with_sign(sample_scale_q[p][n].im, cos_negative_i[p][n]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sample_mult_q <= sample_mult_d;
   end
 
   // ===========================================================================
   // Complex scale C = G times phasor
   // ===========================================================================
 
+  // The magnitude of rnd(G*P, 8) for a negative phasor P is
+  // floor((G*|P| + 127) / 256), as the rounding takes the half downwards
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int n = 0; n < 2 * S; n++) begin
-        logic signed [GAIN_W:0] gain;
-        gain = $signed({1'b0, gain_scale_q[p][n]});
-        scale_d[p][n].re = SCALE_W'((gain * $signed(cos_i[n]) + GAIN_HALF) >>> GAIN_SHIFT);
-        scale_d[p][n].im = SCALE_W'((gain * $signed(neg_sin_i[n]) + GAIN_HALF) >>> GAIN_SHIFT);
+        scale_d[p][n].re = SCALE_MAGNITUDE_W'((gain_cos_q[p][n] * cos_magnitude_i[p][n] +
+                                               GAIN_HALF - cos_negative_i[p][n]) >> GAIN_SHIFT);
+        scale_d[p][n].im = SCALE_MAGNITUDE_W'((gain_sin_q[p][n] * neg_sin_magnitude_i[p][n] +
+                                               GAIN_HALF - neg_sin_negative_i[p][n]) >> GAIN_SHIFT);
       end
     end
   end
 
+  // The scale is held twice, one copy for the products of each part of the
+  // result, so that a register bit drives the multipliers of one product
+  // only
   always_ff @(posedge clk_i) begin
-    scale_q <= scale_d;
+    scale_real_q <= scale_d;
+    scale_imag_q <= scale_d;
   end
 
   // ===========================================================================
   // Products x times C
   // ===========================================================================
 
+  // Each product is taken by the two bytes of the scale, and the rounding
+  // adder joins the parts, so that the carries of a whole 8 x 16 product
+  // stay out of this clock
+  function automatic part_product_t multiply(logic signed [SIGNED_SAMPLE_W-1:0] sample,
+                                             logic [SCALE_MAGNITUDE_W-1:0] scale);
+    part_product_t product;
+    product.high = sample * $signed({1'b0, scale[SCALE_MAGNITUDE_W-1:PART_SCALE_W]});
+    product.low  = sample * $signed({1'b0, scale[PART_SCALE_W-1:0]});
+    return product;
+  endfunction
+
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int n = 0; n < 2 * S; n++) begin
-        product_d[p][n].re_re = sample_mult_q[p][n].re * scale_q[p][n].re;
-        product_d[p][n].im_im = sample_mult_q[p][n].im * scale_q[p][n].im;
-        product_d[p][n].re_im = sample_mult_q[p][n].re * scale_q[p][n].im;
-        product_d[p][n].im_re = sample_mult_q[p][n].im * scale_q[p][n].re;
+        product_d[p][n].re_re = multiply(sample_mult_q[p][n].re_re, scale_real_q[p][n].re);
+        product_d[p][n].im_im = multiply(sample_mult_q[p][n].im_im, scale_real_q[p][n].im);
+        product_d[p][n].re_im = multiply(sample_mult_q[p][n].re_im, scale_imag_q[p][n].im);
+        product_d[p][n].im_re = multiply(sample_mult_q[p][n].im_re, scale_imag_q[p][n].re);
       end
     end
   end
@@ -115,6 +188,10 @@ module wsc_ingress_derot
   // ===========================================================================
   // Round and saturate
   // ===========================================================================
+
+  function automatic logic signed [SUM_W-1:0] join_parts(part_product_t product);
+    return (SUM_W'(product.high) <<< PART_SCALE_W) + SUM_W'(product.low);
+  endfunction
 
   function automatic logic signed [SAMPLE_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
     if (value > R_MAX) begin
@@ -131,10 +208,10 @@ module wsc_ingress_derot
     for (int p = 0; p < NUM_POL; p++) begin
       for (int n = 0; n < 2 * S; n++) begin
         logic signed [ROUNDED_W-1:0] rounded_re, rounded_im;
-        rounded_re = ROUNDED_W'((SUM_W'(product_q[p][n].re_re) - SUM_W'(product_q[p][n].im_im) +
-                                SAMPLE_HALF) >>> SAMPLE_SHIFT);
-        rounded_im = ROUNDED_W'((SUM_W'(product_q[p][n].re_im) + SUM_W'(product_q[p][n].im_re) +
-                                SAMPLE_HALF) >>> SAMPLE_SHIFT);
+        rounded_re = ROUNDED_W'((join_parts(product_q[p][n].re_re) -
+                                 join_parts(product_q[p][n].im_im) + SAMPLE_HALF) >>> SAMPLE_SHIFT);
+        rounded_im = ROUNDED_W'((join_parts(product_q[p][n].re_im) +
+                                 join_parts(product_q[p][n].im_re) + SAMPLE_HALF) >>> SAMPLE_SHIFT);
         r_sample_d[p][n].re = saturate(rounded_re);
         r_sample_d[p][n].im = saturate(rounded_im);
         if (rounded_re > R_MAX || rounded_re < R_MIN || rounded_im > R_MAX || rounded_im < R_MIN)
@@ -145,12 +222,17 @@ module wsc_ingress_derot
     end
   end
 
+  // Copies of the output for the butterfly rows and coefficient parts
   always_ff @(posedge clk_i) begin
     r_sample_q <= r_sample_d;
-    sat_q      <= sat_d;
+    for (int c = 0; c < R_COPIES; c++) begin
+      r_copy_q[c] <= r_sample_d;
+    end
+    sat_q <= sat_d;
   end
 
   assign r_sample_o = r_sample_q;
+  assign r_copy_o   = r_copy_q;
   assign sat_o      = sat_q;
 
   // ===========================================================================
@@ -176,6 +258,7 @@ module wsc_ingress_derot
 `endif
 
   // The scale fits SCALE_W bits: |G*cos| + 128 stays below 2^23
-  `WSC_ASSERT_STATIC(g_scale_fits, SCALE_W + GAIN_SHIFT >= GAIN_W + PHASOR_W - 1)
+  `WSC_ASSERT_STATIC(g_scale_fits, SCALE_MAGNITUDE_W + GAIN_SHIFT >= GAIN_W + MAGNITUDE_W)
+  `WSC_ASSERT_STATIC(g_scale_bytes, SCALE_W % 2 == 0)
 
 endmodule

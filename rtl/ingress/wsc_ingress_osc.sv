@@ -9,13 +9,15 @@ module wsc_ingress_osc
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    clear_i,
-    input  logic                                    valid_i,
-    input  logic signed [PHASE_W-1:0]               freq_word_i,
-    output logic signed [    2*S-1:0][PHASOR_W-1:0] cos_o,
-    output logic signed [    2*S-1:0][PHASOR_W-1:0] neg_sin_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  logic                                             valid_i,
+    input  logic signed [PHASE_W-1:0]                        freq_word_i,
+    output logic        [NUM_POL-1:0][2*S-1:0][PHASOR_W-2:0] cos_magnitude_o,
+    output logic        [NUM_POL-1:0][2*S-1:0]               cos_negative_o,
+    output logic        [NUM_POL-1:0][2*S-1:0][PHASOR_W-2:0] neg_sin_magnitude_o,
+    output logic        [NUM_POL-1:0][2*S-1:0]               neg_sin_negative_o
 );
 
   localparam int unsigned BLOCK_SHIFT = $clog2(2 * S);
@@ -34,7 +36,11 @@ module wsc_ingress_osc
   logic [2*S-1:0][PART_SELECT_W-1:0] part_select_q;
   logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] cos_part_d, cos_part_q;
   logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] neg_sin_part_d, neg_sin_part_q;
-  logic signed [2*S-1:0][PHASOR_W-1:0] cos_d, cos_q, neg_sin_d, neg_sin_q;
+  logic signed [2*S-1:0][PHASOR_W-1:0] cos_d, neg_sin_d;
+  (* keep *) logic [NUM_POL-1:0][2*S-1:0][PHASOR_W-2:0] cos_magnitude_q;
+  (* keep *) logic [NUM_POL-1:0][2*S-1:0] cos_negative_q;
+  (* keep *) logic [NUM_POL-1:0][2*S-1:0][PHASOR_W-2:0] neg_sin_magnitude_q;
+  (* keep *) logic [NUM_POL-1:0][2*S-1:0] neg_sin_negative_q;
 
   // ===========================================================================
   // Phase accumulator
@@ -116,13 +122,27 @@ module wsc_ingress_osc
     end
   end
 
+  // The phasors leave as sign and magnitude, which keeps the sign out of the
+  // scale products. One copy for the scale products of each polarization.
+  function automatic logic [PHASOR_W-2:0] magnitude(logic signed [PHASOR_W-1:0] value);
+    return (PHASOR_W - 1)'(value < 0 ? -value : value);
+  endfunction
+
   always_ff @(posedge clk_i) begin
-    cos_q     <= cos_d;
-    neg_sin_q <= neg_sin_d;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int n = 0; n < 2 * S; n++) begin
+        cos_magnitude_q[p][n]     <= magnitude(cos_d[n]);
+        cos_negative_q[p][n]      <= cos_d[n][PHASOR_W-1];
+        neg_sin_magnitude_q[p][n] <= magnitude(neg_sin_d[n]);
+        neg_sin_negative_q[p][n]  <= neg_sin_d[n][PHASOR_W-1];
+      end
+    end
   end
 
-  assign cos_o     = cos_q;
-  assign neg_sin_o = neg_sin_q;
+  assign cos_magnitude_o     = cos_magnitude_q;
+  assign cos_negative_o      = cos_negative_q;
+  assign neg_sin_magnitude_o = neg_sin_magnitude_q;
+  assign neg_sin_negative_o  = neg_sin_negative_q;
 
   // ===========================================================================
   // Assertions

@@ -155,6 +155,9 @@ package wsc_pkg;
   localparam int unsigned INGRESS_LAT     = 8;
   // Ingress output register to butterfly output register
   localparam int unsigned BUTTERFLY_LAT   = 5;
+  // Copies of the ingress output register, one for each butterfly row and
+  // coefficient part
+  localparam int unsigned R_COPIES        = 2 * NUM_POL;
   // Butterfly output register to carrier output register, for one block of
   // look-ahead; each further block of look-ahead adds one clock
   localparam int unsigned CARRIER_LAT_BASE = 13;
