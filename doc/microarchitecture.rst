@@ -286,7 +286,7 @@ levels are odd integers, and each class power is the mean power of its
 points divided by 42.
 
 The errors of the block held in the butterfly output register at clock 0 are
-held in the blind error output register at clock 7, with the block's epoch,
+held in the blind error output register at clock 8, with the block's epoch,
 in every error mode.
 
 5.3 Gradient and update
@@ -313,17 +313,17 @@ the clock after it is written, which is the first clock that holds the
 saturated value.
 
 **Error source.** The errors of a block come from the blind error unit in
-the modes ERR_CMA and ERR_CMA_QAM, held in its output register at clock 7
+the modes ERR_CMA and ERR_CMA_QAM, held in its output register at clock 8
 after the block's butterfly output clock, and from the decision-directed
 error unit in ERR_DD, held in its output register at clock 9. The engine
 multiplies in clock ``c`` the errors held at ``c`` of the source that
 ``err_mode`` selected in clock ``c - 1``, so a change of ``err_mode`` takes
 effect one clock later and every product of a clock comes from one source.
-Because the blind path is two clocks shorter, a change from a blind mode to
-ERR_DD would meet the two blocks that the blind path has just used again.
+Because the blind path is one clock shorter, a change from a blind mode to
+ERR_DD would meet the block that the blind path has just used again.
 The products of a clock are therefore discarded when its source is the
-DD unit and the source of either of the two clocks before was the blind
-error unit. A change from ERR_DD to a blind mode skips two blocks. Every
+DD unit and the source of the clock before was the blind
+error unit. A change from ERR_DD to a blind mode skips one block. Every
 block contributes to at most one gradient term, and every update holds at
 most one gradient term, so a change of mode never adds more than one
 normal update to the accumulators. An ``err_mode`` of 3 selects the blind
@@ -369,7 +369,7 @@ MU_DPC is the value held two clocks before the update. The term measures
 ``dphi/2`` in units of ``pi/4`` (``dphi / 2^10``), so the gain in radians is
 ``4/pi * 2^-MU_DPC``. A value of ``dphi`` enters when ``dpc_valid`` and
 ``dpc_en`` are both high in the clock in which it is held, which is
-clock 9 after the block's butterfly output clock.
+clock 10 after the block's butterfly output clock.
 
 **Timing.** The following table gives, for a block held in the butterfly
 output register at clock 0, the clock at the end of which each term is
@@ -379,14 +379,15 @@ first block filtered with the update.
 =====================  ==============  =============  ============
 Term                   Input held at   Written at     Loop latency
 =====================  ==============  =============  ============
-gradient, blind modes  7               11             14
+gradient, blind modes  8               12             15
 gradient, ERR_DD       9               13             16
-DPC                    9               12             15
+DPC                    10              13             16
 =====================  ==============  =============  ============
 
 Every path stays within the requirement of 16 clocks. The DPC path takes
-three clocks more than the budget of 12 in the slice architecture, because
-its product of two signals and its rounding by MU_DPC each take a stage.
+four clocks more than the budget of 12 in the slice architecture, because
+its product of two signals and its rounding by MU_DPC each take a stage,
+and the blind error unit registers the symbols ahead of its dot products.
 
 The gradient term passes these registers, with ``c`` the clock that
 holds the errors.
@@ -1076,13 +1077,13 @@ at clock 0 are listed in the following table. Every output is registered.
 =================  ====================  =====  ==============================================
 Port               Type                  Clock  Contents
 =================  ====================  =====  ==============================================
-``pair_valid_o``   logic                 7      the block was valid
-``pair_o``         ``pair_t``            7      angle and classes of selected pair 0
-``pair_format_o``  ``format_e``          7      format of slot ``k_0`` of the block
-``pair_epoch_o``   ``[EPOCH_W-1:0]``     7      epoch of the block
-``dpc_valid_o``    logic                 9      the block was valid and ``dpc_en`` was high
-``dpc_phase_o``    signed ``[13:0]``     9      ``dpc_phase`` of the block
-``dpc_epoch_o``    ``[EPOCH_W-1:0]``     9      epoch of the block
+``pair_valid_o``   logic                 8      the block was valid
+``pair_o``         ``pair_t``            8      angle and classes of selected pair 0
+``pair_format_o``  ``format_e``          8      format of slot ``k_0`` of the block
+``pair_epoch_o``   ``[EPOCH_W-1:0]``     8      epoch of the block
+``dpc_valid_o``    logic                 10     the block was valid and ``dpc_en`` was high
+``dpc_phase_o``    signed ``[13:0]``     10     ``dpc_phase`` of the block
+``dpc_epoch_o``    ``[EPOCH_W-1:0]``     10     epoch of the block
 =================  ====================  =====  ==============================================
 
 ``dpc_en`` is taken at the block's butterfly output clock, like the error
@@ -1093,17 +1094,18 @@ given in the following table, for information.
 =====  ==============================================================
 Clock  Register
 =====  ==============================================================
-1      ``u`` and ``w`` of every slot, each in two parts, from the upper
+1      ``X1`` and ``X2`` of every slot, and the slot of each pair
+2      ``u`` and ``w`` of every slot, each in two parts, from the upper
        six bits and from the lower six bits of ``X2``, and the slot of each
        pair
-2      ``x_0``, ``y_0`` and the start quadrant
-3      state after CORDIC steps 0 and 1
-4      state after steps 2 and 3, ring classes
-5      state after steps 4 and 5, ring powers of the classes
-6      ``A``, ``Phat_h1*Phat_h2``
-7      ``dphi_i``, ``w_i``, exported pair
-8      ``dphi_i*w_i``
-9      ``dpc_phase``
+3      ``x_0``, ``y_0`` and the start quadrant
+4      state after CORDIC steps 0 and 1
+5      state after steps 2 and 3, ring classes
+6      state after steps 4 and 5, ring powers of the classes
+7      ``A``, ``Phat_h1*Phat_h2``
+8      ``dphi_i``, ``w_i``, exported pair
+9      ``dphi_i*w_i``
+10     ``dpc_phase``
 =====  ==============================================================
 
 Reset and soft reset clear every valid bit of the pipeline, so no pair and no

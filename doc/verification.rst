@@ -115,7 +115,7 @@ gain_range          GAIN_RANGE status, event and interrupt on commits into and
                     out of the stable range (2^-9 in, 2^-8 out), saturation at
                     2^-2 without a wrap, convergence of QPSK at 2^-9
 loop_latency        butterfly output to first use of the updated coefficients,
-                    14 clocks on the CMA path, and the input-to-output latency
+                    15 clocks on the CMA path, and the input-to-output latency
                     ``L``, measured at the top level on six single blocks after
                     gaps
 events              one directed stimulus for each event reachable from the
@@ -297,7 +297,7 @@ own.
 Test                  What it checks
 ====================  =========================================================
 adapt loop_timing     an update from the block at clock 0 is written at the end
-                      of clock 11 and reaches the bank load strobe at clock 13,
+                      of clock 12 and reaches the bank load strobe at clock 14,
                       the scaling of every gain shift and leakage, the gating
                       by freeze, adapt and loads, and every coefficient
                       operation alone and during a rotation
@@ -314,7 +314,7 @@ adapt cma_start       plain CMA in every format with commits of random moduli,
                       the modulus cost of QPSK on a mixing channel falling
                       from the centre tap, 16-QAM going on from plain CMA to
                       CMA-QAM
-adapt dpc             the DPC loop latency of 15 clocks, static differential
+adapt dpc             the DPC loop latency of 16 clocks, static differential
                       phases of QPSK and 16-QAM removed by DPC and the search,
                       64-QAM false locks of DPC at about plus and minus 0.35
                       rad held and then left by the search
@@ -834,7 +834,7 @@ Figure                                         Measured                         
 =============================================  ====================================  ==================
 latency, S = 16                                32 clocks on every block              ``make test``
 latency, S = 4                                 35 clocks on every block              ``make test``
-butterfly output to coefficient in use         14 (CMA, CMA-QAM), 15 (DPC),          ``make test``
+butterfly output to coefficient in use         15 (CMA, CMA-QAM), 16 (DPC),          ``make test``
                                                16 (MDDA) clocks
 acquisition of 16-QAM, 100 channels            100 of 100 within 50,000 symbols,     ``make acquire``
                                                mean 29,201 symbols

@@ -291,7 +291,7 @@ static void test_gradient(void)
     return;
   }
 
-  /* R at clock 0, X of the same block at clock 5, update at the end of 16 */
+  /* R at clock 0, X of the same block at clock 5, update at the end of 17 */
   for (clock = 0; clock < 22; clock++) {
     adapt_idle_inputs(&in, 16);
     if (clock == 0) {
@@ -313,23 +313,23 @@ static void test_gradient(void)
       CHECK_EQ("slot stepped", out.sel_slot[1], 5);
     }
     acc = wsc_adapt_acc(stage, 0, 0, 0);
-    if (clock == 15) {
+    if (clock == 16) {
       CHECK_EQ("acc before update", acc.re, 0);
     }
-    if (clock == 16) {
+    if (clock == 17) {
       CHECK_EQ("acc after update", acc.re, 1920);
       CHECK_EQ("acc im after update", acc.im, 0);
       CHECK_EQ("no saturation", out.acc_sat, 0);
     }
-    if (clock == 17) {
+    if (clock == 18) {
       CHECK_EQ("coef_load one clock early", out.coef_load, 0);
     }
-    if (clock == 18) {
+    if (clock == 19) {
       CHECK_EQ("coef_load at u+2", out.coef_load, 1);
       CHECK_EQ("coef centre", out.coef[0][0][5].re, 1024);
       CHECK_EQ("coef tap 0", out.coef[0][0][0].re, 0);
     }
-    if (clock == 19) {
+    if (clock == 20) {
       CHECK_EQ("coef_load single", out.coef_load, 0);
     }
   }
@@ -2118,27 +2118,27 @@ static void test_blind_stage(void)
       }
     }
     wsc_blind_step(stage, &in, &out);
-    if (clock == 6) {
-      CHECK_EQ("no pair before clock 7", out.pair_valid, 0);
-    }
     if (clock == 7) {
-      CHECK_EQ("error valid at 7", out.e_valid, 1);
+      CHECK_EQ("no pair before clock 8", out.pair_valid, 0);
+    }
+    if (clock == 8) {
+      CHECK_EQ("error valid at 8", out.e_valid, 1);
       CHECK_EQ("error epoch", out.e_epoch, 5);
-      CHECK_EQ("pair valid at 7", out.pair_valid, 1);
+      CHECK_EQ("pair valid at 8", out.pair_valid, 1);
       CHECK_EQ("pair classes", out.pair_ring[0] * 8 + out.pair_ring[1], 9);
       /* 18.296 - 71.704 degrees = -607.7 units */
       CHECK_EQ("pair angle near -0.93 rad", abs(out.pair_angle - 3488) <= 4, 1);
       CHECK_EQ("pair format", out.pair_format, WSC_FMT_QAM16);
       CHECK_EQ("dpc not yet", out.dpc_valid, 0);
     }
-    if (clock == 9) {
-      CHECK_EQ("dpc valid at 9", out.dpc_valid, 1);
+    if (clock == 10) {
+      CHECK_EQ("dpc valid at 10", out.dpc_valid, 1);
       CHECK_EQ("dpc epoch", out.dpc_epoch, 5);
       /* -607.7 is 416.3 modulo a quarter turn, against the test phase 419 */
       CHECK_EQ("dpc sum of four pairs", abs(out.dpc_phase - 4 * (416 - 419)) <= 16, 1);
       CHECK_EQ("dpc sum of four equal pairs", out.dpc_phase % 4, 0);
     }
-    if (clock == 10) {
+    if (clock == 11) {
       CHECK_EQ("dpc one clock", out.dpc_valid, 0);
     }
   }
@@ -2367,12 +2367,12 @@ static void test_grad_dpc_and_source(void)
   CHECK_EQ("dpc_en low", wsc_grad_acc(stage, 0, 0, 5).im, -25600);
 
   /* A block with R at clock 0 is at the butterfly output at 5, its blind
-   * errors are held at 12 and its DD errors at 14. After a switch to ERR_DD
-   * selected in clock 11, the DD products of clocks 12 and 13 are dropped,
-   * and the blind errors of clock 12 come from a source not chosen. */
+   * errors are held at 13 and its DD errors at 14. After a switch to ERR_DD
+   * selected in clock 12, the DD products of clock 13 are dropped, and the
+   * blind errors of clock 13 come from a source not chosen. */
   for (clock = 0; clock < 22; clock++) {
     grad_idle_inputs(&in, 16);
-    in.err_mode = clock >= 11 ? WSC_ADAPT_ERR_DD : WSC_ADAPT_ERR_CMA_QAM;
+    in.err_mode = clock >= 12 ? WSC_ADAPT_ERR_DD : WSC_ADAPT_ERR_CMA_QAM;
     if (clock == 0) {
       in.r_valid = 1;
       in.r[0][1].re = 10;
@@ -2381,7 +2381,7 @@ static void test_grad_dpc_and_source(void)
       in.dd_valid = 1;
       in.dd_err[0][0].re = 64;
     }
-    if (clock == 12) {
+    if (clock == 13) {
       in.e_valid = 1;
       in.e[0][0].re = 64;
     }
@@ -2393,7 +2393,7 @@ static void test_grad_dpc_and_source(void)
   acc = wsc_grad_acc(stage, 0, 0, 0);
   /* Only the DD errors of clock 14 count, with MU_DD 8: 64*10*2^4 */
   CHECK_EQ("dd after switch, R of the block", acc.re, 10240);
-  CHECK_EQ("two updates dropped", wsc_grad_updates(stage), 2);
+  CHECK_EQ("DD update of clock 13 dropped", wsc_grad_updates(stage), 2);
   wsc_grad_free(stage);
 
   /* Leakage from the accumulators three clocks before each update: a load
@@ -2430,7 +2430,7 @@ static void test_grad_dpc_and_source(void)
   wsc_grad_free(stage);
 
   /* The gain shift is taken three clocks before the update: errors held at
-   * 12 are written at the end of 16 with the MU_CMA of clock 13 */
+   * 13 are written at the end of 17 with the MU_CMA of clock 14 */
   stage = wsc_grad_new(16, 11);
   if (stage == NULL) {
     CHECK_EQ("grad stage", 0, 1);
@@ -2438,18 +2438,18 @@ static void test_grad_dpc_and_source(void)
   }
   for (clock = 0; clock < 18; clock++) {
     grad_idle_inputs(&in, 16);
-    in.cfg.mu_cma = clock <= 13 ? 12 : 2;
+    in.cfg.mu_cma = clock <= 14 ? 12 : 2;
     if (clock == 0) {
       in.r_valid = 1;
       in.r[0][1].re = 10;
     }
-    if (clock == 12) {
+    if (clock == 13) {
       in.e_valid = 1;
       in.e[0][0].re = 64;
     }
     wsc_grad_step(stage, &in, &out);
-    if (clock == 15) {
-      CHECK_EQ("gain shift update not before 16", wsc_grad_acc(stage, 0, 0, 0).re, 0);
+    if (clock == 16) {
+      CHECK_EQ("gain shift update not before 17", wsc_grad_acc(stage, 0, 0, 0).re, 0);
     }
   }
   CHECK_EQ("gain shift of three clocks before the update", wsc_grad_acc(stage, 0, 0, 0).re, 640);

@@ -15,7 +15,7 @@
 
 /* At clock n, line entry j holds the value of clock n - 1 - j. A block in
  * the butterfly output register at clock b was in the ingress output
- * register at b - WSC_BUTTERFLY_LAT, and its errors are held at b + 7
+ * register at b - WSC_BUTTERFLY_LAT, and its errors are held at b + 8
  * (blind) or b + 9 (DD). */
 #define SLOT_DEPTH  WSC_GRAD_DD_ERR_CLK
 #define R_DEPTH     (WSC_GRAD_DD_ERR_CLK + WSC_BUTTERFLY_LAT)
@@ -23,6 +23,9 @@
 /* Clocks from the operation clock of a rotation to the clock that writes
  * its first tap; the last tap is written T - 1 clocks later */
 #define ROT_FIRST_TAP_CLK 4
+
+/* Clocks by which the blind errors of a block lead its DD errors */
+#define SOURCE_LAG (WSC_GRAD_DD_ERR_CLK - WSC_GRAD_BLIND_ERR_CLK)
 
 enum {
   SOURCE_BLIND = 0,
@@ -656,7 +659,8 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   /* Terms of the next clock, from the state held in this one */
   source = source_of(s->err_mode_q);
   block_gradient(s, in, source, &gr_new);
-  if (source == SOURCE_DD && (s->source_q[0] == SOURCE_BLIND || s->source_q[1] == SOURCE_BLIND)) {
+  if (source == SOURCE_DD && (s->source_q[0] == SOURCE_BLIND ||
+                             (SOURCE_LAG > 1 && s->source_q[1] == SOURCE_BLIND))) {
     gr_new.valid = 0;
   }
   take_leak(s, &in->cfg, &s->gr1_q, &gr_leak);

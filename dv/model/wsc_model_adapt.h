@@ -17,14 +17,14 @@ extern "C" {
 #define WSC_ADAPT_ERR_DD      2
 
 /* Clocks from the butterfly output register to the write of each term */
-#define WSC_GRAD_WRITE_BLIND  11
+#define WSC_GRAD_WRITE_BLIND  12
 #define WSC_GRAD_WRITE_DD     13
-#define WSC_GRAD_WRITE_DPC    12
+#define WSC_GRAD_WRITE_DPC    13
 
 /* Clocks from the butterfly output register to each error input */
-#define WSC_GRAD_BLIND_ERR_CLK 7
+#define WSC_GRAD_BLIND_ERR_CLK 8
 #define WSC_GRAD_DD_ERR_CLK    9
-#define WSC_GRAD_DPC_CLK       9
+#define WSC_GRAD_DPC_CLK       10
 
 /* =============================================================================
  * Gradient engine pins

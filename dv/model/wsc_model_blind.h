@@ -12,9 +12,9 @@ extern "C" {
 #endif
 
 /* Clocks from the butterfly output register to each output */
-#define WSC_BLIND_ERR_CLK  7
-#define WSC_BLIND_PAIR_CLK 7
-#define WSC_BLIND_DPC_CLK  9
+#define WSC_BLIND_ERR_CLK  8
+#define WSC_BLIND_PAIR_CLK 8
+#define WSC_BLIND_DPC_CLK  10
 
 /* Most test phases of one pair of ring classes */
 #define WSC_DPC_MAX_PHASES 24

@@ -13,11 +13,11 @@ package wsc_adapt_pkg;
   // ===========================================================================
 
   // Errors of the block are held in the blind error output register
-  localparam int unsigned BLIND_LAT = 7;
+  localparam int unsigned BLIND_LAT = 8;
   // Errors of the block are held in the decision-directed output register
   localparam int unsigned DD_LAT = 9;
   // Phase difference of the block is held in the blind error output register
-  localparam int unsigned DPC_LAT = 9;
+  localparam int unsigned DPC_LAT = 10;
   // Clocks from the errors that the products take to the update clock
   localparam int unsigned GRAD_STAGES = 4;
   // Clocks from the phase difference to the update clock

@@ -25,16 +25,16 @@ module wsc_blind_error
     input  xsym_t       [     NUM_POL-1:0][           S-1:0] x_sym_i,
     input  xtag_t                                            x_tag_i,
     input  logic        [NUM_SELECTED-1:0][             3:0] sel_slot_i,
-    // Errors, held at clock 7
+    // Errors, held at clock 8
     output logic                                             e_valid_o,
     output err_t        [     NUM_POL-1:0][NUM_SELECTED-1:0] e_o,
     output logic        [     EPOCH_W-1:0]                   e_epoch_o,
-    // Selected pair 0 for the false-lock search, held at clock 7
+    // Selected pair 0 for the false-lock search, held at clock 8
     output logic                                             pair_valid_o,
     output pair_t                                            pair_o,
     output format_e                                          pair_format_o,
     output logic        [     EPOCH_W-1:0]                   pair_epoch_o,
-    // Phase difference of the block, held at clock 9
+    // Phase difference of the block, held at clock 10
     output logic                                             dpc_valid_o,
     output logic signed [   DPC_SUM_W-1:0]                   dpc_phase_o,
     output logic        [     EPOCH_W-1:0]                   dpc_epoch_o
@@ -62,10 +62,10 @@ module wsc_blind_error
   // Stage n is held at clock n after the butterfly output clock
   logic [BLIND_DPC_LAT:1] valid_q;
   logic [BLIND_DPC_LAT:1][EPOCH_W-1:0] epoch_q;
-  logic [3:1][1:0][RING_MAX-1:0] ring_en_q;
-  logic [4:1] cma_q;
+  logic [4:1][1:0][RING_MAX-1:0] ring_en_q;
+  logic [5:1] cma_q;
   logic [BLIND_DPC_LAT:1] dpc_en_q;
-  logic [6:1] weight_en_q;
+  logic [7:1] weight_en_q;
   format_e format_q[BLIND_PAIR_LAT:1];
   format_e format_prev_q[BLIND_PAIR_LAT:1];
   logic [BLIND_PAIR_LAT:1][NUM_SELECTED-1:0] prev_q;
@@ -78,11 +78,12 @@ module wsc_blind_error
   logic [RING_W-1:0] modulus[2];
   logic [NUM_SELECTED-1:0] prev;
 
-  pick_t pick_1_q, pick_2_q, pick_3_q, pick_4_q, pick_5_q;
-  rings_t rings_1_q[2], rings_2_q[2], rings_3_q[2], rings_4_q[2];
-  logic [RING_W-1:0] modulus_1_q[2], modulus_2_q[2];
+  pick_t pick_1_q, pick_2_q, pick_3_q, pick_4_q, pick_5_q, pick_6_q;
+  rings_t rings_1_q[2], rings_2_q[2], rings_3_q[2], rings_4_q[2], rings_5_q[2];
+  logic [RING_W-1:0] modulus_1_q[2], modulus_2_q[2], modulus_3_q[2];
 
   logic [NUM_POL-1:0][NUM_SELECTED-1:0][SQUARE_W-1:0] square_re_q, square_im_q;
+  logic [NUM_POL-1:0][NUM_SELECTED-1:0][POWER_W-1:0] power_x_q;
 
   logic signed [DIFF_W-1:0] diff_d[NUM_POL][NUM_SELECTED][RING_MAX];
   logic signed [DIFF_W-1:0] diff_q[NUM_POL][NUM_SELECTED][RING_MAX];
@@ -105,7 +106,7 @@ module wsc_blind_error
 
   err_t [NUM_POL-1:0][NUM_SELECTED-1:0] err_d, err_q;
 
-  classes_t class_d, class_5_q, class_6_q;
+  classes_t class_d, class_6_q, class_7_q;
   logic [NUM_POL-1:0][NUM_SELECTED-1:0][RING_W-1:0] power_d, power_q;
 
   logic [NUM_SELECTED-1:0][DPC_ANGLE_W-1:0] angle;
@@ -118,9 +119,12 @@ module wsc_blind_error
 
   pair_t pair_q;
 
-  // Dot products of X1*conj(X2) of every slot, in parts by the upper and
-  // lower bits of X2, and the slot of each pair as one-hot copies, one for
-  // each part
+  // Symbols of every slot and the slot of each pair, registered at the
+  // port, then the dot products of X1*conj(X2) of every slot, in parts by
+  // the upper and lower bits of X2, and the slot of each pair as one-hot
+  // copies, one for each part
+  xsym_t [NUM_POL-1:0][S-1:0] x_sym_1_q;
+  logic [NUM_SELECTED-1:0][SLOT_W-1:0] slot_1_q;
   logic signed [DOT_PART_W-1:0] slot_re_high_q[S];
   logic signed [DOT_PART_W-1:0] slot_re_low_q[S];
   logic signed [DOT_PART_W-1:0] slot_im_high_q[S];
@@ -141,7 +145,7 @@ module wsc_blind_error
     end else begin
       valid_q   <= clear_i ? '0 : {valid_q[BLIND_DPC_LAT-1:1], x_valid_i};
       epoch_q   <= {epoch_q[BLIND_DPC_LAT-1:1], x_tag_i.epoch};
-      ring_en_q <= {ring_en_q[2:1], ring_en};
+      ring_en_q <= {ring_en_q[3:1], ring_en};
     end
   end
 
@@ -157,9 +161,9 @@ module wsc_blind_error
         format_prev_q[n] <= FMT_QPSK;
       end
     end else begin
-      cma_q            <= {cma_q[3:1], err_mode_i == ERR_CMA};
+      cma_q            <= {cma_q[4:1], err_mode_i == ERR_CMA};
       dpc_en_q         <= {dpc_en_q[BLIND_DPC_LAT-1:1], dpc_en_i};
-      weight_en_q      <= {weight_en_q[5:1], cfg_i.dpc_weight};
+      weight_en_q      <= {weight_en_q[6:1], cfg_i.dpc_weight};
       prev_q           <= {prev_q[BLIND_PAIR_LAT-1:1], prev};
       format_q[1]      <= x_tag_i.tag.format;
       format_prev_q[1] <= x_tag_i.tag.format_prev;
@@ -174,7 +178,7 @@ module wsc_blind_error
 
   always_comb begin
     for (int i = 0; i < NUM_SELECTED; i++) begin
-      select_format[i] = prev_q[5][i] ? format_prev_q[5] : format_q[5];
+      select_format[i] = prev_q[6][i] ? format_prev_q[6] : format_q[6];
     end
   end
 
@@ -250,7 +254,22 @@ module wsc_blind_error
   end
 
   // ===========================================================================
-  // Clock 2: ring differences and their magnitudes
+  // Clock 2: power of the symbol
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int i = 0; i < NUM_SELECTED; i++) begin
+        power_x_q[p][i] <= POWER_W'(square_re_q[p][i]) + POWER_W'(square_im_q[p][i]);
+      end
+    end
+    pick_3_q    <= pick_2_q;
+    rings_3_q   <= rings_2_q;
+    modulus_3_q <= modulus_2_q;
+  end
+
+  // ===========================================================================
+  // Clock 3: ring differences and their magnitudes
   // ===========================================================================
 
   // Both signs of the difference are formed in parallel, so the magnitude
@@ -258,18 +277,15 @@ module wsc_blind_error
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        logic signed [DIFF_W-1:0] square_re;
-        logic signed [DIFF_W-1:0] square_im;
-        square_re = DIFF_W'(square_re_q[p][i]);
-        square_im = DIFF_W'(square_im_q[p][i]);
+        logic signed [DIFF_W-1:0] power;
+        power = DIFF_W'(power_x_q[p][i]);
         for (int h = 0; h < RING_MAX; h++) begin
           logic signed [DIFF_W-1:0] ring;
-          ring = DIFF_W'(rings_2_q[prev_q[2][i]][h]);
-          diff_d[p][i][h] = ring - square_re - square_im;
-          mag_d[p][i][h] = diff_d[p][i][h][DIFF_W-1] ? MAG_W'(square_re + square_im - ring) :
-              MAG_W'(diff_d[p][i][h]);
+          ring = DIFF_W'(rings_3_q[prev_q[3][i]][h]);
+          diff_d[p][i][h] = ring - power;
+          mag_d[p][i][h] = diff_d[p][i][h][DIFF_W-1] ? MAG_W'(power - ring) : MAG_W'(diff_d[p][i][h]);
         end
-        cma_diff_d[p][i] = DIFF_W'(modulus_2_q[prev_q[2][i]]) - square_re - square_im;
+        cma_diff_d[p][i] = DIFF_W'(modulus_3_q[prev_q[3][i]]) - power;
       end
     end
   end
@@ -278,12 +294,12 @@ module wsc_blind_error
     diff_q     <= diff_d;
     mag_q      <= mag_d;
     cma_diff_q <= cma_diff_d;
-    pick_3_q   <= pick_2_q;
-    rings_3_q  <= rings_2_q;
+    pick_4_q   <= pick_3_q;
+    rings_4_q  <= rings_3_q;
   end
 
   // ===========================================================================
-  // Clock 3: nearest ring and rounded candidates
+  // Clock 4: nearest ring and rounded candidates
   // ===========================================================================
 
   function automatic logic signed [DELTA_P_W-1:0] round_delta(logic signed [DIFF_W-1:0] diff);
@@ -307,7 +323,7 @@ module wsc_blind_error
         for (int h = 0; h < RING_MAX; h++) begin
           logic win;
           logic [RING_MAX-1:0] enabled;
-          enabled = ring_en_q[3][prev_q[3][i]];
+          enabled = ring_en_q[4][prev_q[4][i]];
           win = enabled[h];
           for (int j = 0; j < RING_MAX; j++) begin
             if (j < h && enabled[j] && mag_q[p][i][j] <= mag_q[p][i][h]) begin
@@ -329,12 +345,12 @@ module wsc_blind_error
     win_q      <= win_d;
     cand_q     <= cand_d;
     cma_cand_q <= cma_cand_d;
-    pick_4_q   <= pick_3_q;
-    rings_4_q  <= rings_3_q;
+    pick_5_q   <= pick_4_q;
+    rings_5_q  <= rings_4_q;
   end
 
   // ===========================================================================
-  // Clock 4: dP of the mode, ring classes and their powers
+  // Clock 5: dP of the mode, ring classes and their powers
   // ===========================================================================
 
   always_comb begin
@@ -346,9 +362,9 @@ module wsc_blind_error
         for (int h = 0; h < RING_MAX; h++) begin
           delta_d[p][i] |= win_q[p][i][h] ? cand_q[p][i][h] : '0;
           class_d[p][i] |= win_q[p][i][h] ? RING_IDX_W'(h) : '0;
-          power_d[p][i] |= win_q[p][i][h] ? rings_4_q[prev_q[4][i]][h] : '0;
+          power_d[p][i] |= win_q[p][i][h] ? rings_5_q[prev_q[5][i]][h] : '0;
         end
-        if (cma_q[4]) begin
+        if (cma_q[5]) begin
           delta_d[p][i] = cma_cand_q[p][i];
         end
       end
@@ -357,26 +373,26 @@ module wsc_blind_error
 
   always_ff @(posedge clk_i) begin
     delta_q   <= delta_d;
-    pick_5_q  <= pick_4_q;
-    class_5_q <= class_d;
+    pick_6_q  <= pick_5_q;
+    class_6_q <= class_d;
     power_q   <= power_d;
   end
 
   // ===========================================================================
-  // Clock 5: dP * X
+  // Clock 6: dP * X
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        prod_re_q[p][i] <= delta_q[p][i] * pick_5_q[p][i].re;
-        prod_im_q[p][i] <= delta_q[p][i] * pick_5_q[p][i].im;
+        prod_re_q[p][i] <= delta_q[p][i] * pick_6_q[p][i].re;
+        prod_im_q[p][i] <= delta_q[p][i] * pick_6_q[p][i].im;
       end
     end
   end
 
   // ===========================================================================
-  // Clock 6: rounding and saturation of e
+  // Clock 7: rounding and saturation of e
   // ===========================================================================
 
   function automatic logic signed [ERR_W-1:0] round_err(logic signed [ERR_PROD_W-1:0] product);
@@ -410,33 +426,42 @@ module wsc_blind_error
   assign e_epoch_o = epoch_q[BLIND_LAT];
 
   // ===========================================================================
-  // DPC: angle of each pair, clocks 0 to 5
+  // DPC: angle of each pair, clocks 0 to 6
   // ===========================================================================
 
-  // The dot products are formed for every slot, ahead of the slot select,
-  // because the select and a product do not fit one clock together. Each
-  // is split at bit X_LOW_W of X2, and the parts are added after the select.
+  // The symbols are registered before the products, because the input
+  // delay of the butterfly output and a product do not fit one clock.
+  always_ff @(posedge clk_i) begin
+    x_sym_1_q <= x_sym_i;
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      slot_1_q[i] <= sel_slot_i[i][SLOT_W-1:0];
+    end
+  end
+
+  // Clock 1: dot products of every slot, ahead of the slot select, because
+  // the select and a product do not fit one clock together. Each is split
+  // at bit X_LOW_W of X2, and the parts are added after the select.
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < S; s++) begin
       logic signed [X_W-X_LOW_W-1:0] re_high, im_high;
       logic signed [X_LOW_W:0] re_low, im_low;
-      re_high = x_sym_i[1][s].re[X_W-1:X_LOW_W];
-      im_high = x_sym_i[1][s].im[X_W-1:X_LOW_W];
-      re_low  = {1'b0, x_sym_i[1][s].re[X_LOW_W-1:0]};
-      im_low  = {1'b0, x_sym_i[1][s].im[X_LOW_W-1:0]};
-      slot_re_high_q[s] <= x_sym_i[0][s].re * re_high + x_sym_i[0][s].im * im_high;
-      slot_re_low_q[s]  <= x_sym_i[0][s].re * re_low + x_sym_i[0][s].im * im_low;
-      slot_im_high_q[s] <= x_sym_i[0][s].im * re_high - x_sym_i[0][s].re * im_high;
-      slot_im_low_q[s]  <= x_sym_i[0][s].im * re_low - x_sym_i[0][s].re * im_low;
+      re_high = x_sym_1_q[1][s].re[X_W-1:X_LOW_W];
+      im_high = x_sym_1_q[1][s].im[X_W-1:X_LOW_W];
+      re_low  = {1'b0, x_sym_1_q[1][s].re[X_LOW_W-1:0]};
+      im_low  = {1'b0, x_sym_1_q[1][s].im[X_LOW_W-1:0]};
+      slot_re_high_q[s] <= x_sym_1_q[0][s].re * re_high + x_sym_1_q[0][s].im * im_high;
+      slot_re_low_q[s]  <= x_sym_1_q[0][s].re * re_low + x_sym_1_q[0][s].im * im_low;
+      slot_im_high_q[s] <= x_sym_1_q[0][s].im * re_high - x_sym_1_q[0][s].re * im_high;
+      slot_im_low_q[s]  <= x_sym_1_q[0][s].im * re_low - x_sym_1_q[0][s].re * im_low;
     end
     for (int i = 0; i < NUM_SELECTED; i++) begin
       for (int c = 0; c < 4; c++) begin
-        slot_hot_q[i][c] <= S'(1) << sel_slot_i[i][SLOT_W-1:0];
+        slot_hot_q[i][c] <= S'(1) << slot_1_q[i];
       end
     end
   end
 
-  // Clock 1: dot products of the selected slots
+  // Clock 2: dot products of the selected slots
   always_comb begin
     for (int i = 0; i < NUM_SELECTED; i++) begin
       logic signed [DOT_PART_W-1:0] re_high, re_low, im_high, im_low;
@@ -459,7 +484,7 @@ module wsc_blind_error
     wsc_dpc_cordic u_cordic (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .valid_i (x_valid_i),
+        .valid_i (valid_q[1]),
         .dot_re_i(dot_re[i]),
         .dot_im_i(dot_im[i]),
         .angle_o (angle[i])
@@ -468,17 +493,17 @@ module wsc_blind_error
     wsc_dpc_select u_select (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .valid_i  (valid_q[5]),
+        .valid_i  (valid_q[6]),
         .format_i (select_format[i]),
-        .class_1_i(class_5_q[0][i]),
-        .class_2_i(class_5_q[1][i]),
+        .class_1_i(class_6_q[0][i]),
+        .class_2_i(class_6_q[1][i]),
         .angle_i  (angle[i][DPC_DIFF_W-1:0]),
         .diff_o   (dphi[i])
     );
   end
 
   // ===========================================================================
-  // DPC: weights, clocks 5 and 6
+  // DPC: weights, clocks 6 and 7
   // ===========================================================================
 
   function automatic logic [DPC_WEIGHT_W-1:0] round_weight(logic [DPC_POWER_PROD_W-1:0] product);
@@ -496,12 +521,12 @@ module wsc_blind_error
     for (int i = 0; i < NUM_SELECTED; i++) begin
       power_prod_q[i] <= power_q[0][i] * power_q[1][i];
     end
-    class_6_q <= class_5_q;
+    class_7_q <= class_6_q;
   end
 
   always_comb begin
     for (int i = 0; i < NUM_SELECTED; i++) begin
-      weight_d[i] = weight_en_q[6] ? round_weight(power_prod_q[i]) : WEIGHT_ONE;
+      weight_d[i] = weight_en_q[7] ? round_weight(power_prod_q[i]) : WEIGHT_ONE;
     end
   end
 
@@ -510,7 +535,7 @@ module wsc_blind_error
   end
 
   // ===========================================================================
-  // DPC: weighted differences and their sum, clocks 7 and 8
+  // DPC: weighted differences and their sum, clocks 8 and 9
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
@@ -538,13 +563,13 @@ module wsc_blind_error
   assign dpc_epoch_o = epoch_q[BLIND_DPC_LAT];
 
   // ===========================================================================
-  // Pair export, clock 6
+  // Pair export, clock 7
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     pair_q.angle   <= angle[0];
-    pair_q.ring[0] <= class_6_q[0][0];
-    pair_q.ring[1] <= class_6_q[1][0];
+    pair_q.ring[0] <= class_7_q[0][0];
+    pair_q.ring[1] <= class_7_q[1][0];
   end
 
   assign pair_valid_o = valid_q[BLIND_PAIR_LAT];
@@ -615,15 +640,15 @@ module wsc_blind_error
       `WSC_ASSERT(a_x_symmetric,
                   valid_q[1] |-> (pick_1_q[p][i].re != X_WRAP && pick_1_q[p][i].im != X_WRAP),
                   clk_i, rst_ni)
-      `WSC_ASSERT(a_one_ring, valid_q[4] |-> $onehot(win_q[p][i]), clk_i, rst_ni)
-      `WSC_ASSERT(a_delta_no_wrap, valid_q[5] |-> (delta_q[p][i] != DELTA_WRAP), clk_i, rst_ni)
+      `WSC_ASSERT(a_one_ring, valid_q[5] |-> $onehot(win_q[p][i]), clk_i, rst_ni)
+      `WSC_ASSERT(a_delta_no_wrap, valid_q[6] |-> (delta_q[p][i] != DELTA_WRAP), clk_i, rst_ni)
       `WSC_ASSERT(a_err_no_wrap,
                   e_valid_o |-> (err_q[p][i].re != ERR_WRAP && err_q[p][i].im != ERR_WRAP), clk_i,
                   rst_ni)
     end
   end
-  `WSC_COVER(cma_block_c, valid_q[4] && cma_q[4], clk_i, rst_ni)
-  `WSC_COVER(dpc_weighted_c, valid_q[6] && dpc_en_q[6] && weight_en_q[6], clk_i, rst_ni)
+  `WSC_COVER(cma_block_c, valid_q[5] && cma_q[5], clk_i, rst_ni)
+  `WSC_COVER(dpc_weighted_c, valid_q[7] && dpc_en_q[7] && weight_en_q[7], clk_i, rst_ni)
   `WSC_COVER(dpc_extreme_c, dpc_valid_o && (dpc_phase_o > 6000 || dpc_phase_o < -6000), clk_i,
              rst_ni)
 `endif

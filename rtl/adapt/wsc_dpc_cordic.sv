@@ -11,14 +11,14 @@ module wsc_dpc_cordic
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // Block valid at clock 0, for the range checks only
+    // Block valid at clock 1, for the range checks only
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                           valid_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Real and imaginary parts of X1*conj(X2), held at clock 1
+    // Real and imaginary parts of X1*conj(X2), held at clock 2
     input  logic signed [CORDIC_DOT_W-1:0] dot_re_i,
     input  logic signed [CORDIC_DOT_W-1:0] dot_im_i,
-    // Held at clock 6
+    // Held at clock 7
     output logic        [ DPC_ANGLE_W-1:0] angle_o
 );
 
@@ -87,7 +87,7 @@ module wsc_dpc_cordic
   endfunction
 
   // ===========================================================================
-  // Clock 1: range shift and quarter-turn start
+  // Clock 2: range shift and quarter-turn start
   // ===========================================================================
 
   always_comb begin
@@ -121,7 +121,7 @@ module wsc_dpc_cordic
   end
 
   // ===========================================================================
-  // Clocks 2 to 4: two steps a clock
+  // Clocks 3 to 5: two steps a clock
   // ===========================================================================
 
   always_comb begin
@@ -159,7 +159,7 @@ module wsc_dpc_cordic
   end
 
   // ===========================================================================
-  // Clock 5: steps 6 and 7, last direction and the 12-bit angle
+  // Clock 6: steps 6 and 7, last direction and the 12-bit angle
   // ===========================================================================
 
   always_comb begin
@@ -191,20 +191,20 @@ module wsc_dpc_cordic
 `ifndef SYNTHESIS
   // x only grows from a non-negative start and bounds |y|, and it stays
   // below 2^17 by the step gain, so a wrap would show as a negative x
-  logic [BLIND_ANGLE_CLK-1:1] valid_q;
+  logic [BLIND_ANGLE_CLK-1:2] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[BLIND_ANGLE_CLK-2:1], valid_i};
+      valid_q <= {valid_q[BLIND_ANGLE_CLK-2:2], valid_i};
     end
   end
 
-  `WSC_ASSERT(a_x0_positive, valid_q[2] |-> !x0_q[CORDIC_W-1], clk_i, rst_ni)
+  `WSC_ASSERT(a_x0_positive, valid_q[3] |-> !x0_q[CORDIC_W-1], clk_i, rst_ni)
   `WSC_ASSERT(
       a_x_no_wrap,
-      (!valid_q[3] || !x2_q[CORDIC_W-1]) && (!valid_q[4] || !x4_q[CORDIC_W-1]) && (!valid_q[5] || !x6_q[CORDIC_W-1]),
+      (!valid_q[4] || !x2_q[CORDIC_W-1]) && (!valid_q[5] || !x4_q[CORDIC_W-1]) && (!valid_q[6] || !x6_q[CORDIC_W-1]),
       clk_i, rst_ni)
 `endif
 

@@ -12,9 +12,9 @@ package wsc_dpc_pkg;
   // Timing, in clocks after the butterfly output clock of a block
   // ===========================================================================
 
-  localparam int unsigned BLIND_ANGLE_CLK = 6;
-  localparam int unsigned BLIND_PAIR_LAT = 7;
-  localparam int unsigned BLIND_DPC_LAT = 9;
+  localparam int unsigned BLIND_ANGLE_CLK = 7;
+  localparam int unsigned BLIND_PAIR_LAT = 8;
+  localparam int unsigned BLIND_DPC_LAT = 10;
 
   // ===========================================================================
   // Phase difference

@@ -11,14 +11,14 @@ module wsc_dpc_select
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    // Held at clock 5
+    // Held at clock 6
     input  logic                         valid_i,
     input  format_e                      format_i,
     input  logic        [RING_IDX_W-1:0] class_1_i,
     input  logic        [RING_IDX_W-1:0] class_2_i,
-    // Angle modulo a quarter turn, held at clock 6
+    // Angle modulo a quarter turn, held at clock 7
     input  logic        [DPC_DIFF_W-1:0] angle_i,
-    // Held at clock 7
+    // Held at clock 8
     output logic signed [DPC_DIFF_W-1:0] diff_o
 );
 
@@ -30,7 +30,7 @@ module wsc_dpc_select
   logic signed [DPC_DIFF_W-1:0] diff_d, diff_q;
 
   // ===========================================================================
-  // Clock 5: test phases of the ring classes
+  // Clock 6: test phases of the ring classes
   // ===========================================================================
 
   always_comb begin
@@ -50,7 +50,7 @@ module wsc_dpc_select
   end
 
   // ===========================================================================
-  // Clock 6: difference to every test phase and the nearest one
+  // Clock 7: difference to every test phase and the nearest one
   // ===========================================================================
 
   // Every test phase decides alone against its two neighbours on the circle:

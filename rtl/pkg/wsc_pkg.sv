@@ -171,9 +171,9 @@ package wsc_pkg;
   localparam int unsigned AGC_LAT         = 12;
   // Terms of the block in the butterfly output register at clock 0 are
   // written into the accumulators at the end of these clocks
-  localparam int unsigned UPDATE_CLK_CMA  = 11;
+  localparam int unsigned UPDATE_CLK_CMA  = 12;
   localparam int unsigned UPDATE_CLK_DD   = 13;
-  localparam int unsigned UPDATE_CLK_DPC  = 12;
+  localparam int unsigned UPDATE_CLK_DPC  = 13;
   // Accumulators written at the end of clock u filter the block that sits
   // in the ingress output register at clock u + ACC_TO_USE
   localparam int unsigned ACC_TO_USE      = 3;

@@ -18,7 +18,7 @@ module tb_adapt
   localparam int unsigned E_SEARCH  = 16;
 
   // Clocks from the butterfly output register to the blind error output
-  localparam int unsigned E_LAT     = 7;
+  localparam int unsigned E_LAT     = 8;
 
   // A rotation acknowledged in clock u writes its last tap at the end of
   // u + T + 3, and no other update or operation but a load is applied in
