@@ -341,9 +341,10 @@ with ``R`` as in section 4 for the same block. Its term is
 where ``m`` is MU_CMA for a block of the blind source and MU_DD for a block
 of the DD source, taken as 12 when it is larger, ``A3`` is the accumulator
 held three clocks before the update, and ``leak(a)`` is ``a / 2^l``
-truncated toward zero, or zero when ``l = 0``. The shift ``m`` and the
-leakage ``l`` are the active values held three clocks before the update,
-in the clock that computes the leakage. The leakage is taken a clock
+truncated toward zero, or zero when ``l = 0``. The shift ``m`` is the
+active value held three clocks before the update, in the clock that
+computes the leakage, and the leakage ``l`` is the active value held a
+clock before that one. The leakage is taken a clock
 ahead of the shift so that the clocks of the shift, of the increment and
 of the write each hold a single carry chain. With an update in each clock,
 the leakage of one update is thus taken from the value before the three
@@ -365,7 +366,8 @@ Row           ``D.re``                       ``D.im``
 1             ``-d(A3.im)``                  ``d(A3.re)``
 ============  =============================  =============================
 
-MU_DPC is the value held two clocks before the update. The term measures
+MU_DPC is the value held three clocks before the update, in the clock of
+the products. The term measures
 ``dphi/2`` in units of ``pi/4`` (``dphi / 2^10``), so the gain in radians is
 ``4/pi * 2^-MU_DPC``. A value of ``dphi`` enters when ``dpc_valid`` and
 ``dpc_en`` are both high in the clock in which it is held, which is
@@ -401,9 +403,10 @@ c + 3     ``Gr * 2^(12 - m) - leak(A3)``
 c + 4     ``inc``
 ========  ====================================================================
 
-The DPC term passes the products ``dphi * a`` (clock ``c + 1``, with ``A3``
-read in clock ``c``), the rounded ``d`` (``c + 2``) and ``inc`` (``c + 3``),
-with ``c`` the clock that holds ``dphi``. In steady state the update of
+The DPC term passes the partial products of ``dphi`` with the upper and
+lower halves of ``a`` (clock ``c + 1``, with ``A3`` read in clock ``c``),
+the rounded ``d`` (``c + 2``) and ``inc`` (``c + 3``), with ``c`` the clock
+that holds ``dphi``. In steady state the update of
 one clock thus holds the gradient term of one block and the DPC term of the
 block before it.
 
@@ -489,12 +492,12 @@ re-initialization or rotation is cancelled in that clock. No operation is
 applied during soft reset, and a pending load is applied in the first clock
 after it.
 
-A rotation needs a multiply stage, so it does not write the accumulators in
-its own clock ``u``. It reads the angle and the accumulators held at clock
+A rotation reads its phasor table and forms its products in stages of
+their own, so it does not write the accumulators in its own clock ``u``. It reads the angle and the accumulators held at clock
 ``u``, advances the epoch at the end of clock ``u``, and writes the rotated
-set tap by tap, so the last tap is written at the end of clock ``u + T + 3``,
+set tap by tap, so the last tap is written at the end of clock ``u + T + 4``,
 which counts as the write of the whole set for the coefficient timing of
-section 5.3. In clocks ``u + 1`` to ``u + T + 3`` no update is written and no
+section 5.3. In clocks ``u + 1`` to ``u + T + 4`` no update is written and no
 re-initialization, shift or rotation is applied; such a request stays
 pending and is applied in the first clock after. A load is applied in those clocks as
 in any other, and it overwrites the accumulators and abandons the rotation.
@@ -502,7 +505,7 @@ Until the rotated set is complete, the coefficients and epoch sent to the
 active bank stay those from before the rotation.
 
 The taps are written in ascending order, tap ``t`` of all four
-accumulators at the end of clock ``u + 4 + t``. An update that falls due
+accumulators at the end of clock ``u + 5 + t``. An update that falls due
 during the rotation is dropped. An abandoned rotation is no CANCEL event,
 because it was already applied, and the bank then goes from the epoch
 before the rotation straight to that of the load. A soft reset ends a

@@ -16,13 +16,14 @@ module wsc_fv_increment
     input logic [    LEAK_W-1:0]                  leak,
     input logic                                   grad_valid,
     input logic [   EPOCH_W-1:0]                  grad_epoch,
-    input logic                                   grad_dd,
+    input logic                                   sum_dd,
     input grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad,
     input logic                                   dpc_valid,
     input logic [   EPOCH_W-1:0]                  dpc_epoch,
     input acc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0] dpc_term,
     input acc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc,
-    input logic [   EPOCH_W-1:0]                  epoch_next
+    input logic [   EPOCH_W-1:0]                  epoch,
+    input logic                                   epoch_step
 );
 
   logic first_q = 1'b1;
@@ -55,13 +56,14 @@ module wsc_fv_increment
       .leak_i      (leak),
       .grad_valid_i(grad_valid),
       .grad_epoch_i(grad_epoch),
-      .grad_dd_i   (grad_dd),
+      .sum_dd_i    (sum_dd),
       .grad_i      (grad),
       .dpc_valid_i (dpc_valid),
       .dpc_epoch_i (dpc_epoch),
       .dpc_term_i  (dpc_term),
       .acc_i       (acc),
-      .epoch_next_i(epoch_next),
+      .epoch_i     (epoch),
+      .epoch_step_i(epoch_step),
       .inc_valid_o (),
       .inc_o       ()
   );

@@ -12,17 +12,16 @@ module wsc_increment_sat_checker
 ) (
     input logic                                          clk_i,
     input logic                                          rst_ni,
-    input logic     [ LEAK_W-1:0]                        leak_i,
+    input logic     [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][LEAK_W-1:0] leak_shift_q,
     input logic                                          grad_valid_i,
     input grad_t    [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    grad_i,
     input acc_t     [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    acc_i,
     input acc_t     [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    dpc_term_i,
-    input logic     [wsc_adapt_pkg::SHIFT_W-1:0]                        shift,
-    input logic     [wsc_adapt_pkg::SHIFT_W-1:0]                        shift_cma_q,
-    input logic     [wsc_adapt_pkg::SHIFT_W-1:0]                        shift_dd_q,
+    input logic     [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][wsc_adapt_pkg::SHIFT_W-1:0] shift_q,
     input shifted_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    shifted,
     input acc_t     [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    leak_d,
-    input acc_t     [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    leak_q,
+    input acc_t     [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    leak_floor_q,
+    input logic     [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0] leak_step_q,
     input net_t     [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    net_d,
     input net_t     [NUM_POL-1:0][NUM_POL-1:0][T-1:0]    net_q,
     input logic                                          grad_counts,
@@ -59,10 +58,8 @@ module wsc_increment_sat_checker
   logic net_exact;
   logic inc_exact;
 
-  assign shift_range = (32'(shift_cma_q) <= GRAD_SHIFT_BASE)
-                    && (32'(shift_dd_q) <= GRAD_SHIFT_BASE);
-
   always_comb begin
+    shift_range = 1'b1;
     shift_exact = 1'b1;
     leak_exact  = 1'b1;
     net_exact   = 1'b1;
@@ -70,16 +67,22 @@ module wsc_increment_sat_checker
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
+          shift_range &= (32'(shift_q[p][q][t][0]) <= GRAD_SHIFT_BASE)
+                      && (32'(shift_q[p][q][t][1]) <= GRAD_SHIFT_BASE);
           shift_exact &= (WIDE_W'(shifted[p][q][t].re)
-                          == clamp(WIDE_W'(grad_i[p][q][t].re) <<< shift, WIDE_W'(GS_MAX)))
+                          == clamp(WIDE_W'(grad_i[p][q][t].re) <<< shift_q[p][q][t][0], WIDE_W'(GS_MAX)))
                       && (WIDE_W'(shifted[p][q][t].im)
-                          == clamp(WIDE_W'(grad_i[p][q][t].im) <<< shift, WIDE_W'(GS_MAX)));
-          leak_exact &= (WIDE_W'(leak_d[p][q][t].re) == leaked(WIDE_W'(acc_i[p][q][t].re), leak_i))
-                     && (WIDE_W'(leak_d[p][q][t].im) == leaked(WIDE_W'(acc_i[p][q][t].im), leak_i));
+                          == clamp(WIDE_W'(grad_i[p][q][t].im) <<< shift_q[p][q][t][1], WIDE_W'(GS_MAX)));
+          leak_exact &= (WIDE_W'(leak_d[p][q][t].re)
+                         == leaked(WIDE_W'(acc_i[p][q][t].re), leak_shift_q[p][q][t][0]))
+                     && (WIDE_W'(leak_d[p][q][t].im)
+                         == leaked(WIDE_W'(acc_i[p][q][t].im), leak_shift_q[p][q][t][1]));
           net_exact &= (WIDE_W'(net_d[p][q][t].re)
-                        == WIDE_W'(shifted[p][q][t].re) - WIDE_W'(leak_q[p][q][t].re))
+                        == WIDE_W'(shifted[p][q][t].re) - WIDE_W'(leak_floor_q[p][q][t].re)
+                           - WIDE_W'(leak_step_q[p][q][t][0]))
                     && (WIDE_W'(net_d[p][q][t].im)
-                        == WIDE_W'(shifted[p][q][t].im) - WIDE_W'(leak_q[p][q][t].im));
+                        == WIDE_W'(shifted[p][q][t].im) - WIDE_W'(leak_floor_q[p][q][t].im)
+                           - WIDE_W'(leak_step_q[p][q][t][1]));
           inc_exact &= (WIDE_W'(inc_d[p][q][t].re)
                         == clamp((grad_counts ? WIDE_W'(net_q[p][q][t].re) : '0)
                                  + (dpc_counts ? WIDE_W'(dpc_term_i[p][q][t].re) : '0),

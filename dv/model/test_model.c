@@ -473,14 +473,14 @@ static void test_rotation_timing(void)
     CHECK_EQ("rotation stage", 0, 1);
     return;
   }
-  for (clock = 5; clock <= u + taps + 7; clock++) {
+  for (clock = 5; clock <= u + taps + 8; clock++) {
     adapt_idle_inputs(&in, 16);
-    rotation_block(&in, clock, u + taps + 3 - WSC_GRAD_WRITE_BLIND - 5, 2);
+    rotation_block(&in, clock, u + taps + 4 - WSC_GRAD_WRITE_BLIND - 5, 2);
     if (clock == u) {
       in.op_rotate = 1;
       in.rot_angle = 256;
     }
-    if (clock >= u + 2 && clock <= u + taps + 4) {
+    if (clock >= u + 2 && clock <= u + taps + 5) {
       in.op_reinit = 1;
     }
     wsc_adapt_step(stage, &in, &out);
@@ -493,40 +493,40 @@ static void test_rotation_timing(void)
     if (clock == u + 1) {
       CHECK_EQ("rotation epoch at u+1", out.acc_epoch, 2);
     }
-    if (clock > u && clock <= u + taps + 3) {
+    if (clock > u && clock <= u + taps + 4) {
       CHECK_EQ("reinit waits during rotation", out.op_ack, WSC_OP_NONE);
       CHECK_EQ("no cancel during rotation", out.op_cancel, 0);
     }
-    if (clock > u && clock <= u + taps + 4) {
+    if (clock > u && clock <= u + taps + 5) {
       CHECK_EQ("coef_load low during rotation", out.coef_load, 0);
       CHECK_EQ("coef epoch old during rotation", out.coef_epoch, 1);
       CHECK_EQ("coef old during rotation", out.coef[0][0][0].re, 16);
       CHECK_EQ("coef old during rotation im", out.coef[0][0][0].im, 0);
       CHECK_EQ("coef old last tap", out.coef[0][0][taps - 1].re, 176);
     }
-    if (clock == u + 3) {
-      CHECK_EQ("tap 0 unwritten at u+3", acc.re, 16 * 16384);
-    }
     if (clock == u + 4) {
-      CHECK_EQ("tap 0 written at u+4 re", acc.re, 0);
-      CHECK_EQ("tap 0 written at u+4 im", acc.im, 262136);
-      CHECK_EQ("tap 1 unwritten at u+4", wsc_adapt_acc(stage, 0, 0, 1).re, 32 * 16384);
+      CHECK_EQ("tap 0 unwritten at u+4", acc.re, 16 * 16384);
     }
-    if (clock == u + taps + 2) {
-      CHECK_EQ("last tap unwritten at u+T+2", wsc_adapt_acc(stage, 0, 0, taps - 1).re,
-               176 * 16384);
+    if (clock == u + 5) {
+      CHECK_EQ("tap 0 written at u+5 re", acc.re, 0);
+      CHECK_EQ("tap 0 written at u+5 im", acc.im, 262136);
+      CHECK_EQ("tap 1 unwritten at u+5", wsc_adapt_acc(stage, 0, 0, 1).re, 32 * 16384);
     }
     if (clock == u + taps + 3) {
-      CHECK_EQ("last tap written at u+T+3", wsc_adapt_acc(stage, 0, 0, taps - 1).im,
+      CHECK_EQ("last tap unwritten at u+T+3", wsc_adapt_acc(stage, 0, 0, taps - 1).re,
+               176 * 16384);
+    }
+    if (clock == u + taps + 4) {
+      CHECK_EQ("last tap written at u+T+4", wsc_adapt_acc(stage, 0, 0, taps - 1).im,
                11 * 262136);
       CHECK_EQ("update dropped in last rotation clock", acc.re, 0);
       CHECK_EQ("update dropped im", acc.im, 262136);
       CHECK_EQ("row 1 rotated", wsc_adapt_acc(stage, 1, 1, 5).im, -16776704);
     }
-    if (clock == u + taps + 4) {
+    if (clock == u + taps + 5) {
       CHECK_EQ("reinit applied after rotation", out.op_ack, WSC_OP_REINIT);
     }
-    if (clock == u + taps + 5) {
+    if (clock == u + taps + 6) {
       CHECK_EQ("rotated set strobed", out.coef_load, 1);
       CHECK_EQ("rotated set epoch", out.coef_epoch, 2);
       CHECK_EQ("rotated coef re", out.coef[0][0][0].re, 0);
@@ -534,7 +534,7 @@ static void test_rotation_timing(void)
       CHECK_EQ("rotated coef row 1", out.coef[1][1][5].im, -1024);
       CHECK_EQ("no op after reinit", out.op_ack, WSC_OP_NONE);
     }
-    if (clock == u + taps + 6) {
+    if (clock == u + taps + 7) {
       CHECK_EQ("reinit set strobed", out.coef_load, 1);
       CHECK_EQ("reinit set epoch", out.coef_epoch, 3);
     }
@@ -547,9 +547,9 @@ static void test_rotation_timing(void)
     CHECK_EQ("rotation stage", 0, 1);
     return;
   }
-  for (clock = 5; clock <= u + taps + 4; clock++) {
+  for (clock = 5; clock <= u + taps + 5; clock++) {
     adapt_idle_inputs(&in, 16);
-    rotation_block(&in, clock, u + taps + 4 - WSC_GRAD_WRITE_BLIND - 5, 2);
+    rotation_block(&in, clock, u + taps + 5 - WSC_GRAD_WRITE_BLIND - 5, 2);
     if (clock == u) {
       in.op_rotate = 1;
       in.rot_angle = 256;
@@ -583,8 +583,8 @@ static void test_rotation_timing(void)
     wsc_adapt_step(stage, &in, &out);
     acc = wsc_adapt_acc(stage, 0, 0, 0);
     if (clock == u + 5) {
-      CHECK_EQ("taps 0 and 1 rotated before load", wsc_adapt_acc(stage, 0, 0, 1).im,
-               2 * 262136);
+      CHECK_EQ("tap 0 rotated before load", acc.im, 262136);
+      CHECK_EQ("tap 1 unrotated before load", wsc_adapt_acc(stage, 0, 0, 1).re, 32 * 16384);
       CHECK_EQ("reinit waits before load", out.op_ack, WSC_OP_NONE);
     }
     if (clock == u + 6) {

@@ -22,7 +22,7 @@
 
 /* Clocks from the operation clock of a rotation to the clock that writes
  * its first tap; the last tap is written T - 1 clocks later */
-#define ROT_FIRST_TAP_CLK 4
+#define ROT_FIRST_TAP_CLK 5
 
 enum {
   SOURCE_BLIND = 0,
@@ -82,7 +82,10 @@ struct wsc_grad {
   term_t          gr2_q;
   term_t          g_q;
 
-  /* DPC term: a = floor(A3 / 2^10) held at c + 1, d at c + 2 */
+  /* Leakage setting of the previous clock */
+  int             leak_q;
+
+  /* DPC term: a = floor(A3 / 2^10) held at c + 1 with MU_DPC, d at c + 2 */
   term_t          a_q;
   term_t          d_q;
 
@@ -357,7 +360,7 @@ static void start_rotation(wsc_grad_t *s, int angle)
 }
 
 /* One clock of a rotation in progress. Tap t of every row and column is
- * written at the end of clock u + 4 + t. Returns whether the last tap was
+ * written at the end of clock u + 5 + t. Returns whether the last tap was
  * written, which completes the set. */
 static int step_rotation(wsc_grad_t *s)
 {
@@ -447,7 +450,7 @@ static void block_gradient(const wsc_grad_t *s, const wsc_grad_in_t *in, int sou
 }
 
 /* leak(A3) of the accumulators held now, three clocks before the update,
- * with the leakage and the gain shift held now */
+ * with the gain shift held now and the leakage held a clock before */
 static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *gr, term_t *g)
 {
   int p;
@@ -465,8 +468,8 @@ static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *g
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (q = 0; q < WSC_NUM_POL; q++) {
       for (t = 0; t < s->taps; t++) {
-        g->leak_re[p][q][t] = leak_of(s->acc[p][q][t].re, cfg->leak);
-        g->leak_im[p][q][t] = leak_of(s->acc[p][q][t].im, cfg->leak);
+        g->leak_re[p][q][t] = leak_of(s->acc[p][q][t].re, s->leak_q);
+        g->leak_im[p][q][t] = leak_of(s->acc[p][q][t].im, s->leak_q);
       }
     }
   }
@@ -493,7 +496,8 @@ static void scale_gradient(const wsc_grad_t *s, const term_t *gr, term_t *g)
   }
 }
 
-/* a = floor(A3 / 2^10) of the accumulators held now, with dphi */
+/* a = floor(A3 / 2^10) of the accumulators held now, with dphi and the
+ * MU_DPC of this clock */
 static void dpc_capture(const wsc_grad_t *s, const wsc_grad_in_t *in, term_t *a)
 {
   int p;
@@ -507,6 +511,7 @@ static void dpc_capture(const wsc_grad_t *s, const wsc_grad_in_t *in, term_t *a)
   a->valid = 1;
   a->epoch = in->dpc_epoch & (WSC_EPOCH_MODULO - 1);
   a->dphi  = (int)wsc_sign_extend((uint32_t)in->dpc_phase, 14);
+  a->shift = in->cfg.mu_dpc;
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (q = 0; q < WSC_NUM_POL; q++) {
       for (t = 0; t < s->taps; t++) {
@@ -518,7 +523,7 @@ static void dpc_capture(const wsc_grad_t *s, const wsc_grad_in_t *in, term_t *a)
 }
 
 /* Row term: row 0 turns by -j*g*dphi/2, row 1 by +j*g*dphi/2 */
-static void dpc_round(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *a, term_t *d)
+static void dpc_round(const wsc_grad_t *s, const term_t *a, term_t *d)
 {
   int p;
   int q;
@@ -532,8 +537,8 @@ static void dpc_round(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *a
     int64_t sign = (p == 0) ? 1 : -1;
     for (q = 0; q < WSC_NUM_POL; q++) {
       for (t = 0; t < s->taps; t++) {
-        int64_t d_re = wsc_sat(wsc_rnd((int64_t)a->dphi * a->re[p][q][t], cfg->mu_dpc), 26);
-        int64_t d_im = wsc_sat(wsc_rnd((int64_t)a->dphi * a->im[p][q][t], cfg->mu_dpc), 26);
+        int64_t d_re = wsc_sat(wsc_rnd((int64_t)a->dphi * a->re[p][q][t], a->shift), 26);
+        int64_t d_im = wsc_sat(wsc_rnd((int64_t)a->dphi * a->im[p][q][t], a->shift), 26);
         d->re[p][q][t] = sign * d_im;
         d->im[p][q][t] = -sign * d_re;
       }
@@ -618,6 +623,7 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   /* Hard reset */
   if (!in->rst_n) {
     grad_reset(s);
+    s->leak_q      = 0;
     s->updates     = 0;
     s->sat_updates = 0;
     wsc_grad_held(s, out);
@@ -662,7 +668,7 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   take_leak(s, &in->cfg, &s->gr1_q, &gr_leak);
   scale_gradient(s, &s->gr2_q, &g_new);
   dpc_capture(s, in, &a_new);
-  dpc_round(s, &in->cfg, &s->a_q, &d_new);
+  dpc_round(s, &s->a_q, &d_new);
 
   /* Coefficient register, from the set held in this clock. It keeps the
    * set from before a rotation until the rotated set is complete, also in
@@ -769,6 +775,7 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
       s->slot[i] = in->cfg.slot[i] & 15;
     }
   }
+  s->leak_q = in->cfg.leak;
 }
 
 /* =============================================================================

@@ -70,8 +70,8 @@ typedef struct {
  * acc_sat is high in the clock after an update that saturated. coef_load is
  * high in clock u + 2 for accumulators written at the end of clock u, and
  * coef then holds the rounded set held at u + 1, with its epoch. A rotation
- * acknowledged in clock u writes its last tap at the end of u + T + 3, and
- * coef keeps the set and epoch from before it until u + T + 5, when
+ * acknowledged in clock u writes its last tap at the end of u + T + 4, and
+ * coef keeps the set and epoch from before it until u + T + 6, when
  * coef_load rises. acc_epoch is the accumulators' epoch held in the
  * clock. */
 typedef struct {

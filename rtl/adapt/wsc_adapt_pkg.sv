@@ -112,10 +112,11 @@ package wsc_adapt_pkg;
     logic signed [INC_W-1:0] im;
   } inc_t;
 
+  // Upper bits floor(A / 2^10) of an accumulator, the DPC multiplicand
   typedef struct packed {
-    logic signed [DPC_PROD_W-1:0] re;
-    logic signed [DPC_PROD_W-1:0] im;
-  } dpc_prod_t;
+    logic signed [DPC_A_W-1:0] re;
+    logic signed [DPC_A_W-1:0] im;
+  } dpc_acc_t;
 
   typedef struct packed {
     logic signed [ROT_PHASOR_W-1:0] cos;

@@ -30,8 +30,9 @@ module wsc_grad_accum
     output logic                                           op_cancel_o,
     output logic                                           acc_sat_o,
     output acc_t     [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_o,
+    output dpc_acc_t [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_top_o,
     output logic     [    EPOCH_W-1:0]                     epoch_o,
-    output logic     [    EPOCH_W-1:0]                     epoch_next_o,
+    output logic                                           epoch_step_o,
     output coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
     output logic     [    EPOCH_W-1:0]                     coef_epoch_o,
     output logic signed [NUM_POL-1:0][SHIFT_W-1:0]         coef_shift_o,
@@ -78,6 +79,19 @@ module wsc_grad_accum
     return set;
   endfunction
 
+  function automatic dpc_acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] top_of(acc_set_t set);
+    dpc_acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] top;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          top[p][q][t].re = set[p][q][t].re[ACC_W-1:DPC_A_SHIFT];
+          top[p][q][t].im = set[p][q][t].im[ACC_W-1:DPC_A_SHIFT];
+        end
+      end
+    end
+    return top;
+  endfunction
+
   function automatic coef_set_t coef_of(acc_set_t set);
     coef_set_t coef;
     for (int p = 0; p < NUM_POL; p++) begin
@@ -95,14 +109,19 @@ module wsc_grad_accum
   localparam coef_set_t COEF_IDENTITY = coef_of(ACC_IDENTITY);
 
   acc_set_t acc_d, acc_q;
+  // Copy of the upper accumulator bits for the DPC products, which keeps
+  // their multipliers off the fanout of the accumulators
+  (* keep *) dpc_acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_top_q;
   acc_set_t updated;
   logic [EPOCH_W-1:0] epoch_d, epoch_q;
   row_shift_t epoch_shift_d, epoch_shift_q;
   acc_row_t centred;
+  acc_row_t negated;
+  acc_row_t centred_negated;
 
   coef_op_e op_apply;
   logic update_en;
-  logic [NUM_POL-1:0][NUM_POL-1:0] update_sat;
+  logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0] update_sat;
 
   logic rotate_busy;
   logic rotate_write;
@@ -115,7 +134,7 @@ module wsc_grad_accum
   logic [EPOCH_W-1:0] coef_epoch_q;
   row_shift_t coef_shift_q;
   logic coef_load_q;
-  logic [NUM_POL-1:0][NUM_POL-1:0] acc_sat_q;
+  logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_sat_q;
 
   // ===========================================================================
   // Operation arbitration
@@ -219,7 +238,7 @@ module wsc_grad_accum
           sum_im = saturated_sum(acc_q[p][q][t].im, inc_i[p][q][t].im);
           updated[p][q][t].re = sum_re.value;
           updated[p][q][t].im = sum_im.value;
-          update_sat[p][q] = update_sat[p][q] | sum_re.clamped | sum_im.clamped;
+          update_sat[p][q][t] = sum_re.clamped | sum_im.clamped;
         end
       end
     end
@@ -232,7 +251,19 @@ module wsc_grad_accum
   // Accumulators and epoch
   // ===========================================================================
 
+  // Row 0 is negated ahead of the shift, which comes late from the port;
+  // vacated taps are zero either way
+  always_comb begin
+    for (int q = 0; q < NUM_POL; q++) begin
+      for (int t = 0; t < T; t++) begin
+        negated[q][t].re = sat_negate(acc_q[0][q][t].re);
+        negated[q][t].im = sat_negate(acc_q[0][q][t].im);
+      end
+    end
+  end
+
   assign centred = shifted_row(acc_q[0], centre_shift_i);
+  assign centred_negated = shifted_row(negated, centre_shift_i);
 
   always_comb begin
     acc_d = acc_q;
@@ -251,10 +282,10 @@ module wsc_grad_accum
       OP_REINIT: begin
         acc_d[0] = centred;
         for (int t = 0; t < T; t++) begin
-          acc_d[1][0][t].re = sat_negate(centred[1][T-1-t].re);
+          acc_d[1][0][t].re = centred_negated[1][T-1-t].re;
           acc_d[1][0][t].im = centred[1][T-1-t].im;
           acc_d[1][1][t].re = centred[0][T-1-t].re;
-          acc_d[1][1][t].im = sat_negate(centred[0][T-1-t].im);
+          acc_d[1][1][t].im = centred_negated[0][T-1-t].im;
         end
       end
       OP_SHIFT: begin
@@ -293,21 +324,25 @@ module wsc_grad_accum
   end
 
   // Terms are checked against the epoch of the clock that writes them
-  assign epoch_next_o = epoch_d;
+  assign epoch_step_o = (op_apply != OP_NONE);
   assign epoch_o = epoch_q;
   assign acc_o = acc_q;
+  assign acc_top_o = acc_top_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q         <= ACC_IDENTITY;
+      acc_top_q     <= top_of(ACC_IDENTITY);
       epoch_q       <= '0;
       epoch_shift_q <= '0;
     end else if (clear_i) begin
       acc_q         <= ACC_IDENTITY;
+      acc_top_q     <= top_of(ACC_IDENTITY);
       epoch_q       <= '0;
       epoch_shift_q <= '0;
     end else begin
       acc_q         <= acc_d;
+      acc_top_q     <= top_of(acc_d);
       epoch_q       <= epoch_d;
       epoch_shift_q <= epoch_shift_d;
     end
@@ -354,8 +389,8 @@ module wsc_grad_accum
   assign coef_epoch_o = coef_epoch_q;
   assign coef_shift_o = coef_shift_q;
   assign coef_load_o  = coef_load_q;
-  // The event is kept per accumulator and joined after the register, to
-  // keep the wide OR out of the clock of the update
+  // The event is kept per accumulator component and joined after the
+  // register, to keep the wide OR out of the clock of the update
   assign acc_sat_o    = |acc_sat_q;
 
   // ===========================================================================
@@ -363,6 +398,7 @@ module wsc_grad_accum
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(g_taps_odd, T >= 3 && T % 2 == 1)
+  `WSC_ASSERT(a_acc_top_copy, acc_top_q == top_of(acc_q), clk_i, rst_ni)
 
   `WSC_ASSERT(a_load_ack_pending, (op_ack_o == OP_LOAD) |-> op_load_i, clk_i, rst_ni)
   `WSC_ASSERT(a_reinit_ack_pending, (op_ack_o == OP_REINIT) |-> op_reinit_i, clk_i, rst_ni)

@@ -12,15 +12,15 @@ module wsc_grad_delay
     parameter int unsigned T = TAPS_PRODUCT,
     parameter int unsigned SLOT_W = $clog2(S)
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           clear_i,
-    input  logic                                           r_valid_i,
-    input  sample_t [     NUM_POL-1:0][    2*S-1:0]        r_sample_i,
-    input  logic    [NUM_SELECTED-1:0][ SLOT_W-1:0]        slot_i,
-    input  logic                                           source_dd_i,
-    output logic                                           window_valid_o,
-    output sample_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_o
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic                                                             clear_i,
+    input  logic                                                             r_valid_i,
+    input  sample_t [     NUM_POL-1:0][         2*S-1:0]                     r_sample_i,
+    input  logic    [NUM_SELECTED-1:0][      SLOT_W-1:0]                     slot_i,
+    input  logic                                                             source_dd_i,
+    output logic                                                             window_valid_o,
+    output sample_t [     NUM_POL-1:0][NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_o
 );
 
   localparam int unsigned HISTORY = T - 2;
@@ -51,7 +51,9 @@ module wsc_grad_delay
   window_t tap_window[TAPS];
 
   logic window_valid_q;
-  window_t window_d, window_q;
+  window_t window_d;
+  // One copy of the window per error row, each feeding half of the products
+  (* keep *) window_t [NUM_POL-1:0] window_q;
 
   // ===========================================================================
   // Block and slot delay lines
@@ -153,7 +155,7 @@ module wsc_grad_delay
 
   always_ff @(posedge clk_i) begin
     if (tap_valid[source_dd_i]) begin
-      window_q <= window_d;
+      window_q <= {NUM_POL{window_d}};
     end
   end
 

@@ -16,26 +16,48 @@ module wsc_grad_dpc
     input  logic                                                dpc_valid_i,
     input  logic signed [   DPC_SUM_W-1:0]                      dpc_phase_i,
     input  logic        [     EPOCH_W-1:0]                      dpc_epoch_i,
-    input  acc_t        [     NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_i,
+    input  dpc_acc_t    [     NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_top_i,
     input  logic        [  MU_SHIFT_W-1:0]                      mu_i,
     output logic                                                term_valid_o,
     output logic        [     EPOCH_W-1:0]                      term_epoch_o,
     output acc_t        [     NUM_POL-1:0][NUM_POL-1:0][T-1:0] term_o
 );
 
-  typedef dpc_prod_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] prod_set_t;
+  // The product is formed as two partial products, one for each half of the
+  // accumulator bits, so that the late phase difference meets a short
+  // multiplier; the halves are joined in the rounding adder
+  localparam int unsigned LOW_W = DPC_A_W / 2;
+  localparam int unsigned HIGH_W = DPC_A_W - LOW_W;
+  localparam int unsigned HIGH_PROD_W = DPC_SUM_W + HIGH_W;
+  localparam int unsigned LOW_PROD_W = DPC_SUM_W + LOW_W + 1;
+
+  typedef struct packed {
+    logic signed [HIGH_PROD_W-1:0] re_high;
+    logic signed [LOW_PROD_W-1:0]  re_low;
+    logic signed [HIGH_PROD_W-1:0] im_high;
+    logic signed [LOW_PROD_W-1:0]  im_low;
+  } part_t;
+
+  typedef part_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] part_set_t;
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] term_set_t;
+  typedef logic signed [DPC_RND_W-1:0] offset_t;
 
   logic prod_valid_q;
   logic [EPOCH_W-1:0] prod_epoch_q;
-  prod_set_t prod_q;
+  part_set_t part_q;
+
+  // Rounding of MU_DPC, decoded in the clock of the products and copied
+  // for every row and column
+  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][MU_SHIFT_W-1:0] mu_q;
+  (* keep *) offset_t [NUM_POL-1:0][NUM_POL-1:0] half_q;
+  (* keep *) offset_t [NUM_POL-1:0][NUM_POL-1:0] half_neg_q;
 
   logic term_valid_q;
   logic [EPOCH_W-1:0] term_epoch_q;
   term_set_t term_d, term_q;
 
   // ===========================================================================
-  // Products dphi * floor(A / 2^10)
+  // Partial products of dphi and floor(A / 2^10)
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -48,15 +70,20 @@ module wsc_grad_dpc
     end
   end
 
+  // Taken in every clock and read only when valid
   always_ff @(posedge clk_i) begin
-    if (dpc_valid_i) begin
-      prod_epoch_q <= dpc_epoch_i;
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          for (int t = 0; t < T; t++) begin
-            prod_q[p][q][t].re <= dpc_phase_i * $signed(acc_i[p][q][t].re[ACC_W-1:DPC_A_SHIFT]);
-            prod_q[p][q][t].im <= dpc_phase_i * $signed(acc_i[p][q][t].im[ACC_W-1:DPC_A_SHIFT]);
-          end
+    prod_epoch_q <= dpc_epoch_i;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          part_q[p][q][t].re_high <=
+              dpc_phase_i * $signed(acc_top_i[p][q][t].re[DPC_A_W-1-:HIGH_W]);
+          part_q[p][q][t].re_low <=
+              dpc_phase_i * $signed({1'b0, acc_top_i[p][q][t].re[LOW_W-1:0]});
+          part_q[p][q][t].im_high <=
+              dpc_phase_i * $signed(acc_top_i[p][q][t].im[DPC_A_W-1-:HIGH_W]);
+          part_q[p][q][t].im_low <=
+              dpc_phase_i * $signed({1'b0, acc_top_i[p][q][t].im[LOW_W-1:0]});
         end
       end
     end
@@ -66,39 +93,54 @@ module wsc_grad_dpc
   // Rounding by MU_DPC and the row signs
   // ===========================================================================
 
-  // sat(rnd(v, mu), 26)
-  function automatic logic signed [ACC_W-1:0] round_term(logic signed [DPC_PROD_W-1:0] value,
-                                                         logic [MU_SHIFT_W-1:0] shift);
-    logic signed [DPC_RND_W-1:0] half;
-    logic signed [DPC_RND_W-1:0] rounded;
-    half = (shift == '0) ? '0 : DPC_RND_W'(1) <<< (shift - 1'b1);
-    rounded = (DPC_RND_W'(value) + half) >>> shift;
-    return sat_dpc(rounded);
+  // rnd(v, m) = (v + h) >> m and -rnd(v, m) = (h' - v) >> m, with
+  // h = 2^(m-1) and h' = 2^(m-1) - 1, both zero for m = 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mu_q       <= '0;
+      half_q     <= '0;
+      half_neg_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          mu_q[p][q]       <= mu_i;
+          half_q[p][q]     <= (mu_i == '0) ? '0 : offset_t'(1) <<< (mu_i - 1'b1);
+          half_neg_q[p][q] <= (mu_i == '0) ? '0 : (offset_t'(1) <<< (mu_i - 1'b1)) - 1'b1;
+        end
+      end
+    end
+  end
+
+  // sat(+-rnd(v, mu), 26) of v = high * 2^LOW_W + low
+  function automatic logic signed [ACC_W-1:0] round_term(
+      logic signed [HIGH_PROD_W-1:0] high, logic signed [LOW_PROD_W-1:0] low, logic negate,
+      offset_t half, offset_t half_neg, logic [MU_SHIFT_W-1:0] shift);
+    offset_t value;
+    offset_t sum;
+    value = (offset_t'(high) <<< LOW_W) + offset_t'(low);
+    sum = negate ? half_neg - value : value + half;
+    return sat_dpc(sum >>> shift);
   endfunction
 
   // Row 0 turns by -j*g*dphi/2 and row 1 by +j*g*dphi/2
   always_comb begin
     for (int q = 0; q < NUM_POL; q++) begin
       for (int t = 0; t < T; t++) begin
-        logic signed [ACC_W-1:0] of_re;
-        logic signed [ACC_W-1:0] of_im;
-        of_re = round_term(prod_q[0][q][t].re, mu_i);
-        of_im = round_term(prod_q[0][q][t].im, mu_i);
-        term_d[0][q][t].re = of_im;
-        term_d[0][q][t].im = -of_re;
-        of_re = round_term(prod_q[1][q][t].re, mu_i);
-        of_im = round_term(prod_q[1][q][t].im, mu_i);
-        term_d[1][q][t].re = -of_im;
-        term_d[1][q][t].im = of_re;
+        term_d[0][q][t].re = round_term(part_q[0][q][t].im_high, part_q[0][q][t].im_low, 1'b0,
+                                        half_q[0][q], half_neg_q[0][q], mu_q[0][q]);
+        term_d[0][q][t].im = round_term(part_q[0][q][t].re_high, part_q[0][q][t].re_low, 1'b1,
+                                        half_q[0][q], half_neg_q[0][q], mu_q[0][q]);
+        term_d[1][q][t].re = round_term(part_q[1][q][t].im_high, part_q[1][q][t].im_low, 1'b1,
+                                        half_q[1][q], half_neg_q[1][q], mu_q[1][q]);
+        term_d[1][q][t].im = round_term(part_q[1][q][t].re_high, part_q[1][q][t].re_low, 1'b0,
+                                        half_q[1][q], half_neg_q[1][q], mu_q[1][q]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (prod_valid_q) begin
-      term_epoch_q <= prod_epoch_q;
-      term_q       <= term_d;
-    end
+    term_epoch_q <= prod_epoch_q;
+    term_q       <= term_d;
   end
 
   assign term_valid_o = term_valid_q;
@@ -110,6 +152,7 @@ module wsc_grad_dpc
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(g_multiplier_size, DPC_SUM_W <= 16 && DPC_A_W <= 16)
+  `WSC_ASSERT_STATIC(g_offset_fits, DPC_RND_W > DPC_PROD_W && (1 << MU_SHIFT_W) <= DPC_RND_W)
 
   // Rounded terms are saturated symmetrically, so their negations are exact
   for (genvar p = 0; p < NUM_POL; p++) begin : g_row_check

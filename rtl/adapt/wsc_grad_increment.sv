@@ -18,13 +18,14 @@ module wsc_grad_increment
     input  logic     [    LEAK_W-1:0]                        leak_i,
     input  logic                                             grad_valid_i,
     input  logic     [   EPOCH_W-1:0]                        grad_epoch_i,
-    input  logic                                             grad_dd_i,
+    input  logic                                             sum_dd_i,
     input  grad_t    [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    grad_i,
     input  logic                                             dpc_valid_i,
     input  logic     [   EPOCH_W-1:0]                        dpc_epoch_i,
     input  acc_t     [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    dpc_term_i,
     input  acc_t     [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    acc_i,
-    input  logic     [   EPOCH_W-1:0]                        epoch_next_i,
+    input  logic     [   EPOCH_W-1:0]                        epoch_i,
+    input  logic                                             epoch_step_i,
     output logic                                             inc_valid_o,
     output inc_t     [   NUM_POL-1:0][NUM_POL-1:0][T-1:0]    inc_o
 );
@@ -34,16 +35,24 @@ module wsc_grad_increment
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_set_t;
 
-  logic [wsc_adapt_pkg::SHIFT_W-1:0] shift_cma_q, shift_dd_q;
-  logic [wsc_adapt_pkg::SHIFT_W-1:0] shift;
+  typedef logic [wsc_adapt_pkg::SHIFT_W-1:0] gain_shift_t;
 
-  acc_set_t leak_d, leak_q;
+  // Copies of the gain shift and the leakage, one per accumulator
+  (* keep *) gain_shift_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0] shift_q;
+  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][LEAK_W-1:0] leak_shift_q;
+
+  // The leakage is held as its floor and the step toward zero, which the
+  // subtraction of the next clock takes as its carry
+  acc_set_t leak_floor_d, leak_floor_q;
+  logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0] leak_step_d, leak_step_q;
+  acc_set_t leak_d;
 
   logic shift_valid_q;
   logic [EPOCH_W-1:0] shift_epoch_q;
   shifted_set_t shifted;
   net_set_t net_d, net_q;
 
+  logic [EPOCH_W-1:0] epoch_after;
   logic grad_counts;
   logic dpc_counts;
   logic inc_valid_d, inc_valid_q;
@@ -53,24 +62,42 @@ module wsc_grad_increment
   // Leakage, from the accumulators of the clock that sums the products
   // ===========================================================================
 
-  // a / 2^l truncated toward zero
-  function automatic logic signed [ACC_W-1:0] leak_of(logic signed [ACC_W-1:0] value,
-                                                      logic [LEAK_W-1:0] leak_shift);
+  // The leakage setting is taken a clock ahead of the accumulators it
+  // scales, so that the port does not drive every shifter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_shift_q <= '0;
+    end else begin
+      leak_shift_q <= {(NUM_POL * NUM_POL * T * 2) {leak_i}};
+    end
+  end
+
+  // a / 2^l truncated toward zero is floor(a / 2^l) plus one step for a
+  // negative a with a remainder, and zero for l = 0
+  function automatic logic signed [ACC_W-1:0] leak_floor(logic signed [ACC_W-1:0] value,
+                                                         logic [LEAK_W-1:0] leak_shift);
     logic signed [ACC_W-1:0] floor_part;
-    logic [ACC_W-1:0] mask;
-    logic toward_zero;
     floor_part = value >>> leak_shift;
+    return (leak_shift == '0) ? '0 : floor_part;
+  endfunction
+
+  function automatic logic leak_step(logic signed [ACC_W-1:0] value,
+                                     logic [LEAK_W-1:0] leak_shift);
+    logic [ACC_W-1:0] mask;
     mask = ~({ACC_W{1'b1}} << leak_shift);
-    toward_zero = value[ACC_W-1] && ((value & mask) != '0);
-    return (leak_shift == '0) ? '0 : floor_part + ACC_W'(toward_zero);
+    return value[ACC_W-1] && ((value & mask) != '0);
   endfunction
 
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
-          leak_d[p][q][t].re = leak_of(acc_i[p][q][t].re, leak_i);
-          leak_d[p][q][t].im = leak_of(acc_i[p][q][t].im, leak_i);
+          leak_floor_d[p][q][t].re = leak_floor(acc_i[p][q][t].re, leak_shift_q[p][q][t][0]);
+          leak_floor_d[p][q][t].im = leak_floor(acc_i[p][q][t].im, leak_shift_q[p][q][t][1]);
+          leak_step_d[p][q][t][0] = leak_step(acc_i[p][q][t].re, leak_shift_q[p][q][t][0]);
+          leak_step_d[p][q][t][1] = leak_step(acc_i[p][q][t].im, leak_shift_q[p][q][t][1]);
+          leak_d[p][q][t].re = leak_floor_d[p][q][t].re + ACC_W'(leak_step_d[p][q][t][0]);
+          leak_d[p][q][t].im = leak_floor_d[p][q][t].im + ACC_W'(leak_step_d[p][q][t][1]);
         end
       end
     end
@@ -78,7 +105,8 @@ module wsc_grad_increment
 
   // Taken in every clock, so that it is ready beside the gradient sum
   always_ff @(posedge clk_i) begin
-    leak_q <= leak_d;
+    leak_floor_q <= leak_floor_d;
+    leak_step_q  <= leak_step_d;
   end
 
   // ===========================================================================
@@ -90,27 +118,54 @@ module wsc_grad_increment
         wsc_adapt_pkg::SHIFT_W'(GRAD_SHIFT_BASE - int'(mu));
   endfunction
 
-  // Shifts of both sources, taken with the leakage a clock ahead
+  // Shift of the source of the sum being formed, taken with the leakage a
+  // clock ahead and copied for every accumulator
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_cma_q <= '0;
-      shift_dd_q  <= '0;
+      shift_q <= '0;
     end else begin
-      shift_cma_q <= shift_of(mu_cma_i);
-      shift_dd_q  <= shift_of(mu_dd_i);
+      shift_q <= {(NUM_POL * NUM_POL * T * 2) {sum_dd_i ? shift_of(mu_dd_i) : shift_of(mu_cma_i)}};
     end
   end
 
-  assign shift = grad_dd_i ? shift_dd_q : shift_cma_q;
+  // The leakage is taken off the shifted gradient and off both limits in
+  // parallel, so that the saturation only selects the difference; with
+  // ~f = -f - 1, x - (f + step) is x + ~f + !step
+  function automatic logic signed [NET_W-1:0] net_of(logic signed [GRAD_W-1:0] grad,
+                                                   gain_shift_t shift,
+                                                   logic signed [ACC_W-1:0] floor_part,
+                                                   logic step);
+    logic signed [SHIFTED_W-1:0] wide;
+    logic signed [NET_W-1:0] inverse;
+    logic signed [NET_W-1:0] carry;
+    logic signed [NET_W-1:0] plain;
+    logic signed [NET_W-1:0] upper;
+    logic signed [NET_W-1:0] lower;
+    wide    = SHIFTED_W'(grad) <<< shift;
+    inverse = ~NET_W'(floor_part);
+    carry   = NET_W'(!step);
+    plain   = NET_W'($signed(wide[GS_W-1:0])) + inverse + carry;
+    upper   = NET_W'(GS_MAX) + inverse + carry;
+    lower   = -NET_W'(GS_MAX) + inverse + carry;
+    if (wide > SHIFTED_W'(GS_MAX)) begin
+      return upper;
+    end
+    if (wide < -SHIFTED_W'(GS_MAX)) begin
+      return lower;
+    end
+    return plain;
+  endfunction
 
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
-          shifted[p][q][t].re = sat_shifted(SHIFTED_W'(grad_i[p][q][t].re) <<< shift);
-          shifted[p][q][t].im = sat_shifted(SHIFTED_W'(grad_i[p][q][t].im) <<< shift);
-          net_d[p][q][t].re = NET_W'(shifted[p][q][t].re) - NET_W'(leak_q[p][q][t].re);
-          net_d[p][q][t].im = NET_W'(shifted[p][q][t].im) - NET_W'(leak_q[p][q][t].im);
+          shifted[p][q][t].re = sat_shifted(SHIFTED_W'(grad_i[p][q][t].re) <<< shift_q[p][q][t][0]);
+          shifted[p][q][t].im = sat_shifted(SHIFTED_W'(grad_i[p][q][t].im) <<< shift_q[p][q][t][1]);
+          net_d[p][q][t].re = net_of(grad_i[p][q][t].re, shift_q[p][q][t][0],
+                                     leak_floor_q[p][q][t].re, leak_step_q[p][q][t][0]);
+          net_d[p][q][t].im = net_of(grad_i[p][q][t].im, shift_q[p][q][t][1],
+                                     leak_floor_q[p][q][t].im, leak_step_q[p][q][t][1]);
         end
       end
     end
@@ -124,39 +179,41 @@ module wsc_grad_increment
     end
   end
 
+  // Taken in every clock and read only when valid
   always_ff @(posedge clk_i) begin
-    if (grad_valid_i) begin
-      shift_epoch_q <= grad_epoch_i;
-      net_q        <= net_d;
-    end
+    shift_epoch_q <= grad_epoch_i;
+    net_q         <= net_d;
   end
 
   // ===========================================================================
   // Increment: each term counts if its epoch is the one it will be written in
   // ===========================================================================
 
-  assign grad_counts = shift_valid_q && (shift_epoch_q == epoch_next_i);
-  assign dpc_counts  = dpc_valid_i && (dpc_epoch_i == epoch_next_i);
+  // Both epochs are compared ahead, and the operation of this clock picks
+  // one last, because it arrives late from the ports
+  assign epoch_after = epoch_i + 1'b1;
+  assign grad_counts = shift_valid_q &&
+      (epoch_step_i ? (shift_epoch_q == epoch_after) : (shift_epoch_q == epoch_i));
+  assign dpc_counts = dpc_valid_i &&
+      (epoch_step_i ? (dpc_epoch_i == epoch_after) : (dpc_epoch_i == epoch_i));
   assign inc_valid_d = (grad_counts || dpc_counts) && !clear_i;
 
+  // The sum of both terms and each term alone are formed ahead, and the
+  // late counts select one of them
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
-          logic signed [INC_SUM_W-1:0] sum_re;
-          logic signed [INC_SUM_W-1:0] sum_im;
-          logic signed [INC_SUM_W-1:0] grad_re;
-          logic signed [INC_SUM_W-1:0] grad_im;
-          logic signed [INC_SUM_W-1:0] dpc_re;
-          logic signed [INC_SUM_W-1:0] dpc_im;
-          grad_re = grad_counts ? INC_SUM_W'(net_q[p][q][t].re) : '0;
-          grad_im = grad_counts ? INC_SUM_W'(net_q[p][q][t].im) : '0;
-          dpc_re  = dpc_counts ? INC_SUM_W'(dpc_term_i[p][q][t].re) : '0;
-          dpc_im  = dpc_counts ? INC_SUM_W'(dpc_term_i[p][q][t].im) : '0;
-          sum_re  = grad_re + dpc_re;
-          sum_im  = grad_im + dpc_im;
-          inc_d[p][q][t].re = sat_increment(sum_re);
-          inc_d[p][q][t].im = sat_increment(sum_im);
+          inc_t both;
+          inc_t grad_only;
+          inc_t dpc_only;
+          both.re = sat_increment(INC_SUM_W'(net_q[p][q][t].re) + INC_SUM_W'(dpc_term_i[p][q][t].re));
+          both.im = sat_increment(INC_SUM_W'(net_q[p][q][t].im) + INC_SUM_W'(dpc_term_i[p][q][t].im));
+          grad_only.re = sat_increment(INC_SUM_W'(net_q[p][q][t].re));
+          grad_only.im = sat_increment(INC_SUM_W'(net_q[p][q][t].im));
+          dpc_only.re = INC_W'(dpc_term_i[p][q][t].re);
+          dpc_only.im = INC_W'(dpc_term_i[p][q][t].im);
+          inc_d[p][q][t] = !grad_counts ? dpc_only : dpc_counts ? both : grad_only;
         end
       end
     end
@@ -170,10 +227,9 @@ module wsc_grad_increment
     end
   end
 
+  // Taken in every clock and read only when valid
   always_ff @(posedge clk_i) begin
-    if (inc_valid_d) begin
-      inc_q <= inc_d;
-    end
+    inc_q <= inc_d;
   end
 
   assign inc_valid_o = inc_valid_q;

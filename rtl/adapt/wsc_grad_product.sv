@@ -10,26 +10,26 @@ module wsc_grad_product
 #(
     parameter int unsigned T = TAPS_PRODUCT
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                clear_i,
-    input  logic                                                e_valid_i,
-    input  err_t    [     NUM_POL-1:0][NUM_SELECTED-1:0]        e_i,
-    input  logic    [     EPOCH_W-1:0]                          e_epoch_i,
-    input  logic                                                e_dd_i,
-    input  logic                                                window_valid_i,
-    input  sample_t [NUM_SELECTED-1:0][     NUM_POL-1:0][T-1:0] window_i,
-    output logic                                                grad_valid_o,
-    output logic    [     EPOCH_W-1:0]                          grad_epoch_o,
-    output logic                                                grad_dd_o,
-    output grad_t   [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] grad_o
+    input  logic                                                                   clk_i,
+    input  logic                                                                   rst_ni,
+    input  logic                                                                   clear_i,
+    input  logic                                                                   e_valid_i,
+    input  err_t    [NUM_POL-1:0][     NUM_POL-1:0][      T-1:0][NUM_SELECTED-1:0] e_i,
+    input  logic    [EPOCH_W-1:0]                                                  e_epoch_i,
+    input  logic                                                                   e_dd_i,
+    input  logic                                                                   window_valid_i,
+    input  sample_t [NUM_POL-1:0][NUM_SELECTED-1:0][NUM_POL-1:0][           T-1:0] window_i,
+    output logic                                                                   grad_valid_o,
+    output logic    [EPOCH_W-1:0]                                                  grad_epoch_o,
+    output logic                                                                   sum_dd_o,
+    output grad_t   [NUM_POL-1:0][     NUM_POL-1:0][      T-1:0]                   grad_o
 );
 
   localparam int unsigned STAGES = 2;
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0][EPOCH_W-1:0] epoch_q;
-  logic [STAGES-1:0] dd_q;
+  logic sum_dd_q;
 
   grad_prod_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0] prod_q;
   grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad_d, grad_q;
@@ -40,13 +40,13 @@ module wsc_grad_product
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      epoch_q <= '0;
-      dd_q    <= '0;
+      valid_q  <= '0;
+      epoch_q  <= '0;
+      sum_dd_q <= 1'b0;
     end else begin
-      valid_q <= clear_i ? '0 : {valid_q[STAGES-2:0], e_valid_i};
-      epoch_q <= {epoch_q[STAGES-2:0], e_epoch_i};
-      dd_q    <= {dd_q[STAGES-2:0], e_dd_i};
+      valid_q  <= clear_i ? '0 : {valid_q[STAGES-2:0], e_valid_i};
+      epoch_q  <= {epoch_q[STAGES-2:0], e_epoch_i};
+      sum_dd_q <= e_dd_i;
     end
   end
 
@@ -54,17 +54,17 @@ module wsc_grad_product
   // Products e_p[k_i] * conj(R_q[2k_i + 1 - t])
   // ===========================================================================
 
+  // Taken in every clock and read only when valid, so that the late error
+  // valid does not enable every product register
   always_ff @(posedge clk_i) begin
-    if (e_valid_i) begin
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          for (int t = 0; t < T; t++) begin
-            for (int i = 0; i < NUM_SELECTED; i++) begin
-              prod_q[p][q][t][i].re_re <= e_i[p][i].re * window_i[i][q][t].re;
-              prod_q[p][q][t][i].im_im <= e_i[p][i].im * window_i[i][q][t].im;
-              prod_q[p][q][t][i].im_re <= e_i[p][i].im * window_i[i][q][t].re;
-              prod_q[p][q][t][i].re_im <= e_i[p][i].re * window_i[i][q][t].im;
-            end
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          for (int i = 0; i < NUM_SELECTED; i++) begin
+            prod_q[p][q][t][i].re_re <= e_i[p][q][t][i].re * window_i[p][i][q][t].re;
+            prod_q[p][q][t][i].im_im <= e_i[p][q][t][i].im * window_i[p][i][q][t].im;
+            prod_q[p][q][t][i].im_re <= e_i[p][q][t][i].im * window_i[p][i][q][t].re;
+            prod_q[p][q][t][i].re_im <= e_i[p][q][t][i].re * window_i[p][i][q][t].im;
           end
         end
       end
@@ -92,14 +92,12 @@ module wsc_grad_product
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      grad_q <= grad_d;
-    end
+    grad_q <= grad_d;
   end
 
   assign grad_valid_o = valid_q[STAGES-1];
   assign grad_epoch_o = epoch_q[STAGES-1];
-  assign grad_dd_o    = dd_q[STAGES-1];
+  assign sum_dd_o     = sum_dd_q;
   assign grad_o       = grad_q;
 
   // ===========================================================================

@@ -26,14 +26,45 @@ module wsc_grad_rotate
 
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0] column_t;
 
-  logic signed [ROT_PHASOR_W-1:0] rom_cos, rom_sin;
-  rot_phasor_t phasor_q;
+  // Each accumulator component is split into a signed high part and an
+  // unsigned low part, and each part is multiplied by the magnitude of the
+  // cosine or sine; the signs of the quadrant are applied when the partial
+  // products are joined
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+  localparam int unsigned HIGH_PROD_W = HIGH_W + ROT_PHASOR_W;
+  localparam int unsigned LOW_PROD_W = LOW_W + 1 + ROT_PHASOR_W;
+
+  typedef struct packed {
+    logic signed [HIGH_PROD_W-1:0] high;
+    logic signed [LOW_PROD_W-1:0]  low;
+  } part_t;
+
+  typedef struct packed {
+    part_t re_cos;
+    part_t im_sin;
+    part_t re_sin;
+    part_t im_cos;
+  } part_set_t;
+
+  logic [ROT_ANGLE_W-1:0] angle_q;
+  logic [1:0] quadrant;
+  logic signed [ROT_PHASOR_W-1:0] falling, rising;
+  // One copy of the magnitudes per row and column, each feeding its own
+  // eight multipliers
+  (* keep *) rot_phasor_t [NUM_POL-1:0][NUM_POL-1:0] magnitude_q;
+  logic cos_negative_q;
+  logic sin_negative_q;
+  logic [1:0] part_negative_q;
 
   logic select_run_q;
   logic [TAP_W-1:0] select_tap_q;
   logic operand_valid_q;
   logic [TAP_W-1:0] operand_tap_q;
   column_t operand_d, operand_q;
+  logic part_valid_q;
+  logic [TAP_W-1:0] part_tap_q;
+  part_set_t [NUM_POL-1:0][NUM_POL-1:0] part_q;
   logic prod_valid_q;
   logic [TAP_W-1:0] prod_tap_q;
   rot_prod_t [NUM_POL-1:0][NUM_POL-1:0] prod_q;
@@ -46,20 +77,39 @@ module wsc_grad_rotate
   // Phasor of the angle held in the clock of the operation
   // ===========================================================================
 
-  wsc_rotation_rom u_rom (
-      .angle_i(angle_i),
-      .cos_o  (rom_cos),
-      .sin_o  (rom_sin)
-  );
-
+  // The angle is held in the clock of the operation, and the table is read
+  // in the next one, while the first tap is selected. The table is read in
+  // its first quadrant only, which gives both magnitudes.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      phasor_q <= '{cos: rom_cos, sin: rom_sin};
+      angle_q <= angle_i;
+    end
+  end
+
+  wsc_rotation_rom u_rom (
+      .angle_i({2'b00, angle_q[ROT_ANGLE_W-3:0]}),
+      .cos_o  (falling),
+      .sin_o  (rising)
+  );
+
+  assign quadrant = angle_q[ROT_ANGLE_W-1-:2];
+
+  // Quadrant fold: (c, s) = (f, r), (-r, f), (-f, -r), (r, -f)
+  always_ff @(posedge clk_i) begin
+    if (select_run_q) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          magnitude_q[p][q].cos <= quadrant[0] ? rising : falling;
+          magnitude_q[p][q].sin <= quadrant[0] ? falling : rising;
+        end
+      end
+      cos_negative_q <= quadrant[0] ^ quadrant[1];
+      sin_negative_q <= quadrant[1];
     end
   end
 
   // ===========================================================================
-  // Tap sequence: select, multiply, round, write
+  // Tap sequence: select, multiply, join, round, write
   // ===========================================================================
 
   assign stop = clear_i || abort_i;
@@ -70,6 +120,8 @@ module wsc_grad_rotate
       select_tap_q    <= '0;
       operand_valid_q <= 1'b0;
       operand_tap_q   <= '0;
+      part_valid_q    <= 1'b0;
+      part_tap_q      <= '0;
       prod_valid_q    <= 1'b0;
       prod_tap_q      <= '0;
       round_valid_q   <= 1'b0;
@@ -78,6 +130,7 @@ module wsc_grad_rotate
       select_run_q    <= 1'b0;
       select_tap_q    <= '0;
       operand_valid_q <= 1'b0;
+      part_valid_q    <= 1'b0;
       prod_valid_q    <= 1'b0;
       round_valid_q   <= 1'b0;
     end else begin
@@ -90,8 +143,10 @@ module wsc_grad_rotate
       end
       operand_valid_q <= select_run_q;
       operand_tap_q   <= select_tap_q;
-      prod_valid_q    <= operand_valid_q;
-      prod_tap_q      <= operand_tap_q;
+      part_valid_q    <= operand_valid_q;
+      part_tap_q      <= operand_tap_q;
+      prod_valid_q    <= part_valid_q;
+      prod_tap_q      <= part_tap_q;
       round_valid_q   <= prod_valid_q;
       round_tap_q     <= prod_tap_q;
     end
@@ -117,14 +172,46 @@ module wsc_grad_rotate
     end
   end
 
+  // Partial products
+  function automatic part_t part_of(logic signed [ACC_W-1:0] value,
+                                    logic signed [ROT_PHASOR_W-1:0] magnitude);
+    part_t part;
+    part.high = $signed(value[ACC_W-1-:HIGH_W]) * magnitude;
+    part.low  = $signed({1'b0, value[LOW_W-1:0]}) * magnitude;
+    return part;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     if (operand_valid_q) begin
+      part_negative_q <= {sin_negative_q, cos_negative_q};
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
-          prod_q[p][q].re_cos <= operand_q[p][q].re * phasor_q.cos;
-          prod_q[p][q].im_sin <= operand_q[p][q].im * phasor_q.sin;
-          prod_q[p][q].re_sin <= operand_q[p][q].re * phasor_q.sin;
-          prod_q[p][q].im_cos <= operand_q[p][q].im * phasor_q.cos;
+          part_q[p][q].re_cos <= part_of(operand_q[p][q].re, magnitude_q[p][q].cos);
+          part_q[p][q].im_sin <= part_of(operand_q[p][q].im, magnitude_q[p][q].sin);
+          part_q[p][q].re_sin <= part_of(operand_q[p][q].re, magnitude_q[p][q].sin);
+          part_q[p][q].im_cos <= part_of(operand_q[p][q].im, magnitude_q[p][q].cos);
+        end
+      end
+    end
+  end
+
+  // Products with the signs of the quadrant
+  function automatic logic signed [ROT_PROD_W-1:0] joined(part_t part, logic negative);
+    logic signed [ROT_PROD_W-1:0] high;
+    logic signed [ROT_PROD_W-1:0] low;
+    high = ROT_PROD_W'(part.high) <<< LOW_W;
+    low  = ROT_PROD_W'(part.low);
+    return negative ? -high - low : high + low;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (part_valid_q) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          prod_q[p][q].re_cos <= joined(part_q[p][q].re_cos, part_negative_q[0]);
+          prod_q[p][q].im_sin <= joined(part_q[p][q].im_sin, part_negative_q[1]);
+          prod_q[p][q].re_sin <= joined(part_q[p][q].re_sin, part_negative_q[1]);
+          prod_q[p][q].im_cos <= joined(part_q[p][q].im_cos, part_negative_q[0]);
         end
       end
     end
@@ -163,9 +250,9 @@ module wsc_grad_rotate
     end
   end
 
-  assign write_o     = round_valid_q && !stop;
+  assign write_o = round_valid_q && !stop;
   assign write_tap_o = round_tap_q;
-  assign busy_o      = select_run_q || operand_valid_q || prod_valid_q || round_valid_q;
+  assign busy_o = select_run_q || operand_valid_q || part_valid_q || prod_valid_q || round_valid_q;
 
   // ===========================================================================
   // Assertions

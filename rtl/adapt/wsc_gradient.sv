@@ -70,15 +70,20 @@ module wsc_gradient
   logic source_valid;
   logic source_discard;
   logic take_valid;
-  err_t [NUM_POL-1:0][NUM_SELECTED-1:0] take_err;
+  // One copy of the source per tap of every product group, each selecting
+  // its own errors, so that neither the select nor a selected error fans
+  // out into many products
+  localparam int unsigned TAKE_COPIES = NUM_POL * NUM_POL * T * NUM_SELECTED;
+  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0] take_dd_q;
+  err_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0] take_err;
   logic [EPOCH_W-1:0] take_epoch;
 
   logic window_valid;
-  sample_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window;
+  sample_t [NUM_POL-1:0][NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window;
 
   logic grad_valid;
   logic [EPOCH_W-1:0] grad_epoch;
-  logic grad_dd;
+  logic sum_dd;
   grad_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] grad;
 
   logic dpc_term_valid;
@@ -88,7 +93,8 @@ module wsc_gradient
   logic inc_valid;
   inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc;
   acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc;
-  logic [EPOCH_W-1:0] epoch_next;
+  dpc_acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_top;
+  logic epoch_step;
 
   // ===========================================================================
   // Symbol selection
@@ -139,10 +145,13 @@ module wsc_gradient
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       source_dd_q <= '0;
+      take_dd_q   <= '0;
     end else if (clear_i) begin
       source_dd_q <= '0;
+      take_dd_q   <= '0;
     end else begin
       source_dd_q <= {source_dd_q[SOURCE_HISTORY-2:0], source_dd};
+      take_dd_q   <= {TAKE_COPIES{source_dd}};
     end
   end
 
@@ -151,7 +160,17 @@ module wsc_gradient
   assign source_valid = source_dd_q[0] ? dd_valid_i : e_valid_i;
   assign source_discard = source_dd_q[0] && !(&source_dd_q);
   assign take_valid = source_valid && !source_discard;
-  assign take_err = source_dd_q[0] ? dd_err_i : e_i;
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          for (int i = 0; i < NUM_SELECTED; i++) begin
+            take_err[p][q][t][i] = take_dd_q[p][q][t][i] ? dd_err_i[p][i] : e_i[p][i];
+          end
+        end
+      end
+    end
+  end
   assign take_epoch = source_dd_q[0] ? dd_epoch_i : e_epoch_i;
 
   // ===========================================================================
@@ -192,7 +211,7 @@ module wsc_gradient
       .window_i      (window),
       .grad_valid_o  (grad_valid),
       .grad_epoch_o  (grad_epoch),
-      .grad_dd_o     (grad_dd),
+      .sum_dd_o      (sum_dd),
       .grad_o        (grad)
   );
 
@@ -209,7 +228,7 @@ module wsc_gradient
       .dpc_valid_i (dpc_valid_i && dpc_en_i),
       .dpc_phase_i (dpc_phase_i),
       .dpc_epoch_i (dpc_epoch_i),
-      .acc_i       (acc),
+      .acc_top_i   (acc_top),
       .mu_i        (cfg_i.mu_dpc),
       .term_valid_o(dpc_term_valid),
       .term_epoch_o(dpc_term_epoch),
@@ -231,13 +250,14 @@ module wsc_gradient
       .leak_i      (cfg_i.leak),
       .grad_valid_i(grad_valid),
       .grad_epoch_i(grad_epoch),
-      .grad_dd_i   (grad_dd),
+      .sum_dd_i    (sum_dd),
       .grad_i      (grad),
       .dpc_valid_i (dpc_term_valid),
       .dpc_epoch_i (dpc_term_epoch),
       .dpc_term_i  (dpc_term),
       .acc_i       (acc),
-      .epoch_next_i(epoch_next),
+      .epoch_i     (acc_epoch_o),
+      .epoch_step_i(epoch_step),
       .inc_valid_o (inc_valid),
       .inc_o       (inc)
   );
@@ -268,8 +288,9 @@ module wsc_gradient
       .op_cancel_o (op_cancel_o),
       .acc_sat_o   (acc_sat_o),
       .acc_o       (acc),
+      .acc_top_o   (acc_top),
       .epoch_o     (acc_epoch_o),
-      .epoch_next_o(epoch_next),
+      .epoch_step_o(epoch_step),
       .coef_o      (coef_o),
       .coef_epoch_o(coef_epoch_o),
       .coef_shift_o(coef_shift_o),
@@ -287,6 +308,7 @@ module wsc_gradient
 
   `WSC_ASSERT_KNOWN(a_sel_slot_known, sel_slot_o, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_source_known, source_dd, clk_i, rst_ni)
+  `WSC_ASSERT(a_source_copies, take_dd_q == {TAKE_COPIES{source_dd_q[0]}}, clk_i, rst_ni)
   `WSC_ASSERT(a_blind_window_aligned, !source_dd_q[0] |-> (e_valid_i == window_valid), clk_i, rst_ni)
   `WSC_ASSERT(a_dd_window_aligned, (source_dd_q[0] && dd_valid_i) |-> window_valid, clk_i, rst_ni)
 

@@ -21,9 +21,9 @@ module tb_adapt
   localparam int unsigned E_LAT     = 7;
 
   // A rotation acknowledged in clock u writes its last tap at the end of
-  // u + T + 3, and no other update or operation but a load is applied in
-  // u + 1 to u + T + 3
-  localparam int unsigned ROT_BUSY  = T + 3;
+  // u + T + 4, and no other update or operation but a load is applied in
+  // u + 1 to u + T + 4
+  localparam int unsigned ROT_BUSY  = T + 4;
 
   // The block in the butterfly output register at clock 0 is written into the
   // accumulators at the end of UPDATE_CLK_CMA. The bank takes a set at the end
