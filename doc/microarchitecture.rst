@@ -47,7 +47,7 @@ ingress output (R)         c + 8                 8       8
 butterfly output (X)       c + 13                13      13
 carrier output (Z)         c + 13 + 12 + A       26      29
 pilot output               c + 14 + 12 + A       27      30
-slice output               c + 31 + A - 1        31      34
+slice output               c + 32 + A - 1        32      35
 =========================  ====================  ======  =====
 
 The measured latency is checked on every block by ``make test``.
@@ -617,9 +617,13 @@ with b = 0 of (y - l)^2) / (4*A_f)``,
 which is an exact integer. The LLR is
 ``sat(rnd(Lambda_b * SCALE_p, 8), 5)`` with the LLR scale of the symbol's
 polarization held when the block is in the pilot output register, and
-the hard decision is 1 when ``Lambda_b < 0``. The product by the scale has
-a clock to itself, and the scale is copied for every symbol a clock before
-it, so that no register drives the multipliers of a whole polarization.
+the hard decision is 1 when ``Lambda_b < 0``. The product by the scale takes
+two clocks. In the first, the lower seven bits of ``Lambda_b`` and the
+upper seven bits, the top one of weight ``-2^6``, are each multiplied by the
+scale in digits of two bits, each of which selects 0, 1, 2 or 3 times the
+scale. The second clock adds the two products. The scale and three times the
+scale are copied for every lane a clock before the first, so that no
+register drives the multipliers of a whole polarization.
 Symbol ``k`` is demapped, and its lanes ordered, in its own format from the
 tag (section 8.4), which is also the format of ``out_format_o[k]``. The
 pilot flags of the block and the frame start of its tag pass through the
@@ -1092,7 +1096,9 @@ given in the following table, for information.
 =====  ==============================================================
 Clock  Register
 =====  ==============================================================
-1      the four real products of ``X1*conj(X2)`` of each pair
+1      ``u`` and ``w`` of every slot, each in two parts, from the upper
+       six bits and from the lower six bits of ``X2``, and the slot of each
+       pair
 2      ``x_0``, ``y_0`` and the start quadrant
 3      state after CORDIC steps 0 and 1
 4      state after steps 2 and 3, ring classes
@@ -1137,7 +1143,10 @@ counted pair adds to the sums
 
 ``W_f = min(W_f + q_f, 2^32 - 1)``, for every ``f < F``.
 
-The sums saturate and never wrap.
+The sums saturate and never wrap. Each sum is held in two halves of 16
+bits, and the carry out of the lower half reaches the upper half one clock
+later. A flag is set by the first carry out of the upper half, and the sum
+reads as ``2^32 - 1`` while it is set.
 
 10.2 Search control
 -------------------
@@ -1151,7 +1160,7 @@ FLS.PAIRS and the margin from FLS.MARGIN, all as held in clock ``t``. A
 start during a search starts it again in the same way. The search is busy
 from clock ``t + 1`` on.
 
-A pair is counted in the clock in which its squares are held, four clocks
+A pair is counted in the clock in which its squares are held, five clocks
 after the pair is held at the output of the blind error unit, when all of
 the following hold in that clock:
 
@@ -1178,7 +1187,8 @@ their epoch differs, so the sums never mix two coefficient sets.
 
 In the first clock ``t`` in which the search is collecting with ``n = K``
 and neither a start nor a restart happens, it starts picking, and the sums
-no longer change. The smallest sum is found by a tree of six levels of
+no longer change once the last carries of their lower halves are added at
+the end of that clock. The smallest sum is then found by a tree of six levels of
 pairwise comparisons over the 64 sums, one level per clock, in which an offset ``f >= F`` enters as ``2^32 - 1``, and a pair
 of sums keeps the lower offset unless the higher one is strictly smaller.
 The best offset ``b`` is therefore the lowest offset with the smallest sum.
@@ -1187,12 +1197,12 @@ is in units of 1024 squared binary angles (about 2.4e-3 rad^2). With
 ``K = 0`` the search picks at once from sums of zero and ends with
 ``b = 0`` and no rotation.
 
-The results are held from clock ``t + 7``: ``fls_done_o`` is high for that
+The results are held from clock ``t + 8``: ``fls_done_o`` is high for that
 one clock, ``fls_best_o`` holds ``b`` and ``fls_rotated_o`` whether a
 rotation was requested, until the end of the next search. ``fls_busy_o`` is
-low from clock ``t + 7``. A restart during the picking clocks abandons the
+low from clock ``t + 8``. A restart during the picking clocks abandons the
 result. When a rotation is requested, ``rot_req_valid_o`` is high in clock
-``t + 7`` with ``rot_req_angle_o = b*128/F`` and ``rot_req_epoch_o`` the
+``t + 8`` with ``rot_req_angle_o = b*128/F`` and ``rot_req_epoch_o`` the
 search epoch. The angle is in the rotation units of section 5.4, where row
 0 is multiplied by ``e^(j*2*pi*a/1024)`` and row 1 by its conjugate, which
 turns ``arg X1 - arg X2`` by ``phi_b``. The control unit holds the request
@@ -1227,16 +1237,17 @@ Port                   Dir    Type                      Contents
 
 The pair held at the blind error output at clock ``p`` passes the following
 registers. The pair count and the sums are those written at the end of
-clock ``p + 4``.
+clock ``p + 5``.
 
 =====  ==============================================================
 Clock  Register
 =====  ==============================================================
 p + 1  pair, valid, format and epoch
-p + 2  ``wrap(A - T_c)`` for every test phase of the pair's classes
-p + 3  ``m`` at the 64 grid points
-p + 4  ``q = m^2`` at the 64 grid points
-p + 5  ``W_f`` and ``n`` after the pair is counted
+p + 2  angle and test phases of the pair's classes
+p + 3  ``wrap(A - T_c)`` for every test phase, the pair's format
+p + 4  ``m_f`` at the grid point of every offset ``f`` of the pair's format
+p + 5  ``q_f = m_f^2``
+p + 6  ``W_f`` and ``n`` after the pair is counted
 =====  ==============================================================
 
 Reset and soft reset make the search idle, clear ``n``, the best offset,
@@ -1316,10 +1327,14 @@ Clock  Register
 0      ``X``, tag and epoch of the block, slots ``k_i`` (inputs)
 1      selected symbols, format, epoch and valid
 6      short estimate ``i_s`` and level indices at every test phase (inputs)
-7      level indices at ``i_s`` and the table row of ``f`` and ``i_s``
+7      ``i_s`` and, for each group of four test phases, the level indices
+       at the two lower bits of ``i_s``
 8      ``cr`` and ``ci``
 9      ``e``, epoch and valid in the output register (``dd_*``)
 =====  ===================================================================
+
+The group of ``i_s`` among the level indices and the table row of ``f``
+and ``i_s`` are read in clock 7, ahead of ``cr`` and ``ci``.
 
 ``dd_valid`` at clock 9 is the block's valid at clock 0, and the short
 estimate of the same block is valid at clock 6. The errors and the epoch have
