@@ -551,9 +551,9 @@ output register in the ``A`` clocks after the group's own block, up to the
 first of those clocks with no valid block. ``HALF`` is the value held when
 the group's block is in the butterfly output register. The estimate
 ``i_g`` is the test phase with the smallest window sum, the lowest ``i`` on
-a tie. The selection is a tree of five levels of pairwise
-comparison, registered after the second, in which the lower index wins a
-tie, and it takes two clocks.
+a tie. The selection takes two clocks. The first compares all pairs
+within each quarter of the test phases (``i = 4k..4k+3``), the second all
+pairs of the eight quarter winners, and the lower index wins every tie.
 
 6.3 Unwrapping and rotation
 ---------------------------
@@ -578,8 +578,9 @@ The phasor of each group is copied for every symbol and polarization when
 it is read, so that no phasor register drives the multipliers of a whole
 group. The rotation can take a component up to a factor of ``sqrt(2)``
 past the range of ``Z``, and a block in which ``sat`` held any component is
-flagged with ``zsat`` in the carrier output register, which the control unit
-counts as a ZSAT event.
+flagged with ``zsat``, which the control unit counts as a ZSAT event. The
+carrier output register holds one flag per symbol and polarization, and
+``zsat`` is their OR.
 
 6.4 Short estimate
 ------------------

@@ -15,45 +15,40 @@ module wsc_bps_argmin
     output logic [BPS_PHASE_W-1:0] index_o
 );
 
-  // Five levels of pairwise comparison, registered after the second
-  localparam int unsigned LEVELS = BPS_PHASE_W;
-  localparam int unsigned CUT = 2;
-  localparam int unsigned CUT_N = BPS_PHASES >> CUT;
+  // Quarters of four sums in the first stage, the eight winners in the second
+  localparam int unsigned QUARTER = 4;
+  localparam int unsigned QUARTER_W = $clog2(QUARTER);
+  localparam int unsigned CUT_N = BPS_PHASES / QUARTER;
+  localparam int unsigned CUT_W = $clog2(CUT_N);
 
+  logic [VALUE_W-1:0] quarter_value[CUT_N][QUARTER];
   logic [VALUE_W-1:0] cut_value_d[CUT_N], cut_value_q[CUT_N];
-  logic [BPS_PHASE_W-1:0] cut_index_d[CUT_N], cut_index_q[CUT_N];
+  logic [QUARTER_W-1:0] cut_index_d[CUT_N], cut_index_q[CUT_N];
   logic [VALUE_W-1:0] best_value;
+  logic [  CUT_W-1:0] best_cut;
   logic [BPS_PHASE_W-1:0] index_d, index_q;
 
   // ===========================================================================
-  // Comparison tree
+  // Smallest of each quarter
   // ===========================================================================
 
-  // Each level halves the candidates in place. The left candidate of a pair
-  // always holds the lower indices and wins a tie, so the tree returns the
-  // lowest index of the smallest sum.
-  always_comb begin
-    logic [VALUE_W-1:0] value[BPS_PHASES];
-    logic [BPS_PHASE_W-1:0] index[BPS_PHASES];
-    for (int k = 0; k < BPS_PHASES; k++) begin
-      value[k] = value_i[k];
-      index[k] = BPS_PHASE_W'(k);
+  // Both stages compare all pairs at once, and the lower index wins a tie, so
+  // the result is the lowest index of the smallest sum
+  for (genvar k = 0; k < CUT_N; k++) begin : g_quarter
+    for (genvar j = 0; j < QUARTER; j++) begin : g_value
+      assign quarter_value[k][j] = value_i[QUARTER*k+j];
     end
-    for (int l = 0; l < CUT; l++) begin
-      for (int k = 0; k < (BPS_PHASES >> (l + 1)); k++) begin
-        if (value[2*k] <= value[2*k+1]) begin
-          value[k] = value[2*k];
-          index[k] = index[2*k];
-        end else begin
-          value[k] = value[2*k+1];
-          index[k] = index[2*k+1];
-        end
-      end
-    end
-    for (int k = 0; k < CUT_N; k++) begin
-      cut_value_d[k] = value[k];
-      cut_index_d[k] = index[k];
-    end
+
+    wsc_bps_select #(
+        .N      (QUARTER),
+        .VALUE_W(VALUE_W)
+    ) u_select (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .value_i(quarter_value[k]),
+        .min_o  (cut_value_d[k]),
+        .index_o(cut_index_d[k])
+    );
   end
 
   always_ff @(posedge clk_i) begin
@@ -61,25 +56,22 @@ module wsc_bps_argmin
     cut_index_q <= cut_index_d;
   end
 
-  always_comb begin
-    logic [VALUE_W-1:0] value[CUT_N];
-    logic [BPS_PHASE_W-1:0] index[CUT_N];
-    value = cut_value_q;
-    index = cut_index_q;
-    for (int l = CUT; l < LEVELS; l++) begin
-      for (int k = 0; k < (BPS_PHASES >> (l + 1)); k++) begin
-        if (value[2*k] <= value[2*k+1]) begin
-          value[k] = value[2*k];
-          index[k] = index[2*k];
-        end else begin
-          value[k] = value[2*k+1];
-          index[k] = index[2*k+1];
-        end
-      end
-    end
-    best_value = value[0];
-    index_d    = index[0];
-  end
+  // ===========================================================================
+  // Smallest of the quarter winners
+  // ===========================================================================
+
+  wsc_bps_select #(
+      .N      (CUT_N),
+      .VALUE_W(VALUE_W)
+  ) u_select (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .value_i(cut_value_q),
+      .min_o  (best_value),
+      .index_o(best_cut)
+  );
+
+  assign index_d = {best_cut, cut_index_q[best_cut]};
 
   always_ff @(posedge clk_i) begin
     index_q <= index_d;
@@ -91,12 +83,13 @@ module wsc_bps_argmin
   // Assertions
   // ===========================================================================
 
-  `WSC_ASSERT_STATIC(s_phases_pow2, (1 << BPS_PHASE_W) == BPS_PHASES && CUT < LEVELS)
+  `WSC_ASSERT_STATIC(s_phases_split, CUT_N * QUARTER == BPS_PHASES)
+  `WSC_ASSERT_STATIC(s_index_width, CUT_W + QUARTER_W == BPS_PHASE_W)
 
   // The winner of the second stage is at or below every candidate of the cut
   for (genvar k = 0; k < CUT_N; k++) begin : g_check
-    `WSC_ASSERT(a_winner_smallest,
-                $isunknown(cut_value_q[k]) || best_value <= cut_value_q[k], clk_i, rst_ni)
+    `WSC_ASSERT(a_winner_smallest, $isunknown(cut_value_q[k]) || best_value <= cut_value_q[k],
+                clk_i, rst_ni)
   end
 
 endmodule

@@ -7,25 +7,26 @@
 module wsc_bps_distance
   import wsc_pkg::*;
   import wsc_carrier_tables_pkg::*;
-#(
-    parameter int unsigned SYMBOL_W = BPS_DIST_W + 2
-) (
-    input  logic                       clk_i,
-    input  format_e                    format_i,
-    input  logic signed [ BPS_Q_W-1:0] y_re_i    [   NUM_POL][BPS_PHASES],
-    input  logic signed [ BPS_Q_W-1:0] y_im_i    [   NUM_POL][BPS_PHASES],
-    output logic        [SYMBOL_W-1:0] distance_o[BPS_PHASES]
+(
+    input  logic                         clk_i,
+    input  format_e                      format_i,
+    // Rounded, not saturated
+    input  logic signed [     BPS_Q_W:0] y_re_i   [NUM_POL][BPS_PHASES],
+    input  logic signed [     BPS_Q_W:0] y_im_i   [NUM_POL][BPS_PHASES],
+    // One clock after y_re_i and y_im_i
+    output logic        [BPS_DIST_W-1:0] dist_re_o[NUM_POL][BPS_PHASES],
+    output logic        [BPS_DIST_W-1:0] dist_im_o[NUM_POL][BPS_PHASES]
 );
 
   logic [BPS_DIST_W-1:0] re_d[NUM_POL][BPS_PHASES], re_q[NUM_POL][BPS_PHASES];
   logic [BPS_DIST_W-1:0] im_d[NUM_POL][BPS_PHASES], im_q[NUM_POL][BPS_PHASES];
-  logic [SYMBOL_W-1:0] distance_d[BPS_PHASES], distance_q[BPS_PHASES];
 
-  // Every table reads 255 beyond |y| = 34, so any y outside -64..63 does too
-  function automatic logic [BPS_DIST_W-1:0] lookup(format_e format, logic signed [BPS_Q_W-1:0] y);
+  // Every table reads 255 beyond |y| = 34, so any y outside -64..63 does
+  // too, saturated to 8 bits or not
+  function automatic logic [BPS_DIST_W-1:0] lookup(format_e format, logic signed [BPS_Q_W:0] y);
     logic [BPS_TABLE_W-1:0] entry;
     entry = y[BPS_TABLE_W-1:0];
-    if (y[BPS_Q_W-1] != y[BPS_TABLE_W-1]) return '1;
+    if (y[BPS_Q_W:BPS_TABLE_W-1] != '0 && y[BPS_Q_W:BPS_TABLE_W-1] != '1) return '1;
     unique case (format)
       FMT_QPSK:  return BPS_DIST_QPSK[entry];
       FMT_QAM64: return BPS_DIST_QAM64[entry];
@@ -51,30 +52,13 @@ module wsc_bps_distance
     im_q <= im_d;
   end
 
-  // ===========================================================================
-  // Symbol distance
-  // ===========================================================================
-
-  always_comb begin
-    for (int i = 0; i < BPS_PHASES; i++) begin
-      distance_d[i] = '0;
-      for (int p = 0; p < NUM_POL; p++) begin
-        distance_d[i] = distance_d[i] + SYMBOL_W'(re_q[p][i]) + SYMBOL_W'(im_q[p][i]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    distance_q <= distance_d;
-  end
-
-  assign distance_o = distance_q;
+  assign dist_re_o = re_q;
+  assign dist_im_o = im_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(s_table_width, BPS_TABLE_W < BPS_Q_W)
-  `WSC_ASSERT_STATIC(s_symbol_width, 2 * NUM_POL * ((1 << BPS_DIST_W) - 1) < (1 << SYMBOL_W))
 
 endmodule

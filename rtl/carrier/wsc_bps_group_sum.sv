@@ -7,15 +7,16 @@
 module wsc_bps_group_sum
   import wsc_pkg::*;
 #(
-    parameter int unsigned S        = SYMBOLS_PRODUCT,
-    parameter int unsigned SYMBOL_W = BPS_DIST_W + 2,
-    parameter int unsigned GROUP_W  = SYMBOL_W + 2,
-    parameter int unsigned BLOCK_W  = GROUP_W + 2
+    parameter int unsigned S       = SYMBOLS_PRODUCT,
+    parameter int unsigned GROUP_W = BPS_DIST_W + 4,
+    parameter int unsigned BLOCK_W = GROUP_W + 2
 ) (
-    input  logic                clk_i,
-    input  logic [SYMBOL_W-1:0] symbol_i[          S][BPS_PHASES],
-    output logic [ GROUP_W-1:0] group_o [S/BPS_GROUP][BPS_PHASES],
-    output logic [ BLOCK_W-1:0] block_o [ BPS_PHASES]
+    input  logic                  clk_i,
+    // Component distances of every symbol and polarization
+    input  logic [BPS_DIST_W-1:0] dist_re_i[          S][   NUM_POL][BPS_PHASES],
+    input  logic [BPS_DIST_W-1:0] dist_im_i[          S][   NUM_POL][BPS_PHASES],
+    output logic [   GROUP_W-1:0] group_o  [S/BPS_GROUP][BPS_PHASES],
+    output logic [   BLOCK_W-1:0] block_o  [ BPS_PHASES]
 );
 
   localparam int unsigned GROUPS = S / BPS_GROUP;
@@ -27,12 +28,17 @@ module wsc_bps_group_sum
   // Group sums
   // ===========================================================================
 
+  // Both components of both polarizations of the four symbols, sixteen terms
+  // in one adder tree
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int i = 0; i < BPS_PHASES; i++) begin
         group_d[g][i] = '0;
         for (int k = 0; k < BPS_GROUP; k++) begin
-          group_d[g][i] = group_d[g][i] + GROUP_W'(symbol_i[BPS_GROUP*g+k][i]);
+          for (int p = 0; p < NUM_POL; p++) begin
+            group_d[g][i] = group_d[g][i] + GROUP_W'(dist_re_i[BPS_GROUP*g+k][p][i]) +
+                GROUP_W'(dist_im_i[BPS_GROUP*g+k][p][i]);
+          end
         end
       end
     end
@@ -68,7 +74,8 @@ module wsc_bps_group_sum
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(s_whole_groups, S % BPS_GROUP == 0)
-  `WSC_ASSERT_STATIC(s_group_width, BPS_GROUP * ((1 << SYMBOL_W) - 1) < (1 << GROUP_W))
+  `WSC_ASSERT_STATIC(s_group_width,
+                     2 * NUM_POL * BPS_GROUP * ((1 << BPS_DIST_W) - 1) < (1 << GROUP_W))
   `WSC_ASSERT_STATIC(s_block_width, GROUPS * ((1 << GROUP_W) - 1) < (1 << BLOCK_W))
 
 endmodule

@@ -13,11 +13,11 @@ module wsc_bps_short
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // Clock 1: rotated symbols and selected slots
-    input logic signed [BPS_Q_W-1:0] y_re_i[S][NUM_POL][BPS_PHASES],
-    input logic signed [BPS_Q_W-1:0] y_im_i[S][NUM_POL][BPS_PHASES],
+    // Clock 2: rotated symbols, not saturated, and selected slots
+    input logic signed [BPS_Q_W:0] y_re_i[S][NUM_POL][BPS_PHASES],
+    input logic signed [BPS_Q_W:0] y_im_i[S][NUM_POL][BPS_PHASES],
     input logic [$clog2(S)-1:0] sel_i[NUM_SELECTED],
-    // Clock 2: format of each selected symbol of the same block
+    // Clock 3: format of each selected symbol of the same block
     input format_e format_i[NUM_SELECTED],
     // Clock 5: block sums of the same block
     input logic [BLOCK_W-1:0] block_i[BPS_PHASES],
@@ -25,36 +25,36 @@ module wsc_bps_short
     output logic [BPS_PHASES-1:0][NUM_POL-1:0][NUM_SELECTED-1:0][2*BPS_LEVEL_W-1:0] dec_o
 );
 
-  localparam int unsigned DEC_DELAY = 4;
+  localparam int unsigned DEC_DELAY = 3;
 
   typedef logic [BPS_PHASES-1:0][NUM_POL-1:0][NUM_SELECTED-1:0][2*BPS_LEVEL_W-1:0] dec_t;
 
-  logic signed [BPS_Q_W-1:0] sel_re_d[NUM_POL][NUM_SELECTED][BPS_PHASES];
-  logic signed [BPS_Q_W-1:0] sel_im_d[NUM_POL][NUM_SELECTED][BPS_PHASES];
-  logic signed [BPS_Q_W-1:0] sel_re_q[NUM_POL][NUM_SELECTED][BPS_PHASES];
-  logic signed [BPS_Q_W-1:0] sel_im_q[NUM_POL][NUM_SELECTED][BPS_PHASES];
+  logic signed [BPS_Q_W:0] sel_re_d[NUM_POL][NUM_SELECTED][BPS_PHASES];
+  logic signed [BPS_Q_W:0] sel_im_d[NUM_POL][NUM_SELECTED][BPS_PHASES];
+  logic signed [BPS_Q_W:0] sel_re_q[NUM_POL][NUM_SELECTED][BPS_PHASES];
+  logic signed [BPS_Q_W:0] sel_im_q[NUM_POL][NUM_SELECTED][BPS_PHASES];
   dec_t dec_d;
   dec_t dec_q[DEC_DELAY];
   logic [BPS_PHASE_W-1:0] phase_d, phase_q;
   logic [BLOCK_W-1:0] block_min;
 
   // Outside -64..63 every format is past its outermost level
-  function automatic logic [BPS_LEVEL_W-1:0] level(format_e format, logic signed [BPS_Q_W-1:0] y);
+  function automatic logic [BPS_LEVEL_W-1:0] level(format_e format, logic signed [BPS_Q_W:0] y);
     logic [BPS_TABLE_W-1:0] entry;
     logic outside;
     entry   = y[BPS_TABLE_W-1:0];
-    outside = y[BPS_Q_W-1] != y[BPS_TABLE_W-1];
+    outside = y[BPS_Q_W:BPS_TABLE_W-1] != '0 && y[BPS_Q_W:BPS_TABLE_W-1] != '1;
     unique case (format)
       FMT_QPSK: begin
-        if (outside) return y[BPS_Q_W-1] ? '0 : BPS_LEVEL_W'(1);
+        if (outside) return y[BPS_Q_W] ? '0 : BPS_LEVEL_W'(1);
         return BPS_LEVEL_QPSK[entry];
       end
       FMT_QAM64: begin
-        if (outside) return y[BPS_Q_W-1] ? '0 : BPS_LEVEL_W'(7);
+        if (outside) return y[BPS_Q_W] ? '0 : BPS_LEVEL_W'(7);
         return BPS_LEVEL_QAM64[entry];
       end
       default: begin
-        if (outside) return y[BPS_Q_W-1] ? '0 : BPS_LEVEL_W'(3);
+        if (outside) return y[BPS_Q_W] ? '0 : BPS_LEVEL_W'(3);
         return BPS_LEVEL_QAM16[entry];
       end
     endcase

@@ -35,15 +35,14 @@ module wsc_carrier
   localparam int unsigned LATENCY = carrier_lat(S);
   localparam int unsigned SEL_W = $clog2(S);
 
-  localparam int unsigned SYMBOL_W = BPS_DIST_W + $clog2(2 * NUM_POL);
-  localparam int unsigned GROUP_W = SYMBOL_W + $clog2(BPS_GROUP);
+  localparam int unsigned GROUP_W = BPS_DIST_W + $clog2(2 * NUM_POL * BPS_GROUP);
   localparam int unsigned BLOCK_W = GROUP_W + $clog2(GROUPS);
   localparam int unsigned WINDOW_W = GROUP_W + $clog2(2 * BPS_HALF_MAX + 1);
 
   // Clock at which each step is held, counted from the butterfly output
   localparam int unsigned CLK_PRODUCT = 1;
-  localparam int unsigned CLK_DISTANCE = 2;
-  localparam int unsigned CLK_SYMBOL = 3;
+  localparam int unsigned CLK_ROTATED = 2;
+  localparam int unsigned CLK_DISTANCE = 3;
   localparam int unsigned CLK_GROUP = 4;
   localparam int unsigned CLK_BLOCK = 5;
   localparam int unsigned CLK_SHORT = 6;
@@ -57,15 +56,17 @@ module wsc_carrier
   logic [LATENCY:0] valid;
   logic [LATENCY:1] valid_q;
   xtag_t [LATENCY:1] tag_q;
-  logic [BPS_HALF_W-1:0] half_q[CLK_WINDOW_IN];
-  logic [SEL_W-1:0] sel_q[NUM_SELECTED];
+  logic [BPS_HALF_W-1:0] half_q[CLK_WINDOW_IN-1];
+  logic [SEL_W-1:0] sel_q[CLK_ROTATED][NUM_SELECTED];
   format_e short_format_q[NUM_SELECTED];
+  format_e format_q[S];
   xsym_t [NUM_POL-1:0][S-1:0] x_q[CLK_ROTATE_IN];
   logic z_sat;
 
-  logic signed [BPS_Q_W-1:0] y_re[S][NUM_POL][BPS_PHASES];
-  logic signed [BPS_Q_W-1:0] y_im[S][NUM_POL][BPS_PHASES];
-  logic [SYMBOL_W-1:0] symbol_distance[S][BPS_PHASES];
+  logic signed [BPS_Q_W:0] y_re[S][NUM_POL][BPS_PHASES];
+  logic signed [BPS_Q_W:0] y_im[S][NUM_POL][BPS_PHASES];
+  logic [BPS_DIST_W-1:0] dist_re[S][NUM_POL][BPS_PHASES];
+  logic [BPS_DIST_W-1:0] dist_im[S][NUM_POL][BPS_PHASES];
   logic [GROUP_W-1:0] group_sum[GROUPS][BPS_PHASES];
   logic [BLOCK_W-1:0] block_sum[BPS_PHASES];
   logic [WINDOW_W-1:0] window_sum[GROUPS][BPS_PHASES];
@@ -93,12 +94,18 @@ module wsc_carrier
   always_ff @(posedge clk_i) begin
     tag_q <= {tag_q[LATENCY-1:1], x_tag_i};
     half_q[0] <= cfg_i.bps_half;
-    for (int c = 1; c < CLK_WINDOW_IN; c++) begin
+    for (int c = 1; c < CLK_WINDOW_IN - 1; c++) begin
       half_q[c] <= half_q[c-1];
     end
     for (int n = 0; n < NUM_SELECTED; n++) begin
-      sel_q[n]          <= sel_slot_i[n][SEL_W-1:0];
-      short_format_q[n] <= symbol_format(tag_q[CLK_PRODUCT].tag, 32'(sel_q[n]));
+      sel_q[0][n] <= sel_slot_i[n][SEL_W-1:0];
+      for (int c = 1; c < CLK_ROTATED; c++) begin
+        sel_q[c][n] <= sel_q[c-1][n];
+      end
+      short_format_q[n] <= symbol_format(tag_q[CLK_ROTATED].tag, 32'(sel_q[CLK_ROTATED-1][n]));
+    end
+    for (int s = 0; s < S; s++) begin
+      format_q[s] <= symbol_format(tag_q[CLK_PRODUCT].tag, s);
     end
   end
 
@@ -127,27 +134,26 @@ module wsc_carrier
       );
     end
 
-    wsc_bps_distance #(
-        .SYMBOL_W(SYMBOL_W)
-    ) u_distance (
-        .clk_i     (clk_i),
-        .format_i  (symbol_format(tag_q[CLK_PRODUCT].tag, s)),
-        .y_re_i    (y_re[s]),
-        .y_im_i    (y_im[s]),
-        .distance_o(symbol_distance[s])
+    wsc_bps_distance u_distance (
+        .clk_i    (clk_i),
+        .format_i (format_q[s]),
+        .y_re_i   (y_re[s]),
+        .y_im_i   (y_im[s]),
+        .dist_re_o(dist_re[s]),
+        .dist_im_o(dist_im[s])
     );
   end
 
   wsc_bps_group_sum #(
-      .S       (S),
-      .SYMBOL_W(SYMBOL_W),
-      .GROUP_W (GROUP_W),
-      .BLOCK_W (BLOCK_W)
+      .S      (S),
+      .GROUP_W(GROUP_W),
+      .BLOCK_W(BLOCK_W)
   ) u_group_sum (
-      .clk_i   (clk_i),
-      .symbol_i(symbol_distance),
-      .group_o (group_sum),
-      .block_o (block_sum)
+      .clk_i    (clk_i),
+      .dist_re_i(dist_re),
+      .dist_im_i(dist_im),
+      .group_o  (group_sum),
+      .block_o  (block_sum)
   );
 
   // ===========================================================================
@@ -162,7 +168,7 @@ module wsc_carrier
       .rst_ni  (rst_ni),
       .y_re_i  (y_re),
       .y_im_i  (y_im),
-      .sel_i   (sel_q),
+      .sel_i   (sel_q[CLK_ROTATED-1]),
       .format_i(short_format_q),
       .block_i (block_sum),
       .phase_o (short_phase_o),
@@ -183,8 +189,8 @@ module wsc_carrier
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
-      .block_valid_i(valid[CLK_WINDOW_IN:CLK_GROUP]),
-      .half_i       (half_q[CLK_WINDOW_IN-1]),
+      .block_valid_i(valid[CLK_WINDOW_IN:CLK_GROUP-1]),
+      .half_i       (half_q[CLK_WINDOW_IN-2]),
       .group_i      (group_sum),
       .window_o     (window_sum)
   );
@@ -244,7 +250,7 @@ module wsc_carrier
   `WSC_ASSERT_STATIC(s_whole_groups, S % BPS_GROUP == 0)
   `WSC_ASSERT_STATIC(s_slot_width, S <= 16)
   `WSC_ASSERT_STATIC(s_latency, CLK_OUTPUT == LATENCY)
-  `WSC_ASSERT_STATIC(s_short_clock, CLK_BLOCK + 1 == CLK_SHORT && CLK_SYMBOL + 1 == CLK_GROUP)
+  `WSC_ASSERT_STATIC(s_short_clock, CLK_BLOCK + 1 == CLK_SHORT && CLK_DISTANCE + 1 == CLK_GROUP)
   `WSC_ASSERT_STATIC(s_dec_width, 2 * wsc_carrier_tables_pkg::BPS_LEVEL_W == 6)
 
   `WSC_ASSERT_KNOWN(a_x_valid_known, x_valid_i, clk_i, rst_ni)
@@ -255,11 +261,12 @@ module wsc_carrier
   `WSC_ASSERT(a_format_legal,
               !x_valid_i || x_tag_i.tag.format inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}, clk_i,
               rst_ni)
-  // The formats of the selected symbols are registered from CLK_PRODUCT
-  `WSC_ASSERT_STATIC(s_short_format_clock, CLK_DISTANCE == CLK_PRODUCT + 1)
+  // The symbol formats are registered from CLK_PRODUCT and CLK_ROTATED
+  `WSC_ASSERT_STATIC(s_format_clock,
+                     CLK_ROTATED == CLK_PRODUCT + 1 && CLK_DISTANCE == CLK_ROTATED + 1)
   `WSC_ASSERT(a_format_prev_legal,
-              !x_valid_i || x_tag_i.tag.format_prev inside {FMT_QPSK, FMT_QAM16, FMT_QAM64},
-              clk_i, rst_ni)
+              !x_valid_i || x_tag_i.tag.format_prev inside {FMT_QPSK, FMT_QAM16, FMT_QAM64}, clk_i,
+              rst_ni)
   `WSC_ASSERT(a_format_lane_legal, !x_valid_i || 32'(x_tag_i.tag.format_lane) < S, clk_i, rst_ni)
   `WSC_ASSERT(a_half_legal, !x_valid_i || cfg_i.bps_half <= BPS_HALF_W'(BPS_HALF_MAX), clk_i,
               rst_ni)

@@ -25,18 +25,66 @@ module wsc_carrier_rotate
   localparam int unsigned ROUNDED_W = SUM_W - ROT_SHIFT;
   localparam logic signed [Z_W-1:0] Z_MAX = Z_W'((1 << (Z_W - 1)) - 1);
 
-  (* keep *) logic signed [ROT_W-1:0] cos_q[NUM_POL][S];
-  (* keep *) logic signed [ROT_W-1:0] sin_q[NUM_POL][S];
-  logic signed [PRODUCT_W-1:0] re_cos_d[NUM_POL][S], re_cos_q[NUM_POL][S];
-  logic signed [PRODUCT_W-1:0] im_cos_d[NUM_POL][S], im_cos_q[NUM_POL][S];
-  logic signed [PRODUCT_W-1:0] re_sin_d[NUM_POL][S], re_sin_q[NUM_POL][S];
-  logic signed [PRODUCT_W-1:0] im_sin_d[NUM_POL][S], im_sin_q[NUM_POL][S];
-  xsym_t [NUM_POL-1:0][S-1:0] z_d, z_q;
-  logic sat_d, sat_q;
+  // A product in carry-save form, whose value is sum + carry modulo 2^SUM_W
+  typedef struct packed {
+    logic [SUM_W-1:0] sum;
+    logic [SUM_W-1:0] carry;
+  } save_t;
 
-  function automatic logic signed [ROUNDED_W-1:0] round_sum(logic signed [SUM_W-1:0] sum);
+  (* keep *)logic signed [ROT_W-1:0] cos_q[NUM_POL][S];
+  (* keep *)logic signed [ROT_W-1:0] sin_q[NUM_POL][S];
+  save_t re_cos_d[NUM_POL][S], re_cos_q[NUM_POL][S];
+  save_t im_cos_d[NUM_POL][S], im_cos_q[NUM_POL][S];
+  save_t re_sin_d[NUM_POL][S], re_sin_q[NUM_POL][S];
+  save_t im_sin_d[NUM_POL][S], im_sin_q[NUM_POL][S];
+  xsym_t [NUM_POL-1:0][S-1:0] z_d, z_q;
+  logic [NUM_POL-1:0][S-1:0] sat_d, sat_q;
+
+  // Signed product by rows of AND gates, reduced by levels of full adders
+  // to carry-save form. The row of the phasor sign bit is the complement of
+  // its shifted symbol part, and its missing one sits in the free lowest bit
+  // of the second row.
+  function automatic save_t product(logic signed [X_W-1:0] value, logic signed [ROT_W-1:0] phasor);
+    logic [SUM_W-1:0] rows[ROT_W];
+    logic [SUM_W-1:0] sum, carry;
+    int count, next;
+    for (int k = 0; k < ROT_W - 1; k++) begin
+      rows[k] = phasor[k] ? SUM_W'(value) << k : '0;
+    end
+    rows[ROT_W-1] = phasor[ROT_W-1] ? ~(SUM_W'(value) << (ROT_W - 1)) : '0;
+    rows[1][0]    = phasor[ROT_W-1];
+    count = ROT_W;
+    for (int level = 0; level < ROT_W; level++) begin
+      if (count > 2) begin
+        next = 0;
+        for (int r = 0; r + 2 < count; r += 3) begin
+          sum = rows[r] ^ rows[r+1] ^ rows[r+2];
+          carry = ((rows[r] & rows[r+1]) | (rows[r] & rows[r+2]) | (rows[r+1] & rows[r+2])) << 1;
+          rows[next] = sum;
+          rows[next+1] = carry;
+          next = next + 2;
+        end
+        for (int r = count - count % 3; r < count; r++) begin
+          rows[next] = rows[r];
+          next = next + 1;
+        end
+        count = next;
+      end
+    end
+    return '{sum: rows[0], carry: rows[1]};
+  endfunction
+
+  // The sum of two carry-save products, or their difference, with the
+  // rounding bias
+  function automatic logic signed [ROUNDED_W-1:0] round_sum(save_t first, save_t second,
+                                                            logic subtract);
     logic signed [SUM_W-1:0] biased;
-    biased = sum + SUM_W'(1 << (ROT_SHIFT - 1));
+    if (subtract) begin
+      biased = first.sum + first.carry + ~second.sum + ~second.carry +
+          SUM_W'(2 + (1 << (ROT_SHIFT - 1)));
+    end else begin
+      biased = first.sum + first.carry + second.sum + second.carry + SUM_W'(1 << (ROT_SHIFT - 1));
+    end
     return ROUNDED_W'(biased >>> ROT_SHIFT);
   endfunction
 
@@ -73,10 +121,10 @@ module wsc_carrier_rotate
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < S; s++) begin
-        re_cos_d[p][s] = PRODUCT_W'(x_i[p][s].re) * PRODUCT_W'(cos_q[p][s]);
-        im_cos_d[p][s] = PRODUCT_W'(x_i[p][s].im) * PRODUCT_W'(cos_q[p][s]);
-        re_sin_d[p][s] = PRODUCT_W'(x_i[p][s].re) * PRODUCT_W'(sin_q[p][s]);
-        im_sin_d[p][s] = PRODUCT_W'(x_i[p][s].im) * PRODUCT_W'(sin_q[p][s]);
+        re_cos_d[p][s] = product(x_i[p][s].re, cos_q[p][s]);
+        im_cos_d[p][s] = product(x_i[p][s].im, cos_q[p][s]);
+        re_sin_d[p][s] = product(x_i[p][s].re, sin_q[p][s]);
+        im_sin_d[p][s] = product(x_i[p][s].im, sin_q[p][s]);
       end
     end
   end
@@ -93,19 +141,18 @@ module wsc_carrier_rotate
   // ===========================================================================
 
   // A rotation by a unit phasor can take a component up to sqrt(2) past the
-  // range of Z, so the block's saturations are flagged
+  // range of Z, so the saturations are flagged. The flags are registered per
+  // symbol and joined behind the register, which keeps the wide OR out of the
+  // rounding stage.
   always_comb begin
-    sat_d = 1'b0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < S; s++) begin
         logic signed [ROUNDED_W-1:0] rounded_re, rounded_im;
-        rounded_re = round_sum(SUM_W'(re_cos_q[p][s]) + SUM_W'(im_sin_q[p][s]));
-        rounded_im = round_sum(SUM_W'(im_cos_q[p][s]) - SUM_W'(re_sin_q[p][s]));
+        rounded_re   = round_sum(re_cos_q[p][s], im_sin_q[p][s], 1'b0);
+        rounded_im   = round_sum(im_cos_q[p][s], re_sin_q[p][s], 1'b1);
         z_d[p][s].re = saturate(rounded_re);
         z_d[p][s].im = saturate(rounded_im);
-        if (outside(rounded_re) || outside(rounded_im)) begin
-          sat_d = 1'b1;
-        end
+        sat_d[p][s]  = outside(rounded_re) || outside(rounded_im);
       end
     end
   end
@@ -116,7 +163,7 @@ module wsc_carrier_rotate
   end
 
   assign z_o   = z_q;
-  assign sat_o = sat_q;
+  assign sat_o = |sat_q;
 
   // ===========================================================================
   // Assertions
