@@ -209,6 +209,52 @@ module wsc_apb_regs
   localparam int unsigned AGC_GAIN_X = 0;
   localparam int unsigned AGC_GAIN_Y = 16;
 
+  // Single registers, decoded one-hot
+  localparam int unsigned NUM_SINGLE = 18;
+  localparam int unsigned I_ID = 0;
+  localparam int unsigned I_BUILD = 1;
+  localparam int unsigned I_CTRL = 2;
+  localparam int unsigned I_STATUS = 3;
+  localparam int unsigned I_COMMIT = 4;
+  localparam int unsigned I_FRAME = 5;
+  localparam int unsigned I_COEF_CMD = 6;
+  localparam int unsigned I_EVENT = 7;
+  localparam int unsigned I_EVENT_MASK = 8;
+  localparam int unsigned I_AGC_GAIN = 9;
+  localparam int unsigned I_FLS_CMD = 10;
+  localparam int unsigned I_PILOT_STAT = 11;
+  localparam int unsigned I_FREQ_EST = 12;
+  localparam int unsigned I_SNR = 13;
+  localparam int unsigned I_PDL = 14;
+  localparam int unsigned I_DGD = 15;
+  localparam int unsigned I_SKEW = 16;
+  localparam int unsigned I_CNT_SHIFT = 17;
+
+  localparam logic [NUM_SINGLE-1:0][APB_ADDR_W-1:0] SINGLE_ADDR = {
+    REG_CNT_SHIFT,
+    REG_SKEW,
+    REG_DGD,
+    REG_PDL,
+    REG_SNR,
+    REG_FREQ_EST,
+    REG_PILOT_STAT,
+    REG_FLS_CMD,
+    REG_AGC_GAIN,
+    REG_EVENT_MASK,
+    REG_EVENT,
+    REG_COEF_CMD,
+    REG_FRAME,
+    REG_COMMIT,
+    REG_STATUS,
+    REG_CTRL,
+    REG_BUILD,
+    REG_ID
+  };
+  localparam logic [NUM_SINGLE-1:0] SINGLE_READ_ONLY = NUM_SINGLE'(
+      (1 << I_ID) | (1 << I_BUILD) | (1 << I_STATUS) | (1 << I_FRAME) | (1 << I_AGC_GAIN)
+    | (1 << I_PILOT_STAT) | (1 << I_FREQ_EST) | (1 << I_SNR) | (1 << I_PDL) | (1 << I_DGD)
+    | (1 << I_SKEW));
+
   // PATTERN reset spreads the four slots evenly over the block
   localparam logic [3:0] SLOT_STEP_RESET = (S > NUM_SELECTED) ? 4'd1 : 4'd0;
   localparam logic [15:0] SLOT_RESET = {
@@ -415,11 +461,13 @@ module wsc_apb_regs
   logic [               3:0] shadow_index;
   logic [               3:0] counter_index;
   logic [WINDOW_INDEX_W-1:0] window_index;
+  (* keep *) logic [NUM_SINGLE-1:0] single_hit;
   logic                      mapped;
   logic                      read_only;
   logic                      range_error;
   logic                      error;
   logic                      write_ok;
+  logic                      write_access;
   logic [    APB_DATA_W-1:0] read_word;
   logic [    APB_DATA_W-1:0] shadow_written;
   logic [    APB_DATA_W-1:0] shadow_merged;
@@ -431,6 +479,12 @@ module wsc_apb_regs
   assign shadow_index = paddr_i[5:2];
   assign counter_index = paddr_i[5:2];
   assign window_index = paddr_i[8:2];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_SINGLE; i++) begin
+      single_hit[i] = (paddr_i == SINGLE_ADDR[i]);
+    end
+  end
 
   assign shadow_hit = (paddr_i[APB_ADDR_W-1:6] == REG_FORMAT[APB_ADDR_W-1:6]);
   assign active_hit = (paddr_i[APB_ADDR_W-1:6] == REG_ACTIVE[APB_ADDR_W-1:6]);
@@ -468,7 +522,7 @@ module wsc_apb_regs
     logic [APB_DATA_W-1:0] word;
     word = '0;
     for (int unsigned i = 0; i < NUM_SHADOW2; i++) begin
-      if (32'(index) == i) word = words[i];
+      word = word | ({APB_DATA_W{32'(index) == i}} & words[i]);
     end
     return word;
   endfunction
@@ -498,163 +552,164 @@ module wsc_apb_regs
   // Read mux and access checks
   // ===========================================================================
 
-  always_comb begin
-    mapped      = 1'b1;
-    read_only   = 1'b0;
-    range_error = 1'b0;
-    read_word   = '0;
+  logic [NUM_SINGLE-1:0][APB_DATA_W-1:0] single_word;
 
-    if (shadow_hit) begin
-      read_word = shadow_q[shadow_index];
-      unique case (32'(shadow_index))
-        W_FORMAT: range_error = (shadow_merged[1:0] == 2'd3);
-        W_ADAPT:
-        range_error = (32'(shadow_merged[3:0]) < MU_SHIFT_MIN)
-                    || (32'(shadow_merged[3:0]) > MU_SHIFT_MAX);
-        W_BPS: range_error = (32'(shadow_merged[2:0]) > BPS_HALF_MAX);
-        default: range_error = 1'b0;
-      endcase
-    end else if (active_hit) begin
-      read_word = active_q[shadow_index];
-      read_only = 1'b1;
-    end else if (shadow2_hit) begin
-      read_word = pick2(shadow2_q, shadow2_index);
-      unique case (32'(shadow2_index))
-        W_GAINS:
-        range_error = (32'(shadow2_merged[3:0]) < MU_SHIFT_MIN)
-                    || (32'(shadow2_merged[3:0]) > MU_SHIFT_MAX)
-                    || (32'(shadow2_merged[11:8]) < MU_SHIFT_MIN)
-                    || (32'(shadow2_merged[11:8]) > MU_SHIFT_MAX);
-        W_ACQ_HUNT: range_error = (shadow2_merged[23:20] == 4'd0);
-        W_MON: range_error = (32'(shadow2_merged[3:0]) > SNR_WINDOW_MAX);
-        default: range_error = 1'b0;
-      endcase
-    end else if (active2_hit) begin
-      read_word = pick2(active2_q, shadow2_index);
-      read_only = 1'b1;
-    end else if (counter_hit) begin
-      read_word = counters_i[counter_index];
-    end else if (stage_hit) begin
-      read_word = stage_word_i;
-    end else if (snap_hit) begin
-      read_word = snap_word_i;
-      read_only = 1'b1;
-    end else begin
-      unique case (paddr_i)
-        REG_ID: begin
-          read_word = ID_VALUE;
-          read_only = 1'b1;
-        end
-        REG_BUILD: begin
-          read_word = {VERSION, 8'(LATENCY), 8'(T), 8'(S)};
-          read_only = 1'b1;
-        end
-        REG_CTRL: begin
-          read_word[CTRL_W-1:0] = ctrl_q;
-        end
-        REG_STATUS: begin
-          read_word[STATUS_FAST_LOSS] = fast_loss_i;
-          read_word[STATUS_LOS] = los_i;
-          read_word[STATUS_COMMIT_PEND] = commit_pending_i;
-          read_word[STATUS_LOAD_PEND] = load_pending_i;
-          read_word[STATUS_GAIN_RANGE] = active_gain_outside_o;
-          read_word[STATUS_FRAME_LOCK] = pilot_status_i.lock;
-          read_word[STATUS_FRAME_STALE] = frame_stale_i;
-          read_word[STATUS_REINIT_PEND] = reinit_pending_i;
-          read_word[STATUS_ERR_MODE+:$bits(err_mode_e)] = err_mode_i;
-          read_word[STATUS_DPC_EN] = dpc_en_i;
-          read_word[STATUS_ROTATE_PEND] = rotate_pending_i;
-          read_word[STATUS_FREQ_FINE] = freq_fine_i;
-          read_word[STATUS_SHIFT_PEND] = shift_pending_i;
-          read_word[STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
-          read_word[STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
-          read_word[STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
-          read_only = 1'b1;
-        end
-        REG_COMMIT: begin
-          read_word[COMMIT_REQUEST]             = commit_pending_i;
-          read_word[COMMIT_AT_FRAME]            = commit_at_frame_i;
-          read_word[COMMIT_TARGET+:FRAME_NUM_W] = commit_target_i;
-        end
-        REG_FRAME: begin
-          read_word[FRAME_NUMBER+:FRAME_NUM_W]   = frame_number_i;
-          read_word[FRAME_POSITION+:FRAME_POS_W] = frame_position_i;
-          read_only                              = 1'b1;
-        end
-        REG_COEF_CMD: begin
-          read_word[COEF_CMD_LOAD]                = load_pending_i;
-          read_word[COEF_CMD_SNAP_EPOCH+:EPOCH_W] = snap_epoch_i;
-        end
-        REG_EVENT: begin
-          read_word[EVENT_W-1:0] = event_flags_i;
-        end
-        REG_EVENT_MASK: begin
-          read_word[EVENT_W-1:0] = event_mask_i;
-        end
-        REG_AGC_GAIN: begin
-          read_word[AGC_GAIN_X+:GAIN_W] = agc_gain_i[0];
-          read_word[AGC_GAIN_Y+:GAIN_W] = agc_gain_i[1];
-          read_only                     = 1'b1;
-        end
-        REG_FLS_CMD: begin
-          read_word[FLS_START]                = fls_busy_i;
-          read_word[FLS_BEST+:FLS_OFFSET_W]   = fls_best_i;
-          read_word[FLS_ROTATED]              = fls_rotated_i;
-          read_word[FLS_CANCELLED]            = fls_cancelled_i;
-        end
-        REG_PILOT_STAT: begin
-          read_word[PILOT_LOCK]                      = pilot_status_i.lock;
-          read_word[PILOT_NUMBER_VALID]              = pilot_status_i.number_valid;
-          read_word[PILOT_SWAP]                      = pilot_status_i.swap;
-          read_word[PILOT_QUAD_X+:2]                 = pilot_status_i.quadrant[0];
-          read_word[PILOT_QUAD_Y+:2]                 = pilot_status_i.quadrant[1];
-          read_word[PILOT_POSITION+:PILOT_POS_W]     = pilot_status_i.position;
-          read_word[PILOT_WRONG_DATA]                = pilot_status_i.wrong_data;
-          read_word[PILOT_PHASE_OK]                  = pilot_status_i.phase_ok;
-          read_word[PILOT_FRAME_NUMBER+:FRAME_NUM_W] = pilot_status_i.frame_num;
-          read_only                                  = 1'b1;
-        end
-        REG_FREQ_EST: begin
-          read_word[PHASE_W-1:0]        = freq_word_i;
-          read_word[FREQ_EST_SATURATED] = freq_sat_i;
-          read_only                     = 1'b1;
-        end
-        REG_SNR: begin
-          read_word = snr_word_i;
-          read_only = 1'b1;
-        end
-        REG_PDL: begin
-          read_word = pdl_word_i;
-          read_only = 1'b1;
-        end
-        REG_DGD: begin
-          read_word = dgd_word_i;
-          read_only = 1'b1;
-        end
-        REG_SKEW: begin
-          read_word[SKEW_SKEW+:SKEW_W]          = pilot_status_i.skew;
-          read_word[SKEW_VALID]                 = pilot_status_i.skew_valid;
-          read_word[SKEW_EPOCH+:EPOCH_W]        = pilot_status_i.skew_epoch;
-          read_word[SKEW_SHIFT_X+:SHIFT_W]      = last_shift_i[0];
-          read_word[SKEW_SHIFT_Y+:SHIFT_W]      = last_shift_i[1];
-          read_only                             = 1'b1;
-        end
-        REG_CNT_SHIFT: begin
-          read_word = shift_count_i;
-        end
-        default: begin
-          mapped = 1'b0;
-        end
-      endcase
+  always_comb begin
+    single_word = '0;
+
+    single_word[I_ID] = ID_VALUE;
+    single_word[I_BUILD] = {VERSION, 8'(LATENCY), 8'(T), 8'(S)};
+    single_word[I_CTRL][CTRL_W-1:0] = ctrl_q;
+
+    single_word[I_STATUS][STATUS_FAST_LOSS] = fast_loss_i;
+    single_word[I_STATUS][STATUS_LOS] = los_i;
+    single_word[I_STATUS][STATUS_COMMIT_PEND] = commit_pending_i;
+    single_word[I_STATUS][STATUS_LOAD_PEND] = load_pending_i;
+    single_word[I_STATUS][STATUS_GAIN_RANGE] = active_gain_outside_o;
+    single_word[I_STATUS][STATUS_FRAME_LOCK] = pilot_status_i.lock;
+    single_word[I_STATUS][STATUS_FRAME_STALE] = frame_stale_i;
+    single_word[I_STATUS][STATUS_REINIT_PEND] = reinit_pending_i;
+    single_word[I_STATUS][STATUS_ERR_MODE+:$bits(err_mode_e)] = err_mode_i;
+    single_word[I_STATUS][STATUS_DPC_EN] = dpc_en_i;
+    single_word[I_STATUS][STATUS_ROTATE_PEND] = rotate_pending_i;
+    single_word[I_STATUS][STATUS_FREQ_FINE] = freq_fine_i;
+    single_word[I_STATUS][STATUS_SHIFT_PEND] = shift_pending_i;
+    single_word[I_STATUS][STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
+    single_word[I_STATUS][STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
+    single_word[I_STATUS][STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
+
+    single_word[I_COMMIT][COMMIT_REQUEST] = commit_pending_i;
+    single_word[I_COMMIT][COMMIT_AT_FRAME] = commit_at_frame_i;
+    single_word[I_COMMIT][COMMIT_TARGET+:FRAME_NUM_W] = commit_target_i;
+
+    single_word[I_FRAME][FRAME_NUMBER+:FRAME_NUM_W] = frame_number_i;
+    single_word[I_FRAME][FRAME_POSITION+:FRAME_POS_W] = frame_position_i;
+
+    single_word[I_COEF_CMD][COEF_CMD_LOAD] = load_pending_i;
+    single_word[I_COEF_CMD][COEF_CMD_SNAP_EPOCH+:EPOCH_W] = snap_epoch_i;
+
+    single_word[I_EVENT][EVENT_W-1:0] = event_flags_i;
+    single_word[I_EVENT_MASK][EVENT_W-1:0] = event_mask_i;
+
+    single_word[I_AGC_GAIN][AGC_GAIN_X+:GAIN_W] = agc_gain_i[0];
+    single_word[I_AGC_GAIN][AGC_GAIN_Y+:GAIN_W] = agc_gain_i[1];
+
+    single_word[I_FLS_CMD][FLS_START] = fls_busy_i;
+    single_word[I_FLS_CMD][FLS_BEST+:FLS_OFFSET_W] = fls_best_i;
+    single_word[I_FLS_CMD][FLS_ROTATED] = fls_rotated_i;
+    single_word[I_FLS_CMD][FLS_CANCELLED] = fls_cancelled_i;
+
+    single_word[I_PILOT_STAT][PILOT_LOCK] = pilot_status_i.lock;
+    single_word[I_PILOT_STAT][PILOT_NUMBER_VALID] = pilot_status_i.number_valid;
+    single_word[I_PILOT_STAT][PILOT_SWAP] = pilot_status_i.swap;
+    single_word[I_PILOT_STAT][PILOT_QUAD_X+:2] = pilot_status_i.quadrant[0];
+    single_word[I_PILOT_STAT][PILOT_QUAD_Y+:2] = pilot_status_i.quadrant[1];
+    single_word[I_PILOT_STAT][PILOT_POSITION+:PILOT_POS_W] = pilot_status_i.position;
+    single_word[I_PILOT_STAT][PILOT_WRONG_DATA] = pilot_status_i.wrong_data;
+    single_word[I_PILOT_STAT][PILOT_PHASE_OK] = pilot_status_i.phase_ok;
+    single_word[I_PILOT_STAT][PILOT_FRAME_NUMBER+:FRAME_NUM_W] = pilot_status_i.frame_num;
+
+    single_word[I_FREQ_EST][PHASE_W-1:0] = freq_word_i;
+    single_word[I_FREQ_EST][FREQ_EST_SATURATED] = freq_sat_i;
+
+    single_word[I_SNR] = snr_word_i;
+    single_word[I_PDL] = pdl_word_i;
+    single_word[I_DGD] = dgd_word_i;
+
+    single_word[I_SKEW][SKEW_SKEW+:SKEW_W] = pilot_status_i.skew;
+    single_word[I_SKEW][SKEW_VALID] = pilot_status_i.skew_valid;
+    single_word[I_SKEW][SKEW_EPOCH+:EPOCH_W] = pilot_status_i.skew_epoch;
+    single_word[I_SKEW][SKEW_SHIFT_X+:SHIFT_W] = last_shift_i[0];
+    single_word[I_SKEW][SKEW_SHIFT_Y+:SHIFT_W] = last_shift_i[1];
+
+    single_word[I_CNT_SHIFT] = shift_count_i;
+  end
+
+  // Word selects of the blocks, decoded from the address and kept apart so
+  // that no shared decode net drives every bit of the read data
+  (* keep *) logic [NUM_SHADOW-1:0]   shadow_select;
+  (* keep *) logic [NUM_SHADOW-1:0]   active_select;
+  (* keep *) logic [NUM_SHADOW2-1:0]  shadow2_select;
+  (* keep *) logic [NUM_SHADOW2-1:0]  active2_select;
+  (* keep *) logic [NUM_COUNTERS-1:0] counter_select;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_SHADOW; i++) begin
+      shadow_select[i] = shadow_hit && (32'(shadow_index) == i);
+      active_select[i] = active_hit && (32'(shadow_index) == i);
+    end
+    for (int unsigned i = 0; i < NUM_SHADOW2; i++) begin
+      shadow2_select[i] = shadow2_hit && (32'(shadow_index) == i);
+      active2_select[i] = active2_hit && (32'(shadow_index) == i);
+    end
+    for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
+      counter_select[k] = counter_hit && (32'(counter_index) == k);
     end
   end
+
+  // Read data as an AND-OR of the selects, with no priority between sources
+  always_comb begin
+    read_word = ({APB_DATA_W{stage_hit}} & stage_word_i) | ({APB_DATA_W{snap_hit}} & snap_word_i);
+    for (int unsigned i = 0; i < NUM_SHADOW; i++) begin
+      read_word = read_word | ({APB_DATA_W{shadow_select[i]}} & shadow_q[i])
+                | ({APB_DATA_W{active_select[i]}} & active_q[i]);
+    end
+    for (int unsigned i = 0; i < NUM_SHADOW2; i++) begin
+      read_word = read_word | ({APB_DATA_W{shadow2_select[i]}} & shadow2_q[i])
+                | ({APB_DATA_W{active2_select[i]}} & active2_q[i]);
+    end
+    for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
+      read_word = read_word | ({APB_DATA_W{counter_select[k]}} & counters_i[k]);
+    end
+    for (int unsigned i = 0; i < NUM_SINGLE; i++) begin
+      read_word = read_word | ({APB_DATA_W{single_hit[i]}} & single_word[i]);
+    end
+  end
+
+  assign mapped = (|single_hit) || shadow_hit || active_hit || shadow2_hit || active2_hit
+               || counter_hit || stage_hit || snap_hit;
+  assign read_only = (|(single_hit & SINGLE_READ_ONLY)) || active_hit || active2_hit || snap_hit;
+
+  // Range checks
+  function automatic logic shift_illegal(logic [MU_SHIFT_W-1:0] value);
+    return (32'(value) < MU_SHIFT_MIN) || (32'(value) > MU_SHIFT_MAX);
+  endfunction
+
+  // A field in a byte without its strobe keeps its held value, which is
+  // legal, so each check looks at the write data of strobed bytes only and
+  // runs beside the decode rather than after the byte merge.
+  logic format_illegal;
+  logic adapt_illegal;
+  logic bps_illegal;
+  logic gains_illegal;
+  logic hunt_illegal;
+  logic window_illegal;
+
+  assign format_illegal = pstrb_i[0] && (pwdata_i[1:0] == 2'd3);
+  assign adapt_illegal = pstrb_i[0] && shift_illegal(pwdata_i[3:0]);
+  assign bps_illegal = pstrb_i[0] && (32'(pwdata_i[2:0]) > BPS_HALF_MAX);
+  assign gains_illegal = (pstrb_i[0] && shift_illegal(pwdata_i[3:0]))
+                      || (pstrb_i[1] && shift_illegal(pwdata_i[11:8]));
+  assign hunt_illegal = pstrb_i[2] && (pwdata_i[23:20] == 4'd0);
+  assign window_illegal = pstrb_i[0] && (32'(pwdata_i[3:0]) > SNR_WINDOW_MAX);
+
+  assign range_error = ((paddr_i == REG_FORMAT) && format_illegal)
+                    || ((paddr_i == REG_ADAPT) && adapt_illegal)
+                    || ((paddr_i == REG_BPS) && bps_illegal)
+                    || ((paddr_i == REG_GAINS) && gains_illegal)
+                    || ((paddr_i == REG_ACQ_HUNT) && hunt_illegal)
+                    || ((paddr_i == REG_MON) && window_illegal);
 
   assign error     = !aligned || !mapped || (pwrite_i && (read_only || range_error));
   assign write_ok  = access && pwrite_i && !error;
 
+  // The hit of a writable single register is an exact, aligned address with
+  // no range check, so a write to it cannot fail and skips the error term
+  assign write_access = access && pwrite_i;
+
   assign pready_o  = rst_ni;
   assign pslverr_o = access && error;
-  assign prdata_o  = (access && !pwrite_i && !error) ? read_word : '0;
+  assign prdata_o  = (access && !pwrite_i && aligned && mapped) ? read_word : '0;
 
   // ===========================================================================
   // Register writes
@@ -667,7 +722,7 @@ module wsc_apb_regs
     shadow2_d = shadow2_q;
     active2_d = active2_q;
 
-    if (write_ok && (paddr_i == REG_CTRL) && pstrb_i[0]) begin
+    if (write_access && single_hit[I_CTRL] && pstrb_i[0]) begin
       ctrl_d = pwdata_i[CTRL_W-1:0];
     end
 
@@ -704,7 +759,7 @@ module wsc_apb_regs
   logic commit_write;
   logic coef_cmd_write;
 
-  assign commit_write = write_ok && (paddr_i == REG_COMMIT) && pstrb_i[0];
+  assign commit_write = write_access && single_hit[I_COMMIT] && pstrb_i[0];
   assign commit_request_o = commit_write && pwdata_i[COMMIT_REQUEST];
   assign commit_cancel_o = commit_write && pwdata_i[COMMIT_CANCEL];
   assign commit_at_frame_o = pwdata_i[COMMIT_AT_FRAME];
@@ -713,11 +768,11 @@ module wsc_apb_regs
     pstrb_i[2] ? pwdata_i[COMMIT_TARGET+:8] : commit_target_i[7:0]
   };
 
-  assign coef_cmd_write = write_ok && (paddr_i == REG_COEF_CMD) && pstrb_i[0];
+  assign coef_cmd_write = write_access && single_hit[I_COEF_CMD] && pstrb_i[0];
   assign load_write_o = coef_cmd_write && pwdata_i[COEF_CMD_LOAD];
   assign snapshot_write_o = coef_cmd_write && pwdata_i[COEF_CMD_SNAPSHOT];
 
-  assign fls_start_write_o = write_ok && (paddr_i == REG_FLS_CMD) && pstrb_i[0]
+  assign fls_start_write_o = write_access && single_hit[I_FLS_CMD] && pstrb_i[0]
                            && pwdata_i[FLS_START];
 
   assign stage_write_o = write_ok && stage_hit;
@@ -725,19 +780,19 @@ module wsc_apb_regs
   assign write_data_o = pwdata_i;
   assign write_strobe_o = pstrb_i;
 
-  assign mask_write_o = write_ok && (paddr_i == REG_EVENT_MASK);
-  assign shift_count_clear_o = write_ok && (paddr_i == REG_CNT_SHIFT);
+  assign mask_write_o = write_access && single_hit[I_EVENT_MASK];
+  assign shift_count_clear_o = write_access && single_hit[I_CNT_SHIFT];
   always_comb begin
     event_clear_o = '0;
     for (int unsigned b = 0; b < EVENT_W; b++) begin
-      event_clear_o[b] = write_ok && (paddr_i == REG_EVENT) && pstrb_i[b/8] && pwdata_i[b];
+      event_clear_o[b] = write_access && single_hit[I_EVENT] && pstrb_i[b/8] && pwdata_i[b];
     end
   end
 
   // Any write clears a counter, whatever its data and strobes
   always_comb begin
     for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
-      counter_clear_o[k] = write_ok && counter_hit && (32'(counter_index) == k);
+      counter_clear_o[k] = write_ok && counter_select[k];
     end
   end
 
