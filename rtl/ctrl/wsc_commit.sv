@@ -52,47 +52,65 @@ module wsc_commit
   // Frame counter
   // ===========================================================================
 
+  typedef struct packed {
+    logic [FRAME_NUM_W-1:0] number;
+    logic [FRAME_POS_W-1:0] position;
+  } count_t;
+
   logic [FRAME_NUM_W-1:0] number_d;
   logic [FRAME_NUM_W-1:0] number_q;
   logic [FRAME_POS_W-1:0] position_d;
   logic [FRAME_POS_W-1:0] position_q;
   logic                   boundary;
-  logic [FRAME_NUM_W-1:0] step_number;
-  logic [FRAME_POS_W-1:0] step_position;
-  logic [  FRAME_POS_W:0] moved_position;
+  (* keep *) count_t [1:0] candidate;
+  logic   [1:0]           candidate_carry;
   logic                   carry;
 
   assign in_accept_o = in_valid_i && !soft_reset_i;
   assign boundary    = in_accept_o && (position_q == '0);
 
-  // Ordinary step for the block of this clock
+  // Next count with no block and with one block accepted, selected last by
+  // the input valid, which arrives late from the port
   always_comb begin
-    step_number   = number_q;
-    step_position = position_q;
-    if (in_accept_o) begin
-      if (position_q == LAST_POSITION) begin
-        step_number   = number_q + 1'b1;
-        step_position = '0;
-      end else begin
-        step_position = position_q + 1'b1;
+    for (int accept = 0; accept < 2; accept++) begin
+      logic [FRAME_NUM_W-1:0] step_number;
+      logic [FRAME_POS_W-1:0] step_position;
+      logic [  FRAME_POS_W:0] moved_position;
+
+      // Ordinary step
+      step_number   = number_q;
+      step_position = position_q;
+      if (accept == 1) begin
+        if (position_q == LAST_POSITION) begin
+          step_number   = number_q + 1'b1;
+          step_position = '0;
+        end else begin
+          step_position = position_q + 1'b1;
+        end
+      end
+
+      // Realignment: a two-digit add of the delta after the step
+      moved_position = {1'b0, step_position} + {1'b0, frame_align_i.pos_delta};
+      candidate_carry[accept] = (32'(moved_position) >= FRAME_BLOCKS);
+      candidate[accept] = {step_number, step_position};
+      if (frame_align_i.valid) begin
+        candidate[accept].number = step_number + frame_align_i.num_delta
+                                 + FRAME_NUM_W'(candidate_carry[accept]);
+        candidate[accept].position = candidate_carry[accept]
+                                   ? FRAME_POS_W'(32'(moved_position) - FRAME_BLOCKS)
+                                   : moved_position[FRAME_POS_W-1:0];
       end
     end
   end
 
-  // Realignment: a two-digit add of the delta after the step
-  assign moved_position = {1'b0, step_position} + {1'b0, frame_align_i.pos_delta};
-  assign carry          = (32'(moved_position) >= FRAME_BLOCKS);
+  assign carry = candidate_carry[in_valid_i];
 
   always_comb begin
-    number_d   = step_number;
-    position_d = step_position;
+    number_d   = candidate[in_valid_i].number;
+    position_d = candidate[in_valid_i].position;
     if (soft_reset_i) begin
       number_d   = '0;
       position_d = '0;
-    end else if (frame_align_i.valid) begin
-      number_d   = step_number + frame_align_i.num_delta + FRAME_NUM_W'(carry);
-      position_d = carry ? FRAME_POS_W'(32'(moved_position) - FRAME_BLOCKS)
-                         : moved_position[FRAME_POS_W-1:0];
     end
   end
 

@@ -95,13 +95,23 @@ module wsc_event_counters
   logic [NUM_COUNTERS-1:0][WIDTH-1:0] count_d;
   logic [NUM_COUNTERS-1:0][WIDTH-1:0] count_q;
 
+  // The saturating increment is formed apart from the event, which then
+  // selects last, so a late event never enters the carry chain
+  (* keep *) logic [NUM_COUNTERS-1:0][WIDTH-1:0] count_up;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
+      count_up[k] = (&count_q[k]) ? count_q[k] : count_q[k] + 1'b1;
+    end
+  end
+
   // A clear in the clock of an event leaves a count of one
   always_comb begin
     for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
       if (counter_clear_i[k]) begin
         count_d[k] = WIDTH'(events_i[COUNTER_EVENT[k]]);
-      end else if (events_i[COUNTER_EVENT[k]] && !(&count_q[k])) begin
-        count_d[k] = count_q[k] + 1'b1;
+      end else if (events_i[COUNTER_EVENT[k]]) begin
+        count_d[k] = count_up[k];
       end else begin
         count_d[k] = count_q[k];
       end

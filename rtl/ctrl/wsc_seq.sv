@@ -62,7 +62,11 @@ module wsc_seq
   seq_state_e                   state_d;
   seq_state_e                   state_q;
   logic       [ACQ_COUNT_W-1:0] dwell_q;
-  logic       [  ACQ_COUNT_W:0] dwell_next;
+  logic       [  ACQ_COUNT_W:0] dwell_plus;
+  logic                         cma_done;
+  logic                         qam_done;
+  logic                         dpc_done;
+  logic                         settle_done;
   logic       [     HUNT_W-1:0] hunts_q;
   logic       [     HUNT_W-1:0] hunts_next;
   logic       [ BOUNDARY_W-1:0] boundaries_q;
@@ -74,11 +78,37 @@ module wsc_seq
   seq_state_e                   first_blind;
 
   assign counted = in_accept_i && !fast_loss_i && !los_i;
-  assign dwell_next = {1'b0, dwell_q} + (ACQ_COUNT_W + 1)'(counted);
+  assign dwell_plus = {1'b0, dwell_q} + 1'b1;
   assign hunts_next = hunts_q + 1'b1;
   assign boundaries_next = boundaries_q + BOUNDARY_W'(boundary_i && !(&boundaries_q));
   assign pilots_good = pilots_good_i;
-  assign hunt_timeout = (dwell_next >= {1'b0, hunt_blocks_i});
+
+  // Each dwell limit is compared with and without the block of this clock,
+  // and the accept of the block selects last because it arrives late. The
+  // compares are kept apart so that synthesis does not share one compare
+  // behind a select of the dwell.
+  localparam int unsigned NUM_LIMITS = 5;
+
+  logic [NUM_LIMITS-1:0][ACQ_COUNT_W-1:0] dwell_limit;
+  (* keep *) logic [NUM_LIMITS-1:0] reached_held;
+  (* keep *) logic [NUM_LIMITS-1:0] reached_counted;
+  logic [NUM_LIMITS-1:0] reached;
+
+  assign dwell_limit = {hunt_blocks_i, settle_blocks_i, dpc_blocks_i, qam_blocks_i, cma_blocks_i};
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_LIMITS; k++) begin
+      reached_held[k]    = (dwell_q >= dwell_limit[k]);
+      reached_counted[k] = (dwell_plus >= {1'b0, dwell_limit[k]});
+    end
+  end
+
+  assign reached = counted ? reached_counted : reached_held;
+  assign cma_done = reached[0];
+  assign qam_done = reached[1];
+  assign dpc_done = reached[2];
+  assign settle_done = reached[3];
+  assign hunt_timeout = reached[4];
   assign first_blind = (cma_blocks_i != '0) ? SEQ_CMA : SEQ_CMA_QAM;
 
   // ===========================================================================
@@ -108,19 +138,19 @@ module wsc_seq
         end
 
         SEQ_CMA: begin
-          if (dwell_next >= {1'b0, cma_blocks_i}) state_d = SEQ_CMA_QAM;
+          if (cma_done) state_d = SEQ_CMA_QAM;
         end
         SEQ_CMA_QAM: begin
-          if (dwell_next >= {1'b0, qam_blocks_i}) state_d = SEQ_DPC;
+          if (qam_done) state_d = SEQ_DPC;
         end
         SEQ_DPC: begin
-          if (dwell_next >= {1'b0, dpc_blocks_i}) state_d = SEQ_SEARCH;
+          if (dpc_done) state_d = SEQ_SEARCH;
         end
         SEQ_SEARCH: begin
           if (fls_done_i) state_d = SEQ_SETTLE;
         end
         SEQ_SETTLE: begin
-          if (dwell_next >= {1'b0, settle_blocks_i}) state_d = SEQ_HUNT;
+          if (settle_done) state_d = SEQ_HUNT;
         end
 
         SEQ_HUNT: begin
