@@ -35,6 +35,8 @@ module wsc_mon_snr
   localparam int unsigned SQUARE_W = 2 * Z_W;
   localparam int unsigned LEVEL_POWER_W = 15;
   localparam int unsigned BLOCK_W = SQUARE_W + 3;
+  localparam int unsigned BLOCK_LOW_W = BLOCK_W / 2;
+  localparam int unsigned BLOCK_HIGH_W = BLOCK_W - BLOCK_LOW_W;
   localparam int unsigned TOTAL_W = 40;
   localparam int unsigned WINDOW_COUNT_W = 13;
   localparam int unsigned LOG_W = 12;
@@ -105,6 +107,13 @@ module wsc_mon_snr
     end
   end
 
+  // Decision and error for each format, kept apart so that the format of
+  // the tag, which arrives late, only selects among them
+  localparam int unsigned NUM_FORMATS = 3;
+
+  (* keep *) logic [NUM_FORMATS-1:0][NUM_POL-1:0][DIMS-1:0][2:0] format_levels;
+  (* keep *) logic [NUM_FORMATS-1:0][NUM_POL-1:0][DIMS-1:0][ERROR_W-1:0] format_errors;
+
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < MON_SYMBOLS; i++) begin
@@ -115,11 +124,28 @@ module wsc_mon_snr
           logic        [  Z_W-1:0] level;
           y = (d == 0) ? z_sym_i[p][i*S/MON_SYMBOLS].re : z_sym_i[p][i*S/MON_SYMBOLS].im;
           magnitude = y[Z_W-1] ? Z_W'(-y) : Z_W'(y);
-          n = level_index(sym_format[i], magnitude);
-          level = level_value(sym_format[i], n);
-          levels_d[p][2*i+d] = n;
-          errors_d[p][2*i+d] = y[Z_W-1] ? ERROR_W'($signed(y) + $signed({1'b0, level}))
-                                        : ERROR_W'($signed(y) - $signed({1'b0, level}));
+          for (int f = 0; f < NUM_FORMATS; f++) begin
+            n = level_index(format_e'(f), magnitude);
+            level = level_value(format_e'(f), n);
+            format_levels[f][p][2*i+d] = n;
+            format_errors[f][p][2*i+d] = y[Z_W-1] ? ERROR_W'($signed(y) + $signed({1'b0, level}))
+                                                  : ERROR_W'($signed(y) - $signed({1'b0, level}));
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    levels_d = '0;
+    errors_d = '0;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int j = 0; j < DIMS; j++) begin
+        for (int f = 0; f < NUM_FORMATS; f++) begin
+          if (sym_format[j/2] == format_e'(f)) begin
+            levels_d[p][j] = format_levels[f][p][j];
+            errors_d[p][j] = format_errors[f][p][j];
+          end
         end
       end
     end
@@ -138,6 +164,43 @@ module wsc_mon_snr
   logic    [NUM_POL-1:0][DIMS-1:0][LEVEL_POWER_W-1:0]    level_powers_q;
   logic    [NUM_POL-1:0][BLOCK_W-1:0]                    block_error_q;
   logic    [NUM_POL-1:0][BLOCK_W-1:0]                    block_power_q;
+
+  function automatic logic [BLOCK_W-1:0] select_add(logic [BLOCK_W-1:0] x,
+                                                    logic [BLOCK_W-1:0] y);
+    logic [  BLOCK_LOW_W:0] low;
+    logic [BLOCK_HIGH_W-1:0] high_plain;
+    logic [BLOCK_HIGH_W-1:0] high_carry;
+    low = {1'b0, x[BLOCK_LOW_W-1:0]} + {1'b0, y[BLOCK_LOW_W-1:0]};
+    high_plain = x[BLOCK_W-1:BLOCK_LOW_W] + y[BLOCK_W-1:BLOCK_LOW_W];
+    high_carry = x[BLOCK_W-1:BLOCK_LOW_W] + y[BLOCK_W-1:BLOCK_LOW_W] + 1'b1;
+    return {low[BLOCK_LOW_W] ? high_carry : high_plain, low[BLOCK_LOW_W-1:0]};
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] block_sum(logic [DIMS-1:0][BLOCK_W-1:0] terms);
+    logic [DIMS-1:0][BLOCK_W-1:0] rows;
+    logic [DIMS-1:0][BLOCK_W-1:0] next_rows;
+    int count;
+    int next_count;
+    rows = terms;
+    count = DIMS;
+    while (count > 2) begin
+      next_rows = '0;
+      next_count = 0;
+      for (int j = 0; j + 2 < count; j += 3) begin
+        next_rows[next_count] = rows[j] ^ rows[j+1] ^ rows[j+2];
+        next_rows[next_count+1] = ((rows[j] & rows[j+1]) | (rows[j] & rows[j+2])
+                                 | (rows[j+1] & rows[j+2])) << 1;
+        next_count += 2;
+      end
+      for (int j = count - count % 3; j < count; j++) begin
+        next_rows[next_count] = rows[j];
+        next_count += 1;
+      end
+      rows = next_rows;
+      count = next_count;
+    end
+    return select_add(rows[0], rows[1]);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,17 +227,17 @@ module wsc_mon_snr
         end
       end
 
+      // Block sums: carry-save rounds down to two rows, then one
+      // carry-select add
       for (int p = 0; p < NUM_POL; p++) begin
-        logic [BLOCK_W-1:0] error_sum;
-        logic [BLOCK_W-1:0] power_sum;
-        error_sum = '0;
-        power_sum = '0;
+        logic [DIMS-1:0][BLOCK_W-1:0] error_rows;
+        logic [DIMS-1:0][BLOCK_W-1:0] power_rows;
         for (int j = 0; j < DIMS; j++) begin
-          error_sum = error_sum + BLOCK_W'(error_squares_q[p][j]);
-          power_sum = power_sum + BLOCK_W'(level_powers_q[p][j]);
+          error_rows[j] = BLOCK_W'(error_squares_q[p][j]);
+          power_rows[j] = BLOCK_W'(level_powers_q[p][j]);
         end
-        block_error_q[p] <= error_sum;
-        block_power_q[p] <= power_sum;
+        block_error_q[p] <= block_sum(error_rows);
+        block_power_q[p] <= block_sum(power_rows);
       end
     end
   end
@@ -360,6 +423,7 @@ module wsc_mon_snr
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(symbols_check, S % MON_SYMBOLS == 0)
+  `WSC_ASSERT_STATIC(dims_rows_check, DIMS >= 2)
   `WSC_ASSERT_STATIC(table_width_check, SNR_W == 8)
 
   `WSC_ASSERT_KNOWN(valid_known_a, z_valid_i, clk_i, rst_ni)

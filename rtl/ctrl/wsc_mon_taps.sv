@@ -39,6 +39,8 @@ module wsc_mon_taps
   localparam int unsigned MUL_W = 16;
   localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned SUM_W = 34;
+  localparam int unsigned SUM_LOW_W = SUM_W / 2;
+  localparam int unsigned SUM_HIGH_W = SUM_W - SUM_LOW_W;
   localparam int unsigned GAIN_PROD_W = 2 * GAIN_W;
   localparam int unsigned PRE_BITS = 15;
   localparam int unsigned NORM_BITS = 14;
@@ -209,25 +211,37 @@ module wsc_mon_taps
   assign sum_active = busy_q && (step_q >= 3) && (32'(step_q) < PRODUCTS + 3);
   assign tap_last = (sum_index[3:0] == 4'd15);
 
+  // Carry-select sum: the upper half is formed for both carries beside the
+  // lower half, so the carry chain is half as long
+  function automatic logic [SUM_W-1:0] select_add(logic [SUM_W-1:0] x, logic [SUM_W-1:0] y);
+    logic [  SUM_LOW_W:0] low;
+    logic [SUM_HIGH_W-1:0] high_carry;
+    logic [SUM_HIGH_W-1:0] high_plain;
+    low = {1'b0, x[SUM_LOW_W-1:0]} + {1'b0, y[SUM_LOW_W-1:0]};
+    high_plain = x[SUM_W-1:SUM_LOW_W] + y[SUM_W-1:SUM_LOW_W];
+    high_carry = x[SUM_W-1:SUM_LOW_W] + y[SUM_W-1:SUM_LOW_W] + 1'b1;
+    return {low[SUM_LOW_W] ? high_carry : high_plain, low[SUM_LOW_W-1:0]};
+  endfunction
+
   always_comb begin
     logic signed [SUM_W-1:0] product;
     product   = SUM_W'(product_q);
     partial_d = partial_q;
     unique case (sum_term)
-      3'd0, 3'd1: partial_d.a = partial_q.a + product;
-      3'd2, 3'd3: partial_d.b = partial_q.b + product;
-      3'd4, 3'd5: partial_d.h_re = partial_q.h_re + product;
-      3'd6: partial_d.h_im = partial_q.h_im + product;
+      3'd0, 3'd1: partial_d.a = select_add(partial_q.a, product);
+      3'd2, 3'd3: partial_d.b = select_add(partial_q.b, product);
+      3'd4, 3'd5: partial_d.h_re = select_add(partial_q.h_re, product);
+      3'd6: partial_d.h_im = select_add(partial_q.h_im, product);
       default: partial_d.h_im = partial_q.h_im - product;
     endcase
   end
 
   function automatic gram_t gram_add(gram_t x, gram_t y);
     gram_t sum;
-    sum.a    = x.a + y.a;
-    sum.b    = x.b + y.b;
-    sum.h_re = x.h_re + y.h_re;
-    sum.h_im = x.h_im + y.h_im;
+    sum.a    = select_add(x.a, y.a);
+    sum.b    = select_add(x.b, y.b);
+    sum.h_re = select_add(x.h_re, y.h_re);
+    sum.h_im = select_add(x.h_im, y.h_im);
     return sum;
   endfunction
 
