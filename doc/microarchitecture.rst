@@ -1902,6 +1902,12 @@ J5     ``t+5``   ``excess = |v| * 128`` and ``limit = L * u``
 J6     ``t+6``   ``phase_bad = excess > limit``; window result held from ``t+7``
 =====  ========  ===================================================================
 
+A whole product does not fit in one clock, so each is held as two partial
+products and added in the following step: the J3 products are split at the
+low byte of their second operand and added in J4, and ``limit`` is split at
+the low five bits of ``L`` and added in the compare of J6. The values are
+exactly those of the table.
+
 ``ERR_THRESH``, ``PHASE_THRESH`` and FORMAT.FORMAT are the values held in
 clock ``t + 4``. A sum is at most ``56 * 2 * 2047`` in magnitude, so the
 shift by 3 keeps every product within 16 by 16 bits. At the nominal level

@@ -37,6 +37,12 @@ module wsc_pilot_check
   localparam int unsigned OPERAND_SHIFT = SUM_W - OPERAND_W;
   localparam int unsigned PRODUCT_W = 2 * OPERAND_W;
   localparam int unsigned CROSS_W = PRODUCT_W + 1;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned PART_W = OPERAND_W + BYTE_W + 1;
+  localparam int unsigned SCALE_LOW_W = 5;
+  localparam int unsigned SCALE_HIGH_W = THRESH_W + 1 - SCALE_LOW_W;
+  localparam int unsigned LIMIT_LOW_W = CROSS_W + SCALE_LOW_W + 1;
+  localparam int unsigned LIMIT_HIGH_W = CROSS_W + SCALE_HIGH_W + 1;
   localparam int unsigned LIMIT_W = CROSS_W + THRESH_W + 2;
   localparam int unsigned KNOWN_PILOTS = FRAME_PILOTS - NUMBER_PILOTS;
 
@@ -45,6 +51,7 @@ module wsc_pilot_check
   typedef logic signed [OPERAND_W-1:0] operand_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CROSS_W-1:0] cross_t;
+  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [LIMIT_W-1:0] limit_t;
 
   // ===========================================================================
@@ -195,10 +202,30 @@ module wsc_pilot_check
   logic product_judge_q;
   logic product_wipe_q;
   logic [ERRORS_W-1:0] product_errors_q;
-  product_t cross_first_d, cross_first_q;
-  product_t cross_second_d, cross_second_q;
-  product_t dot_span_d, dot_span_q;
-  product_t dot_diff_d, dot_diff_q;
+
+  // Each product is formed as two parts, split at the low byte of its second
+  // operand, and the next stage adds them into its own sums. A whole
+  // 16-by-16 product does not fit in the clock.
+  typedef struct packed {
+    part_t low;
+    part_t high;
+  } parts_t;
+
+  parts_t cross_first_d, cross_first_q;
+  parts_t cross_second_d, cross_second_q;
+  parts_t dot_span_d, dot_span_q;
+  parts_t dot_diff_d, dot_diff_q;
+
+  function automatic parts_t split_product(operand_t x, operand_t y);
+    parts_t parts;
+    parts.low  = PART_W'(x * $signed({1'b0, y[BYTE_W-1:0]}));
+    parts.high = PART_W'(x * $signed(y[OPERAND_W-1:BYTE_W]));
+    return parts;
+  endfunction
+
+  function automatic cross_t whole(parts_t parts);
+    return cross_t'(parts.low) + (cross_t'(parts.high) <<< BYTE_W);
+  endfunction
 
   always_comb begin
     operand_t [NUM_POL-1:0] diff;
@@ -207,10 +234,10 @@ module wsc_pilot_check
       diff[o] = operand_t'(judge_diff_q[o] >>> OPERAND_SHIFT);
       span[o] = operand_t'(judge_span_q[o] >>> OPERAND_SHIFT);
     end
-    cross_first_d  = diff[0] * span[1];
-    cross_second_d = diff[1] * span[0];
-    dot_span_d     = span[0] * span[1];
-    dot_diff_d     = diff[0] * diff[1];
+    cross_first_d  = split_product(diff[0], span[1]);
+    cross_second_d = split_product(diff[1], span[0]);
+    dot_span_d     = split_product(span[0], span[1]);
+    dot_diff_d     = split_product(diff[0], diff[1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,10 +277,10 @@ module wsc_pilot_check
 
   // Both differences in parallel, so the magnitude is a select
   always_comb begin
-    cross_up   = cross_t'(cross_first_q) - cross_t'(cross_second_q);
-    cross_down = cross_t'(cross_second_q) - cross_t'(cross_first_q);
+    cross_up   = whole(cross_first_q) - whole(cross_second_q);
+    cross_down = whole(cross_second_q) - whole(cross_first_q);
     cross_d    = cross_up < 0 ? cross_down : cross_up;
-    dot_d      = cross_t'(dot_span_q) + cross_t'(dot_diff_q);
+    dot_d      = whole(dot_span_q) + whole(dot_diff_q);
   end
 
   // QPSK pilots are the noisiest and QPSK has no DPC false lock short of a
@@ -292,12 +319,16 @@ module wsc_pilot_check
   logic compare_judge_q;
   logic compare_wipe_q;
   logic error_bad_q;
-  limit_t limit_d, limit_q;
+  // The limit is kept as two products, by the low and the high bits of the
+  // scale, and the compare adds them
+  logic signed [LIMIT_LOW_W-1:0] limit_low_d, limit_low_q;
+  logic signed [LIMIT_HIGH_W-1:0] limit_high_d, limit_high_q;
   limit_t excess_d, excess_q;
 
   always_comb begin
-    limit_d  = $signed({1'b0, scale_q}) * dot_q;
-    excess_d = limit_t'(cross_q) <<< PHASE_SHIFT;
+    limit_low_d  = $signed({1'b0, scale_q[SCALE_LOW_W-1:0]}) * dot_q;
+    limit_high_d = $signed({1'b0, scale_q[THRESH_W:SCALE_LOW_W]}) * dot_q;
+    excess_d     = limit_t'(cross_q) <<< PHASE_SHIFT;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,8 +348,9 @@ module wsc_pilot_check
   end
 
   always_ff @(posedge clk_i) begin
-    limit_q  <= limit_d;
-    excess_q <= excess_d;
+    limit_low_q  <= limit_low_d;
+    limit_high_q <= limit_high_d;
+    excess_q     <= excess_d;
   end
 
   // ===========================================================================
@@ -331,7 +363,7 @@ module wsc_pilot_check
   logic ev_wrong_d, ev_wrong_q;
 
   always_comb begin
-    phase_bad    = excess_q > limit_q;
+    phase_bad    = excess_q > limit_t'(limit_low_q) + (limit_t'(limit_high_q) <<< SCALE_LOW_W);
 
     wrong_data_d = wrong_data_q;
     phase_ok_d   = phase_ok_q;

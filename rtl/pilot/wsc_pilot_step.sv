@@ -381,6 +381,30 @@ module wsc_pilot_step
   frame_align_t frame_align_d, frame_align_q;
   logic ev_slip_q;
 
+  // Negated lanes are formed before the correction is known, so that the
+  // rotation behind the late correction is a plain select
+  (* keep *) xsym_t [NUM_POL-1:0][S-1:0] lane_negated;
+
+  always_comb begin
+    for (int o = 0; o < NUM_POL; o++) begin
+      for (int i = 0; i < S; i++) begin
+        lane_negated[o][i].re = -lane[o][i].re;
+        lane_negated[o][i].im = -lane[o][i].im;
+      end
+    end
+  end
+
+  function automatic xsym_t rotate_select(xsym_t z, xsym_t negated, quadrant_t n);
+    xsym_t r;
+    unique case (n)
+      2'd0:    r = z;
+      2'd1:    r = '{re: negated.im, im: z.re};
+      2'd2:    r = negated;
+      default: r = '{re: z.im, im: negated.re};
+    endcase
+    return r;
+  endfunction
+
   always_comb begin
     zp_valid_d    = valid_i;
     zp_sym_d      = '0;
@@ -394,9 +418,10 @@ module wsc_pilot_step
         for (int o = 0; o < NUM_POL; o++) begin
           for (int i = 0; i < S; i++) begin
             if (here_q && i > int'(slot_q)) begin
-              zp_sym_d[o][i] = rotate(lane[o][i], correction_d[o]);
+              zp_sym_d[o][i] = rotate_select(lane[o][i], lane_negated[o][i], correction_d[o]);
             end else begin
-              zp_sym_d[o][i] = rotate(lane[o][i], correction_before[o]);
+              zp_sym_d[o][i] = rotate_select(lane[o][i], lane_negated[o][i],
+                                             correction_before[o]);
             end
           end
           if (here_q) begin
