@@ -24,8 +24,15 @@ mkdir -p "$work/in"
 cp "$netlist" "$work/in/netlist.v"
 cp -r "$stages" "$work/in/stages"
 
-# Reference
-gatesyn ref --top "$top" -G S="$symbols" -G T="$taps" -f "$file_list" \
+# Reference; a unit without symbols or taps takes "-" for S or T
+parameters=""
+if [ "$symbols" != "-" ]; then
+  parameters="-G S=$symbols"
+fi
+if [ "$taps" != "-" ]; then
+  parameters="$parameters -G T=$taps"
+fi
+gatesyn ref --top "$top" $parameters -f "$file_list" \
   --findings "$work/in/ref.found" -o "$work/in/ref.v" > "$work/ref.log" 2>&1
 
 # Job

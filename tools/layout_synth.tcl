@@ -51,7 +51,15 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-read_rtl -top $top -parameter S=$symbols -parameter T=$taps {*}$sources
+# A unit without symbols or taps takes "-" for S or T
+set parameters {}
+if {$symbols ne "-"} {
+  lappend parameters -parameter S=$symbols
+}
+if {$taps ne "-"} {
+  lappend parameters -parameter T=$taps
+}
+read_rtl -top $top {*}$parameters {*}$sources
 if {$top eq "wsc_slice"} {
   set_keep_hierarchy {*}$units
 }
