@@ -59,8 +59,18 @@ if {$symbols ne "-"} {
 if {$taps ne "-"} {
   lappend parameters -parameter T=$taps
 }
+
+# The units as black boxes, for the slice around them alone
+set boxes {}
+if {[info exists ::env(LAYOUT_BLACKBOXES)]} {
+  set boxes $::env(LAYOUT_BLACKBOXES)
+}
+foreach box $boxes {
+  lappend parameters -blackbox $box
+}
+
 read_rtl -top $top {*}$parameters {*}$sources
-if {$top eq "wsc_slice"} {
+if {$top eq "wsc_slice" && $boxes eq ""} {
   set_keep_hierarchy {*}$units
 }
 read_sdc $sdc_file

@@ -44,6 +44,10 @@ TEAM_SYNTH_SUMMARY = python3 tools/synth_report.py
 # output folder, top, S, T, constraints, file list, threads and platform
 # folder; the stages it writes guide the equivalence check
 TEAM_LAYOUT_SYNTH  = $(TEAM_SYNTH) tools/layout_synth.tcl
+
+# The same for the slice alone, with the units of PNR_ALL_UNITS as black
+# boxes
+TEAM_LAYOUT_TOP_SYNTH = env LAYOUT_BLACKBOXES="$(PNR_ALL_UNITS)" $(TEAM_LAYOUT_SYNTH)
 ASAP7_PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 
 # The stock flow runs the router as its OpenROAD
