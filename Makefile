@@ -242,31 +242,86 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 # Layout
 # =============================================================================
 
-# The layout build is synthesized on its own, with the stages that guide the
-# equivalence check, and placed and routed by the stock flow from that
-# netlist. Synthesis shares the lock of heavy runs on the machine, and
-# layout runs one at a time under a lock of their own. The flow gets none of
-# this make's command line, whose variables would override its own.
+# The layout build is laid out unit by unit, from one configuration and one
+# set of constraints. Each unit is synthesized alone as the top, with the
+# stages that guide its equivalence check, and placed and routed by the stock
+# flow from that netlist. The slice around the units is wiring only, which
+# pnr-top checks on the slice synthesized with the units as black boxes.
+# Synthesis of the whole slice
+# shares the lock of heavy runs on the machine, and layout runs one at a time
+# under a lock of their own. The flow gets none of this make's command line,
+# whose variables would override its own.
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-equiv gate-smoke
+.PHONY: pnr pnr-synth pnr-units pnr-report pnr-top pnr-equiv gate-smoke
 
 HEAVY_LOCK    ?= flock /tmp/wsc_heavy.lock
 PNR_LOCK      ?= flock /tmp/wsc_pnr.lock
 PNR_CORES     ?= 4
 PNR_DIR       := $(abspath $(BUILD))/pnr
 PNR_NETLIST   := $(PNR_DIR)/syn/netlist.v
-PNR_WORK      := $(PNR_DIR)/flow
-PNR_RESULTS   := $(PNR_WORK)/results/asap7/wsc_slice/base
-PNR_REPORTS   := $(PNR_WORK)/reports/asap7/wsc_slice/base
 
-# The flow in a work folder ($(1)) from a netlist ($(2))
+# Units, smallest first
+PNR_ALL_UNITS := wsc_dd_error wsc_pilot wsc_demap wsc_freq_est wsc_ingress wsc_ctrl \
+                 wsc_blind_error wsc_false_lock wsc_butterfly wsc_carrier wsc_gradient
+PNR_UNITS     ?= $(PNR_ALL_UNITS)
+
+# Sizes of a unit ("-" where the unit has no such parameter)
+PNR_S_wsc_false_lock := -
+PNR_T_wsc_ctrl       := $(T_layout)
+PNR_T_wsc_butterfly  := $(T_layout)
+PNR_T_wsc_gradient   := $(T_layout)
+pnr_symbols    = $(or $(PNR_S_$(1)),$(S_layout))
+pnr_taps       = $(or $(PNR_T_$(1)),-)
+
+# The flow in a work folder ($(1)) from a netlist ($(2)) of a design ($(3))
 pnr_flow       = env -u MAKEFLAGS -u MFLAGS $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(1) \
-                 SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(PNR_CORES) $(TEAM_FLOW_VARS)
+                 SYNTH_NETLIST_FILES=$(2) DESIGN_NAME=$(3) DESIGN_NICKNAME=$(3) \
+                 NUM_CORES=$(PNR_CORES) $(TEAM_FLOW_VARS)
 
-pnr: pnr-flow
-	$(PYTHON) pnr/layout_report.py $(PNR_REPORTS)
+# Every unit, then the report over all of them; a unit whose flow stops
+# leaves its reports missing, which fails the report
+pnr:
+	status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory BUILD=$(BUILD) pnr-flow-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory BUILD=$(BUILD) pnr-report || status=1; \
+	exit $$status
 
+pnr-report:
+	$(PYTHON) pnr/layout_report.py $(foreach unit,$(PNR_UNITS),$(unit)=$(PNR_DIR)/unit/$(unit)/flow)
+
+# One unit synthesized alone
+$(PNR_DIR)/unit/%/syn/netlist.v: $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
+	@mkdir -p $(dir $@)
+	$(TEAM_LAYOUT_SYNTH) $(dir $@) $* $(call pnr_symbols,$*) $(call pnr_taps,$*) \
+	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
+	  > $(dir $@)synth.log 2>&1
+
+# The flow of one unit, every stage anew
+pnr-flow-%: $(PNR_DIR)/unit/%/syn/netlist.v
+	rm -rf $(PNR_DIR)/unit/$*/flow
+	@mkdir -p $(PNR_DIR)/unit/$*/flow
+	$(PNR_LOCK) $(call pnr_flow,$(PNR_DIR)/unit/$*/flow,$<,$*) > $(PNR_DIR)/unit/$*/flow.log 2>&1
+
+# One unit laid out and reported (make pnr-unit-wsc_ctrl)
+pnr-unit-%: pnr-flow-%
+	$(PYTHON) pnr/layout_report.py $*=$(PNR_DIR)/unit/$*/flow
+
+# Equivalence of each routed unit with its RTL
+pnr-equiv:
+	status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory BUILD=$(BUILD) pnr-equiv-$$unit || status=1; \
+	done; \
+	exit $$status
+
+pnr-equiv-%:
+	$(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$*/equiv \
+	  $(PNR_DIR)/unit/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/unit/$*/syn/stages \
+	  $* $(call pnr_symbols,$*) $(call pnr_taps,$*) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+
+# The whole layout build, synthesized with the units kept as modules, for
+# the netlist simulation
 pnr-synth: $(PNR_NETLIST)
 
 $(PNR_NETLIST): $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
@@ -275,42 +330,25 @@ $(PNR_NETLIST): $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
 	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
 	  > $(dir $@)synth.log 2>&1
 
-# A full run from the netlist, every stage anew
-pnr-flow: $(PNR_NETLIST)
-	rm -rf $(PNR_WORK)
-	@mkdir -p $(PNR_WORK)
-	$(PNR_LOCK) $(call pnr_flow,$(PNR_WORK),$(PNR_NETLIST)) > $(PNR_DIR)/flow.log 2>&1
-
-pnr-report:
-	$(PYTHON) pnr/layout_report.py $(PNR_REPORTS)
-
-# One unit synthesized and laid out alone, from the same settings and
-# constraints (make pnr-unit-wsc_ctrl), for a run-time estimate or a layout
-# unit by unit
-pnr-unit-%: $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
-	@mkdir -p $(PNR_DIR)/unit/$*/syn
-	$(TEAM_LAYOUT_SYNTH) $(PNR_DIR)/unit/$*/syn $* $(S_layout) $(T_layout) \
+# The slice around the units, synthesized with every unit a black box
+pnr-top: $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
+	@mkdir -p $(PNR_DIR)/top
+	$(TEAM_LAYOUT_TOP_SYNTH) $(PNR_DIR)/top wsc_slice $(S_layout) $(T_layout) \
 	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
-	  > $(PNR_DIR)/unit/$*/syn/synth.log 2>&1
-	rm -rf $(PNR_DIR)/unit/$*/flow
-	@mkdir -p $(PNR_DIR)/unit/$*/flow
-	$(PNR_LOCK) $(call pnr_flow,$(PNR_DIR)/unit/$*/flow,$(PNR_DIR)/unit/$*/syn/netlist.v) \
-	  DESIGN_NAME=$* DESIGN_NICKNAME=$* > $(PNR_DIR)/unit/$*/flow.log 2>&1
-	$(PYTHON) pnr/layout_report.py $(PNR_DIR)/unit/$*/flow/reports/asap7/$*/base
-
-pnr-equiv: $(PNR_RESULTS)/6_final.v
-	$(TEAM_EQUIV_RUN) $(PNR_DIR)/equiv $(PNR_RESULTS)/6_final.v $(PNR_DIR)/syn/stages \
-	  wsc_slice $(S_layout) $(T_layout) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+	  > $(PNR_DIR)/top/synth.log 2>&1
+	$(PYTHON) pnr/top_check.py $(PNR_DIR)/top/netlist.v wsc_slice $(PNR_ALL_UNITS)
 
 # Smoke test of the top-level bench on the layout netlist, from unknown
-# register values
+# register values. The checkers bound into the RTL's submodules are left
+# out, because the netlist has none of those modules inside the units.
 GATE_DIR      := $(PNR_DIR)/gate
 
 gate-smoke: $(PNR_NETLIST)
 	@mkdir -p $(GATE_DIR)
 	sed 's/^module wsc_slice\b/module wsc_slice_netlist/' $(PNR_NETLIST) > $(GATE_DIR)/netlist.v
+	grep -v '_bind\.sv$$' $(TB_F) > $(GATE_DIR)/tb.f
 	$(TEAM_GATE_SIM) +incdir+rtl/include rtl/pkg/wsc_pkg.sv $(ASAP7_CELL_MODELS) \
-	  $(GATE_DIR)/netlist.v dv/gate/wsc_slice_netlist.sv -f $(TB_F) $(DPI_SRC) \
+	  $(GATE_DIR)/netlist.v dv/gate/wsc_slice_netlist.sv -f $(GATE_DIR)/tb.f $(DPI_SRC) \
 	  $(TEAM_SIM_TOP) tb_top $(TEAM_SIM_SEED) 1 -G S=$(S_layout) -G T=$(T_layout) \
 	  +TEST=smoke +SEED=1 > $(GATE_DIR)/smoke.log 2>&1; \
 	  status=$$?; grep -E "TEST (PASSED|FAILED)|Error|error" $(GATE_DIR)/smoke.log | head -20; \

@@ -39,9 +39,14 @@ export TNS_END_PERCENT   = 100
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 5
 
+# The repair of the clock tree stage runs in tree_latency.tcl, once the
+# ports are timed against the built tree
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
 
 export PRE_CTS_TCL           = $(LAYOUT_DIR)reset_delays.tcl
+export POST_CTS_TCL          = $(LAYOUT_DIR)tree_latency.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)corner_report.tcl

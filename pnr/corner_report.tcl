@@ -38,6 +38,13 @@ foreach corner $::env(CORNERS) {
   close $out
 }
 
+# Port paths of each corner
+source [file join [file dirname [info script]] port_slack.tcl]
+set out [open $report_file a]
+puts $out "== ports"
+port_slack routed $out
+close $out
+
 # Wiring
 set unrouted 0
 foreach net [$block getNets] {

@@ -8,5 +8,10 @@
 set reset_max 400
 set reset_min 50
 
-set_input_delay -clock clk -max $reset_max [get_ports rst_ni]
-set_input_delay -clock clk -min $reset_min [get_ports rst_ni]
+set_input_delay -clock clk_ports -max $reset_max [get_ports rst_ni]
+set_input_delay -clock clk_ports -min $reset_min [get_ports rst_ni]
+
+# Port paths on ideal clocks
+source [file join [file dirname [info script]] port_slack.tcl]
+estimate_parasitics -placement
+port_slack placed

@@ -11,6 +11,18 @@ set output_min   50
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # -----------------------------------------------------------------------------
+# Port clock
+# -----------------------------------------------------------------------------
+
+# The ports are timed from a virtual clock that stands for the clock at the
+# registers beyond them. Its latency is zero while the clocks are ideal, and
+# tree_latency.tcl sets it to the latency of the built tree. It is a source
+# latency because a network latency of a virtual clock is dropped once the
+# clocks are propagated.
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source 0 [get_clocks clk_ports]
+
+# -----------------------------------------------------------------------------
 # Data ports
 # -----------------------------------------------------------------------------
 
@@ -19,7 +31,7 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # reset_delays.tcl gives it the same delays before the clock tree is built.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 
-set_input_delay  -clock clk -max $input_max  $data_inputs
-set_input_delay  -clock clk -min $input_min  $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay  -clock clk_ports -max $input_max  $data_inputs
+set_input_delay  -clock clk_ports -min $input_min  $data_inputs
+set_output_delay -clock clk_ports -max $output_max [all_outputs]
+set_output_delay -clock clk_ports -min $output_min [all_outputs]
