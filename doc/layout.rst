@@ -6,51 +6,95 @@
 Wainscot-PDM Layout
 ===================
 
-The layout build (``S = 4``, ``T = 7``) is laid out on ASAP7 as one block
-at 600 MHz. Synthesis maps the RTL at the slow corner with the units kept
-as modules, and the stock OpenROAD flow scripts place and route that
-netlist. Timing is signed off at the slow (WC) and fast (BC) corners of
-the platform after the final extraction. ``tools/README.rst`` names the
-tool that runs each step.
+The layout build (``S = 4``, ``T = 7``) is laid out on ASAP7 at 600 MHz
+unit by unit. Each of the eleven units is synthesized alone as the top at
+the slow corner, and the stock OpenROAD flow scripts place and route that
+netlist with one configuration and one set of constraints for every unit.
+Timing is signed off at the slow (WC) and fast (BC) corners of the
+platform after the final extraction. ``tools/README.rst`` names the tool
+that runs each step.
 
 1 Flow
 ======
 
+1.1 Targets
+-----------
+
 The steps of the layout are given in the following table. ``make pnr``
-runs the first three and fails unless the layout is clean. The other
-targets run on their own.
+lays out every unit in the order of section 1.2, then reads the reports
+of all of them, and fails unless every unit is clean. A unit whose flow
+stops does not stop the units after it, and its missing reports fail the
+report.
 
-=====================  =======================================================
-Target                 Step
-=====================  =======================================================
-``make pnr-synth``     synthesis of the layout build at the slow corner, with
-                       the constraints of section 2 and the units kept as
-                       modules, into ``build/pnr/syn``
-``make pnr-flow``      the stock flow from that netlist (floorplan,
-                       placement, clock tree, global and detailed routing,
-                       fill, final extraction and GDS) in ``build/pnr/flow``,
-                       every stage anew
-``make pnr-report``    ``pnr/layout_report.py`` reads the flow's reports and
-                       prints the figures of section 4
-``make pnr-equiv``     equivalence of the routed netlist with the RTL
-``make gate-smoke``    top-level test ``smoke`` on the synthesized netlist
-``make pnr-unit-U``    synthesis and layout of the unit ``U`` alone
-=====================  =======================================================
+=======================  =====================================================
+Target                   Step
+=======================  =====================================================
+``make pnr``             ``pnr-flow-U`` for every unit, then ``pnr-report``
+``make pnr-flow-U``      synthesis of the unit ``U`` alone at the slow corner
+                         into ``build/pnr/unit/U/syn``, then the stock flow
+                         from that netlist (floorplan, placement, clock
+                         tree, global and detailed routing, fill, final
+                         extraction and GDS) in ``build/pnr/unit/U/flow``,
+                         every stage anew
+``make pnr-unit-U``      ``pnr-flow-U`` and the report of that unit alone
+``make pnr-report``      ``pnr/layout_report.py`` over every unit, with the
+                         figures of section 4
+``make pnr-equiv``       equivalence of each routed unit with its RTL
+                         (``make pnr-equiv-U`` for one unit)
+``make pnr-synth``       synthesis of the whole layout build with the units
+                         kept as modules, into ``build/pnr/syn``
+``make pnr-top``         ``pnr/top_check.py`` on that netlist (section 1.3)
+``make gate-smoke``      top-level test ``smoke`` on that netlist
+=======================  =====================================================
 
-Synthesis takes the lock ``/tmp/wsc_heavy.lock``, which heavy runs share,
-and the flow takes ``/tmp/wsc_pnr.lock``, so that two layouts never run at
-once. The flow runs on ``PNR_CORES`` threads (4 by default).
+The flow takes the lock ``/tmp/wsc_pnr.lock``, so that two layouts never
+run at once, and runs on ``PNR_CORES`` threads (4 by default). Synthesis of
+the whole slice takes ``/tmp/wsc_heavy.lock``, which heavy runs share. A
+unit synthesized alone is light and takes no lock. ``PNR_UNITS`` selects
+the units of ``make pnr``, ``make pnr-report`` and ``make pnr-equiv``.
 
-The block is laid out whole, not unit by unit, because placement at this
-size (section 4) puts the whole flow near an hour on eight cores.
-``make pnr-unit-U`` lays out the unit ``U`` alone from the same settings
-and constraints, synthesized as the top at the same sizes, for the case
-that the block has to be taken unit by unit.
+1.2 Units
+---------
+
+The units are laid out in the order of the following table, smallest
+first. Each is synthesized with the parameters that it has.
+
+=====================  =====  =====
+Unit                   S      T
+=====================  =====  =====
+``wsc_demap``          4      --
+``wsc_blind_error``    4      --
+``wsc_dd_error``       4      --
+``wsc_false_lock``     --     --
+``wsc_pilot``          4      --
+``wsc_freq_est``       4      --
+``wsc_ingress``        4      --
+``wsc_ctrl``           4      7
+``wsc_carrier``        4      --
+``wsc_gradient``       4      7
+``wsc_butterfly``      4      7
+=====================  =====  =====
+
+1.3 Slice top
+-------------
+
+The slice top holds no logic of its own. It connects the eleven units to
+each other and to the ports. Its only other statements are assertions,
+which are not synthesized, and two nets that nothing reads (the reduction
+of the APB protection bits and the rotation flag of the false-lock
+search), which synthesis removes. Laying out the units
+therefore covers every cell of the layout build. ``make pnr-top`` checks
+this on the synthesized slice: it fails if the top module holds any cell
+other than exactly one instance of each unit.
+
+The nets between units are not laid out, and no path across two units is
+timed as a whole. Each unit meets the port delays of section 2 on its own
+side of the boundary.
 
 2 Constraints
 =============
 
-``pnr/wsc_slice.sdc`` holds the clock and the port delays, in picoseconds.
+``pnr/wsc_slice.sdc`` holds the clocks and the port delays, in picoseconds.
 Synthesis and layout read the same file. The delays are given in the
 following table.
 
@@ -63,19 +107,34 @@ outputs             400         50          every output
 ``rst_ni``          400         50          from the clock tree on
 ==================  ==========  ==========  ===================================
 
+Every port delay counts from the virtual clock ``clk_ports`` of the same
+period, which stands for the clock at the registers beyond the port. While
+the clocks are ideal its latency is zero, as is that of ``clk``. Once the
+clock tree is built, ``pnr/tree_latency.tcl`` gives ``clk_ports`` a source
+latency equal to the mean arrival of the tree at the register clock pins,
+the late arrival (slow corner) as its maximum and the early arrival (fast
+corner) as its minimum. A network latency would be dropped once the clocks
+are propagated, so the latency is a source latency. The clock tree stage
+writes it into its SDC, which every later step reads.
+
+One latency serves both corners, so each check takes the pessimistic one
+of the two. The port paths are thus pessimistic by the difference of the
+tree latency between the corners in the hold of the inputs and the setup
+of the outputs at the slow corner, and in the hold of the outputs at the
+fast corner. The other port checks see the tree of their own corner.
+
 The reset is left out of the SDC because its tree is unbuffered until
 placement has run, and timing it before would send the repair after one
-net with a fanout of 15,160 registers. ``pnr/reset_delays.tcl`` adds its
-delays as the first step of the clock tree stage, whose SDC carries them
-to routing and to the final report. The constraints hold no timing
-exception.
+net with a fanout of every register. ``pnr/reset_delays.tcl`` adds its
+delays as the first step of the clock tree stage. The constraints hold no
+timing exception.
 
 3 Settings
 ==========
 
 ``pnr/config.mk`` holds the settings of the flow, listed in the following
-table. Other variables keep the defaults of the flow and of the ASAP7
-platform.
+table. The design name is that of the unit, given by make. Other variables
+keep the defaults of the flow and of the ASAP7 platform.
 
 ===========================  =======================  =========================
 Variable                     Value                    Use
@@ -88,80 +147,112 @@ Variable                     Value                    Use
 ``TNS_END_PERCENT``          100                      every failing endpoint
                                                       is repaired
 ``HOLD_SLACK_MARGIN``        5                        hold margin of repair, ps
+``SKIP_CTS_REPAIR_TIMING``   1                        repair of the clock tree
+                                                      stage by the hook
 ``PRE_CTS_TCL``              ``reset_delays.tcl``     reset delays
+``POST_CTS_TCL``             ``tree_latency.tcl``     port clock latency, then
+                                                      the repair
 ``POST_FINAL_REPORT_TCL``    ``corner_report.tcl``    figures per corner
 ===========================  =======================  =========================
 
+The repair of the clock tree stage has to see the ports timed against the
+built tree, so the flow's own repair of that stage is skipped and
+``pnr/tree_latency.tcl`` runs the same repair and detailed placement after
+setting the latency. ``pnr/port_slack.tcl`` writes the worst setup and hold
+slack of the paths from the inputs and to the outputs at each corner into
+the log of the clock tree stage, on lines that begin with ``ports``: after
+placement on ideal clocks (``placed``), on the built tree before the port
+latency is set (``tree``), after it is set (``latency``) and after the
+repair (``repaired``).
+
 ``pnr/corner_report.tcl`` runs after the final extraction. It writes the
 cell count and area without fillers and taps, the worst and total
-negative slack of setup and hold at each corner, and the count of signal
-nets with two or more pins and no wire into ``6_corners.rpt``, and the 20
-worst endpoints and the worst path of each corner and check into
-``6_corners_paths.rpt``. ``pnr/layout_report.py`` reads that report and the
-router's DRC report (``5_route_drc.rpt``, checked against the last
-violation count of the router's log). It fails on a missing report or
-section and on any line that it cannot read, and it fails the layout on
-an unrouted net, a DRC violation or negative slack at either corner.
+negative slack of setup and hold at each corner, the port slacks of each
+corner, and the count of signal nets with two or more pins and no wire
+into ``6_corners.rpt``, and the 20 worst endpoints and the worst path of
+each corner and check into ``6_corners_paths.rpt``.
+
+``pnr/layout_report.py`` reads, for every unit, that report, the router's
+DRC report (``5_route_drc.rpt``, checked against the last violation count
+of the router's log) and the run time and peak memory that each stage log
+of the flow ends with. It prints one line for each unit. It fails on a
+missing report, log or section and on any line that it cannot read, and it
+fails a unit on an unrouted net, a DRC violation or negative slack at
+either corner.
 
 4 Results
 =========
 
-The figures measured so far are given in the following table, with the
-make target that measured each. Setup is timed at the slow corner (WC),
-with ideal clocks before the clock tree and with the tree after it, on
-the parasitics of placement.
+The figures of each unit laid out by ``make pnr`` on this revision of the
+RTL are given in the following table. Slacks are the worst of every
+endpoint after the final extraction, in picoseconds, and ``ports`` is the
+worst setup or hold slack of the port paths at either corner. The run time
+is the sum over the stages of the flow on 4 threads, without the synthesis
+of the unit, and the memory is the peak of any stage.
 
-=================================  ==========================================  ====================
-Figure                             Measured                                    Make target
-=================================  ==========================================  ====================
-cells after synthesis              899,683, of them 105,069 registers          ``make pnr-synth``
-cell area after synthesis          120,965 um2                                 ``make pnr-synth``
-synthesis estimate of the layout   clock missed by 274 ps                      ``make pnr-synth``
-synthesis timing report            worst slack -596 ps (gradient increment)    ``make pnr-synth``
-floorplan, after repair            WNS -50 ps, TNS -80 ps                      ``make pnr-flow``
-placement, after repair            WNS -436 ps, TNS -948 ns, 980,258           ``make pnr-flow``
-                                   instances
-global placement run time          20 minutes, peak 6.8 GB, 4 threads          ``make pnr-flow``
-netlist simulation from unknown    ``smoke`` passes: 700 blocks compared,      ``make gate-smoke``
-register values                    every control output known out of reset
-clock tree stage, after setup      WNS -116 ps, TNS -30.7 ns, 1,410            ``make pnr-flow``
-repair                             endpoints
-clock tree stage, hold before      7,093 endpoints, worst -413 ps (inputs)     ``make pnr-flow``
-repair
-routed timing, DRC, unrouted nets  not measured, the run ended in the clock     ``make pnr``
-                                   tree stage
-equivalence of the routed netlist  not run                                     ``make pnr-equiv``
-=================================  ==========================================  ====================
+=================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
+Unit                Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DRC  Unrouted Minutes Peak GB
+=================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
+``wsc_dd_error``    10,663  1,430.7  479.3    46.6    831.7    18.0    41.8   0    0        1.0     0.34
+``wsc_pilot``       15,564  2,247.9  132.3    30.0    654.8    25.4    29.8   0    0        1.3     0.40
+``wsc_demap``       19,473  2,654.6  214.7    47.8    895.8    27.5    35.0   0    0        2.5     0.44
+``wsc_freq_est``    25,957  3,621.1  162.2    48.9    666.2    20.1    31.6   0    0        2.1     0.49
+``wsc_ingress``     52,605  7,209.3  123.9    49.5    641.8    8.2     8.2    0    0        4.1     0.85
+``wsc_ctrl``        54,490  7,634.7  62.2     38.3    435.3    2.3     2.3    0    0        3.3     0.92
+``wsc_blind_error`` 56,573  7,621.7  70.0     44.9    608.9    3.8     3.8    0    0        6.1     0.87
+``wsc_false_lock``  61,390  7,692.0  141.3    66.1    707.7    19.0    19.0   0    0        7.5     1.07
+=================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
-The first run of ``make pnr-flow`` on the present RTL did not reach
-routing, so the layout is not signed off and the figures of the routed
-block, the report of ``make pnr-report`` and the equivalence check are
-still to come. The run shared the machine with other work and used 4
-threads. It was ended from outside (signal 15) after 109 minutes, while
-the memory of the machine was used up, in the hold repair of the clock
-tree stage, which had taken 66 minutes and up to 10.4 GB. Its clock tree
-has 104,963 sinks, 8 levels, a latency of 450 to 459 ps and a skew of
-9 ps.
+Each of these eight units is routed with no DRC violation, no unrouted
+net and no negative setup or hold slack at either corner, and the routed
+netlist of each was proved equal to its RTL by ``make pnr-equiv``. The
+three largest units (``wsc_butterfly``, ``wsc_carrier`` and
+``wsc_gradient``, with 107,772, 269,025 and 292,141 cells in the synthesis
+of the whole layout build) have not been laid out on this revision.
 
-Before the repair of the clock tree stage, 8,243 endpoints missed the
-clock at the slow corner, the worst by 457 ps at the products of the
-gradient engine (``u_gradient/u_product``), behind the select of its
-source (``u_gradient/source_dd_q``). The repair left 1,410 endpoints and
-a worst slack of -116 ps, at the tap monitor of the control unit
-(``u_ctrl/u_mon_taps``). These paths are for the RTL to mend, and the
-clock stays at 1667 ps.
+The proofs of ``make pnr-equiv`` are given in the following table, with
+the run time of each on 4 threads and the peak memory of its largest
+process.
 
-The hold repair of the same stage started from 7,093 failing endpoints,
-the worst by 413 ps at the input registers of the ingress
-(``u_ingress/sample_q``). The port delays count from the clock at the
-port, while the registers see it 450 ps later behind the tree, so every
-path from an input with a short minimum delay fails hold by about the
-latency of the tree. The port delays have to count from the clock at the
-registers (a virtual clock with the latency of the tree) before the
-layout can close hold at the inputs.
+===================  ===========  ==========  ========
+Unit                 Result       Minutes     Peak GB
+===================  ===========  ==========  ========
+``wsc_dd_error``     equivalent   0.3         0.45
+``wsc_pilot``        equivalent   0.7         0.59
+``wsc_demap``        equivalent   0.9         0.79
+``wsc_freq_est``     equivalent   1.0         1.20
+``wsc_ingress``      equivalent   1.8         1.88
+``wsc_ctrl``         equivalent   1.1         1.90
+``wsc_blind_error``  equivalent   6.8         3.25
+``wsc_false_lock``   equivalent   11.8        3.24
+===================  ===========  ==========  ========
 
-The whole slice is over the equivalence checker's default limit on the
-size of a flat design (175 million against 2^27), so ``make pnr-equiv``
-allows 2^28. A trial of the same job on the synthesized netlist was
-stopped before it ended, to leave memory to the layout, and gave no
-answer.
+The port lines in the log of the clock tree stage show the effect of the
+port clock, and their ranges over these eight units are given in the
+following table (worst hold slack of the paths from the inputs, in ps).
+
+==============================  ================  ================
+Step                            WC                BC
+==============================  ================  ================
+placed, ideal clocks            52 to 153         55 to 90
+built tree, no port latency     -150 to -55       -78 to -16
+port latency set                -43 to 50         29 to 77
+after the repair                17 to 59          56 to 96
+routed                          47 to 122         73 to 115
+==============================  ================  ================
+
+On the built tree without the port latency, the registers see the clock
+later by the latency of the tree (120 to 210 ps at the slow corner and 65
+to 112 ps at the fast corner) while the inputs still count from the clock
+at the port. With the port latency set, the fast corner is back near its
+placed figures, and the slow corner is lower by the difference of the
+corners (section 2). The same difference took the setup of the outputs of
+``wsc_ctrl`` at the slow corner to -35.5 ps before the repair, which
+brought it to 73.2 ps.
+
+The slice top, synthesized with every unit a black box, holds exactly one
+instance of each unit and no other cell (``make pnr-top``). The top-level
+test ``smoke`` passes on the synthesized netlist of the whole layout build
+started from unknown register values: 700 blocks were compared with the
+model, and every control output was known from the release of the reset
+on (``make gate-smoke``).

@@ -116,8 +116,9 @@ The following targets are not part of `make ci`: the target runs
 `make monitors-long`, the gain sweep `make gain-sweep` of the
 double-precision model, `make synth` and `make synth-layout`, which
 synthesize the product and layout builds at the ASAP7 slow corner, and the
-layout flow of the layout build (`make pnr`, `make pnr-unit-U` for one unit,
-`make pnr-equiv` and `make gate-smoke`, section 1 of `doc/layout.rst`). The
+layout flow of the layout build, unit by unit (`make pnr`, `make pnr-unit-U`
+for one unit, `make pnr-equiv`, `make pnr-top` and `make gate-smoke`,
+section 1 of `doc/layout.rst`). The
 tools and their versions are listed in `tools/README.rst`.
 
 ## Measured results
