@@ -54,6 +54,8 @@ def sections(text, path):
             found[name].append((number, line))
     if "end" not in found:
         raise Missing(f"{path}: no end section, the run did not finish its report")
+    for number, line in found["end"]:
+        raise Missing(f"{path}:{number}: line after the end: {line}")
     return found
 
 
