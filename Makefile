@@ -308,7 +308,8 @@ pnr-flow-%: $(PNR_DIR)/unit/%/syn/netlist.v
 pnr-unit-%: pnr-flow-%
 	$(PYTHON) pnr/layout_report.py $*=$(PNR_DIR)/unit/$*/flow
 
-# Equivalence of each routed unit with its RTL
+# Equivalence of each routed unit with its RTL, under the layout lock, so
+# that a proof and a layout never share the machine
 pnr-equiv:
 	status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory BUILD=$(BUILD) pnr-equiv-$$unit || status=1; \
@@ -316,7 +317,7 @@ pnr-equiv:
 	exit $$status
 
 pnr-equiv-%:
-	$(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$*/equiv \
+	$(PNR_LOCK) $(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$*/equiv \
 	  $(PNR_DIR)/unit/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/unit/$*/syn/stages \
 	  $* $(call pnr_symbols,$*) $(call pnr_taps,$*) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
 

@@ -47,11 +47,12 @@ Target                   Step
 ``make gate-smoke``      top-level test ``smoke`` on that netlist
 =======================  =====================================================
 
-The flow takes the lock ``/tmp/wsc_pnr.lock``, so that two layouts never
-run at once, and runs on ``PNR_CORES`` threads (4 by default). Synthesis of
-the whole slice takes ``/tmp/wsc_heavy.lock``, which heavy runs share. A
-unit synthesized alone is light and takes no lock. ``PNR_UNITS`` selects
-the units of ``make pnr``, ``make pnr-report`` and ``make pnr-equiv``.
+The flow and the equivalence check take the lock ``/tmp/wsc_pnr.lock``,
+so that no two of them run at once, and each runs on ``PNR_CORES`` threads
+(4 by default). Synthesis of the whole slice takes ``/tmp/wsc_heavy.lock``,
+which heavy runs share. A unit synthesized alone is light and takes no
+lock. ``PNR_UNITS`` selects the units of ``make pnr``, ``make pnr-report``
+and ``make pnr-equiv``.
 
 1.2 Units
 ---------
