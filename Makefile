@@ -291,7 +291,9 @@ pnr:
 pnr-report:
 	$(PYTHON) pnr/layout_report.py $(foreach unit,$(PNR_UNITS),$(unit)=$(PNR_DIR)/unit/$(unit)/flow)
 
-# One unit synthesized alone
+# One unit synthesized alone, kept after its layout
+.PRECIOUS: $(PNR_DIR)/unit/%/syn/netlist.v
+
 $(PNR_DIR)/unit/%/syn/netlist.v: $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
 	@mkdir -p $(dir $@)
 	$(TEAM_LAYOUT_SYNTH) $(dir $@) $* $(call pnr_symbols,$*) $(call pnr_taps,$*) \
