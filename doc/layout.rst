@@ -202,14 +202,20 @@ Unit                Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DR
 ``wsc_ctrl``        54,490  7,634.7  62.2     38.3    435.3    2.3     2.3    0    0        3.3     0.92
 ``wsc_blind_error`` 56,573  7,621.7  70.0     44.9    608.9    3.8     3.8    0    0        6.1     0.87
 ``wsc_false_lock``  61,390  7,692.0  141.3    66.1    707.7    19.0    19.0   0    0        7.5     1.07
+``wsc_butterfly``   128,517 17,680.5 43.6     52.5     568.3    -3.7    -3.7   0    0        6.6     1.88
 =================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
-Each of these eight units is routed with no DRC violation, no unrouted
-net and no negative setup or hold slack at either corner, and the routed
-netlist of each was proved equal to its RTL by ``make pnr-equiv``. The
-three largest units (``wsc_butterfly``, ``wsc_carrier`` and
-``wsc_gradient``, with 107,772, 269,025 and 292,141 cells in the synthesis
-of the whole layout build) have not been laid out on this revision.
+Each of the eight smaller units is routed with no DRC violation, no
+unrouted net and no negative setup or hold slack at either corner, and the
+routed netlist of each was proved equal to its RTL by ``make pnr-equiv``.
+``wsc_butterfly`` is routed with no DRC violation and no unrouted net, but
+misses hold at the fast corner by 3.7 ps on a path to an output. That
+check is one of those that the single port latency makes pessimistic
+(section 2), here by 108 ps, the difference of its tree latency between
+the corners (246 and 138 ps). The repair of the clock tree stage had left
+it at 10.3 ps, and routing took the rest. ``wsc_carrier`` and
+``wsc_gradient`` (269,025 and 292,141 cells in the synthesis of the whole
+layout build) have not been laid out on this revision.
 
 The proofs of ``make pnr-equiv`` are given in the following table, with
 the run time of each on 4 threads and the peak memory of its largest
