@@ -208,8 +208,8 @@ Unit                Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DR
 Each of the eight smaller units is routed with no DRC violation, no
 unrouted net and no negative setup or hold slack at either corner, and the
 routed netlist of each was proved equal to its RTL by ``make pnr-equiv``.
-``wsc_butterfly`` is routed with no DRC violation and no unrouted net, but
-misses hold at the fast corner by 3.7 ps on a path to an output. That
+``wsc_butterfly`` is routed with no DRC violation and no unrouted net, and
+its routed netlist was proved equal to its RTL, but it misses hold at the fast corner by 3.7 ps on a path to an output. That
 check is one of those that the single port latency makes pessimistic
 (section 2), here by 108 ps, the difference of its tree latency between
 the corners (246 and 138 ps). The repair of the clock tree stage had left
@@ -232,6 +232,7 @@ Unit                 Result       Minutes     Peak GB
 ``wsc_ctrl``         equivalent   1.1         1.90
 ``wsc_blind_error``  equivalent   6.8         3.25
 ``wsc_false_lock``   equivalent   11.8        3.24
+``wsc_butterfly``    equivalent   1.5         2.64
 ===================  ===========  ==========  ========
 
 The port lines in the log of the clock tree stage show the effect of the
