@@ -51,8 +51,26 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-read_rtl -top $top -parameter S=$symbols -parameter T=$taps {*}$sources
-if {$top eq "wsc_slice"} {
+# A unit without symbols or taps takes "-" for S or T
+set parameters {}
+if {$symbols ne "-"} {
+  lappend parameters -parameter S=$symbols
+}
+if {$taps ne "-"} {
+  lappend parameters -parameter T=$taps
+}
+
+# The units as black boxes, for the slice around them alone
+set boxes {}
+if {[info exists ::env(LAYOUT_BLACKBOXES)]} {
+  set boxes $::env(LAYOUT_BLACKBOXES)
+}
+foreach box $boxes {
+  lappend parameters -blackbox $box
+}
+
+read_rtl -top $top {*}$parameters {*}$sources
+if {$top eq "wsc_slice" && $boxes eq ""} {
   set_keep_hierarchy {*}$units
 }
 read_sdc $sdc_file
