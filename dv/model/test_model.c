@@ -291,10 +291,11 @@ static void test_gradient(void)
     return;
   }
 
-  /* R at clock 0, X of the same block at clock 5, update at the end of 16 */
-  for (clock = 0; clock < 22; clock++) {
+  /* R at clock 5 - BUTTERFLY_LAT, X of the same block at clock 5, update at
+   * the end of 16 */
+  for (clock = 5 - WSC_BUTTERFLY_LAT; clock < 22; clock++) {
     adapt_idle_inputs(&in, 16);
-    if (clock == 0) {
+    if (clock == 5 - WSC_BUTTERFLY_LAT) {
       in.r_valid     = 1;
       in.r[0][1].re  = 10;
     }
@@ -335,9 +336,9 @@ static void test_gradient(void)
   }
 
   /* Stale epoch is discarded */
-  for (clock = 0; clock < 18; clock++) {
+  for (clock = 5 - WSC_BUTTERFLY_LAT; clock < 18; clock++) {
     adapt_idle_inputs(&in, 16);
-    if (clock == 0) {
+    if (clock == 5 - WSC_BUTTERFLY_LAT) {
       in.r_valid    = 1;
       in.r[0][1].re = 10;
     }
@@ -448,7 +449,7 @@ static void rotation_block(wsc_adapt_in_t *in, int clock, int r_at, int epoch)
     in->r_valid    = 1;
     in->r[0][1].re = 10;
   }
-  if (clock == r_at + 5) {
+  if (clock == r_at + WSC_BUTTERFLY_LAT) {
     in->x_valid      = 1;
     in->x_tag.format = WSC_FMT_QPSK;
     in->x_tag.epoch  = epoch;
@@ -475,7 +476,7 @@ static void test_rotation_timing(void)
   }
   for (clock = 5; clock <= u + taps + 7; clock++) {
     adapt_idle_inputs(&in, 16);
-    rotation_block(&in, clock, u + taps + 3 - WSC_GRAD_WRITE_BLIND - 5, 2);
+    rotation_block(&in, clock, u + taps + 3 - WSC_GRAD_WRITE_BLIND - WSC_BUTTERFLY_LAT, 2);
     if (clock == u) {
       in.op_rotate = 1;
       in.rot_angle = 256;
@@ -549,7 +550,7 @@ static void test_rotation_timing(void)
   }
   for (clock = 5; clock <= u + taps + 4; clock++) {
     adapt_idle_inputs(&in, 16);
-    rotation_block(&in, clock, u + taps + 4 - WSC_GRAD_WRITE_BLIND - 5, 2);
+    rotation_block(&in, clock, u + taps + 4 - WSC_GRAD_WRITE_BLIND - WSC_BUTTERFLY_LAT, 2);
     if (clock == u) {
       in.op_rotate = 1;
       in.rot_angle = 256;
@@ -635,7 +636,7 @@ static void test_butterfly(void)
     CHECK_EQ("butterfly unit", 0, 1);
     return;
   }
-  for (clock = 0; clock < 8; clock++) {
+  for (clock = 0; clock < 9; clock++) {
     memset(&in, 0, sizeof(in));
     in.rst_n = 1;
     if (clock < 2) {
@@ -648,17 +649,17 @@ static void test_butterfly(void)
       }
     }
     wsc_butterfly_step(unit, &in, &out);
-    if (clock == 4 || clock == 7) {
+    if (clock == 5 || clock == 8) {
       CHECK_EQ("x invalid", out.x_valid, 0);
     }
-    if (clock == 5) {
+    if (clock == 6) {
       CHECK_EQ("x of block 0 valid", out.x_valid, 1);
       CHECK_EQ("x[0][0] history zero", out.x[0][0].re, 0);
       CHECK_EQ("x[0][2]", out.x[0][2].re, 4 * (0 - 40));
       CHECK_EQ("x[1][5] full scale", out.x[1][5].re, 508);
       CHECK_EQ("xsat clear", out.xsat, 0);
     }
-    if (clock == 6) {
+    if (clock == 7) {
       for (k = 0; k < 16; k++) {
         int j      = 2 * k - 4;
         int sample = j < 0 ? j + 32 : 32 + j;
@@ -741,7 +742,7 @@ static void test_registers(void)
   CHECK_EQ("ID", v, 0x57534350u);
   CHECK_EQ("pready", b.out.pready, 1);
   v = bench_read(&b, WSC_REG_BUILD, &err);
-  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (32u << 16) | (3u << 24));
+  CHECK_EQ("BUILD", v, 16u | (11u << 8) | (34u << 16) | (3u << 24));
   v = bench_read(&b, WSC_REG_CTRL, &err);
   CHECK_EQ("CTRL reset", v, 6);
   v = bench_read(&b, WSC_REG_PATTERN, &err);
@@ -893,12 +894,12 @@ static void test_agc(void)
   }
   bench_block(&b, 0, 0, 0);
 
-  /* Last block entered at clock 7: written at the end of clock 19 */
-  bench_idle(&b, 11);
-  CHECK_EQ("clock before update", b.clock, 19);
-  CHECK_EQ("gain held at 19", wsc_model_agc_gain(b.model, 0), 256);
+  /* Last block entered at clock 7: written at the end of clock 20 */
+  bench_idle(&b, 12);
+  CHECK_EQ("clock before update", b.clock, 20);
+  CHECK_EQ("gain held at 20", wsc_model_agc_gain(b.model, 0), 256);
   bench_idle(&b, 1);
-  CHECK_EQ("gain held at 20", wsc_model_agc_gain(b.model, 0), 259);
+  CHECK_EQ("gain held at 21", wsc_model_agc_gain(b.model, 0), 259);
   v = bench_read(&b, WSC_REG_AGC_GAIN, &err);
   CHECK_EQ("AGC_GAIN", v, 259u | (259u << 16));
   wsc_model_free(b.model);
@@ -1051,12 +1052,12 @@ static void test_soft_reset(void)
   /* Clear: the block of the next clock is block 0 of frame 0 */
   bench_write(&b, WSC_REG_CTRL, 0x6, 0x1);
   CHECK_EQ("seq idle in the first clock", wsc_model_seq_state(b.model), WSC_SEQ_IDLE);
-  for (i = 0; i < 33; i++) {
+  for (i = 0; i < 35; i++) {
     bench_clock(&b, 0, 0, 0, 0, 0, 0);
     if (b.out.out_valid && !seen_start) {
       seen_start = 1;
       CHECK_EQ("first block after soft reset starts frame", b.out.frame_start, 1);
-      CHECK_EQ("first output clock after soft reset", i, 32);
+      CHECK_EQ("first output clock after soft reset", i, 34);
     }
   }
   CHECK_EQ("seq blind after release", wsc_model_seq_state(b.model), WSC_SEQ_CMA);
@@ -1170,7 +1171,7 @@ static void test_dpi(void)
       CHECK_EQ("dpi frame start", frame_start, 1);
     }
   }
-  CHECK_EQ("dpi latency", first, 32);
+  CHECK_EQ("dpi latency", first, 34);
   CHECK_EQ("dpi coef probe", wsc_dpi_coef(model, 5), 1024);
   CHECK_EQ("dpi seq probe", wsc_dpi_seq_state(model), WSC_SEQ_CMA);
   CHECK_EQ("dpi reg probe", wsc_dpi_reg(model, WSC_REG_FRAME), 1 << 16);
@@ -2366,14 +2367,15 @@ static void test_grad_dpc_and_source(void)
   }
   CHECK_EQ("dpc_en low", wsc_grad_acc(stage, 0, 0, 5).im, -25600);
 
-  /* A block with R at clock 0 is at the butterfly output at 5, its blind
-   * errors are held at 12 and its DD errors at 14. After a switch to ERR_DD
-   * selected in clock 11, the DD products of clocks 12 and 13 are dropped,
-   * and the blind errors of clock 12 come from a source not chosen. */
-  for (clock = 0; clock < 22; clock++) {
+  /* A block with R at clock 5 - BUTTERFLY_LAT is at the butterfly output at
+   * 5, its blind errors are held at 12 and its DD errors at 14. After a
+   * switch to ERR_DD selected in clock 11, the DD products of clocks 12 and
+   * 13 are dropped, and the blind errors of clock 12 come from a source not
+   * chosen. */
+  for (clock = 5 - WSC_BUTTERFLY_LAT; clock < 22; clock++) {
     grad_idle_inputs(&in, 16);
     in.err_mode = clock >= 11 ? WSC_ADAPT_ERR_DD : WSC_ADAPT_ERR_CMA_QAM;
-    if (clock == 0) {
+    if (clock == 5 - WSC_BUTTERFLY_LAT) {
       in.r_valid = 1;
       in.r[0][1].re = 10;
     }
@@ -2436,10 +2438,10 @@ static void test_grad_dpc_and_source(void)
     CHECK_EQ("grad stage", 0, 1);
     return;
   }
-  for (clock = 0; clock < 18; clock++) {
+  for (clock = 5 - WSC_BUTTERFLY_LAT; clock < 18; clock++) {
     grad_idle_inputs(&in, 16);
     in.cfg.mu_cma = clock <= 13 ? 12 : 2;
-    if (clock == 0) {
+    if (clock == 5 - WSC_BUTTERFLY_LAT) {
       in.r_valid = 1;
       in.r[0][1].re = 10;
     }
@@ -2473,8 +2475,8 @@ int main(void)
   test_grad_dpc_and_source();
   test_butterfly();
   test_carrier();
-  test_latency_and_zero_block(16, 11, 32);
-  test_latency_and_zero_block(4, 7, 35);
+  test_latency_and_zero_block(16, 11, 34);
+  test_latency_and_zero_block(4, 7, 37);
   test_registers();
   test_commit();
   test_load_timing();

@@ -35,13 +35,13 @@ extern "C" {
  * Pipeline timing, in clocks
  * ============================================================================= */
 
-#define WSC_INGRESS_LAT      8
-#define WSC_BUTTERFLY_LAT    5
+#define WSC_INGRESS_LAT      9
+#define WSC_BUTTERFLY_LAT    6
 #define WSC_CARRIER_LAT_BASE 13
 #define WSC_PILOT_LAT        1
 #define WSC_DEMAP_LAT        5
 #define WSC_LOS_STEP_LAT     3
-#define WSC_AGC_LAT          12
+#define WSC_AGC_LAT          13
 #define WSC_UPDATE_CLK       9
 #define WSC_ACC_TO_USE       3
 #define WSC_SHORT_LAT        6

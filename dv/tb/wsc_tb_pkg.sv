@@ -145,8 +145,8 @@ package wsc_tb_pkg;
   // pipeline breakdown of the package
   function automatic int unsigned spec_latency(int unsigned symbols);
     case (symbols)
-      16:      return 32;
-      4:       return 35;
+      16:      return 34;
+      4:       return 37;
       default: return slice_lat(symbols);
     endcase
   endfunction

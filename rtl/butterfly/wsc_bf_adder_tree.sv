@@ -28,39 +28,122 @@ module wsc_bf_adder_tree
   localparam int unsigned FANIN     = 4;
   localparam int unsigned NUM_PAIRS = NUM_TERMS / 2;
   localparam int unsigned NUM_QUADS = (NUM_PAIRS + FANIN - 1) / FANIN;
+  localparam int unsigned TERM_W    = PRODUCT_W + 1;
   localparam int unsigned PAIR_W    = PRODUCT_W + 2;
   localparam int unsigned QUAD_W    = PAIR_W + 2;
   // verilog_format: on
 
   localparam int unsigned LOW_W = COEF_W / 2;
+  localparam int unsigned OPERANDS = FANIN + 1;
+  localparam int unsigned SPLIT_W = PAIR_W / 2;
 
   localparam logic signed [SUM_W-1:0] ROUND_OFFSET = SUM_W'(1 << (SHIFT - 1));
+  // The real part takes two negated product halves in every term, as
+  // ~v + 1, and their ones join the rounding offset
+  localparam logic signed [SUM_W-1:0] ROUND_OFFSET_RE = ROUND_OFFSET + SUM_W'(2 * NUM_TERMS);
 
+  logic signed [TERM_W-1:0] term_re_d[NUM_TERMS], term_re_q[NUM_TERMS];
+  logic signed [TERM_W-1:0] term_im_d[NUM_TERMS], term_im_q[NUM_TERMS];
   logic signed [PAIR_W-1:0] pair_re_d[NUM_PAIRS], pair_re_q[NUM_PAIRS];
   logic signed [PAIR_W-1:0] pair_im_d[NUM_PAIRS], pair_im_q[NUM_PAIRS];
   logic signed [PAIR_W-1:0] pair_re_padded[NUM_QUADS*FANIN];
   logic signed [PAIR_W-1:0] pair_im_padded[NUM_QUADS*FANIN];
   logic signed [QUAD_W-1:0] quad_re_d[NUM_QUADS], quad_re_q[NUM_QUADS];
   logic signed [QUAD_W-1:0] quad_im_d[NUM_QUADS], quad_im_q[NUM_QUADS];
-  logic signed [SUM_W-1:0] sum_re, sum_im;
   logic signed [ROUNDED_W-1:0] rounded_re_d, rounded_re_q;
   logic signed [ROUNDED_W-1:0] rounded_im_d, rounded_im_q;
 
   // ===========================================================================
-  // Pair sums: two complex products per adder
+  // Carry-save sums
   // ===========================================================================
 
-  // Upper half of a product at 2^LOW_W
-  function automatic logic signed [PAIR_W-1:0] join_halves(logic signed [1:0][PART_W-1:0] halves);
-    return (PAIR_W'($signed(halves[1])) <<< LOW_W) + PAIR_W'($signed(halves[0]));
+  // Parallel-prefix carry chain, as synthesis builds a ripple-carry adder
+  // for a plus sign, which misses the clock at this width
+  function automatic logic [SUM_W-1:0] prefix_sum(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b);
+    logic [SUM_W-1:0] generate_bits, propagate_bits, next_generate, next_propagate;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int span = 1; span < SUM_W; span = 2 * span) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int i = span; i < SUM_W; i++) begin
+        next_generate[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        next_propagate[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return a ^ b ^ {generate_bits[SUM_W-2:0], 1'b0};
+  endfunction
+
+  // A sum of up to five terms as 3:2 compressor levels and one carry
+  // chain, since synthesis otherwise chains a carry adder for each term.
+  // Unused terms are zero and fold away.
+  function automatic logic [SUM_W-1:0] carry_save_sum(logic [OPERANDS-1:0][SUM_W-1:0] term);
+    logic [SUM_W-1:0] sum, carry, next_sum, next_carry;
+    sum   = term[0] ^ term[1] ^ term[2];
+    carry = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+    for (int i = 3; i < OPERANDS; i++) begin
+      next_sum   = sum ^ carry ^ term[i];
+      next_carry = ((sum & carry) | (sum & term[i]) | (carry & term[i])) << 1;
+      sum        = next_sum;
+      carry      = next_carry;
+    end
+    return prefix_sum(sum, carry);
+  endfunction
+
+  // ===========================================================================
+  // Term sums: one complex product per adder
+  // ===========================================================================
+
+  // Upper half of a product at 2^LOW_W. The real part is kept two below
+  // its value, as the ones of the negations are added with the rounding.
+  always_comb begin
+    for (int i = 0; i < NUM_TERMS; i++) begin
+      logic [OPERANDS-1:0][SUM_W-1:0] re_terms, im_terms;
+      re_terms    = '0;
+      im_terms    = '0;
+      re_terms[0] = SUM_W'($signed(re_re_i[i][1])) << LOW_W;
+      re_terms[1] = SUM_W'($signed(re_re_i[i][0]));
+      re_terms[2] = ~(SUM_W'($signed(im_im_i[i][1])) << LOW_W);
+      re_terms[3] = ~SUM_W'($signed(im_im_i[i][0]));
+      im_terms[0] = SUM_W'($signed(re_im_i[i][1])) << LOW_W;
+      im_terms[1] = SUM_W'($signed(re_im_i[i][0]));
+      im_terms[2] = SUM_W'($signed(im_re_i[i][1])) << LOW_W;
+      im_terms[3] = SUM_W'($signed(im_re_i[i][0]));
+      term_re_d[i] = TERM_W'(carry_save_sum(re_terms));
+      term_im_d[i] = TERM_W'(carry_save_sum(im_terms));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    term_re_q <= term_re_d;
+    term_im_q <= term_im_d;
+  end
+
+  // ===========================================================================
+  // Pair sums: two terms per adder
+  // ===========================================================================
+
+  // Carry select: the upper half is summed for both carries of the lower
+  // half, as synthesis builds a single ripple-carry adder here otherwise
+  function automatic logic signed [PAIR_W-1:0] select_sum(logic signed [TERM_W-1:0] a,
+                                                          logic signed [TERM_W-1:0] b);
+    logic [PAIR_W-1:0] a_wide, b_wide;
+    logic [SPLIT_W:0] low;
+    logic [PAIR_W-SPLIT_W-1:0] high_carry, high_no_carry;
+    a_wide        = PAIR_W'(a);
+    b_wide        = PAIR_W'(b);
+    low           = (SPLIT_W + 1)'(a_wide[SPLIT_W-1:0]) + (SPLIT_W + 1)'(b_wide[SPLIT_W-1:0]);
+    high_no_carry = a_wide[PAIR_W-1:SPLIT_W] + b_wide[PAIR_W-1:SPLIT_W];
+    high_carry    = a_wide[PAIR_W-1:SPLIT_W] + b_wide[PAIR_W-1:SPLIT_W] + 1'b1;
+    return {low[SPLIT_W] ? high_carry : high_no_carry, low[SPLIT_W-1:0]};
   endfunction
 
   always_comb begin
     for (int g = 0; g < NUM_PAIRS; g++) begin
-      pair_re_d[g] = join_halves(re_re_i[2*g]) - join_halves(im_im_i[2*g])
-                   + join_halves(re_re_i[2*g+1]) - join_halves(im_im_i[2*g+1]);
-      pair_im_d[g] = join_halves(re_im_i[2*g]) + join_halves(im_re_i[2*g])
-                   + join_halves(re_im_i[2*g+1]) + join_halves(im_re_i[2*g+1]);
+      pair_re_d[g] = select_sum(term_re_q[2*g], term_re_q[2*g+1]);
+      pair_im_d[g] = select_sum(term_im_q[2*g], term_im_q[2*g+1]);
     end
   end
 
@@ -85,12 +168,15 @@ module wsc_bf_adder_tree
 
   always_comb begin
     for (int g = 0; g < NUM_QUADS; g++) begin
-      quad_re_d[g] = '0;
-      quad_im_d[g] = '0;
+      logic [OPERANDS-1:0][SUM_W-1:0] quad_re_terms, quad_im_terms;
+      quad_re_terms = '0;
+      quad_im_terms = '0;
       for (int m = 0; m < FANIN; m++) begin
-        quad_re_d[g] = quad_re_d[g] + QUAD_W'(pair_re_padded[FANIN*g+m]);
-        quad_im_d[g] = quad_im_d[g] + QUAD_W'(pair_im_padded[FANIN*g+m]);
+        quad_re_terms[m] = SUM_W'(pair_re_padded[FANIN*g+m]);
+        quad_im_terms[m] = SUM_W'(pair_im_padded[FANIN*g+m]);
       end
+      quad_re_d[g] = QUAD_W'(carry_save_sum(quad_re_terms));
+      quad_im_d[g] = QUAD_W'(carry_save_sum(quad_im_terms));
     end
   end
 
@@ -106,14 +192,17 @@ module wsc_bf_adder_tree
   // The rounding offset joins the last adder so that the output stage holds
   // only the saturation. The register keeps the bits above the shift.
   always_comb begin
-    sum_re = ROUND_OFFSET;
-    sum_im = ROUND_OFFSET;
+    logic [OPERANDS-1:0][SUM_W-1:0] total_re_terms, total_im_terms;
+    total_re_terms = '0;
+    total_im_terms = '0;
+    total_re_terms[OPERANDS-1] = ROUND_OFFSET_RE;
+    total_im_terms[OPERANDS-1] = ROUND_OFFSET;
     for (int g = 0; g < NUM_QUADS; g++) begin
-      sum_re = sum_re + SUM_W'(quad_re_q[g]);
-      sum_im = sum_im + SUM_W'(quad_im_q[g]);
+      total_re_terms[g] = SUM_W'(quad_re_q[g]);
+      total_im_terms[g] = SUM_W'(quad_im_q[g]);
     end
-    rounded_re_d = sum_re[SUM_W-1:SHIFT];
-    rounded_im_d = sum_im[SUM_W-1:SHIFT];
+    rounded_re_d = ROUNDED_W'(carry_save_sum(total_re_terms) >> SHIFT);
+    rounded_im_d = ROUNDED_W'(carry_save_sum(total_im_terms) >> SHIFT);
   end
 
   always_ff @(posedge clk_i) begin

@@ -7,7 +7,8 @@
 module wsc_bf_bank
   import wsc_pkg::*;
 #(
-    parameter int unsigned T = TAPS_PRODUCT
+    parameter int unsigned T      = TAPS_PRODUCT,
+    parameter int unsigned COPIES = 1
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -17,6 +18,7 @@ module wsc_bf_bank
     input  logic  [EPOCH_W-1:0]                     epoch_i,
     input  logic signed [NUM_POL-1:0][SHIFT_W-1:0]  shift_i,
     output coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
+    output coef_t [COPIES-1:0][NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_copy_o,
     output logic  [EPOCH_W-1:0]                     epoch_o,
     output logic signed [NUM_POL-1:0][SHIFT_W-1:0]  shift_o
 );
@@ -55,6 +57,7 @@ module wsc_bf_bank
   localparam coef_set_t IDENTITY = identity_set();
 
   coef_set_t coef_d, coef_q;
+  (* keep *) coef_set_t [COPIES-1:0] coef_copy_q;
   logic [EPOCH_W-1:0] epoch_d, epoch_q;
   logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_d, shift_q;
 
@@ -90,7 +93,18 @@ module wsc_bf_bank
     end
   end
 
+  // Copies of the bank for groups of output symbols, loaded with it, so
+  // that a coefficient bit drives the multipliers of a few symbols only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_copy_q <= {COPIES{IDENTITY}};
+    end else begin
+      coef_copy_q <= {COPIES{coef_d}};
+    end
+  end
+
   assign coef_o  = coef_q;
+  assign coef_copy_o = coef_copy_q;
   assign epoch_o = epoch_q;
   assign shift_o = shift_q;
 
@@ -108,5 +122,6 @@ module wsc_bf_bank
   // only while no coefficient is -2048.
   `WSC_ASSERT(a_load_set_symmetric, load_i |-> symmetric_set(coef_i), clk_i, rst_ni)
   `WSC_ASSERT(a_bank_symmetric, symmetric_set(coef_q), clk_i, rst_ni)
+  `WSC_ASSERT(a_copies_equal, coef_copy_q == {COPIES{coef_q}}, clk_i, rst_ni)
 
 endmodule

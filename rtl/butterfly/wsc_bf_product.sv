@@ -21,6 +21,8 @@ module wsc_bf_product
 );
 
   localparam int unsigned LOW_W = COEF_W / 2;
+  // Rows of a half product and the one of the negated row
+  localparam int unsigned ROWS = LOW_W + 1;
 
   // Coefficient part times sample part, as named
   logic signed [1:0][PART_W-1:0] re_re_d[NUM_TERMS], re_re_q[NUM_TERMS];
@@ -32,13 +34,59 @@ module wsc_bf_product
   // Real products
   // ===========================================================================
 
+  // Sample times the bits of a coefficient half, as shifted rows summed
+  // in carry-save form and one parallel-prefix carry chain. Synthesis
+  // would end each product in a ripple-carry adder that misses the clock.
+  // The top row of the signed upper half has negative weight and enters
+  // as ~row + 1.
+  function automatic logic [PART_W-1:0] prefix_sum(logic [PART_W-1:0] a, logic [PART_W-1:0] b);
+    logic [PART_W-1:0] generate_bits, propagate_bits, next_generate, next_propagate;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int span = 1; span < PART_W; span = 2 * span) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int i = span; i < PART_W; i++) begin
+        next_generate[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        next_propagate[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return a ^ b ^ {generate_bits[PART_W-2:0], 1'b0};
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] row_product(logic signed [SAMPLE_W-1:0] sample,
+                                                           logic [LOW_W-1:0] bits,
+                                                           logic top_negative);
+    logic [ROWS-1:0][PART_W-1:0] row;
+    logic [PART_W-1:0] sum, carry, next_sum, next_carry;
+    for (int j = 0; j < LOW_W; j++) begin
+      row[j] = bits[j] ? PART_W'(sample) << j : '0;
+    end
+    row[LOW_W] = '0;
+    if (top_negative) begin
+      row[LOW_W-1] = ~row[LOW_W-1];
+      row[LOW_W]   = PART_W'(1);
+    end
+    sum   = row[0] ^ row[1] ^ row[2];
+    carry = ((row[0] & row[1]) | (row[0] & row[2]) | (row[1] & row[2])) << 1;
+    for (int j = 3; j < ROWS; j++) begin
+      next_sum   = sum ^ carry ^ row[j];
+      next_carry = ((sum & carry) | (sum & row[j]) | (carry & row[j])) << 1;
+      sum        = next_sum;
+      carry      = next_carry;
+    end
+    return prefix_sum(sum, carry);
+  endfunction
+
   // Each product is taken by the upper and the lower half of the
-  // coefficient, and the pair sums join the halves
+  // coefficient, and the term sums join the halves
   function automatic logic signed [1:0][PART_W-1:0] multiply(logic signed [COEF_W-1:0] coef,
                                                              logic signed [SAMPLE_W-1:0] sample);
     logic signed [PART_W-1:0] high, low;
-    high = sample * $signed(coef[COEF_W-1:LOW_W]);
-    low  = sample * $signed({1'b0, coef[LOW_W-1:0]});
+    high = row_product(sample, coef[COEF_W-1:LOW_W], 1'b1);
+    low  = row_product(sample, coef[LOW_W-1:0], 1'b0);
     return {high, low};
   endfunction
 
@@ -68,5 +116,6 @@ module wsc_bf_product
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(s_part_width, PART_W >= SAMPLE_W + COEF_W - LOW_W)
+  `WSC_ASSERT_STATIC(s_even_halves, COEF_W == 2 * LOW_W && ROWS >= 3)
 
 endmodule

@@ -38,9 +38,15 @@ module wsc_butterfly
   localparam int unsigned SUM_W     = PRODUCT_W + 6;
   localparam int unsigned ROUNDED_W = SUM_W - BF_SHIFT;
 
+  // Output symbols served by each copy of the coefficient bank
+  localparam int unsigned SYMBOLS_PER_COPY = 1;
+  localparam int unsigned COEF_COPIES      = S / SYMBOLS_PER_COPY;
+  // Copies of the history, one for the even and one for the odd symbols
+  localparam int unsigned HISTORY_COPIES   = 2;
+
   // Register stages
   localparam int unsigned PRODUCT_STAGES = 1;
-  localparam int unsigned TREE_STAGES    = 3;
+  localparam int unsigned TREE_STAGES    = 4;
   localparam int unsigned OUTPUT_STAGES  = 1;
 
   // Symmetric output range
@@ -51,13 +57,15 @@ module wsc_butterfly
   typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
 
   coef_set_t active_coef;
+  coef_set_t [COEF_COPIES-1:0] coef_copy;
   logic [EPOCH_W-1:0] active_epoch;
   logic signed [NUM_POL-1:0][SHIFT_W-1:0] active_shift;
 
   sample_t [R_COPIES-1:0][NUM_POL-1:0][HISTORY-1:0] history_d;
-  (* keep *) sample_t [R_COPIES-1:0][NUM_POL-1:0][HISTORY-1:0] history_q;
-  sample_t [R_COPIES-1:0][NUM_POL-1:0][WINDOW-1:0] window;
+  (* keep *) sample_t [HISTORY_COPIES-1:0][R_COPIES-1:0][NUM_POL-1:0][HISTORY-1:0] history_q;
+  sample_t [HISTORY_COPIES-1:0][R_COPIES-1:0][NUM_POL-1:0][WINDOW-1:0] window;
 
+  logic history_fill_q;
   logic [BUTTERFLY_LAT-1:0] valid_d, valid_q;
   xtag_t [BUTTERFLY_LAT-1:0] tag_d, tag_q;
 
@@ -72,18 +80,20 @@ module wsc_butterfly
   // ===========================================================================
 
   wsc_bf_bank #(
-      .T(T)
+      .T     (T),
+      .COPIES(COEF_COPIES)
   ) u_bank (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .load_i (coef_load_i),
-      .coef_i (coef_i),
-      .epoch_i(coef_epoch_i),
-      .shift_i(coef_shift_i),
-      .coef_o (active_coef),
-      .epoch_o(active_epoch),
-      .shift_o(active_shift)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .load_i     (coef_load_i),
+      .coef_i     (coef_i),
+      .epoch_i    (coef_epoch_i),
+      .shift_i    (coef_shift_i),
+      .coef_o     (active_coef),
+      .coef_copy_o(coef_copy),
+      .epoch_o    (active_epoch),
+      .shift_o    (active_shift)
   );
 
   assign active_coef_o  = active_coef;
@@ -95,10 +105,12 @@ module wsc_butterfly
 
   // The ingress output register comes in one copy for each row and
   // coefficient part, so that a sample bit drives few multipliers, and the
-  // history is kept in the same copies
+  // history is kept in the same copies, twice. The history holds data only
+  // and has no reset, so it is emptied in the first clock after reset
+  // instead.
   always_comb begin
-    history_d = history_q;
-    if (clear_i) begin
+    history_d = history_q[0];
+    if (clear_i || history_fill_q) begin
       history_d = '0;
     end else if (r_valid_i) begin
       for (int c = 0; c < R_COPIES; c++) begin
@@ -111,17 +123,23 @@ module wsc_butterfly
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      history_q <= '0;
+      history_fill_q <= 1'b1;
     end else begin
-      history_q <= history_d;
+      history_fill_q <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_q <= {HISTORY_COPIES{history_d}};
   end
 
   // Window position w holds sample w - HISTORY of the block
   always_comb begin
-    for (int c = 0; c < R_COPIES; c++) begin
-      for (int q = 0; q < NUM_POL; q++) begin
-        window[c][q] = {r_copy_i[c][q], history_q[c][q]};
+    for (int h = 0; h < HISTORY_COPIES; h++) begin
+      for (int c = 0; c < R_COPIES; c++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          window[h][c][q] = {r_copy_i[c][q], history_q[h][c][q]};
+        end
       end
     end
   end
@@ -166,9 +184,9 @@ module wsc_butterfly
       always_comb begin
         for (int q = 0; q < NUM_POL; q++) begin
           for (int t = 0; t < T; t++) begin
-            symbol_coef[q*T+t]    = active_coef[p][q][t];
-            coef_re_sample[q*T+t] = window[2*p][q][HISTORY+2*k+1-t];
-            coef_im_sample[q*T+t] = window[2*p+1][q][HISTORY+2*k+1-t];
+            symbol_coef[q*T+t]    = coef_copy[k/SYMBOLS_PER_COPY][p][q][t];
+            coef_re_sample[q*T+t] = window[k%HISTORY_COPIES][2*p][q][HISTORY+2*k+1-t];
+            coef_im_sample[q*T+t] = window[k%HISTORY_COPIES][2*p+1][q][HISTORY+2*k+1-t];
           end
         end
       end
@@ -270,6 +288,7 @@ module wsc_butterfly
 
   `WSC_ASSERT_STATIC(s_taps, T % 2 == 1 && T >= 3 && T <= 16)
   `WSC_ASSERT_STATIC(s_history, HISTORY <= 2 * S)
+  `WSC_ASSERT_STATIC(s_coef_copies, COEF_COPIES * SYMBOLS_PER_COPY == S)
   `WSC_ASSERT_STATIC(s_latency, BUTTERFLY_LAT == PRODUCT_STAGES + TREE_STAGES + OUTPUT_STAGES)
 
   `WSC_ASSERT_KNOWN(a_r_valid_known, r_valid_i, clk_i, rst_ni)
@@ -281,6 +300,7 @@ module wsc_butterfly
 
   `WSC_ASSERT(a_x_range, x_valid_o |-> symbols_in_range(x_sym_o), clk_i, rst_ni)
   `WSC_ASSERT(a_xsat_with_block, xsat_o |-> x_valid_o, clk_i, rst_ni)
+  `WSC_ASSERT(a_no_block_in_fill, history_fill_q |-> !r_valid_i, clk_i, rst_ni)
 
   `WSC_ASSERT(a_latency_kept,
               (r_valid_i && !clear_i) ##1 (!clear_i) [* BUTTERFLY_LAT - 1] |=> x_valid_o, clk_i,

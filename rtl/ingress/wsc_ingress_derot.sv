@@ -26,6 +26,8 @@ module wsc_ingress_derot
   localparam int unsigned SAMPLE_SHIFT = 11;
   localparam int unsigned MAGNITUDE_W = PHASOR_W - 1;
   localparam int unsigned SCALE_PRODUCT_W = GAIN_W + MAGNITUDE_W;
+  localparam int unsigned MAGNITUDE_LOW_W = MAGNITUDE_W / 2 + 1;
+  localparam int unsigned MAGNITUDE_HIGH_W = MAGNITUDE_W - MAGNITUDE_LOW_W;
   localparam int unsigned SCALE_MAGNITUDE_W = SCALE_W - 1;
   localparam int unsigned SIGNED_SAMPLE_W = SAMPLE_W + 1;
   localparam int unsigned PRODUCT_W = SAMPLE_W + SCALE_W;
@@ -33,6 +35,8 @@ module wsc_ingress_derot
   localparam int unsigned PART_W = SIGNED_SAMPLE_W + PART_SCALE_W - 1;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned ROUNDED_W = SUM_W - SAMPLE_SHIFT;
+  // Rows of the widest product part, one for each scale bit
+  localparam int unsigned MAX_ROWS = PART_SCALE_W;
   localparam logic [SCALE_PRODUCT_W-1:0] GAIN_HALF = 1 << (GAIN_SHIFT - 1);
   localparam logic signed [SUM_W-1:0] SAMPLE_HALF = 1 << (SAMPLE_SHIFT - 1);
   localparam logic signed [ROUNDED_W-1:0] R_MAX = (1 << (SAMPLE_W - 1)) - 1;
@@ -62,6 +66,18 @@ module wsc_ingress_derot
     logic signed [PART_W-1:0] low;
   } part_product_t;
 
+  // G times the upper and lower part of |P|, joined and rounded in the next
+  // clock
+  typedef struct packed {
+    logic [GAIN_W+MAGNITUDE_HIGH_W-1:0] high;
+    logic [GAIN_W+MAGNITUDE_LOW_W-1:0]  low;
+  } scale_part_t;
+
+  typedef struct packed {
+    scale_part_t re;
+    scale_part_t im;
+  } scale_product_t;
+
   typedef struct packed {
     part_product_t re_re;
     part_product_t im_im;
@@ -69,12 +85,15 @@ module wsc_ingress_derot
     part_product_t im_re;
   } product_t;
 
-  sample_t [NUM_POL-1:0][2*S-1:0] sample_step_q, sample_index_q, sample_part_q, sample_scale_q;
+  sample_t [NUM_POL-1:0][2*S-1:0] sample_step_q, sample_index_q, sample_part_q, sample_fold_q;
+  sample_t [NUM_POL-1:0][2*S-1:0] sample_scale_q;
   signed_sample_t [NUM_POL-1:0][2*S-1:0] sample_mult_d;
   (* keep *) signed_sample_t [NUM_POL-1:0][2*S-1:0] sample_mult_q;
   logic [NUM_POL-1:0][GAIN_W-1:0] gain_step_q, gain_index_q, gain_part_q;
   (* keep *) logic [NUM_POL-1:0][2*S-1:0][GAIN_W-1:0] gain_cos_q;
   (* keep *) logic [NUM_POL-1:0][2*S-1:0][GAIN_W-1:0] gain_sin_q;
+  scale_product_t [NUM_POL-1:0][2*S-1:0] scale_product_d, scale_product_q;
+  logic [NUM_POL-1:0][2*S-1:0] cos_negative_q, neg_sin_negative_q;
   scale_t [NUM_POL-1:0][2*S-1:0] scale_d;
   (* keep *) scale_t [NUM_POL-1:0][2*S-1:0] scale_real_q;
   (* keep *) scale_t [NUM_POL-1:0][2*S-1:0] scale_imag_q;
@@ -82,6 +101,61 @@ module wsc_ingress_derot
   sample_t [NUM_POL-1:0][2*S-1:0] r_sample_d, r_sample_q;
   (* keep *) sample_t [R_COPIES-1:0][NUM_POL-1:0][2*S-1:0] r_copy_q;
   logic sat_d, sat_q;
+
+  // ===========================================================================
+  // Carry chains
+  // ===========================================================================
+
+  // Parallel-prefix carry chain, as synthesis builds a ripple-carry adder
+  // for a plus sign, which misses the clock at these widths
+  function automatic logic [SUM_W-1:0] prefix_sum(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b);
+    logic [SUM_W-1:0] generate_bits, propagate_bits, next_generate, next_propagate;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int span = 1; span < SUM_W; span = 2 * span) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int i = span; i < SUM_W; i++) begin
+        next_generate[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        next_propagate[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return a ^ b ^ {generate_bits[SUM_W-2:0], 1'b0};
+  endfunction
+
+  // Shifted rows of a product summed in a tree of 3:2 compressors, as
+  // synthesis ends each product in a ripple-carry adder that misses the
+  // clock. Rows past the count are zero and left out.
+  function automatic logic [SUM_W-1:0] row_sum(logic [MAX_ROWS-1:0][SUM_W-1:0] row,
+                                               int unsigned rows);
+    logic [MAX_ROWS-1:0][SUM_W-1:0] level, next;
+    int unsigned count, groups;
+    level = row;
+    count = rows;
+    for (int l = 0; l < MAX_ROWS; l++) begin
+      if (count > 2) begin
+        groups = count / 3;
+        next   = '0;
+        for (int g = 0; g < MAX_ROWS / 3; g++) begin
+          if (g < groups) begin
+            next[2*g] = level[3*g] ^ level[3*g+1] ^ level[3*g+2];
+            next[2*g+1] = ((level[3*g] & level[3*g+1]) | (level[3*g] & level[3*g+2]) |
+                           (level[3*g+1] & level[3*g+2])) << 1;
+          end
+        end
+        for (int r = 0; r < MAX_ROWS; r++) begin
+          if (r >= 3 * groups && r < count) begin
+            next[r-groups] = level[r];
+          end
+        end
+        count = 2 * groups + count % 3;
+        level = next;
+      end
+    end
+    return prefix_sum(level[0], level[1]);
+  endfunction
 
   // ===========================================================================
   // Wait for the phasors
@@ -103,7 +177,8 @@ module wsc_ingress_derot
         gain_sin_q[p][n] <= gain_part_q[p];
       end
     end
-    sample_scale_q <= sample_part_q;
+    sample_fold_q  <= sample_part_q;
+    sample_scale_q <= sample_fold_q;
   end
 
   // ===========================================================================
@@ -118,10 +193,10 @@ module wsc_ingress_derot
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int n = 0; n < 2 * S; n++) begin
-        sample_mult_d[p][n].re_re = with_sign(sample_scale_q[p][n].re, cos_negative_i[p][n]);
-        sample_mult_d[p][n].im_im = with_sign(sample_scale_q[p][n].im, neg_sin_negative_i[p][n]);
-        sample_mult_d[p][n].re_im = with_sign(sample_scale_q[p][n].re, neg_sin_negative_i[p][n]);
-        sample_mult_d[p][n].im_re = with_sign(sample_scale_q[p][n].im, cos_negative_i[p][n]);
+        sample_mult_d[p][n].re_re = with_sign(sample_scale_q[p][n].re, cos_negative_q[p][n]);
+        sample_mult_d[p][n].im_im = with_sign(sample_scale_q[p][n].im, neg_sin_negative_q[p][n]);
+        sample_mult_d[p][n].re_im = with_sign(sample_scale_q[p][n].re, neg_sin_negative_q[p][n]);
+        sample_mult_d[p][n].im_re = with_sign(sample_scale_q[p][n].im, cos_negative_q[p][n]);
       end
     end
   end
@@ -134,15 +209,57 @@ module wsc_ingress_derot
   // Complex scale C = G times phasor
   // ===========================================================================
 
-  // The magnitude of rnd(G*P, 8) for a negative phasor P is
-  // floor((G*|P| + 127) / 256), as the rounding takes the half downwards
+  function automatic scale_part_t scale_multiply(logic [GAIN_W-1:0] gain,
+                                                 logic [MAGNITUDE_W-1:0] magnitude);
+    logic [MAX_ROWS-1:0][SUM_W-1:0] high_row, low_row;
+    scale_part_t product;
+    high_row = '0;
+    low_row  = '0;
+    for (int j = 0; j < MAGNITUDE_LOW_W; j++) begin
+      low_row[j] = magnitude[j] ? SUM_W'(gain) << j : '0;
+    end
+    for (int j = 0; j < MAGNITUDE_HIGH_W; j++) begin
+      high_row[j] = magnitude[MAGNITUDE_LOW_W+j] ? SUM_W'(gain) << j : '0;
+    end
+    product.high = (GAIN_W + MAGNITUDE_HIGH_W)'(row_sum(high_row, MAGNITUDE_HIGH_W));
+    product.low  = (GAIN_W + MAGNITUDE_LOW_W)'(row_sum(low_row, MAGNITUDE_LOW_W));
+    return product;
+  endfunction
+
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int n = 0; n < 2 * S; n++) begin
-        scale_d[p][n].re = SCALE_MAGNITUDE_W'((gain_cos_q[p][n] * cos_magnitude_i[p][n] +
-                                               GAIN_HALF - cos_negative_i[p][n]) >> GAIN_SHIFT);
-        scale_d[p][n].im = SCALE_MAGNITUDE_W'((gain_sin_q[p][n] * neg_sin_magnitude_i[p][n] +
-                                               GAIN_HALF - neg_sin_negative_i[p][n]) >> GAIN_SHIFT);
+        scale_product_d[p][n].re = scale_multiply(gain_cos_q[p][n], cos_magnitude_i[p][n]);
+        scale_product_d[p][n].im = scale_multiply(gain_sin_q[p][n], neg_sin_magnitude_i[p][n]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scale_product_q    <= scale_product_d;
+    cos_negative_q     <= cos_negative_i;
+    neg_sin_negative_q <= neg_sin_negative_i;
+  end
+
+  // The magnitude of rnd(G*P, 8) for a negative phasor P is
+  // floor((G*|P| + 127) / 256), as the rounding takes the half downwards.
+  // The half joins the parts in carry-save form ahead of one carry chain.
+  function automatic logic [SCALE_MAGNITUDE_W-1:0] scale_round(scale_part_t product,
+                                                               logic negative);
+    logic [SCALE_PRODUCT_W-1:0] high, low, half, sum, carry;
+    high  = SCALE_PRODUCT_W'(product.high) << MAGNITUDE_LOW_W;
+    low   = SCALE_PRODUCT_W'(product.low);
+    half  = GAIN_HALF - SCALE_PRODUCT_W'(negative);
+    sum   = high ^ low ^ half;
+    carry = ((high & low) | (high & half) | (low & half)) << 1;
+    return SCALE_MAGNITUDE_W'(prefix_sum(SUM_W'(sum), SUM_W'(carry)) >> GAIN_SHIFT);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int n = 0; n < 2 * S; n++) begin
+        scale_d[p][n].re = scale_round(scale_product_q[p][n].re, cos_negative_q[p][n]);
+        scale_d[p][n].im = scale_round(scale_product_q[p][n].im, neg_sin_negative_q[p][n]);
       end
     end
   end
@@ -164,9 +281,18 @@ module wsc_ingress_derot
   // stay out of this clock
   function automatic part_product_t multiply(logic signed [SIGNED_SAMPLE_W-1:0] sample,
                                              logic [SCALE_MAGNITUDE_W-1:0] scale);
+    logic [MAX_ROWS-1:0][SUM_W-1:0] high_row, low_row;
     part_product_t product;
-    product.high = sample * $signed({1'b0, scale[SCALE_MAGNITUDE_W-1:PART_SCALE_W]});
-    product.low  = sample * $signed({1'b0, scale[PART_SCALE_W-1:0]});
+    high_row = '0;
+    low_row  = '0;
+    for (int j = 0; j < PART_SCALE_W; j++) begin
+      low_row[j] = scale[j] ? SUM_W'(sample) << j : '0;
+    end
+    for (int j = 0; j < SCALE_MAGNITUDE_W - PART_SCALE_W; j++) begin
+      high_row[j] = scale[PART_SCALE_W+j] ? SUM_W'(sample) << j : '0;
+    end
+    product.high = PART_W'(row_sum(high_row, SCALE_MAGNITUDE_W - PART_SCALE_W));
+    product.low  = PART_W'(row_sum(low_row, PART_SCALE_W));
     return product;
   endfunction
 
@@ -189,8 +315,31 @@ module wsc_ingress_derot
   // Round and saturate
   // ===========================================================================
 
-  function automatic logic signed [SUM_W-1:0] join_parts(part_product_t product);
-    return (SUM_W'(product.high) <<< PART_SCALE_W) + SUM_W'(product.low);
+  // Carry-save form of a + b - c - d + half, with -v taken as ~v + 1, so
+  // that a single carry chain ends the sum
+  function automatic logic signed [SUM_W-1:0] round_sum(part_product_t plus,
+                                                        part_product_t minus, logic negate);
+    logic [4:0][SUM_W-1:0] term;
+    logic [SUM_W-1:0] sum, carry, next_sum, next_carry;
+    term[0] = SUM_W'(plus.high) << PART_SCALE_W;
+    term[1] = SUM_W'(plus.low);
+    term[2] = SUM_W'(minus.high) << PART_SCALE_W;
+    term[3] = SUM_W'(minus.low);
+    term[4] = SAMPLE_HALF;
+    if (negate) begin
+      term[2] = ~term[2];
+      term[3] = ~term[3];
+      term[4] = SAMPLE_HALF + SUM_W'(2);
+    end
+    sum   = term[0] ^ term[1] ^ term[2];
+    carry = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+    for (int i = 3; i < 5; i++) begin
+      next_sum   = sum ^ carry ^ term[i];
+      next_carry = ((sum & carry) | (sum & term[i]) | (carry & term[i])) << 1;
+      sum        = next_sum;
+      carry      = next_carry;
+    end
+    return prefix_sum(sum, carry);
   endfunction
 
   function automatic logic signed [SAMPLE_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
@@ -208,10 +357,10 @@ module wsc_ingress_derot
     for (int p = 0; p < NUM_POL; p++) begin
       for (int n = 0; n < 2 * S; n++) begin
         logic signed [ROUNDED_W-1:0] rounded_re, rounded_im;
-        rounded_re = ROUNDED_W'((join_parts(product_q[p][n].re_re) -
-                                 join_parts(product_q[p][n].im_im) + SAMPLE_HALF) >>> SAMPLE_SHIFT);
-        rounded_im = ROUNDED_W'((join_parts(product_q[p][n].re_im) +
-                                 join_parts(product_q[p][n].im_re) + SAMPLE_HALF) >>> SAMPLE_SHIFT);
+        rounded_re = ROUNDED_W'(round_sum(product_q[p][n].re_re, product_q[p][n].im_im, 1'b1) >>>
+                                SAMPLE_SHIFT);
+        rounded_im = ROUNDED_W'(round_sum(product_q[p][n].re_im, product_q[p][n].im_re, 1'b0) >>>
+                                SAMPLE_SHIFT);
         r_sample_d[p][n].re = saturate(rounded_re);
         r_sample_d[p][n].im = saturate(rounded_im);
         if (rounded_re > R_MAX || rounded_re < R_MIN || rounded_im > R_MAX || rounded_im < R_MIN)
@@ -260,5 +409,6 @@ module wsc_ingress_derot
   // The scale fits SCALE_W bits: |G*cos| + 128 stays below 2^23
   `WSC_ASSERT_STATIC(g_scale_fits, SCALE_MAGNITUDE_W + GAIN_SHIFT >= GAIN_W + MAGNITUDE_W)
   `WSC_ASSERT_STATIC(g_scale_bytes, SCALE_W % 2 == 0)
+  `WSC_ASSERT_STATIC(g_rows, MAX_ROWS >= MAGNITUDE_LOW_W && MAX_ROWS >= 3)
 
 endmodule

@@ -25,6 +25,8 @@ module wsc_ingress_osc
   localparam logic [PHASE_W-1:0] INDEX_HALF = PHASE_W'(1) << (INDEX_SHIFT - 1);
   // The quarter-wave table is read in parts, chosen in the next clock
   localparam int unsigned PART_SELECT_W = 2;
+  localparam int unsigned QUADRANT_W = 2;
+  localparam int unsigned MAGNITUDE_W = PHASOR_W - 1;
   localparam int unsigned TABLE_PARTS = 1 << PART_SELECT_W;
   localparam int unsigned PART_ADDR_W = PHASOR_ADDR_W - 2 - PART_SELECT_W;
 
@@ -34,9 +36,11 @@ module wsc_ingress_osc
   (* keep *) logic [2*S-1:0][PHASE_W-1:0] step_q;
   logic [2*S-1:0][PHASOR_ADDR_W-1:0] index_d, index_q;
   logic [2*S-1:0][PART_SELECT_W-1:0] part_select_q;
-  logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] cos_part_d, cos_part_q;
-  logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] neg_sin_part_d, neg_sin_part_q;
-  logic signed [2*S-1:0][PHASOR_W-1:0] cos_d, neg_sin_d;
+  logic [2*S-1:0][QUADRANT_W-1:0] quadrant_q;
+  logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] rising_part_d, falling_part_d;
+  logic [2*S-1:0][TABLE_PARTS-1:0][MAGNITUDE_W-1:0] rising_part_q, falling_part_q;
+  logic [2*S-1:0][MAGNITUDE_W-1:0] cos_magnitude_d, neg_sin_magnitude_d;
+  logic [2*S-1:0] cos_negative_d, neg_sin_negative_d;
   (* keep *) logic [NUM_POL-1:0][2*S-1:0][PHASOR_W-2:0] cos_magnitude_q;
   (* keep *) logic [NUM_POL-1:0][2*S-1:0] cos_negative_q;
   (* keep *) logic [NUM_POL-1:0][2*S-1:0][PHASOR_W-2:0] neg_sin_magnitude_q;
@@ -94,48 +98,56 @@ module wsc_ingress_osc
   // Tables
   // ===========================================================================
 
-  // Every part holds the entries of one value of the top bits of the
-  // quarter-wave address, so each table is a quarter of the full size
+  // Every part holds the entries of one value of the upper bits of the
+  // quarter-wave step. The table is read in its last quadrant, where both
+  // outputs are the positive rising and falling waves, and the quadrant
+  // fold is a select of magnitude and sign in the next clock.
   for (genvar n = 0; n < 2 * S; n++) begin : g_rom
     for (genvar part = 0; part < TABLE_PARTS; part++) begin : g_part
       wsc_phasor_rom u_rom (
-          .index_i  ({index_q[n][PHASOR_ADDR_W-1-:2], PART_SELECT_W'(part),
-                      index_q[n][PART_ADDR_W-1:0]}),
-          .cos_o    (cos_part_d[n][part]),
-          .neg_sin_o(neg_sin_part_d[n][part])
+          .index_i  ({QUADRANT_W'(3), PART_SELECT_W'(part), index_q[n][PART_ADDR_W-1:0]}),
+          .cos_o    (rising_part_d[n][part]),
+          .neg_sin_o(falling_part_d[n][part])
       );
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cos_part_q     <= cos_part_d;
-    neg_sin_part_q <= neg_sin_part_d;
     for (int n = 0; n < 2 * S; n++) begin
+      for (int part = 0; part < TABLE_PARTS; part++) begin
+        rising_part_q[n][part]  <= rising_part_d[n][part][MAGNITUDE_W-1:0];
+        falling_part_q[n][part] <= falling_part_d[n][part][MAGNITUDE_W-1:0];
+      end
       part_select_q[n] <= index_q[n][PART_ADDR_W+:PART_SELECT_W];
+      quadrant_q[n]    <= index_q[n][PHASOR_ADDR_W-1-:QUADRANT_W];
     end
   end
 
-  always_comb begin
-    for (int n = 0; n < 2 * S; n++) begin
-      cos_d[n]     = cos_part_q[n][part_select_q[n]];
-      neg_sin_d[n] = neg_sin_part_q[n][part_select_q[n]];
-    end
-  end
+  // ===========================================================================
+  // Quadrant fold
+  // ===========================================================================
 
   // The phasors leave as sign and magnitude, which keeps the sign out of the
-  // scale products. One copy for the scale products of each polarization.
-  function automatic logic [PHASOR_W-2:0] magnitude(logic signed [PHASOR_W-1:0] value);
-    return (PHASOR_W - 1)'(value < 0 ? -value : value);
-  endfunction
+  // scale products. A zero magnitude is positive, as in two's complement.
+  always_comb begin
+    for (int n = 0; n < 2 * S; n++) begin
+      logic [MAGNITUDE_W-1:0] rising, falling;
+      rising  = rising_part_q[n][part_select_q[n]];
+      falling = falling_part_q[n][part_select_q[n]];
+      cos_magnitude_d[n]     = quadrant_q[n][0] ? rising : falling;
+      neg_sin_magnitude_d[n] = quadrant_q[n][0] ? falling : rising;
+      cos_negative_d[n]      = (quadrant_q[n][0] ^ quadrant_q[n][1]) && cos_magnitude_d[n] != '0;
+      neg_sin_negative_d[n]  = !quadrant_q[n][1] && neg_sin_magnitude_d[n] != '0;
+    end
+  end
 
+  // One copy for the scale products of each polarization
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
-      for (int n = 0; n < 2 * S; n++) begin
-        cos_magnitude_q[p][n]     <= magnitude(cos_d[n]);
-        cos_negative_q[p][n]      <= cos_d[n][PHASOR_W-1];
-        neg_sin_magnitude_q[p][n] <= magnitude(neg_sin_d[n]);
-        neg_sin_negative_q[p][n]  <= neg_sin_d[n][PHASOR_W-1];
-      end
+      cos_magnitude_q[p]     <= cos_magnitude_d;
+      cos_negative_q[p]      <= cos_negative_d;
+      neg_sin_magnitude_q[p] <= neg_sin_magnitude_d;
+      neg_sin_negative_q[p]  <= neg_sin_negative_d;
     end
   end
 
@@ -152,5 +164,6 @@ module wsc_ingress_osc
   `WSC_ASSERT(a_phase_hold, !$past(valid_i) && !$past(clear_i) |-> $stable(phase_q), clk_i, rst_ni)
 
   `WSC_ASSERT_STATIC(g_block_power_of_two, (1 << BLOCK_SHIFT) == 2 * S)
+  `WSC_ASSERT_STATIC(g_table_split, PART_ADDR_W + PART_SELECT_W + QUADRANT_W == PHASOR_ADDR_W)
 
 endmodule

@@ -152,9 +152,9 @@ package wsc_pkg;
   // ===========================================================================
 
   // Input port to ingress output register
-  localparam int unsigned INGRESS_LAT     = 8;
+  localparam int unsigned INGRESS_LAT     = 9;
   // Ingress output register to butterfly output register
-  localparam int unsigned BUTTERFLY_LAT   = 5;
+  localparam int unsigned BUTTERFLY_LAT   = 6;
   // Copies of the ingress output register, one for each butterfly row and
   // coefficient part
   localparam int unsigned R_COPIES        = 2 * NUM_POL;
@@ -171,7 +171,7 @@ package wsc_pkg;
   localparam int unsigned LOS_LAT         = 4;
   // A gain computed from a window whose last block entered at clock c is
   // used by blocks that enter at clock c + AGC_LAT and later
-  localparam int unsigned AGC_LAT         = 12;
+  localparam int unsigned AGC_LAT         = 13;
   // Terms of the block in the butterfly output register at clock 0 are
   // written into the accumulators at the end of these clocks
   localparam int unsigned UPDATE_CLK_CMA  = 11;
