@@ -43,11 +43,11 @@ carrier recovery is ``ceil(16/S)`` blocks (1 at ``S = 16``, 4 at
 Register                   Clock                 S = 16  S = 4
 =========================  ====================  ======  =====
 ingress input register     c + 1                 1       1
-ingress output (R)         c + 8                 8       8
-butterfly output (X)       c + 13                13      13
-carrier output (Z)         c + 13 + 12 + A       26      29
-pilot output               c + 14 + 12 + A       27      30
-slice output               c + 32 + A - 1        32      35
+ingress output (R)         c + 9                 9       9
+butterfly output (X)       c + 15                15      15
+carrier output (Z)         c + 15 + 12 + A       28      31
+pilot output               c + 16 + 12 + A       29      32
+slice output               c + 34 + A - 1        34      37
 =========================  ====================  ======  =====
 
 The measured latency is checked on every block by ``make test``.
@@ -98,27 +98,34 @@ signal by a signal has a clock to itself, and the word and the gain are
 copied for every sample a clock before they are used, so that no single
 register drives all the samples. The phasor register holds the sign ``s``
 and the magnitude of each phasor, once for each polarization, and the gain
-is held once for each scale product. The scale register holds
+is held once for each scale product. The tables are read without the
+quadrant, which selects magnitude and sign in the phasor clock. The scale
+product ``G_p*|phasor|`` is taken in two parts, by the upper five and the
+lower six bits of the magnitude. The scale register holds
 ``|C| = floor((G_p*|phasor| + 128 - s) / 256)``, which equals the magnitude
 of ``rnd(G_p*phasor, 8)``, in two copies, and the sample is held with the
 sign of the part of ``C`` that it meets, once for each real product. The
 product is taken in two parts, ``x*C_H`` and ``x*C_L`` with
-``|C| = 256*C_H + C_L``, and the rounding adder joins them.
+``|C| = 256*C_H + C_L``, and the rounding adder joins them. Products and
+multi-operand sums are formed as rows in carry-save form, ended by a
+parallel-prefix carry chain.
 
 ========  ===============  ===================================================
 Clock     Register         Contents
 ========  ===============  ===================================================
 c + 2     step             copies of ``FW`` for every sample, and of ``PA``
 c + 3     index            ``i_n``
-c + 4     table part       the four quarter-wave parts of each table
+c + 4     table part       the four parts of the rising and falling
+                           quarter-wave tables, and the quadrant
 c + 5     phasor           sign and magnitude of ``cos_tab[i_n]`` and
                            ``-sin_tab[i_n]``, with copies of ``G_p`` for every
                            scale product
-c + 6     scale            ``|C|`` in two copies, and ``x`` with the sign of
+c + 6     scale product    the two parts of ``G_p*|phasor|``, and the signs
+c + 7     scale            ``|C|`` in two copies, and ``x`` with the sign of
                            the part of ``C`` for each real product
-c + 7     sample product   ``x*C_H`` and ``x*C_L`` for the four real products
+c + 8     sample product   ``x*C_H`` and ``x*C_L`` for the four real products
                            of ``x*C``, 16 bits each
-c + 8     output           ``R`` and RSAT, with the valid bit, and four copies
+c + 9     output           ``R`` and RSAT, with the valid bit, and four copies
                            of ``R`` for the butterfly
 ========  ===============  ===================================================
 
@@ -133,9 +140,9 @@ gain register ``GA`` is 20 bits, unsigned, with ``G = floor(GA / 256)``.
 The update is ``GA = min(max(GA + floor(E / 2^SHIFT), 0), 2^20 - 1)``.
 
 The window whose last block entered at clock ``c`` writes ``GA`` at the end
-of clock ``c + 12``, so blocks that enter from clock ``c + 12`` on use the new
+of clock ``c + 13``, so blocks that enter from clock ``c + 13`` on use the new
 gain. The update is skipped when AGC_EN is clear or the fast-loss flag is
-held at clock ``c + 12``. Window membership is decided as blocks enter. The
+held at clock ``c + 13``. Window membership is decided as blocks enter. The
 first block after reset or soft reset and the boundary block of every
 commit start a new window, and a partial window before them is discarded.
 A window uses the WINDOW, TARGET and SHIFT held while its blocks are in the
@@ -227,22 +234,29 @@ block.
 Every real product of a coefficient component and a sample component has
 its own register, and the sums are exact. A product is taken in two parts,
 by the upper half ``M_H`` and the unsigned lower half ``M_L`` of the
-coefficient component (``M = 64*M_H + M_L``), and the pair sums join the
+coefficient component (``M = 64*M_H + M_L``), and the term sums join the
 parts. The butterfly reads its own copy of ``R`` and of the history for
 each output row and coefficient component, so that a sample bit drives the
-multipliers of one row and component only. The registers of a block held
-in the ingress output register at clock ``c`` are given in the following
-table.
+multipliers of one row and component only, and its own copy of the
+coefficient bank for each output symbol. The history is held once for the
+even and once for the odd output symbols. It holds data only and is not
+reset. It is emptied in the first clock after reset and by a soft reset.
+Products and sums are formed as rows in carry-save form, ended by a
+parallel-prefix carry chain, and the pair sums by a carry select. The
+registers of a block held in the ingress output register at clock ``c``
+are given in the following table.
 
 ========  ==========  =========================================================
 Clock     Register    Contents
 ========  ==========  =========================================================
 c + 1     product     the parts of the four real products of every complex
                       product, 14 bits each
-c + 2     pair sum    two complex products per symbol and component, 21 bits
-c + 3     quad sum    up to four pair sums, 23 bits
-c + 4     rounded     ``rnd(A, 8)`` of each component, 17 bits
-c + 5     output      ``X``, XSAT, tag and epoch, with the valid bit
+c + 2     term sum    one complex product per symbol and component, 20 bits,
+                      the real part less two
+c + 3     pair sum    two term sums, 21 bits
+c + 4     quad sum    up to four pair sums, 23 bits
+c + 5     rounded     ``rnd(A, 8)`` of each component, 17 bits
+c + 6     output      ``X``, XSAT, tag and epoch, with the valid bit
 ========  ==========  =========================================================
 
 5 Adaptation
@@ -1575,7 +1589,7 @@ clocks, and the angle engine is idle again before the next window ends.
 
 Each applied coarse step removes the fraction ``2^-ACQ_SHIFT`` of the offset
 measured over one window. A block that enters the ingress at clock ``c`` is
-added to a window in clock ``c + 31``, and its step reaches ``FW`` 19 clocks
+added to a window in clock ``c + 33``, and its step reaches ``FW`` 19 clocks
 after that, so the loop sees its own steps about three windows late at
 WINDOW = 4. The loop is then stable for ACQ_SHIFT of 2 and more, and
 unstable at 1 and 0.

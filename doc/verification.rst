@@ -832,8 +832,8 @@ the following table, each with the make target that measured it.
 =============================================  ====================================  ==================
 Figure                                         Measured                              Make target
 =============================================  ====================================  ==================
-latency, S = 16                                32 clocks on every block              ``make test``
-latency, S = 4                                 35 clocks on every block              ``make test``
+latency, S = 16                                34 clocks on every block              ``make test``
+latency, S = 4                                 37 clocks on every block              ``make test``
 butterfly output to coefficient in use         14 (CMA, CMA-QAM), 15 (DPC),          ``make test``
                                                16 (MDDA) clocks
 acquisition of 16-QAM, 100 channels            100 of 100 within 50,000 symbols,     ``make acquire``
