@@ -15,7 +15,7 @@ module tb_freq
   // Clocks from the ingress input to the butterfly output register, and from
   // there to the carrier output register
   localparam int unsigned A          = (16 + S - 1) / S;
-  localparam int unsigned X_LAT      = 11;
+  localparam int unsigned X_LAT      = INGRESS_LAT + BUTTERFLY_LAT;
   localparam int unsigned Z_LAT      = 12 + A;
   localparam int unsigned LINE_DEPTH = 32;
 

@@ -30,8 +30,10 @@ static int checks;
  * ============================================================================ */
 
 /* Emulated path: a block enters the ingress with the word held in that
- * clock and reaches the butterfly output 11 clocks later. QPSK or 16-QAM
+ * clock and reaches the butterfly output X_DELAY clocks later. QPSK or 16-QAM
  * symbols at unity 128, noise free. */
+#define X_DELAY (WSC_INGRESS_LAT + WSC_BUTTERFLY_LAT)
+
 typedef struct {
   wsc_freq_t    *stage;
   wsc_freq_in_t  in;
@@ -39,8 +41,8 @@ typedef struct {
   int            symbols;
   double         offset;     /* cycles per symbol */
   double         phase;      /* cycles */
-  int            delay_valid[11];
-  double         delay_phase[11];
+  int            delay_valid[X_DELAY];
+  double         delay_phase[X_DELAY];
   int            format;
   unsigned       seed;
 } loop_t;
@@ -76,7 +78,7 @@ static void loop_clock(loop_t *l, int valid) {
     /* residual advance per symbol: offset minus the derotation of two samples */
     l->phase += l->symbols * (l->offset - 2.0 * (double)l->out.freq_word / 16777216.0);
   }
-  l->in.x_valid = l->delay_valid[10];
+  l->in.x_valid = l->delay_valid[X_DELAY - 1];
   for (p = 0; p < 2; p++) {
     for (k = 0; k < l->symbols; k++) {
       double level = l->format == 0 ? 128.0 / sqrt(2.0) : 128.0 / sqrt(10.0);
@@ -88,14 +90,14 @@ static void loop_clock(loop_t *l, int valid) {
       l->in.x[p][k].im = 0;
       if (l->in.x_valid) {
         double step = (l->offset - 2.0 * (double)l->out.freq_word / 16777216.0);
-        double ang  = 2.0 * PI * (l->delay_phase[10] + (double)k * step);
+        double ang  = 2.0 * PI * (l->delay_phase[X_DELAY - 1] + (double)k * step);
         l->in.x[p][k].re = (int)lround(re * cos(ang) - im * sin(ang));
         l->in.x[p][k].im = (int)lround(re * sin(ang) + im * cos(ang));
       }
     }
   }
   l->in.x_tag.format = l->format;
-  for (k = 10; k > 0; k--) {
+  for (k = X_DELAY - 1; k > 0; k--) {
     l->delay_valid[k] = l->delay_valid[k - 1];
     l->delay_phase[k] = l->delay_phase[k - 1];
   }
