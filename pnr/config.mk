@@ -37,9 +37,9 @@ export PLACE_DENSITY     = 0.70
 # Every failing endpoint is repaired, not only the worst tenth
 export TNS_END_PERCENT   = 100
 export SETUP_SLACK_MARGIN = 0
-# Hold is repaired to 20 ps, because routing took up to 14 ps from the hold
-# slack that the repair had left on output paths
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 50 ps, because detailed routing took up to 42 ps from
+# the hold slack that the repair had left on the output paths of a unit
+export HOLD_SLACK_MARGIN = 50
 
 # The repair of the clock tree stage runs in tree_latency.tcl, once the
 # ports are timed against the built tree
