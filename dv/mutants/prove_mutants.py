@@ -31,6 +31,9 @@ COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 FILE_LIST = os.path.join("rtl", "wsc_slice.f")
 PROOF_BENCHES = os.path.join(HERE, "proofs")
 TIMEOUT_S = 1800
+# The loops of a fault that adds a turn can pass the reader's default
+# unroll limit of 4000 where the unit itself does not
+UNROLL_LIMIT = 100000
 
 
 def rows_by_id():
@@ -121,7 +124,8 @@ def prove(build, jobs, row):
         sources = " ".join(others + [f"{side}/{os.path.basename(source)}"])
         sections.append(
             f"[{side}]\n"
-            f"read_slang -I {include} {sources} --top {module} --keep-hierarchy\n"
+            f"read_slang -I {include} {sources} --top {module} --keep-hierarchy "
+            f"--unroll-limit={UNROLL_LIMIT}\n"
             f"hierarchy -top {module}\nblackbox =* {module} %d\n"
             f"prep -top {module}\nflatten\n")
     config = "\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 2\n"
