@@ -22,12 +22,12 @@ extern "C" {
  * timing changes a result:
  *
  *   - the increment of a block is first used by the block that enters
- *     WSC_ALGO_UPDATE_CLOCKS input clocks after it (14 clocks from the
- *     butterfly output register to the ingress output register, plus the 5
+ *     WSC_ALGO_UPDATE_CLOCKS input clocks after it (15 clocks from the
+ *     butterfly output register to the ingress output register, plus the 6
  *     clocks of the butterfly), counted in clocks, so gaps shorten the loop
- *     in blocks exactly as in the slice; the DPC term takes one clock more
- *     and the MDDA increment two;
- *   - an AGC gain is first used by the block that enters 10 clocks after
+ *     in blocks exactly as in the slice; the DPC term and the MDDA
+ *     increment take one clock more;
+ *   - an AGC gain is first used by the block that enters 13 clocks after
  *     the last block of its window;
  *   - the carrier-recovery look-ahead covers the blocks of the next A clocks
  *     up to the first idle clock, A = ceil(16 / S).
@@ -47,10 +47,10 @@ extern "C" {
 #define WSC_ALGO_MAX_SYMBOLS  16
 #define WSC_ALGO_MAX_TAPS     11
 #define WSC_ALGO_COEF_WORDS   44
-#define WSC_ALGO_UPDATE_CLOCKS 19
-#define WSC_ALGO_DPC_CLOCKS   20
-#define WSC_ALGO_DD_CLOCKS    21
-#define WSC_ALGO_AGC_CLOCKS   10
+#define WSC_ALGO_UPDATE_CLOCKS 21
+#define WSC_ALGO_DPC_CLOCKS   22
+#define WSC_ALGO_DD_CLOCKS    22
+#define WSC_ALGO_AGC_CLOCKS   13
 #define WSC_ALGO_LLR_FRAC     16
 
 typedef struct wsc_algo wsc_algo_t;
