@@ -5,6 +5,11 @@
 """Summarize a log of tools/synth.tcl: the timing estimate, the worst slack
 and path of the timing report, and the cell count of each kept unit.
 
+The top module is wsc_slice where the log names it anywhere, and otherwise
+the first module of the estimate. A log of the slice must hold the cell
+count of every unit, and a log of a unit synthesized alone must hold the
+count of that unit and of no other.
+
 Exits with 1 when a section is missing or cannot be parsed, so that a run
 that did not finish never reads as a result.
 """
@@ -12,6 +17,7 @@ that did not finish never reads as a result.
 import re
 import sys
 
+SLICE = "wsc_slice"
 UNITS = ("wsc_ctrl", "wsc_ingress", "wsc_butterfly", "wsc_blind_error",
          "wsc_dd_error", "wsc_gradient", "wsc_false_lock", "wsc_carrier",
          "wsc_freq_est", "wsc_pilot", "wsc_demap")
@@ -67,11 +73,32 @@ def main():
     for name, count in re.findall(r"^=== (\w+) ===\n(?:.*\n){0,6}?\s+(\d+)\s+[\d.]+ cells$",
                                   section(text, "cells"), re.M):
         counts[name] = int(count)
-    # A unit synthesized alone is the only unit of its log
-    alone = sum(unit in counts for unit in UNITS) <= 1
+    if not counts:
+        sys.exit("synthesis log: no cell count in the cell report")
+
+    # The top is the slice wherever the log names it, else the first module
+    # of the estimate, which lists the modules built apart after the top
+    modules = re.findall(r"^Module (\w+): period ", section(text, "estimate"), re.M)
+    if SLICE in modules or SLICE in counts:
+        top = SLICE
+    elif modules:
+        top = modules[0]
+    else:
+        sys.exit("synthesis log: no top module named in the estimate")
+    if top != SLICE and top not in counts:
+        sys.exit(f"synthesis log: no cell count of the top {top}")
+
+    # The slice keeps every unit apart, a unit synthesized alone keeps none
+    alone = top != SLICE
+    kept = [unit for unit in UNITS if unit in counts and unit != top]
     missing = [unit for unit in UNITS if unit not in counts]
-    if missing and not alone:
+    if alone and kept:
+        sys.exit(f"synthesis log: top {top} with the cell counts of " + ", ".join(kept))
+    if not alone and missing:
         sys.exit("synthesis log: no cell count of " + ", ".join(missing))
+    rest = int(cells) - sum(counts[unit] for unit in UNITS if unit in counts)
+    if rest < 0:
+        sys.exit(f"synthesis log: the units hold more cells than the {cells} of the estimate")
 
     print(f"period {period} ps")
     print(f"estimate of the layout: slack {estimate_slack} ps, {cells} cells, "
@@ -82,6 +109,7 @@ def main():
     print(f"  from {worst.group(3)}")
     print(f"  to   {worst.group(1)}")
     if alone:
+        print(f"top {top} alone: {counts[top]} cells")
         return
     print(f"cells and worst slack per unit (report over the {listed} worst endpoints):")
     for unit in UNITS:
@@ -89,7 +117,6 @@ def main():
         worst_unit = unit_slack.get(instance)
         slack_text = f"{worst_unit:.1f}" if worst_unit is not None else f"above {last:.1f}"
         print(f"  {unit:<18} {counts[unit]:>9}   {slack_text}")
-    rest = int(cells) - sum(counts[unit] for unit in UNITS)
     print(f"  {'top level':<18} {rest:>9}")
 
 
