@@ -163,15 +163,18 @@ COV_BRANCH_MIN := 90
 
 coverage: $(addprefix coverage-,$(BUILDS))
 
+# Only the data of the runs that passed is merged, as the runner's manifest
+# lists them, and the check holds the merged file to that list
 $(addprefix coverage-,$(BUILDS)): coverage-%: $(VL_DONE)
-	@rm -rf $(COV_DIR)/$* $(COV_DIR)/$*.dat
-	@ls $(COV_DIR)/data/*-$*-*.dat > /dev/null
-	$(VERILATOR_COV) --write $(COV_DIR)/$*.dat $(COV_DIR)/data/*-$*-*.dat
+	@rm -rf $(COV_DIR)/$* $(COV_DIR)/$*.dat $(COV_DIR)/$*.inputs
+	$(PYTHON) dv/bin/coverage_check.py --build $* --manifest $(COV_DIR)/data/manifest.txt \
+	  --lists $(TEST_LISTS) --passing > $(COV_DIR)/$*.inputs
+	$(VERILATOR_COV) --write $(COV_DIR)/$*.dat $$(cat $(COV_DIR)/$*.inputs)
 	$(VERILATOR_COV) --annotate $(COV_DIR)/$* --annotate-min 1 $(COV_DIR)/$*.dat > /dev/null
-	$(PYTHON) dv/bin/coverage_check.py --build $* --data $(COV_DIR)/$*.dat \
-	  --manifest $(COV_DIR)/data/manifest.txt --exclusions dv/coverage/exclusions.list \
-	  --plan doc/verification.rst --known dv/tests/known_issues.list \
-	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN)
+	$(PYTHON) dv/bin/coverage_check.py --build $* --manifest $(COV_DIR)/data/manifest.txt \
+	  --lists $(TEST_LISTS) --inputs $(COV_DIR)/$*.inputs --data $(COV_DIR)/$*.dat \
+	  --exclusions dv/coverage/exclusions.list --plan doc/verification.rst \
+	  --known dv/tests/known_issues.list --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN)
 
 # Stable gain per mode and acquisition from the centre tap in the
 # double-precision model, outside CI (about 15 minutes at JOBS=3)

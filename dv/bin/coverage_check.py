@@ -4,6 +4,14 @@
 # =============================================================================
 """Check the merged Verilator coverage of one build against the limits.
 
+Only the runs that passed count. The runner's manifest gives the outcome
+and data file of every run, and with --passing this script prints the data
+files of the passing runs of one build, which make coverage merges. The
+check then requires that the merged file was written from exactly those
+files, that the manifest holds every test of the test lists for the build
+and no other, and that no run failed. A known failure is printed, and its
+data, if any, is left out.
+
 Only points in rtl/ count. A source line is hit when any line point that
 holds it has a count above zero in any instance, and a branch (one arm of an
 if or a case, at one place in the source) is hit when its count summed over
@@ -136,50 +144,116 @@ def read_known(path, build):
     return known
 
 
-def check_manifest(path, build):
+def read_lists(paths, build):
+    """Keys "bench build test seed" of the test lists, for one build."""
+    keys = set()
+    for path in paths:
+        if not os.path.exists(path):
+            fail(f"missing test list {path}")
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if not words:
+                    continue
+                if len(words) < 4:
+                    fail(f"{path}: cannot parse: {line.rstrip()}")
+                if words[1] == build:
+                    keys.add(" ".join(words[:4]))
+    if not keys:
+        fail(f"no test of the {build} build in " + " ".join(paths))
+    return keys
+
+
+def passing_data(path, build, lists):
+    """Data files of the passing runs of one build, from the manifest that
+    the runner writes as "outcome file bench build test seed"."""
     if not os.path.exists(path):
         fail(f"missing test manifest {path}; run the Verilator tests first")
-    count = 0
+    folder = os.path.dirname(path)
+    files = []
+    seen = set()
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             words = line.split()
-            if len(words) < 6 or words[0] not in ("pass", "known", "fail"):
+            if len(words) != 6 or words[0] not in ("pass", "known", "fail"):
                 fail(f"{path}: cannot parse: {line.rstrip()}")
             outcome, data, key = words[0], words[1], " ".join(words[2:])
+            expected = os.path.join(folder, "-".join(words[2:]) + ".dat")
+            if os.path.abspath(data) != os.path.abspath(expected):
+                fail(f"{path}: data file {data} is not the runner's file of {key}")
             if words[3] != build:
                 continue
+            if key in seen:
+                fail(f"{path}: {key} appears twice")
+            seen.add(key)
             if outcome == "fail":
                 fail(f"test failed, so its coverage does not count: {key}")
             if outcome == "known":
-                note = "data written" if os.path.exists(data) else "ended early, no data"
-                print(f"  known failure, {note}: {key}")
+                note = "data left out" if os.path.exists(data) else "no data"
+                print(f"  known failure, {note}: {key}", file=sys.stderr)
                 continue
             if not os.path.exists(data):
                 fail(f"missing coverage file of a passing test: {data}")
             with open(data, encoding="utf-8") as handle_data:
                 if handle_data.readline().rstrip("\n") != HEADER:
                     fail(f"{data}: not a Verilator coverage file")
-            count += 1
-    if not count:
+            files.append(data)
+
+    listed = read_lists(lists, build)
+    unrun = sorted(listed - seen)
+    unlisted = sorted(seen - listed)
+    if unrun:
+        fail(f"{len(unrun)} listed tests of the {build} build not in {path}, "
+             f"such as {unrun[0]}")
+    if unlisted:
+        fail(f"{len(unlisted)} tests of the {build} build in {path} not in the lists, "
+             f"such as {unlisted[0]}")
+    if not files:
         fail(f"no passing test of the {build} build in {path}")
-    return count
+    return files
+
+
+def check_inputs(path, files):
+    """The merged file was written from the passing runs alone."""
+    if not os.path.exists(path):
+        fail(f"missing list of merged data files {path}")
+    with open(path, encoding="utf-8") as handle:
+        merged = handle.read().split()
+    if sorted(merged) != sorted(files):
+        extra = sorted(set(merged) - set(files))
+        absent = sorted(set(files) - set(merged))
+        fail(f"{path}: the merged files are not the passing runs "
+             f"({len(extra)} others, {len(absent)} passing runs left out)")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, choices=("product", "layout"))
-    parser.add_argument("--data", required=True, help="merged coverage file of the build")
-    parser.add_argument("--manifest", required=True)
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--plan", required=True)
-    parser.add_argument("--known", required=True, help="known-issues list")
-    parser.add_argument("--line-min", type=float, required=True)
-    parser.add_argument("--branch-min", type=float, required=True)
+    parser.add_argument("--manifest", required=True, help="manifest of the test runner")
+    parser.add_argument("--lists", nargs="+", required=True, help="test lists of the run")
+    parser.add_argument("--passing", action="store_true",
+                        help="print the data files of the passing runs and stop")
+    parser.add_argument("--inputs", help="data files merged into --data, one a line")
+    parser.add_argument("--data", help="merged coverage file of the build")
+    parser.add_argument("--exclusions")
+    parser.add_argument("--plan")
+    parser.add_argument("--known", help="known-issues list")
+    parser.add_argument("--line-min", type=float)
+    parser.add_argument("--branch-min", type=float)
     parser.add_argument("--misses", type=int, default=40, help="missed lines to print")
     args = parser.parse_args()
 
+    if args.passing:
+        for path in passing_data(args.manifest, args.build, args.lists):
+            print(path)
+        return
+    for name in ("inputs", "data", "exclusions", "plan", "known", "line_min", "branch_min"):
+        if getattr(args, name) is None:
+            parser.error(f"--{name.replace('_', '-')} is required without --passing")
+
     print(f"Coverage of the {args.build} build")
-    tests = check_manifest(args.manifest, args.build)
+    files = passing_data(args.manifest, args.build, args.lists)
+    check_inputs(args.inputs, files)
     excluded, entries = read_exclusions(args.exclusions, args.build)
     plan = read_plan(args.plan)
     known = read_known(args.known, args.build)
@@ -221,7 +295,7 @@ def main():
     line_pct = 100.0 * lines_hit / len(line_hits)
     branch_pct = 100.0 * branches_hit / len(branch_hits)
 
-    print(f"  tests with data: {tests}")
+    print(f"  passing runs merged: {len(files)}")
     print(f"  exclusions: {len(entries)} entries, {len(used_exclusions)} lines with points")
     for source, span, _ in entries:
         if not any((source, number) in used_exclusions for number in line_numbers(span, span)):
