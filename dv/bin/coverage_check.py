@@ -16,8 +16,11 @@ Only points in rtl/ count. A source line is hit when any line point that
 holds it has a count above zero in any instance, and a branch (one arm of an
 if or a case, at one place in the source) is hit when its count summed over
 the instances is above zero. Lines and branches on the exclusion list are
-left out of both sums. Every cover point of the test plan must be hit, and a
-cover property of the RTL that the plan does not list fails the check as well.
+left out of both sums. Every excluded line must hold a coverage point of
+the build and match the pattern of its entry, and the lines just before and
+after the range must not match it, so that a range that has moved with an
+edit fails. Every cover point of the test plan must be hit, and a cover
+property of the RTL that the plan does not list fails the check as well.
 
 A shortfall on the known-issues list, as "cover BUILD MODULE.NAME" or
 "coverage BUILD lines" (or branches), is printed with its reason and does
@@ -75,8 +78,9 @@ def line_numbers(span, fallback):
 
 
 def read_exclusions(path, build):
-    """Lines "build | file | first[-last] | reason", build being product,
-    layout or both."""
+    """Lines "build | file | first[-last] | pattern | reason", build being
+    product, layout or both, and the pattern a regular expression that each
+    line of the range matches in full, without its indentation."""
     excluded = collections.defaultdict(set)
     entries = []
     with open(path, encoding="utf-8") as handle:
@@ -84,17 +88,40 @@ def read_exclusions(path, build):
             text = line.strip()
             if not text or text.startswith("#"):
                 continue
-            words = [word.strip() for word in text.split("|", 3)]
-            if len(words) != 4 or not words[3] or words[0] not in ("product", "layout", "both"):
-                fail(f"{path}:{number}: expected build | file | lines | reason")
+            words = [word.strip() for word in text.split("|", 4)]
+            if len(words) != 5 or not words[3] or not words[4] \
+                    or words[0] not in ("product", "layout", "both"):
+                fail(f"{path}:{number}: expected build | file | lines | pattern | reason")
             if not re.fullmatch(r"\d+(-\d+)?", words[2]):
                 fail(f"{path}:{number}: cannot parse lines {words[2]!r}")
+            try:
+                pattern = re.compile(words[3])
+            except re.error as error:
+                fail(f"{path}:{number}: cannot parse pattern {words[3]!r}: {error}")
             if not os.path.exists(words[1]):
                 fail(f"{path}:{number}: no file {words[1]}")
+            numbers = line_numbers(words[2], words[2])
+            check_excluded_text(f"{path}:{number}", words[1], min(numbers), max(numbers),
+                                pattern)
             if words[0] in (build, "both"):
-                excluded[words[1]] |= line_numbers(words[2], words[2])
-                entries.append((words[1], words[2], words[3]))
+                excluded[words[1]] |= numbers
+                entries.append((f"{path}:{number}", words[1], numbers))
     return excluded, entries
+
+
+def check_excluded_text(where, source, first, last, pattern):
+    """Every line of the range matches, the lines around it do not."""
+    with open(source, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    if first < 1 or last > len(lines) or first > last:
+        fail(f"{where}: lines {first}-{last} outside {source} ({len(lines)} lines)")
+    for number in range(first, last + 1):
+        if not pattern.fullmatch(lines[number - 1].strip()):
+            fail(f"{where}: {source}:{number} does not match the pattern: "
+                 f"{lines[number - 1].strip()[:100]}")
+    for number in (first - 1, last + 1):
+        if 1 <= number <= len(lines) and pattern.fullmatch(lines[number - 1].strip()):
+            fail(f"{where}: {source}:{number} next to the range matches the pattern too")
 
 
 def read_plan(path):
@@ -262,7 +289,7 @@ def main():
     line_hits = collections.defaultdict(int)
     branch_hits = collections.defaultdict(int)
     cover_hits = collections.defaultdict(int)
-    used_exclusions = set()
+    pointed = collections.defaultdict(set)
     for fields, count in points:
         source = fields["f"]
         if not source.startswith("rtl/"):
@@ -270,14 +297,14 @@ def main():
         kind = fields["t"]
         if kind == "line":
             for number in line_numbers(fields.get("S"), fields["l"]):
+                pointed[source].add(number)
                 if number in excluded[source]:
-                    used_exclusions.add((source, number))
                     continue
                 line_hits[(source, number)] += count
         elif kind == "branch":
             number = int(fields["l"])
+            pointed[source].add(number)
             if number in excluded[source]:
-                used_exclusions.add((source, number))
                 continue
             key = (source, number, fields.get("n", ""), fields.get("o", ""))
             branch_hits[key] += count
@@ -288,6 +315,15 @@ def main():
         else:
             fail(f"{args.data}: unknown point type {kind} at {source}:{fields['l']}")
 
+    # Every excluded line holds a point of the build
+    excluded_count = 0
+    for where, source, numbers in entries:
+        empty = sorted(numbers - pointed[source])
+        if empty:
+            fail(f"{where}: {source}:{empty[0]} and {len(empty) - 1} more excluded lines "
+                 f"hold no point of the {args.build} build")
+        excluded_count += len(numbers)
+
     lines_hit = sum(1 for count in line_hits.values() if count)
     branches_hit = sum(1 for count in branch_hits.values() if count)
     if not line_hits or not branch_hits:
@@ -296,10 +332,7 @@ def main():
     branch_pct = 100.0 * branches_hit / len(branch_hits)
 
     print(f"  passing runs merged: {len(files)}")
-    print(f"  exclusions: {len(entries)} entries, {len(used_exclusions)} lines with points")
-    for source, span, _ in entries:
-        if not any((source, number) in used_exclusions for number in line_numbers(span, span)):
-            fail(f"exclusion {source} {span} matches no point of the {args.build} build")
+    print(f"  exclusions: {len(entries)} entries, {excluded_count} lines, each with a point")
     print(f"  lines:    {lines_hit:6d} of {len(line_hits):6d}  {line_pct:5.1f} %"
           f"  (limit {args.line_min:g} %)")
     print(f"  branches: {branches_hit:6d} of {len(branch_hits):6d}  {branch_pct:5.1f} %"
