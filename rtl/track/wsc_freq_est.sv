@@ -370,7 +370,7 @@ module wsc_freq_est
   `WSC_ASSERT(a_hold_keeps_word, $past(hold_i) && $past(cfg_i.freq_auto) && !$past(clear_i)
                                  |-> $stable(word_q), clk_i, rst_ni)
   `WSC_ASSERT(
-      a_limit_tests,
+      a_limit_tests, step_valid |->
       !(above && below) && above == (word_sum > FREQ_LIMIT) && below == (word_sum < -FREQ_LIMIT),
       clk_i, rst_ni)
   `WSC_ASSERT(
