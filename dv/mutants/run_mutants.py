@@ -14,8 +14,9 @@ bound to it. Any other failure, a build error, a wall-clock time-out, a bench
 that cannot start its test or a line that no longer holds the old text is an
 error of the run, never a kill. Units join the run through the enabled-units
 file. A surviving mutant fails the run unless it is proved equivalent
-(equivalence list, checked by prove_mutants.py) or waived with a reason, and
-at most two may be waived.
+(equivalence list, checked by prove_mutants.py) or waived with a reason, at
+most two, and each waived mutant also stands on the known-issues list as
+"mutant ID | reason".
 """
 
 import argparse
@@ -81,6 +82,40 @@ def read_words(path):
             key, _, reason = line.partition("|")
             entries[key.strip()] = reason.strip()
     return entries
+
+
+def read_known_mutants():
+    mutants = {}
+    for key, reason in read_words(KNOWN).items():
+        words = key.split()
+        if not words or words[0] != "mutant":
+            continue
+        if len(words) != 2 or not reason:
+            sys.exit(f"{KNOWN}: cannot parse mutant line: {key} | {reason}")
+        mutants[words[1]] = reason
+    return mutants
+
+
+def check_waivers(rows, waived):
+    """Every waiver names a row and stands on the known-issues list, which
+    names no other mutant."""
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"{WAIVED}: {len(waived)} waived mutants, at most {MAX_WAIVED} may be")
+    ids = {row["id"] for row in rows}
+    problems = []
+    for key, reason in waived.items():
+        if key not in ids:
+            problems.append(f"waived mutant {key} is not a row of the table")
+        if not reason:
+            problems.append(f"waived mutant {key} has no reason")
+    known = read_known_mutants()
+    for key in sorted(set(waived) - set(known)):
+        problems.append(f"waived mutant {key} has no line \"mutant {key} | reason\" "
+                        "in the known-issues list")
+    for key in sorted(set(known) - set(waived)):
+        problems.append(f"the known-issues list names mutant {key}, which is not waived")
+    if problems:
+        sys.exit("\n".join(problems))
 
 
 def copy_design(work):
@@ -200,12 +235,7 @@ def main():
     waived = read_words(WAIVED)
     equivalent = read_words(EQUIVALENT)
     all_rows = read_rows(args.table)
-    # A survivor that is neither proved nor waived may stand on the
-    # known-issues list as "mutant ID | reason", as a failing test does
-    known = {key.split()[1]: reason for key, reason in read_words(KNOWN).items()
-             if key.startswith("mutant ")}
-    if len(waived) > MAX_WAIVED:
-        sys.exit("more than two waived mutants")
+    check_waivers(all_rows, waived)
     rows = [row for row in all_rows if row["unit"] in enabled]
     if not rows:
         sys.exit("no mutant of an enabled unit in the table")
@@ -248,9 +278,6 @@ def main():
                 continue
             elif outcome == "survived" and row["id"] in waived:
                 print(f"WAIVED   {label}  {waived[row['id']]}")
-                continue
-            elif outcome == "survived" and row["id"] in known:
-                print(f"KNOWN    {label}  {known[row['id']]}")
                 continue
             elif outcome == "survived":
                 survived += 1
