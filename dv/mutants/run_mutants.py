@@ -126,14 +126,17 @@ def copy_design(work):
 
 def judge(code, text):
     """Outcome of one simulation: failed, passed or error, with a note."""
-    verdicts, assertions, messages = [], [], []
+    verdicts, assertions, messages, failures = [], [], [], []
     for line in text.splitlines():
         line = line.rstrip()
         verdict = VERDICT.match(line)
         if verdict:
             verdicts.append(verdict.group(1))
+            if not ENDED_EARLY.search(line):
+                failures.append(line)
         elif ASSERTION.match(line):
             assertions.append(line)
+            failures.append(line)
         elif re.search(r"\b(?:error|fatal)\b", line, re.IGNORECASE):
             messages.append(line)
 
@@ -144,7 +147,7 @@ def judge(code, text):
     if code < 0:
         return "error", f"simulator ended by signal {-code}"
     if code != 0 and (bench_failed or assertions):
-        return "failed", ""
+        return "failed", failures[0][:160]
     if code != 0:
         first = f": {messages[0][:160]}" if messages else ""
         return "error", f"simulation exit {code} without a failure of the bench{first}"
