@@ -7,7 +7,8 @@
 module wsc_counter_checker
   import wsc_pkg::*;
 #(
-    parameter int unsigned NUM_COUNTERS = 16
+    parameter int unsigned NUM_COUNTERS = 16,
+    parameter int unsigned WIDTH        = COUNT_W
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -17,7 +18,7 @@ module wsc_counter_checker
     input logic [     EVENT_W-1:0]              flags_q,
     input logic [     EVENT_W-1:0]              mask_q,
     input logic                                 irq_q,
-    input logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_q
+    input logic [NUM_COUNTERS-1:0][  WIDTH-1:0] count_q
 );
 
   // Event of each counter, in register order from CNT_RSAT
@@ -49,7 +50,7 @@ module wsc_counter_checker
   logic [     EVENT_W-1:0]              clear_q;
   logic [NUM_COUNTERS-1:0]              counter_clear_q;
   logic [     EVENT_W-1:0]              flags_prev_q;
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_prev_q;
+  logic [NUM_COUNTERS-1:0][  WIDTH-1:0] count_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,14 +83,14 @@ module wsc_counter_checker
   always_comb begin
     counts_step = 1'b1;
     for (int k = 0; k < NUM_COUNTERS; k++) begin
-      logic [COUNT_W:0] expected;
+      logic [WIDTH:0] expected;
       if (counter_clear_q[k]) begin
-        expected = (COUNT_W + 1)'(events_q[COUNTED[k]]);
+        expected = (WIDTH + 1)'(events_q[COUNTED[k]]);
       end else begin
-        expected = (COUNT_W + 1)'(count_prev_q[k]) + (COUNT_W + 1)'(events_q[COUNTED[k]]);
-        if (expected[COUNT_W]) expected = {1'b0, {COUNT_W{1'b1}}};
+        expected = (WIDTH + 1)'(count_prev_q[k]) + (WIDTH + 1)'(events_q[COUNTED[k]]);
+        if (expected[WIDTH]) expected = {1'b0, {WIDTH{1'b1}}};
       end
-      counts_step &= !checked_q || ((COUNT_W + 1)'(count_q[k]) == expected);
+      counts_step &= !checked_q || ((WIDTH + 1)'(count_q[k]) == expected);
     end
   end
 

@@ -6,7 +6,10 @@ bind wsc_commit wsc_commit_checker #(.S(S)) u_commit_checker (.*);
 
 bind wsc_seq wsc_seq_checker u_seq_checker (.*);
 
-bind wsc_event_counters wsc_counter_checker #(.NUM_COUNTERS(NUM_COUNTERS)) u_counter_checker (.*);
+bind wsc_event_counters wsc_counter_checker #(
+    .NUM_COUNTERS(NUM_COUNTERS),
+    .WIDTH       (WIDTH)
+) u_counter_checker (.*);
 
 bind wsc_apb_regs wsc_apb_checker #(.T(T)) u_apb_checker (.*);
 

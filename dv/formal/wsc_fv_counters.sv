@@ -5,6 +5,7 @@
 module wsc_fv_counters
   import wsc_pkg::*;
 #(
+    parameter  int unsigned WIDTH        = COUNT_W,
     localparam int unsigned NUM_COUNTERS = 16
 ) (
     input logic                    clk_i,
@@ -27,7 +28,9 @@ module wsc_fv_counters
     if (first_q) assume (!rst_ni);
   end
 
-  wsc_event_counters u_event_counters (
+  wsc_event_counters #(
+      .WIDTH(WIDTH)
+  ) u_event_counters (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .events_i       (events),
@@ -44,4 +47,7 @@ module wsc_fv_counters
 
 endmodule
 
-bind wsc_event_counters wsc_counter_checker #(.NUM_COUNTERS(NUM_COUNTERS)) u_counter_checker (.*);
+bind wsc_event_counters wsc_counter_checker #(
+    .NUM_COUNTERS(NUM_COUNTERS),
+    .WIDTH       (WIDTH)
+) u_counter_checker (.*);
