@@ -2,13 +2,15 @@
 # =============================================================================
 # run_formal.py: runs the formal proofs and sums up
 # =============================================================================
-"""Run every proof of dv/formal/proofs.list with SymbiYosys.
+"""Run every proof and cover task of dv/formal/proofs.list with SymbiYosys.
 
-A proof passes when sby ends with PASS and its model holds exactly the
-number of assertions that the list gives, so a checker that was not bound
-fails the run. FAIL, UNKNOWN, ERROR, TIMEOUT and a missing status all fail.
-A proof on the known-issues list ("formal NAME | reason") may end in FAIL
-with a counterexample without failing the run.
+A task passes when sby ends with PASS and its model holds exactly the
+numbers of assertions and covers that the list gives, so a checker that was
+not bound or a cover that was dropped fails the run. A cover task passes
+only when sby reports every cover of its model reached within the depth.
+FAIL, UNKNOWN, ERROR, TIMEOUT, a missing status and an unreached cover all
+fail. A task on the known-issues list ("formal NAME | reason") may end in
+FAIL without failing the run.
 """
 
 import argparse
@@ -24,6 +26,14 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 FORMAL = os.path.join(ROOT, "dv", "formal")
 
 
+def read_count(word):
+    if word == "-":
+        return 0
+    if word.isdigit() and int(word) > 0:
+        return int(word)
+    return None
+
+
 def read_proofs(path):
     proofs = []
     with open(path, encoding="utf-8") as handle:
@@ -32,10 +42,11 @@ def read_proofs(path):
             if not text:
                 continue
             words = text.split()
-            if len(words) != 4 or not words[3].isdigit():
+            counts = [read_count(word) for word in words[3:]]
+            if len(words) != 5 or None in counts or counts == [0, 0]:
                 sys.exit(f"{path}: cannot parse line: {line.rstrip()}")
-            name, sby, task, count = words
-            proofs.append((name, sby, None if task == "-" else task, int(count)))
+            name, sby, task = words[:3]
+            proofs.append((name, sby, None if task == "-" else task, counts[0], counts[1]))
     return proofs
 
 
@@ -55,16 +66,46 @@ def read_known(path):
     return known
 
 
-def count_assertions(workdir):
+def read_model(workdir):
+    """Assertion count and cover names of the model that the engines ran."""
     path = os.path.join(workdir, "model", "design_prep.il")
     if not os.path.exists(path):
-        return None
+        return None, None
+    assertions = 0
+    covers = set()
     with open(path, encoding="utf-8") as handle:
-        return sum(1 for line in handle if re.match(r"\s*cell \$assert ", line))
+        for line in handle:
+            if re.match(r"\s*cell \$assert ", line):
+                assertions += 1
+            match = re.match(r"\s*cell \$cover \\?(\S+)", line)
+            if match:
+                covers.add(match.group(1))
+    return assertions, covers
+
+
+def read_reached(workdir):
+    """Covers reported reached, with the step of each, and the depth."""
+    reached = {}
+    depth = None
+    log_path = os.path.join(workdir, "logfile.txt")
+    if os.path.exists(log_path):
+        with open(log_path, encoding="utf-8") as handle:
+            for line in handle:
+                match = re.search(r"Reached cover statement in step (\d+) at \S+: (\S+)", line)
+                if match:
+                    reached.setdefault(match.group(2), int(match.group(1)))
+    config_path = os.path.join(workdir, "config.sby")
+    if os.path.exists(config_path):
+        with open(config_path, encoding="utf-8") as handle:
+            for line in handle:
+                match = re.match(r"\s*depth\s+(\d+)\s*$", line)
+                if match:
+                    depth = int(match.group(1))
+    return reached, depth
 
 
 def run_proof(proof, build, timeout):
-    name, sby, task, _ = proof
+    name, sby, task, _, _ = proof
     workdir = os.path.join(build, "formal", name)
     command = ["sby", "-f", "-d", workdir, os.path.join(FORMAL, sby)]
     if task:
@@ -96,7 +137,46 @@ def run_proof(proof, build, timeout):
                 words = handle.read().split()
                 if words:
                     status = words[0]
-    return status, seconds, count_assertions(workdir)
+    assertions, covers = read_model(workdir)
+    reached, depth = read_reached(workdir)
+    return status, seconds, assertions, covers, reached, depth
+
+
+def judge(proof, known, result):
+    """Verdict, and the note that explains it."""
+    name, _, _, expected_assertions, expected_covers = proof
+    status, _, assertions, covers, reached, _ = result
+    if assertions is None:
+        return "FAILED", ""
+    problems = []
+    if assertions != expected_assertions:
+        problems.append(f"{assertions} assertions in the model, {expected_assertions} listed")
+    if len(covers) != expected_covers:
+        problems.append(f"{len(covers)} covers in the model, {expected_covers} listed")
+    unreached = sorted(covers - set(reached))
+    if unreached and status != "TIMEOUT":
+        problems.append("unreached " + " ".join(unreached))
+    if status == "PASS" and not problems:
+        if name in known:
+            return "PASSED", "on the known-issues list, now passes"
+        return "PASSED", ""
+    if status == "FAIL" and name in known and assertions == expected_assertions \
+            and len(covers) == expected_covers:
+        return "KNOWN", known[name]
+    return "FAILED", ", ".join(problems)
+
+
+def summary(result):
+    """Counts of the model, and for a cover task the covers reached."""
+    _, _, assertions, covers, reached, depth = result
+    if assertions is None:
+        return "no model"
+    if not covers:
+        return f"{assertions} assertions"
+    hit = [step for cover, step in reached.items() if cover in covers]
+    deepest = f" by step {max(hit)}" if hit else ""
+    bound = f" of depth {depth}" if depth is not None else ""
+    return f"{len(hit)} of {len(covers)} covers reached{deepest}{bound}"
 
 
 def main():
@@ -122,27 +202,16 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = {pool.submit(run_proof, proof, build, args.timeout): proof for proof in proofs}
         for future in concurrent.futures.as_completed(results):
-            name, _, _, expected = results[future]
-            status, seconds, count = future.result()
-            note = ""
-            if status == "PASS" and count == expected:
-                verdict = "PASSED"
-                if name in known:
-                    note = "on the known-issues list, now passes"
-            elif status == "FAIL" and count == expected and name in known:
-                verdict = "KNOWN"
-                note = known[name]
-            else:
-                verdict = "FAILED"
-                if count is not None and count != expected:
-                    note = f"{count} assertions in the model, {expected} listed"
+            proof = results[future]
+            result = future.result()
+            status, seconds = result[:2]
+            verdict, note = judge(proof, known, result)
             if verdict == "FAILED":
                 failed += 1
-            found = "no" if count is None else str(count)
-            print(f"{verdict:6} {name:14} {status:9} {seconds:6.1f} s  {found} assertions  {note}",
-                  flush=True)
+            line = f"{verdict:6} {proof[0]:20} {status:9} {seconds:6.1f} s  {summary(result)}"
+            print(f"{line}  {note}".rstrip(), flush=True)
 
-    print(f"{len(proofs) - failed} of {len(proofs)} proofs passed or known")
+    print(f"{len(proofs) - failed} of {len(proofs)} tasks passed or known")
     return 1 if failed else 0
 
 
