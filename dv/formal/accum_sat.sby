@@ -3,11 +3,18 @@
 # =============================================================================
 # Accumulators of the gradient engine with the rotation at T = 3 and free
 # increments, staging words, operations and angles. Unbounded: k-induction
-# by smtbmc with bitwuzla, which closes at depth 2.
+# by smtbmc with bitwuzla, which closes at depth 2. The task cover reaches
+# every cover of the bench by bounded model checking.
+
+[tasks]
+prove
+cover
 
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 10
 
 [engines]
 smtbmc bitwuzla

@@ -3,11 +3,18 @@
 # =============================================================================
 # Decode, ready, error, read data and write effects of the registers at
 # S = 4 and T = 3, with every status input free. Unbounded: k-induction by
-# smtbmc with yices, which closes at depth 2.
+# smtbmc with yices, which closes at depth 2. The task cover reaches every
+# cover of the bench by bounded model checking.
+
+[tasks]
+prove
+cover
 
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 6
 
 [engines]
 smtbmc yices

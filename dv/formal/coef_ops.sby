@@ -3,13 +3,21 @@
 # =============================================================================
 # Requests of the control unit, the load window, the event counters and the
 # arbitration of the gradient engine at T = 3, wired as in the slice.
-# Unbounded: abc pdr proves every assertion for all reachable states.
+# Unbounded: abc pdr proves every assertion for all reachable states. The
+# task cover reaches every cover of the bench by bounded model checking.
+
+[tasks]
+prove
+cover
 
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 8
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL --top wsc_fv_coef_ops wsc_pkg.sv wsc_adapt_pkg.sv wsc_rotation_rom.sv wsc_grad_rotate.sv wsc_grad_accum.sv wsc_coef_window.sv wsc_coef_ops.sv wsc_event_counters.sv wsc_coef_arb_checker.sv wsc_coef_request_checker.sv wsc_fv_coef_ops.sv

@@ -4,10 +4,17 @@
 # Increment unit of the gradient engine at T = 3 with free gradients, gains,
 # leakage, DPC terms and accumulators (saturated, as their units give them).
 # Unbounded: k-induction by smtbmc with bitwuzla, which closes at depth 2.
+# The task cover reaches every cover of the bench by bounded model checking.
+
+[tasks]
+prove
+cover
 
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 6
 
 [engines]
 smtbmc bitwuzla

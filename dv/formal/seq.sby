@@ -4,17 +4,22 @@
 # Sequencer with its load request, acknowledged as the gradient engine does.
 # Unbounded: abc pdr proves every assertion for all reachable states. The
 # task progress holds every assertion but the hunt retry bound, and the task
-# retries holds that bound alone, which fails with a counterexample.
+# retries holds that bound alone. The task cover reaches every state, the
+# retries of the hunt and the exits of SEQ_RESUME by bounded model checking.
 
 [tasks]
 progress
 retries
+cover
 
 [options]
-mode prove
+~cover: mode prove
+cover: mode cover
+cover: depth 14
 
 [engines]
-abc pdr
+~cover: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL --top wsc_fv_seq wsc_pkg.sv wsc_coef_window.sv wsc_seq.sv wsc_seq_checker.sv wsc_fv_seq.sv

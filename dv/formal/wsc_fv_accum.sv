@@ -63,6 +63,34 @@ module wsc_fv_accum
       .coef_load_o ()
   );
 
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  logic coef_taken;
+
+  assign coef_taken = u_accum.u_accum_sat_checker.take_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Saturated updates and coefficients
+      acc_high_c: cover (u_accum.update_en && u_accum.update_sat[0][0][0]
+                         && (u_accum.updated[0][0][0].re == ACC_MAX));
+      acc_low_c: cover (u_accum.update_en && u_accum.update_sat[0][0][0]
+                        && (u_accum.updated[0][0][0].re == ACC_MIN));
+      coef_high_c: cover (coef_taken && (u_accum.coef_q[0][0][0].re == COEF_MAX));
+      coef_low_c: cover (coef_taken && (u_accum.coef_q[0][0][0].im == COEF_MIN));
+
+      // Operations on the accumulators
+      reinit_c: cover ((u_accum.op_apply == OP_REINIT) && (u_accum.acc_q[0][0][0].re != '0)
+                       && (u_accum.acc_q[0][1][0].im != '0));
+      rotate_high_c: cover (u_accum.u_rotate.write_o
+                            && (u_accum.u_rotate.round_q[0][0].im > ROT_RND_W'(ACC_MAX)));
+      rotate_low_c: cover (u_accum.u_rotate.write_o
+                           && (u_accum.u_rotate.round_q[1][0].re < -ROT_RND_W'(ACC_MAX)));
+    end
+  end
+
 endmodule
 
 bind wsc_grad_accum wsc_accum_sat_checker #(.T(T)) u_accum_sat_checker (.*);

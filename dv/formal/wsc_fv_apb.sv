@@ -139,6 +139,40 @@ module wsc_fv_apb
       .dgd_word_i           (dgd_word)
   );
 
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  logic access;
+  logic legal;
+  logic shadow_hit;
+
+  assign access = psel && penable;
+  assign legal = u_apb_regs.u_apb_checker.aligned && u_apb_regs.u_apb_checker.mapped;
+  assign shadow_hit = (paddr >= APB_ADDR_W'('h040)) && (paddr <= APB_ADDR_W'('h07C));
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Accesses that succeed
+      shadow_write_c: cover (access && pwrite && shadow_hit && (pstrb != '0)
+                             && !u_apb_regs.pslverr_o);
+      shadow_read_c: cover (access && !pwrite && shadow_hit && (u_apb_regs.prdata_o != '0));
+      command_write_c: cover (u_apb_regs.commit_request_o && (u_apb_regs.counter_clear_o == '0));
+      counter_clear_c: cover (u_apb_regs.counter_clear_o != '0);
+
+      // Error responses
+      range_error_c: cover (access && pwrite && legal && !u_apb_regs.u_apb_checker.read_only
+                            && u_apb_regs.pslverr_o);
+      read_only_error_c: cover (access && pwrite && legal && u_apb_regs.u_apb_checker.read_only
+                                && u_apb_regs.pslverr_o);
+      unaligned_error_c: cover (access && !u_apb_regs.u_apb_checker.aligned
+                                && u_apb_regs.pslverr_o);
+      unmapped_read_c: cover (access && !pwrite && u_apb_regs.u_apb_checker.aligned
+                              && !u_apb_regs.u_apb_checker.mapped && u_apb_regs.pslverr_o);
+      commit_c: cover (commit_apply && (u_apb_regs.shadow_q != u_apb_regs.active_q));
+    end
+  end
+
 endmodule
 
 bind wsc_apb_regs wsc_apb_checker #(.T(T)) u_apb_checker (.*);

@@ -225,6 +225,30 @@ module wsc_fv_coef_ops
       .cancel_count  (counters[CNT_CANCEL])
   );
 
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Operations applied
+      load_applied_c: cover (op_ack == OP_LOAD);
+      reinit_applied_c: cover (op_ack == OP_REINIT);
+      rotate_applied_c: cover (op_ack == OP_ROTATE);
+
+      // Requests cancelled, dropped and held off
+      load_over_request_c: cover (op_cancel && (op_ack == OP_LOAD));
+      pending_cancelled_c: cover (u_coef_ops.pending_cancelled);
+      stale_rotation_c: cover (u_coef_ops.rotate_stale && !soft_reset);
+      rotation_held_c: cover (reinit_pending && centred && u_accum.rotate_busy);
+      soft_reset_pending_c: cover (soft_reset && (reinit_pending || rotate_pending));
+
+      // Events counted
+      second_load_c: cover (load_ack && (counters[CNT_LOAD] == 32'd1));
+      second_cancel_c: cover (events[EV_CANCEL] && (counters[CNT_CANCEL] == 32'd1));
+    end
+  end
+
 endmodule
 
 bind wsc_grad_accum wsc_coef_arb_checker u_coef_arb_checker (.*);

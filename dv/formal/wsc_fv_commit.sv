@@ -76,6 +76,39 @@ module wsc_fv_commit
       .frame_position_o ()
   );
 
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  localparam logic [FRAME_POS_W-1:0] LAST_POSITION = FRAME_POS_W'(FRAME_BLOCKS - 1);
+
+  logic waiting;
+
+  assign waiting = u_commit.boundary && u_commit.pending_q && u_commit.at_frame_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Commits applied, held and dropped
+      apply_now_c: cover (u_commit.commit_apply_o && !u_commit.at_frame_q);
+      apply_at_target_c: cover (u_commit.commit_apply_o && u_commit.at_frame_q
+                                && (u_commit.target_q != '0)
+                                && (u_commit.number_q == u_commit.target_q));
+      apply_past_target_c: cover (u_commit.commit_apply_o && u_commit.at_frame_q
+                                  && (u_commit.number_q != u_commit.target_q));
+      target_ahead_c: cover (waiting && !u_commit.stale_q && !u_commit.commit_apply_o);
+      stale_held_c: cover (waiting && u_commit.stale_q);
+      rewrite_at_apply_c: cover (u_commit.commit_apply_o && commit_request);
+      cancel_c: cover (commit_cancel && u_commit.pending_q);
+      format_split_c: cover (u_commit.format_split);
+
+      // Frame counter
+      frame_wrap_c: cover (in_valid && !soft_reset && !frame_align.valid
+                           && (u_commit.position_q == LAST_POSITION));
+      realign_carry_c: cover (frame_align.valid && !soft_reset && u_commit.carry);
+      soft_reset_c: cover (soft_reset && (u_commit.position_q != '0));
+    end
+  end
+
 endmodule
 
 bind wsc_commit wsc_commit_checker #(.S(S)) u_commit_checker (.*);

@@ -45,6 +45,33 @@ module wsc_fv_counters
       .irq_o          ()
   );
 
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  localparam int unsigned LAST = NUM_COUNTERS - 1;
+
+  logic [NUM_COUNTERS-1:0][WIDTH-1:0] count;
+  logic [     EVENT_W-1:0]            flags;
+
+  assign count = u_event_counters.count_q;
+  assign flags = u_event_counters.flags_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Saturated and cleared counts
+      first_full_c: cover (&count[0]);
+      last_full_c: cover (&count[LAST]);
+      held_full_c: cover ((&count[0]) && events[EV_RSAT] && !counter_clear[0]);
+      clear_with_event_c: cover (counter_clear[LAST] && events[EV_ZSAT] && (count[LAST] > 1));
+
+      // Flags and interrupt
+      flag_cleared_c: cover (event_clear[EV_LOAD] && flags[EV_LOAD] && !events[EV_LOAD]);
+      flag_kept_c: cover (event_clear[EV_LOAD] && events[EV_LOAD]);
+      irq_c: cover (u_event_counters.irq_q);
+    end
+  end
+
 endmodule
 
 bind wsc_event_counters wsc_counter_checker #(

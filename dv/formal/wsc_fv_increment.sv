@@ -68,6 +68,31 @@ module wsc_fv_increment
       .inc_o       ()
   );
 
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Saturated gain shifts and leakage of either sign
+      shift_high_c: cover (grad_valid && (u_increment.shifted[0][0][0].re == GS_MAX));
+      shift_low_c: cover (grad_valid && (u_increment.shifted[0][0][0].im == -GS_MAX));
+      leak_up_c: cover ((u_increment.leak_shift_q[0][0][0][0] != '0)
+                        && (acc[0][0][0].re < 0) && (u_increment.leak_d[0][0][0].re != '0));
+      leak_down_c: cover ((u_increment.leak_shift_q[0][0][0][1] != '0)
+                          && (acc[0][0][0].im > 0) && (u_increment.leak_d[0][0][0].im != '0));
+
+      // Saturated increments and the epoch of each term
+      both_high_c: cover (u_increment.grad_counts && u_increment.dpc_counts
+                          && (u_increment.inc_d[0][0][0].re == INC_MAX));
+      both_low_c: cover (u_increment.grad_counts && u_increment.dpc_counts
+                         && (u_increment.inc_d[0][0][0].im == -INC_MAX));
+      gradient_stepped_c: cover (u_increment.grad_counts && epoch_step && !clear);
+      gradient_stale_c: cover (u_increment.shift_valid_q && !u_increment.grad_counts && !clear);
+      dpc_only_c: cover (u_increment.inc_valid_d && !u_increment.grad_counts);
+    end
+  end
+
 endmodule
 
 bind wsc_grad_increment wsc_increment_sat_checker #(.T(T)) u_increment_sat_checker (.*);

@@ -125,6 +125,44 @@ module wsc_fv_seq
       .freq_fine_o     ()
   );
 
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  logic retry;
+  logic second_retry;
+
+  assign retry = u_seq.u_seq_checker.retry;
+  assign second_retry = retry && (u_seq.u_seq_checker.retries_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Every state
+      idle_c: cover (u_seq.state_q == SEQ_IDLE);
+      init_c: cover (u_seq.state_q == SEQ_INIT);
+      cma_c: cover (u_seq.state_q == SEQ_CMA);
+      cma_qam_c: cover (u_seq.state_q == SEQ_CMA_QAM);
+      dpc_c: cover (u_seq.state_q == SEQ_DPC);
+      search_c: cover (u_seq.state_q == SEQ_SEARCH);
+      settle_c: cover (u_seq.state_q == SEQ_SETTLE);
+      hunt_c: cover (u_seq.state_q == SEQ_HUNT);
+      track_c: cover (u_seq.state_q == SEQ_TRACK);
+      restart_c: cover (u_seq.state_q == SEQ_RESTART);
+      resume_c: cover (u_seq.state_q == SEQ_RESUME);
+
+      // Hunt retries, exits of SEQ_RESUME and a re-initialization
+      retry_c: cover (retry);
+      second_retry_c: cover (second_retry);
+      hunts_spent_c: cover (u_seq.change_o && (u_seq.state_q == SEQ_HUNT)
+                            && (u_seq.state_d == SEQ_RESTART));
+      resume_confirmed_c: cover (u_seq.change_o && (u_seq.state_q == SEQ_RESUME)
+                                 && (u_seq.state_d == SEQ_TRACK));
+      resume_timeout_c: cover (u_seq.change_o && (u_seq.state_q == SEQ_RESUME)
+                               && (u_seq.state_d == SEQ_RESTART));
+      reinit_c: cover (u_seq.rule_reinit && !soft_reset && !los);
+    end
+  end
+
 endmodule
 
 bind wsc_seq wsc_seq_checker u_seq_checker (.*);
