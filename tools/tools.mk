@@ -2,8 +2,11 @@
 # tools.mk: commands of the team simulator, synthesis and layout tools
 # =============================================================================
 
-# Simulator
-TEAM_SIM        ?= poppy sim
+# Simulator. It reports in Verilator's words, which the test runners read,
+# and an $error or a failed assertion, after which it runs on, must still
+# make its exit code 1.
+TEAM_SIM_REPORTS = --messages verilator --error-exit 1
+TEAM_SIM        ?= poppy sim $(TEAM_SIM_REPORTS)
 TEAM_SIM_ELAB   ?= poppy elab
 TEAM_SIM_SEED    = --seed
 TEAM_SIM_TOP     = --top
