@@ -342,10 +342,13 @@ module tb_top
   task automatic finish_test();
     drain();
     wait_clocks(4);
-    check(u_sb.compared_clocks > 0, "scoreboard compared no clock");
+    check(u_sb.compared_blocks > 0, "scoreboard compared no output block");
+    check_eq("output blocks compared by the scoreboard against blocks out of the block checker",
+             u_sb.compared_blocks, u_blocks.blocks_out);
     check_eq("block checker errors", u_blocks.errors, 0);
     if (fail_count != 0) begin
-      $fatal(1, "TEST FAILED: test %s seed %0d S=%0d: %0d errors", test_name, seed, S, fail_count);
+      $fatal(1, "TEST FAILED: test %s seed %0d S=%0d: %0d errors, first: %s", test_name, seed, S,
+             fail_count, first_failure);
     end
     $display(
         "TEST PASSED: test %s seed %0d S=%0d T=%0d L=%0d: %0d checks, %0d clocks, %0d blocks compared with the model",
