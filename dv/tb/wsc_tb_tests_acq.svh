@@ -83,6 +83,7 @@
     if (!$value$plusargs("CHANNELS=%d", channels)) channels = 3;
     if (!$value$plusargs("MAX_MISSES=%d", max_misses)) max_misses = 0;
     if (!$value$plusargs("FOFFSET_MHZ=%d", foffset_mhz)) foffset_mhz = 200;
+    check(channels > 0, "no channel to acquire (CHANNELS=0)");
     for (int unsigned i = 0; i < channels; i++) begin
       link_t           link = target_link(i, snr_db);
       real             offset = (2.0 * rng.uniform() - 1.0) * real'(foffset_mhz) * 1.0e6;
@@ -325,6 +326,8 @@
     u_src.set_gap(GAP_NONE);
     start_blocks = u_src.blocks_sent;
     wait_track(start_blocks, 2 * TARGET_SYMBOLS, acquired, state);
+    check(acquired != 0, $sformatf("%s at %.2f dB: no SEQ_TRACK within %0d symbols, state %0d",
+                                   format_name(format), snr_db, 2 * TARGET_SYMBOLS, state));
     if (acquired == 0) wait_blocks(2 * FRAME_BLOCKS);
     // The rotation starts once the slice tracks, since the target is the
     // tracking penalty

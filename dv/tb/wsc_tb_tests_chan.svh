@@ -234,6 +234,7 @@
     chan_run_t   run;
 
     if (!$value$plusargs("CHANNELS=%d", channels)) channels = 4;
+    check(channels > 0, "no channel to acquire (CHANNELS=0)");
     start_test();
     for (int i = 0; i < channels; i++) begin
       run.format = format;
