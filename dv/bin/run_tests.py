@@ -6,9 +6,15 @@
 
 A list line is "bench build test seed [plusarg ...]". The bench is top,
 adapt, carrier, pilot, freq or events, and the build is product or layout.
-A test passes when the simulator exits with 0 and its log holds "TEST PASSED" and no failure
-line. A test on the known-issues list may fail without failing the run,
-and is reported as a known failure.
+A test passes when the simulator exits with 0 and its log holds
+"TEST PASSED" and no failure line. A test on the known-issues list, as
+'bench build test seed | "pattern" ... | reason', may fail without failing
+the run, and is reported as a known failure, only when it failed in the way
+its entry documents: the bench ended with its verdict, every failed check it
+printed holds one of the entry's patterns (fixed strings, each in double
+quotes), and the log holds no model mismatch, no watchdog, no failed
+assertion and no early end. A time-out or a test that cannot run is never a
+known failure. A listed test that passes is noted.
 
 With --coverage, every Verilator run writes its coverage data to a file of
 its own in that folder, and the run ends with a manifest of every test, its
@@ -18,6 +24,7 @@ outcome and its data file, which dv/bin/coverage_check.py reads.
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -43,8 +50,23 @@ BENCH_LIST = {
     "freq": "dv/unit/freq/tb_freq.f",
     "events": "dv/unit/events/tb_events.f",
 }
-FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "assertion failed",
+# Failure lines in the words of Verilator, which the team simulator is set
+# to use too, and those of the assertion macros in either simulator
+FAIL_MARKS = ("TEST FAILED", "%Error", "%Fatal", "Assertion failed", "assertion failed",
               "$fatal", "FATAL")
+FAIL_LINE = re.compile(r"assertion \S+ failed|static check .* failed")
+
+# Failures that a known-issues entry never covers
+UNEXPECTED = (
+    ("model mismatch", re.compile(r"MISMATCH clock|model mismatch|mismatches with the bit-exact model")),
+    ("watchdog", re.compile(r"watchdog")),
+    ("failed assertion", re.compile(r"%Error: .*Assertion failed|assertion \S+ failed"
+                                    r"|static check .* failed|\S is unknown")),
+    ("early end", re.compile(r"simulation ended at clock \d+ before the test finished")),
+)
+# The verdict of a bench and the failed checks it printed
+VERDICT = re.compile(r"TEST FAILED:.*?(\d+) errors, first: ")
+CHECK_LINE = re.compile(r"^ERROR \d+: ", re.MULTILINE)
 TIMEOUT_S = 1800
 MANIFEST = "manifest.txt"
 
@@ -64,17 +86,53 @@ def read_list(path):
 
 
 def read_known(path):
+    """Entries of the benches' tests, as key: (failure patterns, reason)."""
     known = {}
-    if path and os.path.exists(path):
-        with open(path, encoding="utf-8") as handle:
-            for line in handle:
-                if line.startswith("#") or not line.strip():
-                    continue
-                key, _, reason = line.partition("|")
-                if not reason.strip():
-                    sys.exit(f"{path}: known issue without a reason: {line.rstrip()}")
-                known[" ".join(key.split())] = reason.strip()
+    if not path:
+        return known
+    if not os.path.exists(path):
+        sys.exit(f"no known-issues list {path}")
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            key = line.partition("|")[0].split()
+            if not key or key[0] not in BENCH_TOP:
+                continue
+            fields = [field.strip() for field in line.split("|", 2)]
+            patterns = quoted_strings(fields[1]) if len(fields) == 3 else None
+            if len(key) != 4 or key[1] not in SIZES or not patterns or not fields[2]:
+                sys.exit(f"{path}: a test entry needs \"bench build test seed | \"failure"
+                         f" pattern\" ... | reason\": {line.rstrip()}")
+            known[" ".join(key)] = (patterns, fields[2])
     return known
+
+
+def quoted_strings(field):
+    """The double-quoted strings of a field, or None when anything else is in it."""
+    strings = re.findall(r'"([^"]+)"', field)
+    if not strings or re.sub(r'"[^"]+"', "", field).strip():
+        return None
+    return strings
+
+
+def known_failure(code, text, patterns):
+    """Why a failed run is not the documented failure, or None when it is."""
+    if not isinstance(code, int) or code == 0:
+        return f"exit {code}"
+    for what, mark in UNEXPECTED:
+        if mark.search(text):
+            return what
+    verdict = VERDICT.search(text)
+    if not verdict:
+        return "no verdict of the bench"
+    checks = [line for line in text.splitlines() if CHECK_LINE.match(line)]
+    if len(checks) != int(verdict.group(1)):
+        return f"{verdict.group(1)} failed checks, {len(checks)} printed"
+    others = [line for line in checks if not any(pattern in line for pattern in patterns)]
+    if others:
+        return f"another failed check: {others[0]}"
+    return None
 
 
 def c_sources():
@@ -145,8 +203,8 @@ def run_one(args, entry):
     with open(log_path, encoding="utf-8", errors="replace") as log:
         text = log.read()
     passed = (code == 0 and "TEST PASSED" in text
-              and not any(mark in text for mark in FAIL_MARKS))
-    return entry, passed, code, time.time() - start, log_path
+              and not any(mark in text for mark in FAIL_MARKS) and not FAIL_LINE.search(text))
+    return entry, passed, code, text, time.time() - start, log_path
 
 
 def main():
@@ -181,29 +239,42 @@ def main():
                 os.remove(os.path.join(args.coverage, name))
 
     passed = failed = known_failed = 0
+    now_passing = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for entry, ok, code, seconds, log_path in pool.map(lambda e: run_one(args, e), entries):
+        for entry, ok, code, text, seconds, log_path in pool.map(lambda e: run_one(args, e),
+                                                                 entries):
             key = " ".join(entry[:4])
-            if args.coverage:
-                outcome = "pass" if ok else "known" if key in known else "fail"
-                manifest.append(f"{outcome} {coverage_file(args, entry)} {key}")
             if ok:
+                outcome = "pass"
                 passed += 1
-                note = " (on the known-issues list, now passes)" if key in known else ""
+                note = ""
+                if key in known:
+                    now_passing.append(key)
+                    note = "  NOTE: on the known-issues list, now passes"
                 print(f"PASS  {args.sim:9} {key}  {seconds:6.1f} s{note}", flush=True)
-            elif key in known:
-                known_failed += 1
-                print(f"KNOWN {args.sim:9} {key}  {seconds:6.1f} s  {known[key]}", flush=True)
             else:
-                failed += 1
-                print(f"FAIL  {args.sim:9} {key}  {seconds:6.1f} s  exit {code}, log {log_path}",
-                      flush=True)
+                why = known_failure(code, text, known[key][0]) if key in known else "not listed"
+                if why is None:
+                    outcome = "known"
+                    known_failed += 1
+                    print(f"KNOWN {args.sim:9} {key}  {seconds:6.1f} s  {known[key][1]}",
+                          flush=True)
+                else:
+                    outcome = "fail"
+                    failed += 1
+                    listed = f", not the listed failure ({why})" if key in known else ""
+                    print(f"FAIL  {args.sim:9} {key}  {seconds:6.1f} s  exit {code}{listed},"
+                          f" log {log_path}", flush=True)
+            if args.coverage:
+                manifest.append(f"{outcome} {coverage_file(args, entry)} {key}")
 
     if args.coverage:
         with open(os.path.join(args.coverage, MANIFEST), "w", encoding="utf-8") as handle:
             handle.write("\n".join(manifest) + "\n")
 
     print(f"{known_failed} known failures, listed in the known-issues list")
+    for key in now_passing:
+        print(f"NOTE: {key} passes and is still on the known-issues list")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
