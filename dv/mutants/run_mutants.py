@@ -51,8 +51,12 @@ RUN_TIMEOUT_S = 1200
 # Failures of the bench, as the simulator prints them. A verdict line comes
 # from $display or, in the top bench, from $fatal. The assertion lines are
 # the $error messages of the assertion macros.
-VERDICT = re.compile(r"^(?:FATAL: \S+:\d+: )?TEST FAILED\b:? *(.*)$")
-ASSERTION = re.compile(r"^ERROR: (?:rtl|dv)/\S+:\d+: \S+: (?:assertion \S+ failed|.+ is unknown)$")
+# The simulator reports in its own words or, with its Verilator style of
+# messages, as "[time] %Fatal: file:line: Assertion failed in scope: text".
+VERDICT = re.compile(r"^(?:FATAL: \S+:\d+: |(?:\[\d+\] )?%Fatal: \S+:\d+: Assertion failed in \S+: )?"
+                     r"TEST FAILED\b:? *(.*)$")
+ASSERTION = re.compile(r"^(?:ERROR: |(?:\[\d+\] )?%Error: )\S+:\d+: (?:Assertion failed in \S+: )?"
+                       r"\S+: (?:assertion \S+ failed|.+ is unknown)$")
 
 # Verdicts that say the bench could not start its test, or that the
 # simulation stopped without a verdict. The final block prints the last
