@@ -263,7 +263,7 @@ PNR_CORES     ?= 4
 PNR_DIR       := $(abspath $(BUILD))/pnr
 PNR_NETLIST   := $(PNR_DIR)/syn/netlist.v
 
-# Units, smallest first
+# Units, in the order of layout
 PNR_ALL_UNITS := wsc_dd_error wsc_pilot wsc_demap wsc_freq_est wsc_ingress wsc_ctrl \
                  wsc_blind_error wsc_false_lock wsc_butterfly wsc_carrier wsc_gradient
 PNR_UNITS     ?= $(PNR_ALL_UNITS)
