@@ -433,6 +433,7 @@ module tb_freq
       "drift":      test_drift();
       "hold":       test_hold();
       "manual":     test_manual();
+      "reset_auto": test_reset_auto();
       "fine":       test_fine();
       "random":     test_random();
       "angle_busy": test_angle_busy();

@@ -101,6 +101,32 @@
     pull_in(-60.0e6, 3000, 3.0e6);
   endtask
 
+  // Auto mode switched on from a manual word beyond the limit, one to three
+  // clocks after a hard reset, on the fine and the coarse path. No step is
+  // valid before the first window ends, so the word stays where it is.
+  task automatic test_reset_auto();
+    int word;
+    start_test();
+    format_fixed = 0;
+    offset_hz = 30.0e6;
+    for (int round = 0; round < 12; round++) begin
+      word = rng.range(FREQ_LIMIT + 1, (1 << 23) - 1);
+      word = (round % 2 == 0) ? word : -word;
+      fine_on = (round % 4 < 2);
+      auto_on = 1'b0;
+      manual_word = word;
+      hard_reset(rng.range(1, 3));
+      wait_clocks(1 + round % 3);
+      auto_on = 1'b1;
+      wait_clocks(8);
+      check(int'(freq_word) == word && freq_sat === 1'b0, $sformatf(
+            "round %0d: word %0d sat %0b in auto mode before any step, manual word %0d",
+            round, int'(freq_word), freq_sat, word));
+    end
+    fine_on = 1'b0;
+    pull_in(30.0e6, 2500, 3.0e6);
+  endtask
+
   // Fine path on the carrier phase, with slips and a switch back to coarse
   task automatic test_fine();
     start_test();
