@@ -5,6 +5,9 @@
 
 # Words: work folder, netlist, stages folder, top, S, T, file list, threads,
 # then the liberty files. EQUIV_WALL_S and EQUIV_RSS_GB bound the run.
+# EQUIV_RESET names an active-low reset that both designs are held in before
+# the comparison starts, for a unit whose registers find no relation from
+# an arbitrary power-up.
 # The whole slice is over the default limit of 2^27 on the flat design,
 # so the job allows 2^28. eqcheck refuses links and inputs in its own
 # folder, so the inputs are copied one folder below the work folder.
@@ -59,6 +62,10 @@ max_size: 268435456
 report_json: 'report.json'
 log_file: 'equiv.log'
 JOB
+
+if [ -n "${EQUIV_RESET:-}" ]; then
+  echo "reset: {$EQUIV_RESET: 0}" >> "$work/job.yaml"
+fi
 
 # Only exit 0 is a proof
 cd "$work"
