@@ -321,8 +321,14 @@ pnr-equiv:
 	done; \
 	exit $$status
 
+# The carrier recovery's proof starts from its reset, because from an
+# arbitrary power-up no relation between its registers was found, and it
+# needs more memory than the other units
+PNR_EQUIV_RESET_wsc_carrier := rst_ni
+PNR_EQUIV_GB_wsc_carrier    := 14
+
 pnr-equiv-%:
-	$(PNR_LOCK) $(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$*/equiv \
+	EQUIV_RESET=$(PNR_EQUIV_RESET_$*) EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$*),8) $(PNR_LOCK) $(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$*/equiv \
 	  $(PNR_DIR)/unit/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/unit/$*/syn/stages \
 	  $* $(call pnr_symbols,$*) $(call pnr_taps,$*) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
 
