@@ -64,7 +64,7 @@ log_file: 'equiv.log'
 JOB
 
 if [ -n "${EQUIV_RESET:-}" ]; then
-  echo "reset: {$EQUIV_RESET: 0}" >> "$work/job.yaml"
+  printf "reset: {%s: 0}\nreset_cycles: 2\n" "$EQUIV_RESET" >> "$work/job.yaml"
 fi
 
 # Only exit 0 is a proof
