@@ -493,7 +493,7 @@ event. A load is never cancelled.
 
 A re-initialization first centres row X on the centre tap and needs the
 tap centroid of that row, which the control unit computes after the
-request becomes pending (section 14.4 of the microarchitecture). The
+request becomes pending (section 14.5 of the microarchitecture). The
 request is handed to the gradient engine only when the centring shift is
 known, and while it waits no shift or rotation is handed over, so that the
 re-initialization keeps its priority. A load is applied while it waits and

@@ -458,9 +458,12 @@ matches the bank.
 **Stable range.** The gains that keep each loop stable were measured with
 the double-precision model of the same block update (``make gain-sweep``,
 16-QAM at 17 dB, 30 to 40 seeded channels per gain), and are given in the
-following table. The DPC and MDDA ranges were measured with the loop
-delays and the DPC gain scale of this section, and the CMA ranges with
-the earlier loop delay of 12 clocks. The RTL has not been swept.
+following table. The ranges were measured with the DPC gain scale of
+this section but with the loop delays of an earlier revision, in which the
+update of a block reached the block that entered 17 clocks after it,
+where the slice now takes 21 clocks for CMA and 22 for DPC and MDDA. The
+ranges have not been measured again at the present delays, and the RTL
+has not been swept.
 
 ==============  ==========================  ==================
 Loop            Stable gain shift           Reset default
@@ -473,8 +476,8 @@ MDDA            8 to 12                     MU_DD 8
 
 A committed CMA gain shift MU_CMA below 9 raises STATUS.GAIN_RANGE. The
 limit follows the delayed first-order loop, which is stable only while its
-gain per block stays below ``2*sin(pi/(2*(2D+1)))``, about 0.11 at the loop
-delay ``D`` of 14 blocks, with the sum of four products per block. The
+gain per block stays below ``2*sin(pi/(2*(2D+1)))``, about 0.10 at the loop
+delay ``D`` of 15 blocks, with the sum of four products per block. The
 test ``gain_range`` checks convergence inside the range and saturation
 without a wrap at ``m = 2``.
 
@@ -756,7 +759,7 @@ Rule   From                           To             Condition
 10     SEQ_SEARCH                     SEQ_SETTLE     the false-lock unit signals a completed search
 11     SEQ_SETTLE                     SEQ_HUNT       ``D' >= ACQ_DPC.SETTLE``
 12     SEQ_HUNT                       SEQ_TRACK      ``P``
-13     SEQ_HUNT                       SEQ_RESTART    a skew restart (section 14.4)
+13     SEQ_HUNT                       SEQ_RESTART    a skew restart (section 14.5)
 14     SEQ_HUNT                       SEQ_SEARCH     ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 <= RETRIES``
 15     SEQ_HUNT                       SEQ_RESTART    ``D' >= ACQ_HUNT.HUNT`` and ``H + 1 > RETRIES``
 16     SEQ_TRACK                      SEQ_RESUME     LOS was held in the previous clock
@@ -768,7 +771,7 @@ Rule   From                           To             Condition
 Rules 14 and 15 add one to ``H``. A state whose rules do not match is kept.
 In SEQ_HUNT the control unit also aligns outputs whose pilots lie whole
 symbols apart with a shift operation, which leaves the state and its dwell
-count unchanged (section 14.4).
+count unchanged (section 14.5).
 Rule 3 in SEQ_SEARCH keeps the state, so it is no SEQ event, and restarts
 the search.
 
@@ -822,14 +825,12 @@ Signal                 From             To               Contents
 ``coef_op``            control          gradient         pending load with staging set, re-initialization
                                                          with its centring shift, shift with its row
                                                          shifts, rotation with its angle
-``z_*``                carrier          demapper         Z block, tag
+``z_*``                carrier          pilot            Z block, tag
 ``cfg``                control          all              active configuration
 ``cfg_commit``         control          ingress,         high in the first clock that holds a newly
                                         gradient         committed configuration
-``fast_loss``          ingress          control,         fast-loss flag
-                                        gradient
-``los``                ingress          control,         loss-of-signal flag
-                                        gradient
+``fast_loss``          ingress          control          fast-loss flag
+``los``                ingress          control          loss-of-signal flag
 ``err_mode``           control          blind error,     error that drives the update (``err_mode_e``)
                                         gradient
 ``dpc_en``             control          blind error,     DPC row term enabled
@@ -846,10 +847,6 @@ Signal                 From             To               Contents
                                         estimator
 ``freq_word``          frequency        ingress,         oscillator frequency word in use, saturation
                        estimator        control
-``freq_fine``          control          frequency        carrier recovery locked, fine tracking
-                                        estimator
-``freq_hold``          control          frequency        hold the loop (fast loss or LOS)
-                                        estimator
 ``zp_*``               pilot            demapper         corrected Z block, tag, pilot flags
 ``pilot_status``       pilot            control          lock, swap, quadrants, position, frame number,
                                                          skew with its epoch (``pilot_status_t``)
@@ -858,8 +855,9 @@ Signal                 From             To               Contents
                                                          (``frame_align_t``)
 ``reinit_req``         control          gradient         re-initialization from the singularity check or
                                                          the pilot unit's duplicate report
-``freeze``             control          frequency        fast loss or LOS, which holds the loop and the
-                                        estimator,       W_f sums
+``freeze``             control          gradient,        fast loss or LOS, which holds the updates, the
+                                        frequency        loop of the estimator and the W_f sums
+                                        estimator,
                                         false-lock
 ``freq_fine``          control          frequency        fine tracking from the carrier phase enabled
                                         estimator
@@ -2060,7 +2058,7 @@ trackers by the row shifts of its tag (section 13.2).
 =================================
 
 The singularity check and the monitors are sequential and share one
-multiplier each, and the tap centroids of section 14.4 are found by a
+multiplier each, and the tap centroids of section 14.5 are found by a
 sequential engine as well. ``msb(x)``
 is the index of the highest set bit of ``x > 0``. The logarithm used by the
 monitors, in units of 1/64 of an octave, is
@@ -2320,7 +2318,7 @@ The part of the start outside the signal band makes the PDL at 45 degrees
 and the DGD read low, whatever the arithmetic. Leakage (ADAPT.LEAK) lets
 that part decay, and the estimates then approach the channel values.
 
-14.4 Skew alignment
+14.5 Skew alignment
 -------------------
 
 Output ``p`` of the butterfly is delayed by about ``(c_p - (T-1)/2)/2``
@@ -2430,44 +2428,63 @@ RTL of this revision by ``make synth-layout`` (``S = 4``, ``T = 7``) and
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
 =================  ==============  ================
-Control unit               51,705            57,854
-Ingress                    50,674           193,743
-Butterfly                 110,644           687,228
-Blind error unit           56,240            56,263
-Gradient engine           313,534           500,920
-Carrier recovery          269,961           921,378
-Demapper                   19,671            77,003
-Top level                 108,287           199,986
-Total                     980,716         2,694,375
+Control unit               52,472            59,714
+Ingress                    77,099           303,086
+Butterfly                 219,464         1,328,396
+Blind error unit           58,236            80,360
+DD error unit              13,591            12,535
+Gradient engine           298,942           501,850
+False-lock search          62,197            62,513
+Carrier recovery          302,271         1,075,432
+Frequency estimator        25,018           108,946
+Pilot unit                 15,580            21,603
+Demapper                   23,240            93,330
+Top level                     312             1,822
+Total                   1,148,422         3,649,587
 =================  ==============  ================
 
-The layout build holds 110,201 registers in 130,199 um2 of cells and the
-product build 279,062 registers in 358,979 um2. Both totals are well above
-the estimates of the slice architecture (300,000 and 1.2 million cells). A
-unit that grows by more than a tenth past its figure updates this section
-with the new measurement and its reason.
+The layout build holds 141,234 registers in 153,961 um2 of cells and the
+product build 419,266 registers in 486,701 um2. Both totals are far above
+the estimates of the slice architecture (300,000 and 1.2 million cells).
+Much of the excess is in the copies that keep fan-out off the
+multipliers. The butterfly holds one copy of the coefficient bank per
+output symbol and four copies of the ingress output, and the ingress,
+carrier and gradient engine hold their products as partial products over
+two clocks. A unit that grows by more
+than a tenth past its figure updates this section with the new measurement
+and its reason.
 
 The synthesis gives two timing figures, and both include the setup
 margin. Its estimate of the layout, with wires, clock tree and port
-buffers, misses the clock by 12 ps in the layout build, on the path from
-the APB address to ``pslverr_o`` between the port delays, and by 209 ps in
-the product build, from the error-source select of the gradient engine
-into its products. Its timing report, which takes longer wires and less
-repair, gives a worst slack of -389.7 ps in the layout build (sample
-products of the ingress) and -498.0 ps in the product build (rotation
-products of the gradient engine). While the estimate misses the clock,
-synthesis aims at what is in reach for the whole design, so every unit of
-the report is later than when built alone. The worst endpoint of each unit
-in that report is given in the following table, in picoseconds.
+buffers, meets the clock with no slack to spare in the layout build, on
+the path from the gradient products into the gradient register, and
+misses it by 29 ps in the product build, in the angle iteration of the
+frequency estimator. Its timing report, which takes longer wires and less
+repair, gives a worst slack of -251.5 ps in the layout build (gain shift
+to the net sum of the gradient increment) and -282.0 ps in the product
+build (class of a DPC slot into the slot select of the blind error unit).
+While the estimate misses the clock, synthesis aims at what is in reach
+for the whole design, so every unit of the product report is later than
+when built alone. The worst endpoint of each unit in that report is given
+in the following table, in picoseconds; a unit with no endpoint among the
+5,000 worst is given as above the slack of the last one listed.
 
 =================  ==============  ================
 Unit               S = 4, T = 7    S = 16, T = 11
 =================  ==============  ================
-Control unit               -267.6            -324.8
-Ingress                    -389.7            -374.2
-Butterfly                  -271.5            -463.0
-Blind error unit           -352.0            -408.1
-Gradient engine            -200.4            -498.0
-Carrier recovery           -332.3            -333.6
-Demapper                   -158.3            -482.9
+Control unit               -218.5            -177.1
+Ingress                     -34.7             -32.0
+Butterfly                   -65.5             -20.7
+Blind error unit           -199.9            -282.0
+DD error unit              -151.1               6.7
+Gradient engine            -251.5            -130.5
+False-lock search     above  21.7              -8.0
+Carrier recovery              3.1             -10.3
+Frequency estimator        -197.1            -157.1
+Pilot unit                 -147.6             -69.6
+Demapper                    -24.3             -75.1
 =================  ==============  ================
+
+The layout of each unit of the layout build, with the repair that the
+layout flow adds, meets the clock at both corners after routing (section
+4 of the layout document).
