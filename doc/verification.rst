@@ -42,11 +42,13 @@ of the model, requires ``out_valid_o`` to equal the accepted input valid of
 ``L`` clocks earlier. A cycle watchdog ends a hung test. Tests start from a
 random initial state of the slice.
 
-Three units have benches of their own, because their state is hard to
-reach from the ports: the adaptation loop (``dv/unit/adapt``, the blind
-error unit and the gradient engine wired as in the slice), the carrier
-recovery (``dv/unit/carrier``) and the pilot unit (``dv/unit/pilot``). Each
-compares every output of its unit in every clock with the stage model. The
+Five benches test units alone, because their state is hard to reach
+from the ports: the adaptation loop (``dv/unit/adapt``, the blind error
+unit and the gradient engine wired as in the slice), the carrier recovery
+(``dv/unit/carrier``), the pilot unit (``dv/unit/pilot``), the frequency
+estimator (``dv/unit/freq``) and the event counters (``dv/unit/events``).
+The first four compare every output of their unit in every clock with the
+stage model. The
 pilot bench sends frames of the pilot scheme from the channel emulator's
 quadrant sequences through a channel of its own (lane swap, quarter turns,
 static angles, delays, noise) and also checks, without the model, the
@@ -54,9 +56,23 @@ latency, the pilot flags and frame starts against the transmitted pilots,
 and the lock, swap, quadrant corrections, frame number and frame check
 after each acquisition.
 
-Every test runs in both simulators. Every test ends with a pass line only
-when it compared data, and fails on any mismatch, any assertion and the
-watchdog.
+Every test runs in both simulators. A test passes only when the simulator
+exits with 0 and its log holds TEST PASSED and no failure line. Failure
+lines are TEST FAILED, a simulator error or fatal report, and a failed
+assertion in the words of either simulator. Before its verdict, every
+top-level test checks that the scoreboard compared at least one output
+block with the model, and exactly as many as the block checker saw leave
+the slice.
+
+A test on the known-issues list is entered with its bench, build, name and
+seed, one or more patterns and its reason
+(``bench build test seed | "pattern" ... | reason``). It counts as a known
+failure only when it fails the way its entry gives. The bench must end
+with its verdict, every failed check that it prints must hold one of the
+patterns, and the log must show no mismatch with the model, no watchdog,
+no failed assertion and no early end. A time-out or a test that cannot
+run is never a known failure. A listed test that passes is reported with
+a note and does not fail the run.
 
 2 Test plan
 ===========
@@ -105,8 +121,9 @@ formats_ber         the three formats on random unitary Jones matrices, product
 cma_qpsk            CMA acquisition of QPSK from the centre tap, product build
 cma_qam16           CMA acquisition of 16-QAM from the centre tap, product
                     build
-cma_example         acquisition on the reference document's example matrix,
-                    product build
+cma_example         acquisition on the example matrix (33) of section IV.A
+                    of Electronic Polarization Control Algorithms for
+                    Coherent Optical Transmission, product build
 carrier_noise       the three formats with Wiener phase noise at 2e-4 on the
                     identity channel, bit-exact, BER against an absolute bound
                     and within twice the double-precision model's BER on the
@@ -383,6 +400,10 @@ freq hold             hold pulses and commits, and a long hold standing for a
                       loss of signal that keeps the word
 freq manual           manual words, auto mode from a manual word, soft and hard
                       resets in mid-traffic
+freq reset_auto       auto mode from a manual word beyond the limit one to
+                      three clocks after a hard reset, with the fine path on
+                      and off: the word is clamped to the limit with SAT set
+                      and then pulls in to 30 MHz
 freq fine             the fine path on the carrier phase with phase noise and
                       slips, and the switch back to coarse
 freq angle_busy       windows of one, two and four blocks in back-to-back traffic:
@@ -531,13 +552,26 @@ wsc_mon_taps     dgd_nonzero_c          a non-zero DGD reading
 
 One-line faults are drawn with ``shuf`` from the units' RTL lines, half in
 control logic, and kept in ``dv/mutants/mutants.tsv`` as old text, new text
-and the test that must catch each. The table holds 30 rows across the
-units, 15 in control logic and 15 in the data path. They are deliberate
+and the test that must catch each. The table holds 38 rows across the
+units, 19 in control logic and 19 in the data path. They are deliberate
 test bugs, applied only to a copy of the RTL. ``make mutants`` runs the rows
-of the units that ``dv/mutants/enabled_units.list`` names, which are the
-units whose own tests pass. The pilot and freq benches run the rows of
-their own units. A build error or a time-out counts as an error, never as a
-kill.
+of the units that ``dv/mutants/enabled_units.list`` names, in the team
+simulator from unknown register values. The pilot and freq benches run the
+rows of their own units.
+
+Before any mutant, ``make mutants`` runs each distinct test of the enabled
+rows once on an unmutated copy of the RTL, with the same build and
+simulation commands as the mutants, and stops unless every one passes. A
+mutant is killed only when its simulation ends with a failing exit and the
+log shows the bench's own failure: a TEST FAILED verdict, which the cycle
+watchdog also gives, or the message of a failed assertion macro in the RTL
+or in a checker bound to it. Anything else is an error of the run and
+never a kill, such as a build error in the elaboration or in the
+simulator's own build, a simulator crash, a wall-clock time-out, a bench
+that cannot start its test, a failing exit without a failure of the bench,
+or a log with neither verdict. A surviving mutant is proved equivalent, or
+waived with a reason (at most two, each also on the known-issues list as
+``mutant ID``), or it fails the run.
 
 A surviving mutant is proved equivalent by ``make mutant-proofs``, with the
 proofs listed in ``dv/mutants/equivalent.list``. Each proof compares the
@@ -545,6 +579,10 @@ module that holds the fault with and without it in eqy. A module without
 feedback and with few input bits can instead be proved by a bench in
 ``dv/mutants/proofs`` that drives every input word through both designs in
 Verilator, which is how the false-lock grid is proved.
+
+On this revision the 17 tests of the table pass on the unmutated RTL,
+``make mutants`` kills 30 rows, ``make mutant-proofs`` proves 6 rows
+equivalent (13, 15, 21, 28, 30 and 33), and 2 rows are waived (25 and 29).
 
 4 Formal proofs
 ===============
@@ -576,42 +614,89 @@ some case statements into ROMs, whose contents are free state in an
 induction step, so every proof maps memories to logic before its engine
 runs.
 
-``make formal`` runs the proofs of ``dv/formal/proofs.list``, ``JOBS`` at a
-time, each with a limit of ``FORMAL_TIMEOUT`` seconds (240 by default). A
-proof passes only when sby ends in PASS and its model holds the number of
-assertions that the list gives. FAIL, UNKNOWN, ERROR, a missing status and
-a time-out fail the target. A proof listed in ``dv/tests/known_issues.list``
-may end in FAIL with a counterexample. The proofs are given in the
-following table, with the run time of each measured by ``make formal``
-with ``JOBS=2`` on an 8-core machine shared with other runs, whose load
-average stood at about 45.
+Every formal bench also holds cover properties, written like its
+assertions as immediate covers read through ``read_slang``. They name the
+states and events that the assertions of the proof speak of. Each sby file
+has a cover task that reaches these covers by bounded model checking with
+smtbmc, under the same assumptions as the proof, so an assumption that cut
+off part of the behaviour would leave a cover unreached. The covers reach
+the following:
 
-==============  ====================================  ================  ======================  ======  ======
+* every state of the sequencer, a first and a second retry of the hunt, a
+  hunt that runs out of retries, both exits of SEQ_RESUME and a
+  re-initialization,
+* each applied coefficient operation, a load that cancels a request, a
+  pending request cancelled by another operation, a stale rotation
+  dropped, a re-initialization held off by a rotation in flight and
+  counted events,
+* a commit applied at once, one applied at its AT_FRAME target and one
+  past it, a commit held before its target or by a stale frame, a cancel,
+  a format split, a frame wrap and a realignment with carry,
+* a saturated accumulator write and coefficient of either sign, rotation
+  writes clamped on either side and a re-initialization of non-zero
+  accumulators,
+* saturated gain shifts, leakage of either sign, saturated increments of
+  either sign, and gradients counted, stepped or stale,
+* a counter at all ones that holds under a further event, a clear in the
+  clock of an event, flag clears and the interrupt,
+* a successful shadow write and read, command writes, and error responses
+  for a range check, a read-only register, an unaligned access and an
+  unmapped address.
+
+The cover task of the event counters builds them four bits wide, so that a
+count reaches all ones within its depth. The proof runs at 32 bits.
+
+``make formal`` runs the tasks of ``dv/formal/proofs.list``, ``JOBS`` at a
+time, each with a limit of ``FORMAL_TIMEOUT`` seconds (600 by default). A
+proof passes only when sby ends in PASS and its model holds the number of
+assertions that the list gives. A cover task passes only when sby ends in
+PASS, its model holds the number of covers that the list gives, and sby
+reports every one of them reached within the depth of the task. FAIL,
+UNKNOWN, ERROR, an unreached cover, a wrong count, a missing status and a
+time-out fail the target. The proofs are given in the following table,
+with the run time of each measured by ``make formal`` with ``JOBS=2`` on
+an 8-core machine shared with other runs, whose load average stood at
+about 12.
+
+==============  ====================================  ================  ======================  ======  =======
 Proof           Units and size                        Engine            Bound                   Result  Time
-==============  ====================================  ================  ======================  ======  ======
-coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    12 s
+==============  ====================================  ================  ======================  ======  =======
+coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    7.7 s
                 wsc_grad_accum, wsc_event_counters,
                 T = 3
-commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    3 s
-commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    3 s
-seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    5 s
-seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               fail    21 s
-accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    31 s
+commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    1.6 s
+commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    1.8 s
+seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
+seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
+accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    16.7 s
                 T = 3                                                   at depth 2)
-increment_sat   wsc_grad_increment, T = 3             smtbmc bitwuzla   unbounded (k-induction  pass    48 s
+increment_sat   wsc_grad_increment, T = 3             smtbmc bitwuzla   unbounded (k-induction  pass    126.5 s
                                                                         at depth 2)
-counters        wsc_event_counters                    smtbmc yices      unbounded (k-induction  pass    3 s
+counters        wsc_event_counters                    smtbmc yices      unbounded (k-induction  pass    1.8 s
                                                                         at depth 2)
-apb             wsc_apb_regs, S = 4, T = 3            smtbmc yices      unbounded (k-induction  pass    17 s
+apb             wsc_apb_regs, S = 4, T = 3            smtbmc yices      unbounded (k-induction  pass    25.8 s
                                                                         at depth 2)
-==============  ====================================  ================  ======================  ======  ======
+==============  ====================================  ================  ======================  ======  =======
 
-The whole run took 93 s with ``JOBS=2`` and 69 s with ``JOBS=8`` at that
-load. A k-induction proof that passes holds in every reachable state, like one
-by abc pdr. The seq_retries proof fails with a counterexample at step 101
-and is listed as a known issue: the failed-hunt count also counts a
-re-initialization applied in SEQ_HUNT and wraps after 32 of them, so the
-hunt is then retried more often than ACQ_HUNT.RETRIES allows.
+The cover tasks are given in the following table, from the same run, with
+the deepest step at which a cover was reached and the depth of the task.
+
+===================  ================  ======  =======  ============  ======
+Cover task           Engine            Covers  Reached  Step / depth  Time
+===================  ================  ======  =======  ============  ======
+increment_sat_cover  smtbmc bitwuzla   9       9        4 / 6         6.8 s
+coef_ops_cover       smtbmc yices      10      10       5 / 8         8.5 s
+commit_s4_cover      smtbmc yices      11      11       4 / 8         1.1 s
+commit_s16_cover     smtbmc yices      11      11       4 / 8         1.1 s
+seq_cover            smtbmc yices      17      17       11 / 14       1.6 s
+accum_sat_cover      smtbmc bitwuzla   7       7        8 / 10        44.6 s
+counters_cover       smtbmc yices      7       7        17 / 20       2.1 s
+apb_cover            smtbmc yices      9       9        3 / 6         3.6 s
+===================  ================  ======  =======  ============  ======
+
+The whole run of the 17 tasks took 130 s with ``JOBS=2`` at that load. A
+k-induction proof that passes holds in every reachable state, like one by
+abc pdr.
 
 4.2 Properties
 --------------
@@ -821,7 +906,12 @@ fault removes the saturation of a counter, which wraps only after 2^32
 events, and write_exact_a, whose fault lets a rotation result one below
 ACC_MIN through, which BMC to depth 8 did not reach within 600 s. An
 induction step that fails leaves the proof undecided, which fails
-``make formal``. The failing property of seq_retries needed no fault.
+``make formal``. The property of seq_retries needed no planted fault,
+because it failed on the RTL before the failed-hunt count was limited to
+hunt timeouts. Each cover task was also shown able to fail, on a scratch
+copy of the formal benches with one assumption tightened in each of the
+sequencer, commit and increment benches: every proof still passed, and
+the cover task of each left covers unreached and failed.
 
 5 Results
 =========
@@ -837,43 +927,46 @@ latency, S = 4                                 37 clocks on every block         
 butterfly output to coefficient in use         15 (CMA, CMA-QAM), 16 (DPC),          ``make test``
                                                16 (MDDA) clocks
 acquisition of 16-QAM, 100 channels            100 of 100 within 50,000 symbols,     ``make acquire``
-                                               mean 29,201 symbols
-required SNR against the double-precision      QPSK 0.05 dB, 16-QAM 0.10 dB          ``make accuracy``
+                                               mean 29,304 symbols
+required SNR against the double-precision      QPSK 0.04 dB, 16-QAM 0.12 dB          ``make accuracy``
 model, dfT = 2e-4
-tracking penalty, 500 krad/s, 16-QAM           0.16 dB                               ``make tracking``
-cycle slips at dfT = 1e-3, QPSK                8 slips corrected in 32 frames,       ``make test``
-                                               BER 6.8e-3
-BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.45e-3     ``make test``
-1e-3 SNR, S = 16, one channel per format       and 2.37e-3, 16-QAM 2.45e-3 and
-                                               2.29e-3, 64-QAM 4.30e-3 and no
+tracking penalty, 500 krad/s, 16-QAM           0.17 dB                               ``make tracking``
+cycle slips at dfT = 1e-3, QPSK                S = 16: 9 slips corrected in 32       ``make test``
+                                               frames, BER 7.2e-3, S = 4: 5
+                                               slips, BER 4.2e-3
+BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.46e-3     ``make test``
+1e-3 SNR, S = 16, one channel per format       and 2.37e-3, 16-QAM 2.48e-3 and
+                                               2.32e-3, 64-QAM 3.80e-3 and no
                                                alignment of the model (known issue)
-BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.04e-3     ``make test``
-1e-3 SNR, S = 4, one channel per format        and 1.95e-3, 16-QAM 2.08e-3 and
-                                               1.96e-3, 64-QAM 3.11e-3 and 2.26e-3
-64-QAM DPC false lock held with no search      14 to 15 degrees over 8 frames        ``make test``
-(S = 4) and over 12 frames (S = 16)            (S = 4), 17 to 18 degrees (S = 16)
+BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.02e-3     ``make test``
+1e-3 SNR, S = 4, one channel per format        and 1.98e-3, 16-QAM 2.07e-3 and
+                                               1.92e-3, 64-QAM 3.25e-3 and 2.33e-3
+64-QAM DPC false lock held with no search      13.0 to 15.3 degrees over 8 frames    ``make test``
+(S = 4) and over 12 frames (S = 16)            (S = 4), 17.5 to 18.0 degrees
+                                               (S = 16)
 SNR monitor at BER 1e-3, X and Y, S = 4        QPSK 10.00 and 10.00 dB, 16-QAM       ``make test``
                                                16.50 and 16.50 dB, 64-QAM 22.50
                                                and 22.50 dB
 SNR monitor at BER 1e-3, X and Y, S = 16       QPSK 10.00 and 10.25 dB, 16-QAM       ``make test``
                                                16.25 and 16.50 dB, 64-QAM 22.50
                                                and 22.50 dB
-PDL monitor, 0, 1, 2, 3 dB on the Y axis       S = 4: 0.15, 0.92, 1.92, 2.93 dB,     ``make monitors-long``
-                                               S = 16: 0.10, 1.00, 1.90, 2.90 dB
-PDL monitor, 0, 1, 2, 3 dB at 45 degrees       S = 4: 0.15, 0.62, 1.27, 1.92 dB,     ``make monitors-long``
-                                               S = 16: 0.10, 0.60, 1.12, 1.72 dB
-DGD monitor, 0 to 1 symbol in quarters         S = 4: 0, 0.006, 0.056, 0.186,        ``make monitors-long``
-                                               0.008 symbol, S = 16: 0, 0.002,
-                                               0.023, 0.082, 0.008 symbol
+PDL monitor, 0, 1, 2, 3 dB on the Y axis       S = 4: 0.12, 0.92, 1.92, 2.93 dB,     ``make monitors-long``
+                                               S = 16: 0.10, 1.02, 1.90, 2.88 dB
+PDL monitor, 0, 1, 2, 3 dB at 45 degrees       S = 4: 0.12, 0.67, 1.27, 1.95 dB,     ``make monitors-long``
+                                               S = 16: 0.10, 0.57, 1.15, 1.72 dB
+DGD monitor, 0 to 1 symbol in quarters         S = 4: 0, 0.006, 0.057, 0.187,        ``make monitors-long``
+                                               0.009 symbol, S = 16: 0, 0.003,
+                                               0.024, 0.083, 0.009 symbol
 =============================================  ====================================  ==================
 
-The monitor readings are those of the team simulator with ``+MON_FULL=1``
-(the points that ``make monitors-long`` runs), and the CI points (3 dB, 0.5
-and 1 symbol, every SNR) read the same in ``make test``. Against the
-expected readings of section 14.4 of the microarchitecture, the SNR
-readings and every PDL reading lie within their bounds, except 0 dB at 45
-degrees in the layout build, which reads 0.15 dB against at most 0.05 dB
-because that bound leaves out the AGC term of the X/Y bound. The DGD
+The monitor readings are those of ``make monitors-long``, which runs every
+point with ``+MON_FULL=1`` in Verilator, and the CI points (3 dB, 0.5 and 1
+symbol, every SNR) read the same in ``make test``. Against the expected readings of
+section 14.4 of the microarchitecture, the SNR readings and every PDL
+reading lie within their bounds, except 0 dB at 45 degrees in the layout
+build, which reads 0.12 dB against at most 0.1 dB because that bound
+leaves out the AGC term of the X/Y bound, so the layout run of
+``monitors`` fails in ``make monitors-long``. The DGD
 readings lie below their bounds from 0.25 to 1 symbol, except 0.75 symbol
 in the layout build. The adapted taps keep most of their energy on the
 centre tap, and a DGD of one symbol is met by shifting both rows the same
@@ -881,8 +974,10 @@ way, which a blind equalizer cannot tell from a one-symbol offset of one
 output, so ``monitors_dgd`` fails and is on the known-issues list.
 
 The target runs ran once each on the RTL of this revision, in Verilator on
-the product build, and not in the team simulator or on the layout build. The tests that fail for a known
-reason are listed, each with its reason, in ``dv/tests/known_issues.list``.
+the product build, and not in the team simulator or on the layout build.
+The slice reached SEQ_TRACK at every SNR point of ``make accuracy`` and
+``make tracking``. The tests that fail for a known reason are listed, each
+with its reason, in ``dv/tests/known_issues.list``.
 
 6 Coverage
 ==========
@@ -898,17 +993,26 @@ and runs what it needs first.
 
 A source line counts as hit when a block that holds it ran in any instance.
 A branch is one arm of an ``if`` or a ``case`` at one place in the source,
-hit when it was taken in any instance. A test that stops at a failure
-writes no data, so the known failures add nothing to the figures. Lines of
+hit when it was taken in any instance. Only the runs that passed count.
+The test runner writes a manifest of every Verilator run with its outcome
+and data file, and ``make coverage`` merges the data files of the passing
+runs of each build and no others. The check fails when the manifest is
+missing, when a run failed, when a listed test of the build is missing from
+the manifest, or when the merged files are not exactly those of the
+passing runs. A known failure is printed, and any data it wrote is left
+out of the figures. Lines of
 functions that Verilator evaluates only at elaboration, such as the level
 count of the carry-save tree and the identity sets of the coefficient
 banks, never count as run and stay in the figures.
 
-Exclusions are kept in ``dv/coverage/exclusions.list``, each with its build,
-its lines and its reason. Three kinds are allowed: the entries of a
-generated constant table, a line that cannot be reached at the parameters
-of one build, and code that only serves an assertion. An exclusion that
-matches no coverage point of its build fails the check. A cover property
+Exclusions are kept in ``dv/coverage/exclusions.list``, one a line, each
+with its build, its lines, a pattern and its reason. Three kinds are
+allowed: the entries of a generated constant table, a line that cannot be
+reached at the parameters of one build, and code that only serves an
+assertion. An exclusion matches by content. Every line of its range must
+match its pattern and hold a coverage point of the build, and the lines
+just before and after the range must not match the pattern, so a range
+that an edit has moved or cut short fails the check. A cover property
 never hit, or a limit missed, fails the check unless it stands on the
 known-issues list with its reason.
 
@@ -917,6 +1021,6 @@ The coverage measured by ``make coverage`` is given in the following table.
 =======  =======================  =====================  ================  =========================
 Build    Lines                    Branches               Cover properties  Excluded
 =======  =======================  =====================  ================  =========================
-product  3,234 of 3,364 (96.1 %)  792 of 834 (95.0 %)    48 of 48 hit      1,024 lines, sine tables
-layout   3,236 of 3,365 (96.2 %)  792 of 834 (95.0 %)    48 of 48 hit      1,024 lines, sine tables
+product  3,724 of 3,883 (95.9 %)  872 of 922 (94.6 %)    48 of 48 hit      1,024 lines, sine tables
+layout   3,726 of 3,884 (95.9 %)  873 of 922 (94.7 %)    48 of 48 hit      1,024 lines, sine tables
 =======  =======================  =====================  ================  =========================
