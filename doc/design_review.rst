@@ -9,11 +9,10 @@ Design Review Record
 1 Findings
 ==========
 
-The plan was reviewed twice before the design work, each time by readers
-who had no part in it and who worked concrete cases through it. The
-following table gives every finding that held, its severity, the change
-made, and the test or run that covers it. A finding whose test does not
-exist yet says so.
+The design plan went through two reviews before the RTL was written, in
+which concrete cases were worked through it. The following table gives
+every finding that held, its severity, the change made, and the test or
+run that covers it. A finding whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -98,11 +97,12 @@ exist yet says so.
    * - The layout build is near 300,000 cells, far past the size at which
        a block would be laid out in parts.
      - medium
-     - None. The layout build is fixed at 4 symbols per clock and 7 taps,
-       and the layout tools take blocks of that size.
-     - ``make synth-layout`` (624,840 cells, well over the expected
-       300,000) and ``make synth`` (2,175,166 cells). ``make pnr`` does not
-       exist yet.
+     - The layout build stays at 4 symbols per clock and 7 taps, and
+       ``make pnr`` lays it out unit by unit from one configuration and
+       one set of constraints.
+     - ``make synth-layout`` (1,148,422 cells, well over the expected
+       300,000), ``make synth`` (3,649,587 cells) and ``make pnr`` (every
+       unit routed, section 4 of Wainscot-PDM Layout).
    * - The plain fourth-power frequency estimate needs about 45,000
        symbols on 16-QAM, which overruns the acquisition budget.
      - medium

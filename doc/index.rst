@@ -14,10 +14,16 @@ both polarizations by blind phase search, and demaps QPSK, 16-QAM and 64-QAM
 into hard decisions and 5-bit LLRs. It takes 16 symbols per polarization in
 every clock of 600 MHz and has a fixed latency.
 
+This documentation describes version 0.9 of the slice, whose register map
+has version 0x03.
+
 The documentation has five parts:
 
-* ``interface.rst`` gives the ports, the registers and the rules of access,
-* ``microarchitecture.rst`` gives the units, their arithmetic and timing,
-* ``verification.rst`` gives the testbench, the test plan and the results,
-* ``layout.rst`` gives the place and route of the layout build,
-* ``design_review.rst`` records the review findings and their coverage.
+* Wainscot-PDM Interface gives the ports, the registers and the rules of
+  access,
+* Wainscot-PDM Microarchitecture gives the units, their arithmetic and
+  timing,
+* Wainscot-PDM Verification gives the testbench, the test plan and the
+  results,
+* Wainscot-PDM Layout gives the place and route of the layout build,
+* Design Review Record gives the review findings and their coverage.
