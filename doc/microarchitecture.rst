@@ -458,21 +458,23 @@ matches the bank.
 **Stable range.** The gains that keep each loop stable were measured with
 the double-precision model of the same block update (``make gain-sweep``,
 16-QAM at 17 dB, 30 to 40 seeded channels per gain), and are given in the
-following table. The ranges were measured with the DPC gain scale of
-this section but with the loop delays of an earlier revision, in which the
-update of a block reached the block that entered 17 clocks after it,
-where the slice now takes 21 clocks for CMA and 22 for DPC and MDDA. The
-ranges have not been measured again at the present delays, and the RTL
-has not been swept.
+following table. The ranges were measured with the loop delays and the
+DPC gain scale of this section, in which the update of a block reaches
+the block that enters 21 clocks after it for CMA and 22 for DPC and MDDA.
+The RTL has not been swept.
 
 ==============  ==========================  ==================
 Loop            Stable gain shift           Reset default
 ==============  ==========================  ==================
 plain CMA       9 to 12 (QPSK 8 to 12)      MU_CMA 10
 CMA-QAM         9 to 12                     MU_CMA 10
-DPC             5 to 12                     MU_DPC 6
-MDDA            8 to 12                     MU_DD 8
+DPC             5 to 10, the highest swept  MU_DPC 6
+MDDA            8 to 11, the highest swept  MU_DD 8
 ==============  ==========================  ==================
+
+Plain CMA on QPSK leaves both outputs on one polarization in 7 to 15 of
+the 40 channels at each gain from 9 to 12, which is the case that the
+singularity check of section 14.1 serves.
 
 A committed CMA gain shift MU_CMA below 9 raises STATUS.GAIN_RANGE. The
 limit follows the delayed first-order loop, which is stable only while its
