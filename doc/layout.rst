@@ -7,12 +7,16 @@ Wainscot-PDM Layout
 ===================
 
 The layout build (``S = 4``, ``T = 7``) is laid out on ASAP7 at 600 MHz
-unit by unit. Each of the eleven units is synthesized alone as the top at
-the slow corner, and the stock OpenROAD flow scripts place and route that
+unit by unit, because a run of the whole block did not finish within an
+hour on eight cores (it stopped in clock tree synthesis after 109
+minutes). Each of the eleven units is synthesized alone as the top at the
+slow corner, and the stock OpenROAD flow scripts place and route that
 netlist with one configuration and one set of constraints for every unit.
 Timing is signed off at the slow (WC) and fast (BC) corners of the
-platform after the final extraction. ``tools/README.rst`` names the tool
-that runs each step.
+platform after the final extraction, at the clock period of 1667 ps with
+no further margin, because the built clock tree and the extracted wires
+take the place of the 150 ps setup margin of synthesis. The tools of each
+step are named in the team tools document.
 
 1 Flow
 ======
@@ -43,37 +47,40 @@ Target                   Step
                          (``make pnr-equiv-U`` for one unit)
 ``make pnr-synth``       synthesis of the whole layout build with the units
                          kept as modules, into ``build/pnr/syn``
-``make pnr-top``         ``pnr/top_check.py`` on that netlist (section 1.3)
+``make pnr-top``         synthesis of the slice with every unit a black
+                         box, into ``build/pnr/top``, and
+                         ``pnr/top_check.py`` on that netlist (section 1.3)
 ``make gate-smoke``      top-level test ``smoke`` on that netlist
 =======================  =====================================================
 
-The flow and the equivalence check take the lock ``/tmp/wsc_pnr.lock``,
-so that no two of them run at once, and each runs on ``PNR_CORES`` threads
-(4 by default). Synthesis of the whole slice takes ``/tmp/wsc_heavy.lock``,
-which heavy runs share. A unit synthesized alone is light and takes no
-lock. ``PNR_UNITS`` selects the units of ``make pnr``, ``make pnr-report``
+The flow and the equivalence check take a lock of the layout
+(``PNR_LOCK``), so that no two of them run at once, and each runs on
+``PNR_CORES`` threads (4 by default). Synthesis of the whole slice takes
+the lock that heavy runs share (``HEAVY_LOCK``). A unit synthesized alone
+is light and takes no lock. An empty ``PNR_LOCK`` lets two runs of
+``make pnr`` with different units share the machine. ``PNR_UNITS`` selects the units of ``make pnr``, ``make pnr-report``
 and ``make pnr-equiv``.
 
 1.2 Units
 ---------
 
-The units are laid out in the order of the following table, smallest
-first. Each is synthesized with the parameters that it has.
+The units are laid out in the order of the following table. Each is
+synthesized with the parameters that it has.
 
 =====================  =====  =====
 Unit                   S      T
 =====================  =====  =====
-``wsc_demap``          4      --
-``wsc_blind_error``    4      --
-``wsc_dd_error``       4      --
+``wsc_dd_error``    17,175  2,042.1  338.4    67.7    880.3    41.1    41.1   0    0        0.4     0.39
+``wsc_pilot``       16,710  2,382.0  117.5    67.3    659.6    41.9    41.9   0    0        0.4     0.41
+``wsc_demap``       25,424  3,619.0  538.9    67.2    852.9    38.1    38.1   0    0        0.4     0.49
+``wsc_freq_est``    27,992  3,777.1  162.2    77.3    671.9    42.4    42.4   0    0        1.0     0.49
+``wsc_ingress``     87,054  11,277.6 169.7    78.7    635.2    27.6    27.6   0    0        1.8     1.08
+``wsc_ctrl``        58,423  8,005.0  99.3     62.5    460.7    39.1    39.1   0    0        2.2     0.95
+``wsc_blind_error`` 60,725  8,174.6  132.9    72.8    818.5    38.0    38.0   0    0        2.0     0.89
 ``wsc_false_lock``     --     --
-``wsc_pilot``          4      --
-``wsc_freq_est``       4      --
-``wsc_ingress``        4      --
-``wsc_ctrl``           4      7
-``wsc_carrier``        4      --
-``wsc_gradient``       4      7
-``wsc_butterfly``      4      7
+``wsc_butterfly``   262,049 33,489.7 73.9     86.5    561.6    10.5    10.5   0    0        4.4     2.89
+``wsc_carrier``     342,327 41,548.0 342.5    92.2    674.0    13.4    13.4   0    0        11.2    3.96
+``wsc_gradient``    315,439 41,696.5 5.2      93.3    429.9    20.9    20.9   0    0        12.6    4.01
 =====================  =====  =====
 
 1.3 Slice top
@@ -147,7 +154,7 @@ Variable                     Value                    Use
 ``PLACE_DENSITY``            0.70                     target of placement
 ``TNS_END_PERCENT``          100                      every failing endpoint
                                                       is repaired
-``HOLD_SLACK_MARGIN``        5                        hold margin of repair, ps
+``HOLD_SLACK_MARGIN``        50                       hold margin of repair, ps
 ``SKIP_CTS_REPAIR_TIMING``   1                        repair of the clock tree
                                                       stage by the hook
 ``PRE_CTS_TCL``              ``reset_delays.tcl``     reset delays
@@ -189,78 +196,98 @@ RTL are given in the following table. Slacks are the worst of every
 endpoint after the final extraction, in picoseconds, and ``ports`` is the
 worst setup or hold slack of the port paths at either corner. The run time
 is the sum over the stages of the flow on 4 threads, without the synthesis
-of the unit, and the memory is the peak of any stage.
+of the unit, and the memory is the peak of any stage. The units were laid
+out by two runs of ``make pnr`` side by side, each with half of the units
+and an empty ``PNR_LOCK``, beside other work on the machine, and the table
+is the output of ``make pnr-report`` over all of them.
 
 =================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 Unit                Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DRC  Unrouted Minutes Peak GB
 =================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
-``wsc_dd_error``    10,663  1,430.7  479.3    46.6    831.7    18.0    41.8   0    0        1.0     0.34
-``wsc_pilot``       15,564  2,247.9  132.3    30.0    654.8    25.4    29.8   0    0        1.3     0.40
-``wsc_demap``       19,473  2,654.6  214.7    47.8    895.8    27.5    35.0   0    0        2.5     0.44
-``wsc_freq_est``    25,957  3,621.1  162.2    48.9    666.2    20.1    31.6   0    0        2.1     0.49
-``wsc_ingress``     52,605  7,209.3  123.9    49.5    641.8    8.2     8.2    0    0        4.1     0.85
-``wsc_ctrl``        54,490  7,634.7  62.2     38.3    435.3    2.3     2.3    0    0        3.3     0.92
-``wsc_blind_error`` 56,573  7,621.7  70.0     44.9    608.9    3.8     3.8    0    0        6.1     0.87
-``wsc_false_lock``  61,390  7,692.0  141.3    66.1    707.7    19.0    19.0   0    0        7.5     1.07
-``wsc_butterfly``   128,517 17,680.5 43.6     52.5     568.3    -3.7    -3.7   0    0        6.6     1.88
+``wsc_dd_error``    17,175  2,042.1  338.4    67.7    880.3    41.1    41.1   0    0        0.4     0.39
+``wsc_pilot``       16,710  2,382.0  117.5    67.3    659.6    41.9    41.9   0    0        0.4     0.41
+``wsc_demap``       25,424  3,619.0  538.9    67.2    852.9    38.1    38.1   0    0        0.4     0.49
+``wsc_freq_est``    27,992  3,777.1  162.2    77.3    671.9    42.4    42.4   0    0        1.0     0.49
+``wsc_ingress``     87,054  11,277.6 169.7    78.7    635.2    27.6    27.6   0    0        1.8     1.08
+``wsc_ctrl``        58,423  8,005.0  99.3     62.5    460.7    39.1    39.1   0    0        2.2     0.95
+``wsc_blind_error`` 60,725  8,174.6  132.9    72.8    818.5    38.0    38.0   0    0        2.0     0.89
+``wsc_false_lock``  65,305  8,094.5  338.9    76.2    795.4    43.4    43.4   0    0        2.7     1.08
+``wsc_butterfly``   262,049 33,489.7 73.9     86.5    561.6    10.5    10.5   0    0        4.4     2.89
+``wsc_carrier``     342,327 41,548.0 342.5    92.2    674.0    13.4    13.4   0    0        11.2    3.96
+``wsc_gradient``    315,439 41,696.5 5.2      93.3    429.9    20.9    20.9   0    0        12.6    4.01
 =================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
-Each of the eight smaller units is routed with no DRC violation, no
-unrouted net and no negative setup or hold slack at either corner, and the
-routed netlist of each was proved equal to its RTL by ``make pnr-equiv``.
-``wsc_butterfly`` is routed with no DRC violation and no unrouted net, and
-its routed netlist was proved equal to its RTL, but it misses hold at the fast corner by 3.7 ps on a path to an output. That
-check is one of those that the single port latency makes pessimistic
-(section 2), here by 108 ps, the difference of its tree latency between
-the corners (246 and 138 ps). The repair of the clock tree stage had left
-it at 10.3 ps, and routing took the rest. ``wsc_carrier`` and
-``wsc_gradient`` (269,025 and 292,141 cells in the synthesis of the whole
-layout build) have not been laid out on this revision.
+Every unit is routed with no DRC violation, no unrouted net and no
+negative setup or hold slack at either corner. The thinnest figures are
+the setup of ``wsc_gradient`` at the slow corner (5.2 ps) and the hold of
+the outputs of ``wsc_butterfly`` and ``wsc_carrier`` at the fast corner,
+which the single port latency makes pessimistic by the difference of
+their tree latency between the corners (about 140 ps, section 2). With a
+hold margin of 20 ps in the repair, detailed routing had taken the output
+hold of ``wsc_carrier`` at the fast corner from the 20 ps that the repair
+left to -21.8 ps, so the margin is 50 ps.
 
-The proofs of ``make pnr-equiv`` are given in the following table, with
-the run time of each on 4 threads and the peak memory of its largest
-process.
+``make pnr-equiv`` proves the routed netlist of each unit equal to the
+RTL of that unit, with the stages of its synthesis as hints. The check
+compares every output bit over time in its replace mode, in which the
+registers of the two designs need not pair one to one and every power-up
+state of the netlist must act as some power-up state of the RTL, and an
+unknown value in the RTL may take any value. The proof of
+``wsc_carrier`` starts after both designs are held in reset, because from
+an arbitrary power-up the check found no relation between their
+registers, and it is given 14 GB of memory where the others take 8. The
+results are given in the following table, with the number of output bits
+compared, the run time on 4 threads and the peak memory. Two proofs ran
+at a time, beside other work on the machine.
 
-===================  ===========  ==========  ========
-Unit                 Result       Minutes     Peak GB
-===================  ===========  ==========  ========
-``wsc_dd_error``     equivalent   0.3         0.45
-``wsc_pilot``        equivalent   0.7         0.59
-``wsc_demap``        equivalent   0.9         0.79
-``wsc_freq_est``     equivalent   1.0         1.20
-``wsc_ingress``      equivalent   1.8         1.88
-``wsc_ctrl``         equivalent   1.1         1.90
-``wsc_blind_error``  equivalent   6.8         3.25
-``wsc_false_lock``   equivalent   11.8        3.24
-``wsc_butterfly``    equivalent   1.5         2.64
-===================  ===========  ==========  ========
+===================  ===========  ========  =======  =======
+Unit                 Result       Outputs   Minutes  Peak GB
+===================  ===========  ========  =======  =======
+``wsc_dd_error``     equivalent   197       0.1      0.67
+``wsc_pilot``        equivalent   321       0.3      0.77
+``wsc_demap``        equivalent   306       0.3      1.08
+``wsc_freq_est``     equivalent   26        0.2      1.22
+``wsc_ingress``      equivalent   1,345     0.8      3.58
+``wsc_ctrl``         equivalent   1,333     0.7      2.09
+``wsc_blind_error``  equivalent   241       2.2      4.51
+``wsc_false_lock``   equivalent   24        3.5      3.72
+``wsc_butterfly``    equivalent   914       1.5      4.21
+``wsc_gradient``     equivalent   708       3.0      4.93
+``wsc_carrier``      no answer    --        86.1     13.10
+===================  ===========  ========  =======  =======
+
+The routed netlists of ten units are proved equal to their RTL. The proof
+of ``wsc_carrier`` (342,327 cells) ended without an answer both times. From
+an arbitrary power-up the check found no relation between the registers
+after 46 minutes, and from its reset it ran out of its 14 GB of memory
+after 86 minutes, so its routed netlist is not proved (a known issue).
 
 The port lines in the log of the clock tree stage show the effect of the
-port clock, and their ranges over these eight units are given in the
+port clock, and their ranges over the eleven units are given in the
 following table (worst hold slack of the paths from the inputs, in ps).
 
 ==============================  ================  ================
 Step                            WC                BC
 ==============================  ================  ================
-placed, ideal clocks            52 to 153         55 to 90
-built tree, no port latency     -150 to -55       -78 to -16
-port latency set                -43 to 50         29 to 77
-after the repair                17 to 59          56 to 96
-routed                          47 to 122         73 to 115
+placed, ideal clocks            55 to 179         55 to 116
+built tree, no port latency     -187 to -44       -103 to -13
+port latency set                -34 to 58         32 to 97
+after the repair                53 to 156         74 to 165
+routed                          86 to 213         85 to 192
 ==============================  ================  ================
 
 On the built tree without the port latency, the registers see the clock
-later by the latency of the tree (120 to 210 ps at the slow corner and 65
-to 112 ps at the fast corner) while the inputs still count from the clock
+later by the latency of the tree (124 to 337 ps at the slow corner and 67
+to 187 ps at the fast corner) while the inputs still count from the clock
 at the port. With the port latency set, the fast corner is back near its
 placed figures, and the slow corner is lower by the difference of the
-corners (section 2). The same difference took the setup of the outputs of
-``wsc_ctrl`` at the slow corner to -35.5 ps before the repair, which
-brought it to 73.2 ps.
+corners (section 2), which the repair then covers.
 
 The slice top, synthesized with every unit a black box, holds exactly one
-instance of each unit and no other cell (``make pnr-top``). The top-level
-test ``smoke`` passes on the synthesized netlist of the whole layout build
-started from unknown register values: 700 blocks were compared with the
-model, and every control output was known from the release of the reset
-on (``make gate-smoke``).
+instance of each unit and no other cell (``make pnr-top``).
+The top-level test ``smoke`` passes on the synthesized netlist of the whole
+layout build, started in the team simulator from unknown register values
+(``make gate-smoke``). The model compared 700 blocks, and the assertion
+that the control outputs (``out_valid_o``, the APB outputs and ``irq_o``)
+are known held in every clock from the release of the reset on. The
+netlist runs with zero delays and no timing checks.

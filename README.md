@@ -91,8 +91,8 @@ later. An 800G-class DSP instantiates it eight times per receiver.
 
 The slice has two builds from the same RTL. The product build has S = 16
 symbols per clock and T = 11 taps. The layout build has S = 4 and T = 7.
-The specification is in `doc/`, and its version is given by the register
-map version 0x03 of the BUILD register.
+The specification is in `doc/`. This is version 0.9 of the slice, whose
+register map has version 0x03 in the BUILD register.
 
 ## Running
 
@@ -108,18 +108,20 @@ undriven and multiply driven nets, on both builds), `make test` (the model
 self-tests, then the unit and top-level tests in Verilator and in the team
 simulator, with assertions on and a random initial state), `make coverage`
 (line, branch and cover point coverage of the RTL from the Verilator runs
-of `make test`, on both builds), `make formal` (the SymbiYosys proofs of
-`dv/formal`), `make mutants` and `make mutant-proofs`.
+of `make test`, on both builds), `make formal` (the SymbiYosys proofs and
+cover tasks of `dv/formal`), `make mutants` and `make mutant-proofs`. A
+run of `.ci/run` from a clean clone took 30 minutes on 8 cores.
 
 The following targets are not part of `make ci`: the target runs
 `make acquire`, `make accuracy` and `make tracking`, the monitor sweep
 `make monitors-long`, the gain sweep `make gain-sweep` of the
 double-precision model, `make synth` and `make synth-layout`, which
 synthesize the product and layout builds at the ASAP7 slow corner, and the
-layout flow of the layout build, unit by unit (`make pnr`, `make pnr-unit-U`
+layout flow of the layout build, unit by unit because the whole block did
+not finish within an hour (`make pnr`, `make pnr-unit-U`
 for one unit, `make pnr-equiv`, `make pnr-top` and `make gate-smoke`,
-section 1 of `doc/layout.rst`). The
-tools and their versions are listed in `tools/README.rst`.
+section 1 of Wainscot-PDM Layout). The tools and their versions are listed
+in Team Tools, in `tools/`.
 
 ## Measured results
 
@@ -128,23 +130,25 @@ measured and the make target that measured it.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Input to LLR latency, S = 16 | at most 40 clocks, fixed | 31 clocks on every block of every test | `make test` |
-| Input to LLR latency, S = 4 | at most 40 clocks, fixed | 34 clocks on every block of every test | `make test` |
-| Butterfly output to updated coefficient in use | at most 16 clocks | CMA and CMA-QAM 14 (`loop_latency` and `adapt loop_timing`), DPC 15 (`adapt dpc`), MDDA 16 (`adapt dd_error`) | `make test` |
+| Input to LLR latency, S = 16 | at most 40 clocks, fixed | 34 clocks on every block of every test | `make test` |
+| Input to LLR latency, S = 4 | at most 40 clocks, fixed | 37 clocks on every block of every test | `make test` |
+| Butterfly output to updated coefficient in use | at most 16 clocks | CMA and CMA-QAM 15 (`loop_latency` and `adapt loop_timing`), DPC 16 (`adapt dpc`), MDDA 16 (`adapt dd_error`) | `make test` |
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
 | Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `commit_boundary`, `format_tracking`) | `make test` |
-| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 100 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,201 symbols, product build | `make acquire` |
-| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.34 dB against 10.29 dB (0.05 dB), 16-QAM 17.84 dB against 17.75 dB (0.10 dB), product build | `make accuracy` |
-| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.16 dB (17.14 dB still, 17.30 dB rotating), product build | `make tracking` |
+| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 100 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,304 symbols, product build | `make acquire` |
+| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.32 dB (0.04 dB), 16-QAM 17.87 dB against 17.75 dB (0.12 dB), product build | `make accuracy` |
+| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.17 dB (17.15 dB still, 17.32 dB rotating), product build | `make tracking` |
 | BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds, 64-QAM in the layout build; 64-QAM in the product build is a known issue | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
-| Cycle slips at dfT = 1e-3 repaired by pilots | | 8 slips corrected over 32 frames, BER 6.8e-3 (bound 1.2e-2) | `make test` (`acq_slips`) |
+| Cycle slips at dfT = 1e-3 repaired by pilots | | 9 slips corrected over 32 frames, BER 7.2e-3 (bound 1.2e-2), product build; 5 slips, BER 4.2e-3, layout build | `make test` (`acq_slips`) |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL on the X/Y axes and SNR within their derived bounds; DGD far below (known issue) | `make test` (`monitors`, `monitors_dgd`), `make monitors-long` |
-| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.1 % of lines and 95.0 % of branches, layout build 96.2 % and 95.0 %, each of the 48 cover points of the test plan hit in both builds | `make coverage` |
-| Formal proofs | every proof decided | 9 of 9 proofs pass, all unbounded (PDR or k-induction), at reduced sizes | `make formal` |
-| Mutants | each killed, proved equivalent or one of two waived | 38 rows: 31 killed, 5 proved equivalent (13, 15, 21, 28, 30), 2 waived (25, 29) | `make mutants`, `make mutant-proofs` |
-| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -498 ps (gradient rotation products), layout estimate -209 ps, 2,694,375 cells | `make synth` |
-| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -389.7 ps (ingress sample products), layout estimate -12 ps, 980,716 cells | `make synth-layout` |
-| Layout of the layout build | routed, no DRC, no negative slack | not reached: the run of the whole block stopped in clock-tree synthesis (known issue) | `make pnr` |
+| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 95.9 % of lines and 94.6 % of branches, layout build 95.9 % and 94.7 %, from the passing runs only, each of the 48 cover points of the test plan hit in both builds | `make coverage` |
+| Formal proofs | every proof decided | 9 of 9 proofs pass, all unbounded (PDR or k-induction), at reduced sizes, and the 8 cover tasks reach all 81 of their covers under the same assumptions | `make formal` |
+| Mutants | each killed, proved equivalent or one of two waived | 38 rows, each test first passing on the unmutated RTL: 30 killed by a failing test or assertion, 6 proved equivalent (13, 15, 21, 28, 30, 33), 2 waived (25, 29) | `make mutants`, `make mutant-proofs` |
+| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -282.0 ps (blind error unit, DPC slot select), layout estimate -29 ps (frequency estimator angle), 3,649,587 cells | `make synth` |
+| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells | `make synth-layout` |
+| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met by all eleven units at the clock period with no margin for jitter: worst setup 5.2 ps (gradient engine, WC), worst hold 10.5 ps (butterfly outputs, BC), 0 DRC violations, 0 unrouted nets | `make pnr` |
+| Routed netlists against the RTL | each proved equal | ten of the eleven units proved equivalent; the carrier recovery ended without an answer, from an arbitrary power-up (no register relation found) and from its reset (14 GB memory budget spent after 86 minutes) (known issue) | `make pnr-equiv` |
+| Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passes from unknown register values in the team simulator, 700 blocks compared with the model, every control output known in every clock after reset (zero delays) | `make gate-smoke` |
 
 The synthesis figures and the target runs `make acquire`, `make accuracy`
 and `make tracking` are for the RTL of this revision, each from one run, the
@@ -155,30 +159,33 @@ target runs in Verilator.
 Every test, cover point and weakness below stands, with its reason, in
 `dv/tests/known_issues.list`.
 
-- Timing is not met at 600 MHz in either build. With a setup margin of
-  150 ps, the product build misses by 498 ps in the timing report of
-  synthesis (209 ps in its layout estimate) and the layout build by 390 ps
-  (12 ps), and the worst paths are in the
-  gradient engine (rotation and gradient products behind the source
-  select), the butterfly input fan-out, the demapper, the ingress sample
-  products, the carrier test rotations and the DPC products. Both builds
-  are more than twice the cell count of the architecture's estimate.
-- The layout flow has not yet reached a routed layout of the layout build.
-  Its first run of the whole block stopped in clock-tree synthesis after
-  109 minutes, with setup at -116 ps and hold failing at the inputs. The
-  port delays of the layout constraints must count from a virtual clock
-  that carries the clock-tree latency. The control unit alone was laid out
-  by the same flow with no DRC violation and no negative slack, and its
-  routed netlist was proved equal to its RTL. The netlist smoke test runs
-  on the synthesized netlist without delays.
-- The DGD monitor reads far below the channel DGD (0 at one symbol), and
+- Neither build meets 600 MHz in the timing report of synthesis with its
+  150 ps setup margin. The layout build misses by 251.5 ps
+  (gradient increment) with its layout estimate just met, and the product
+  build by 282.0 ps (blind error unit) with its estimate 29 ps short, so
+  synthesis relaxes that build. The worst endpoint of every unit is in
+  section 15 of the microarchitecture. Every unit of the layout build,
+  laid out alone, meets the clock at both corners after routing, with no
+  margin for jitter (the gradient engine keeps 5.2 ps of setup slack).
+- Both builds are far above the cell estimate of the architecture
+  (1,148,422 and 3,649,587 cells against 300,000 and 1.2 million), much
+  of it in the copies of coefficients and samples that keep fan-out off the
+  butterfly multipliers.
+- The layout is taken unit by unit. The nets between units are not laid
+  out, no path across a unit boundary is timed whole, and one port clock
+  latency serves both corners, which makes the port checks pessimistic.
+- The routed netlist of the carrier recovery is not proved equal to its
+  RTL. The equivalence check ended without an answer from an arbitrary
+  power-up and again from its reset, where it spent its 14 GB after 86
+  minutes. The routed netlists of the other ten units are proved.
+- The DGD monitor reads far below the channel DGD (0.009 symbol at one symbol), and
   PDL at 45 degrees to the X/Y axes reads about half the channel PDL,
   because CMA never adapts the part of the centre-tap start outside the
   signal band (`monitors_dgd`).
 - 64-QAM does not acquire reliably in the product build at its BER 1e-3
   SNR with 2 dB PDL, and the double-precision model fails on the same
   channels (`acquire_qam64`).
-- The differential pilot phase check passes below 10.6 degrees, 3.5
+- The differential pilot phase check passes below 10.6 degrees, 2.4
   degrees under the smallest 64-QAM DPC false lock held in a test, and its
   false-alarm rate is derived, not measured.
 - A shift epoch that no valid block carries leaves the pilot unit's tracked
@@ -187,9 +194,14 @@ Every test, cover point and weakness below stands, with its reason, in
 - Between frame lock and the first realignment of the frame counter, a
   format commit lands on the free-running boundary, which is not the
   received frame start.
+- The frequency bench's coarse pull-in of a 67 MHz step misses the bound
+  of its test after 3,000 clocks once the bench delays the loop by the
+  real pipeline (`freq fine`). The acquisition runs at the top level pull
+  in their offsets.
 - The tests `formats_ber`, `cma_qpsk`, `cma_qam16` and `cma_example` run the
   blind path alone, which cannot serve random unitary channels with one
   carrier recovery, and no static DPC false lock in 16-QAM persists for
   `acq_false_lock` (the 64-QAM one of `dpc_false_lock` does).
 - Mutants 25 and 29 of `dv/mutants/mutants.tsv` survive their tests and are
-  waived with a reason in `dv/mutants/waived.list`.
+  waived with a reason in `dv/mutants/waived.list` and the known-issues
+  list.
