@@ -33,6 +33,8 @@ import os
 import re
 import sys
 
+from run_tests import read_list
+
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 HEADER = "# SystemC::Coverage-3"
 PLAN_TITLE = "Cover points"
@@ -177,15 +179,7 @@ def read_lists(paths, build):
     for path in paths:
         if not os.path.exists(path):
             fail(f"missing test list {path}")
-        with open(path, encoding="utf-8") as handle:
-            for line in handle:
-                words = line.split("#", 1)[0].split()
-                if not words:
-                    continue
-                if len(words) < 4:
-                    fail(f"{path}: cannot parse: {line.rstrip()}")
-                if words[1] == build:
-                    keys.add(" ".join(words[:4]))
+        keys |= {" ".join(words[:4]) for words in read_list(path) if words[1] == build}
     if not keys:
         fail(f"no test of the {build} build in " + " ".join(paths))
     return keys
