@@ -492,8 +492,9 @@ dropped in the same way. Each clock with a cancellation is one CANCEL
 event. A load is never cancelled.
 
 A re-initialization first centres row X on the centre tap and needs the
-tap centroid of that row, which the control unit computes after the
-request becomes pending (section 14.5 of the microarchitecture). The
+in-band delay of that row, which the control unit takes from the tap
+monitor after the request becomes pending (section 14.5 of the
+microarchitecture). The
 request is handed to the gradient engine only when the centring shift is
 known, and while it waits no shift or rotation is handed over, so that the
 re-initialization keeps its priority. A load is applied while it waits and

@@ -2060,16 +2060,23 @@ trackers by the row shifts of its tag (section 13.2).
 =================================
 
 The singularity check and the monitors are sequential and share one
-multiplier each, and the tap centroids of section 14.5 are found by a
-sequential engine as well. ``msb(x)``
-is the index of the highest set bit of ``x > 0``. The logarithm used by the
-monitors, in units of 1/64 of an octave, is
+multiplier each. The tap monitor of section 14.3 also gives the in-band
+delay of each row, which the skew alignment of section 14.5 uses. The
+arithmetic that several of these units share (the logarithm, the
+carry-select sum and the magnitude) is held once in the package
+``wsc_mon_arith_pkg``. ``msb(x)`` is the index of the highest set bit of
+``x > 0``. The logarithm used by the monitors, in units of 1/64 of an
+octave, is
 
 ``L(x) = 64*n + lt[m]`` for ``x >= 1``, with ``n = msb(x)``,
 
 where ``m`` is the six bits below the leading one (``floor(x * 2^6 / 2^n) - 64``,
 with zeros below bit 0 when ``n < 6``) and ``lt[m] = round(64*log2(1 + m/64))``.
-The truncated mantissa makes ``L`` read low by at most 1.1 units.
+The truncated mantissa makes ``L`` read low by at most 1.1 units. A cut of a
+set of signed integers at bit ``b`` is the arithmetic right shift (floor)
+of each by ``k = max(0, msb(V) - b)``, where ``V`` is the bitwise OR of
+their magnitudes, and ``k = 0`` when ``V`` is 0. After a cut every value
+lies in ``[-2^(b+1), 2^(b+1) - 1]``.
 
 14.1 Singularity check
 ----------------------
@@ -2133,6 +2140,33 @@ operation is applied in the decision clock, which cancels it (interface
 document, section 7.1). The sequencer runs the false-lock search again once
 the re-initialization is applied (section 8.1).
 
+**Centre-tap invariant.** In tracking the centre-tap matrix ``m`` of the
+active bank, ``m_pq = M_pq[(T-1)/2]``, must satisfy
+
+``8*|det(m)|^2 > P0*P1``, with ``det(m) = m00*m11 - m01*m10`` and
+``P_p = |m_p0|^2 + |m_p1|^2``,
+
+in exact integer arithmetic on the 12-bit coefficients, in every clock in
+which the sequencer is in SEQ_TRACK. The ratio ``|det|^2/(P0*P1)`` is the
+squared sine of the angle between the two rows, so the bound keeps them
+more than 20.7 degrees apart. A matrix with a zero row fails it.
+
+The bound follows from the solutions that tracking can legitimately hold
+and from the one that finding the wrong solution leaves. The in-band
+inverse of a channel with a PDL ratio ``r`` has a ratio of at least
+``4*r/(1 + r)^2``, which is 0.89 at 3 dB, and the MMSE solution at finite
+SNR only raises it. A DGD between the transmitted polarizations leaves the
+rows orthogonal. A DGD on other axes gives ``4*a^2*b^2/(a^2 + b^2)^2``,
+where ``a`` and ``b`` are the centre-tap gains of the two principal states,
+which stays above 1/8 while ``a/b`` is below 5.4. For one symbol of DGD this
+holds while the common delay lies within half a tap of the centre tap
+(0.19 at half a tap). The part of the centre-tap start outside the signal
+band that has not decayed, a fraction ``x`` of the identity, added to a
+swapped solution whose row phases sum to zero gives
+``(1 - 2x)^2/(x^2 + (1 - x)^2)^2``. This is 0.04 at ``x = 0.45``, the
+value that CMA leaves without leakage, and crosses 1/8 at ``x = 0.41``.
+The bound is the default SING.FRACTION of 32/256 applied to the centre tap.
+
 14.2 SNR monitor
 ----------------
 
@@ -2182,90 +2216,128 @@ the pipeline, SNR, VALID and the automatic scale.
 
 The tap monitor estimates the polarization-dependent loss and the
 differential group delay that the AGC and the butterfly together
-compensate. In a clock ``c`` in which it is idle and SOFT_RESET reads 0, it
-copies the whole active bank held at ``c`` with its epoch and the AGC gains
-``g0`` and ``g1`` (section 3.2) held at ``c``. It writes PDL and DGD, with
-that epoch, at the end of clock ``c + 16T + 30`` and is idle again from the
-next clock, so it starts a new copy there. A soft reset drops an evaluation
-in progress. With ``x`` running over taps ``t`` and rows ``p``, it forms the
-two Hermitian sums
+compensate, from the response of the butterfly inside the signal band. The
+T/2-spaced taps span twice the symbol rate, and the part of the
+centre-tap start outside the signal band receives no gradient, so the tap
+energies would not describe the channel. The response at the carrier and
+its slope there describe it.
 
-* ``a = sum |M_p0[t]|^2``, ``b = sum |M_p1[t]|^2``, ``h = sum conj(M_p0[t])*M_p1[t]``,
-* ``a', b', h'``, the same sums with each term weighted by ``t - (T-1)/2``,
+**Evaluation.** In a clock ``c`` in which the monitor is idle and
+SOFT_RESET reads 0, it copies the whole active bank held at ``c`` with its
+epoch and the AGC gains ``g0`` and ``g1`` (section 3.2) held at ``c``. It
+writes PDL, DGD and the row delays of section 14.5, with that epoch, at the
+end of clock ``c + T + 112`` and is idle again from the next clock, so a new
+evaluation starts there. A clock in which SOFT_RESET reads 1 drops an
+evaluation in progress. The monitor runs in every sequencer state.
 
-which are the entries of ``sum M[t]^H*M[t]`` and ``sum (t - (T-1)/2)*M[t]^H*M[t]``. One
-16-by-16 multiplier with a registered input and output forms the sixteen
-products of each tap in turn, from tap ``T-1`` down to tap 0, and the
-weighted sums are built from running sums, so no product by ``t`` is
-needed. The weights are centred on the centre tap, so that a matrix with
-PDL but no DGD gives no spread, wherever its common delay lies.
+**Sums.** With ``C = (T-1)/2`` the centre tap, the exact complex sums
 
-The butterfly sees the channel behind the AGC gains ``G = diag(g0, g1)``,
-so the response that the estimates describe is ``M[t]*G``, and both sums
-are taken as ``G*S*G``: entry ``(q, r)`` is scaled by ``g_q*g_r``. The same
-multiplier forms ``w0 = g0^2``, ``w1 = g1^2`` and ``w2 = g0*g1`` while the
-last sums settle. With ``j = max(0, msb(w0 | w1 | w2) - 14)`` (0 when all
-are 0) the factors become ``w_i >>> j``. Each triple of sums is cut to 16
-bits with ``k0 = max(0, msb(|a| | |b| | |h.re| | |h.im|) - 14)`` and then
-multiplied, in eight more products, as ``(a >>> k0)*(w0 >>> j)``,
-``(b >>> k0)*(w1 >>> j)``, ``(h.re >>> k0)*(w2 >>> j)`` and
-``(h.im >>> k0)*(w2 >>> j)``, where ``>>>`` is the arithmetic shift (floor).
-The common factor ``2^-j`` cancels in both ratios. Each scaled triple
-``a, b, h`` is then normalized: with
-``k1 = max(0, msb(|a| | |b| | |h.re| | |h.im|) - 13)`` (0 when all four are
-0), ``as = a >>> k1``, ``bs = b >>> k1``, ``cr = h.re >>> k1``,
-``ci = h.im >>> k1``, ``k = k0 + k1``, and
+``s_pq = sum over t of M_pq[t]`` and ``w_pq = sum over t of (t - C)*M_pq[t]``
+
+are the response at the carrier and its slope, in taps, of entry ``p, q``.
+They take at most 16 and 18 bits. The two matrices are cut together at bit 14 (the 16 components of ``s`` and ``w`` form one set), which changes
+nothing at ``T = 7``, and each column is multiplied by its gain:
+
+``H0_pq = s_pq*g_q``, ``H1_pq = w_pq*g_q``, so ``H0 = s*G`` and ``H1 = w*G``
+with ``G = diag(g0, g1)``.
+
+The butterfly sees the channel behind the gains, so ``H0^H*H0 = G*S*G``
+with ``S = s^H*s``. ``H0`` and ``H1`` are cut together at bit 14, which
+gives the 16-bit complex matrices ``h0`` and ``h1``. A common scale of
+``h0`` and ``h1`` cancels in every result below.
+
+**Products.** The following exact integer values are formed from ``h0`` and
+``h1``, with rows ``p`` and columns ``q`` numbered from 0:
+
+* the Gram sums ``a = |h0_00|^2 + |h0_10|^2``, ``b = |h0_01|^2 + |h0_11|^2``
+  and ``e = conj(h0_00)*h0_01 + conj(h0_10)*h0_11``, the entries of
+  ``h0^H*h0``;
+* the row sums ``n_p = Re(h1_p0*conj(h0_p0) + h1_p1*conj(h0_p1))`` and
+  ``r_p = |h0_p0|^2 + |h0_p1|^2`` of section 14.5;
+* the determinant ``d = h0_00*h0_11 - h0_01*h0_10``;
+* ``B = adj(h0)*h1``, that is ``B00 = h0_11*h1_00 - h0_01*h1_10``,
+  ``B01 = h0_11*h1_01 - h0_01*h1_11``, ``B10 = h0_00*h1_10 - h0_10*h1_00``
+  and ``B11 = h0_00*h1_11 - h0_10*h1_01``, and ``f = B00 - B11``.
+
+Every product has 16-bit operands. No value exceeds 35 bits.
+
+**DGD.** The DGD is half the difference of the eigenvalues of
+``h0^-1*h1``, in symbols, because the taps lie half a symbol apart. The
+difference is ``sqrt(D)/d`` with ``D = f^2 + 4*B01*B10``, which equals
+``tr(B)^2 - 4*det(B)`` but has the common delay of the two rows removed
+before it is squared. ``f``, ``B01`` and ``B10`` are cut together at bit 13
+by ``k3`` (six components), which gives ``f'``, ``B01'`` and ``B10'``, and
+
+``D.re = f'.re^2 - f'.im^2 + 4*(B01'.re*B10'.re - B01'.im*B10'.im)``,
+``D.im = 2*f'.re*f'.im + 4*(B01'.re*B10'.im + B01'.im*B10'.re)``.
+
+``D`` is cut at bit 14 by ``k4`` (two components) into ``D'``, and ``d`` at
+bit 14 by ``k5`` into ``d'``. With ``z = D'.re^2 + D'.im^2`` and
+``y = d'.re^2 + d'.im^2``:
+
+* DGD is 4095 when ``y`` is 0, so a singular ``h0`` gives the largest code;
+* otherwise DGD is 0 when ``z`` is 0;
+* otherwise ``u = (1792 + L(z) - 2*L(y) + 256*(k3 - k5) + 128*k4) >>> 1``,
+  and DGD is 0 for ``u < 0`` and
+  ``min(4095, floor(et[u mod 128] * 2^(floor(u/128)) / 1024))`` otherwise,
+  with ``et[i] = round(1024*2^(i/128))``.
+
+This is ``128*sqrt(|D|)/|d|``, the DGD in units of 1/256 symbol, over 0 to
+16 symbols. ``G`` cancels in it. The logarithms and the halving make ``u``
+read between 1.6 units low and 1.1 units high, so the code is within 1 %
+of the value and the table floor takes at most one more code.
+
+**PDL.** The Gram sums ``a``, ``b`` and ``e`` are cut at bit 13 (four
+components, ``e`` as ``e.re`` and ``e.im``) into ``as``, ``bs``, ``cr`` and
+``ci``, and
 
 ``S2 = as + bs``, ``R2 = (as - bs)^2 + (2*cr)^2 + (2*ci)^2``.
 
 ``S2`` and ``sqrt(R2)`` are the sum and the difference of the two
-eigenvalues, scaled by ``2^-k``. The normalized values fit 16 bits, and the
-six squares go through the same multiplier. The results are:
+eigenvalues of ``H0^H*H0``, scaled by a power of two. PDL is 0 when ``R2``
+is 0. Otherwise ``v = 2*L(S2) - L(R2)`` and ``PDL = pt[min(v, 1023)]``, or
+255 when ``v < 0``, with
+``pt[v] = min(255, round(100*log10((1 + g)/(1 - g))))``,
+``g = 2^(-v/128)``, and ``pt[0] = 255``. This is ``10*log10`` of the
+eigenvalue ratio in steps of 0.1 dB, over 0 to 25.5 dB. The AGC removes the
+part of the channel PDL that lies along the X and Y axes before the
+butterfly, and the gains in ``H0`` bring that part back into the estimate.
 
-* both estimates are written with VALID clear, a value of 0 and the copied
-  epoch when ``S2`` of ``a, b, h`` is 0;
-* PDL is 0 when ``R2`` is 0. Otherwise ``v = 2*L(S2) - L(R2)`` and
-  ``PDL = pt[min(v, 1023)]``, or 255 when ``v < 0``, with
-  ``pt[v] = min(255, round(100*log10((1 + g)/(1 - g))))``, ``g = 2^(-v/128)``,
-  and ``pt[0] = 255``. This is ``10*log10`` of the eigenvalue ratio in steps
-  of 0.1 dB, over 0 to 25.5 dB;
-* DGD is 0 when ``R2'`` of ``a', b', h'`` is 0. Otherwise
-  ``u = L(R2') + 128*k' - 2*L(S2) - 128*k + 1024``, and
-  ``DGD = min(4095, floor(et[u mod 128] * 2^(floor(u/128)) / 1024))`` for
-  ``u >= 0`` and 0 for ``u < 0``, with ``et[i] = round(1024*2^(i/128))``.
-  This is ``256*r'/s``, the difference of the eigenvalues of the tap-weighted
-  sum over the mean eigenvalue of the plain sum, in units of 1/256 symbol
-  because the taps are spaced by half a symbol.
+**Results.** Both estimates are written with VALID clear, a value of 0 and
+the copied epoch when ``S2`` is 0. Otherwise both are written with VALID
+set. Hard reset and soft reset clear PDL and DGD.
 
-The PDL estimate is the eigenvalue ratio of the summed tap energies behind
-the AGC gains. The AGC removes the part of the channel PDL that lies along
-the X and Y axes before the butterfly, and the gains bring that part back
-into the estimate. The DGD estimate is the spread of the energy centroids of the two principal states.
-It normalizes by the mean eigenvalue instead of each state's own energy, so
-with PDL it adds about ``2*d*(r - 1)/(r + 1)`` symbols, where ``r`` is the
-eigenvalue ratio and ``d`` the offset of the common delay from the centre
-tap in symbols. Both carry the error of ``L``, within 3 % of the ratio, and
-DGD is meaningful up to the tap span of ``(T-1)/2`` symbols. The arithmetic
-was checked against a direct evaluation of these formulas on random and
-constructed coefficient sets (one symbol of DGD reads 254/256). Section
-14.4 gives the accuracy of both estimates against a channel.
+**Engine.** One 16-by-16 signed multiplier with a registered input and a
+registered output forms every product of an evaluation in turn: the 16
+gain products, the 64 products of the Gram sums, the row sums, ``d`` and
+``B`` (the eight squares of the components of ``h0`` serve both ``a``, ``b``
+and ``r_p``), the 7 products of ``D`` and the 2 of ``y``, the 3 of ``R2`` and the 2
+of ``z``. The sums ``s`` and ``w`` take one tap per clock from running
+sums, so no product by ``t - C`` is needed, and the cuts, the logarithms,
+the differences and the tables each take a clock of their own. The
+evaluation takes ``T + 113`` clocks, and the path is outside the
+adaptation loops and the data path, so its length changes no latency.
 
 14.4 Monitor accuracy against a channel
 ---------------------------------------
 
 The accuracy of the three monitors on the channel emulator of the
-verification bench follows from their arithmetic and the tap span, under
-these assumptions:
+verification bench follows from their arithmetic, the tap span and the
+equalizer that the adaptation reaches, under these assumptions:
 
-* the taps start from the identity at the centre tap and converge to the
-  least-squares solution nearest to that start. The emulated signal and its
-  noise have no power outside ``|f| <= 0.55`` of the symbol rate (roll-off
-  0.1), while the T/2-spaced taps span twice the symbol rate, so the part of
-  the start outside the signal band receives no gradient and stays in the
-  taps. The fraction ``phi`` of the start that adapts is 0.49 to 0.65 at
-  ``T = 7`` and 0.49 to 0.58 at ``T = 11``, counting the eigenvectors of the
-  tap-input correlation above 10 % and above 1 % of the largest;
-* the taps have settled, and gradient noise is neglected;
+* the estimates are read in tracking, after the skew alignment, at the SNR
+  that gives BER 10^-3 in the format of the test (9.80, 16.54 and 22.55 dB
+  Es/N0 for QPSK, 16-QAM and 64-QAM);
+* the taps converge from the centre-tap start to the MMSE solution of the
+  decisions, taken in the eigenvectors of the tap-input correlation above a
+  fraction of the largest eigenvalue, and keep the start in the rest. The
+  fraction is taken from 10^-3 to 10^-2, and the start kept from none of it
+  (leakage has let it decay) to all of it. The emulated signal passes a
+  raised-cosine pulse of roll-off 0.1 and the noise is white noise through
+  a root-raised-cosine filter, so neither has power outside ``|f| <= 0.55``
+  of the symbol rate;
+* the taps have settled, and gradient noise and the 12-bit rounding of the
+  coefficients are neglected;
 * the AGC gains are exact to 1/256, and the AGC power includes the noise,
   which together move a PDL reading on the X and Y axes by up to 0.1 dB;
 * the SNR is read with the taps held at the identity, on an identity
@@ -2273,52 +2345,69 @@ these assumptions:
   together to TARGET (1024), the power gain from R to Z is 16, and the
   input is quantized in steps of 1.
 
-With the lossy axis along X or Y, the AGC gains carry the whole PDL and the
-taps stay at the identity, so the reading is the channel PDL within the
-error of ``L`` and the table (0.05 dB at 0 dB to 0.17 dB at 3 dB) and the
-0.1 dB of the AGC. With the lossy axis at 45 degrees, the AGC gains are
-equal and the adapted part of the taps inverts the channel ``J``, while the
-rest stays at the identity. The sum is then ``phi*J^-H*J^-1 + (1 - phi)*I``,
-whose eigenvalue ratio gives about half of the channel PDL in dB. The DGD
-estimate sees the same split: each row delays by half the channel DGD in
-its adapted part and not at all in the rest, and the energy centroids
-spread by about ``phi`` times the channel DGD, less where the delayed part
-of a row reaches the end of the tap span. The SNR reading is
-``10*log10(P/E)`` of decisions against the demapper levels. At the SNR of
-BER 10^-3 the decision errors, the scale of the AGC against the levels and
-the input quantization move it from Es/N0 as the table shows, and the
-arithmetic (0.2 dB) and three standard deviations of a window of 2^10
-blocks (0.2 dB) bound it.
+At finite SNR the equalizer is MMSE rather than zero-forcing. On a channel
+with PDL it gives the weaker polarization less gain than its inverse, so
+the PDL reads low, by about 0.6 dB for 3 dB at QPSK's BER 10^-3 point and
+by less in the denser formats. A channel with DGD alone is unitary at every
+frequency, where the MMSE solution is a scaled inverse, so the DGD reading
+does not depend on the format and reads the same along the axes and at 45
+degrees. The sums over the taps are the response at the carrier, where the
+part of the start outside the signal band contributes little, so the
+readings at 45 degrees no longer fall to half. What remains is the reach
+of the tap span: at ``T = 7`` the taps span three symbols, which truncates
+the delayed responses, and the small eigenvalues of the correlation, which
+the adaptation reaches last, carry part of the slope of the response. The
+PDL bounds add the error of ``L`` and the table, and the DGD bounds 1 % and
+one code.
 
 The expected readings and their bounds are given in the following table.
-The first column is the channel, the others the readings of the two
+The first column is the format and the channel (PDL with its lossy axis
+along X or Y or at 45 degrees, and DGD between the transmitted
+polarizations, along the receiver axes or rotated by 45 degrees, which
+read alike in every format), and the others are the readings of the two
 builds. They are printed by ``make monitor-accuracy`` and were computed
 before any measurement against the channel.
 
 ==============================  ======================  ======================
 Channel                         T = 7                   T = 11
 ==============================  ======================  ======================
-PDL 0 dB, X/Y axes              0.00 +- 0.15 dB         0.00 +- 0.15 dB
-PDL 1 dB, X/Y axes              1.00 +- 0.19 dB         1.00 +- 0.19 dB
-PDL 2 dB, X/Y axes              2.00 +- 0.22 dB         2.00 +- 0.22 dB
-PDL 3 dB, X/Y axes              3.00 +- 0.27 dB         3.00 +- 0.27 dB
-PDL 0 dB, 45 degrees            0.00 to 0.05 dB         0.00 to 0.05 dB
-PDL 1 dB, 45 degrees            0.43 to 0.72 dB         0.43 to 0.65 dB
-PDL 2 dB, 45 degrees            0.91 to 1.40 dB         0.91 to 1.27 dB
-PDL 3 dB, 45 degrees            1.42 to 2.10 dB         1.42 to 1.90 dB
-DGD 0 symbol                    0.000 to 0.004 symbol   0.000 to 0.004 symbol
-DGD 0.25 symbol                 0.054 to 0.186 symbol   0.060 to 0.155 symbol
-DGD 0.5 symbol                  0.092 to 0.364 symbol   0.093 to 0.317 symbol
-DGD 0.75 symbol                 0.112 to 0.536 symbol   0.095 to 0.495 symbol
-DGD 1 symbol                    0.147 to 0.706 symbol   0.109 to 0.686 symbol
-QPSK, Es/N0 9.80 dB             10.16 +- 0.40 dB        10.16 +- 0.40 dB
-16-QAM, Es/N0 16.54 dB          16.53 +- 0.40 dB        16.53 +- 0.40 dB
-64-QAM, Es/N0 22.55 dB          22.43 +- 0.40 dB        22.43 +- 0.40 dB
+QPSK, PDL 0 dB, X/Y             0.00 to 0.15 dB         0.00 to 0.15 dB
+QPSK, PDL 1 dB, X/Y             0.63 to 0.99 dB         0.63 to 0.99 dB
+QPSK, PDL 2 dB, X/Y             1.40 to 1.82 dB         1.40 to 1.82 dB
+QPSK, PDL 3 dB, X/Y             2.15 to 2.63 dB         2.15 to 2.64 dB
+QPSK, PDL 0 dB, 45 deg.         0.00 to 0.05 dB         0.00 to 0.05 dB
+QPSK, PDL 1 dB, 45 deg.         0.73 to 0.90 dB         0.72 to 0.89 dB
+QPSK, PDL 2 dB, 45 deg.         1.50 to 1.73 dB         1.48 to 1.72 dB
+QPSK, PDL 3 dB, 45 deg.         2.25 to 2.55 dB         2.22 to 2.53 dB
+16-QAM, PDL 0 dB, X/Y           0.00 to 0.15 dB         0.00 to 0.15 dB
+16-QAM, PDL 1 dB, X/Y           0.77 to 1.14 dB         0.77 to 1.14 dB
+16-QAM, PDL 2 dB, X/Y           1.69 to 2.13 dB         1.69 to 2.13 dB
+16-QAM, PDL 3 dB, X/Y           2.60 to 3.12 dB         2.60 to 3.12 dB
+16-QAM, PDL 0 dB, 45 deg.       0.00 to 0.05 dB         0.00 to 0.05 dB
+16-QAM, PDL 1 dB, 45 deg.       0.87 to 1.05 dB         0.86 to 1.04 dB
+16-QAM, PDL 2 dB, 45 deg.       1.79 to 2.05 dB         1.77 to 2.03 dB
+16-QAM, PDL 3 dB, 45 deg.       2.70 to 3.04 dB         2.67 to 3.02 dB
+64-QAM, PDL 0 dB, X/Y           0.00 to 0.15 dB         0.00 to 0.15 dB
+64-QAM, PDL 1 dB, X/Y           0.80 to 1.17 dB         0.80 to 1.17 dB
+64-QAM, PDL 2 dB, X/Y           1.75 to 2.20 dB         1.75 to 2.20 dB
+64-QAM, PDL 3 dB, X/Y           2.70 to 3.23 dB         2.70 to 3.23 dB
+64-QAM, PDL 0 dB, 45 deg.       0.00 to 0.05 dB         0.00 to 0.05 dB
+64-QAM, PDL 1 dB, 45 deg.       0.90 to 1.08 dB         0.89 to 1.07 dB
+64-QAM, PDL 2 dB, 45 deg.       1.85 to 2.12 dB         1.83 to 2.10 dB
+64-QAM, PDL 3 dB, 45 deg.       2.80 to 3.15 dB         2.77 to 3.13 dB
+DGD 0.00 symbol                 0.000 to 0.004 symbol   0.000 to 0.004 symbol
+DGD 0.25 symbol                 0.169 to 0.263 symbol   0.224 to 0.343 symbol
+DGD 0.50 symbol                 0.349 to 0.514 symbol   0.473 to 0.686 symbol
+DGD 0.75 symbol                 0.553 to 0.765 symbol   0.724 to 0.755 symbol
+DGD 1.00 symbol                 0.814 to 1.025 symbol   0.964 to 1.000 symbol
+QPSK, Es/N0 9.80 dB              10.16 +- 0.40 dB        10.16 +- 0.40 dB
+16-QAM, Es/N0 16.54 dB           16.53 +- 0.40 dB        16.53 +- 0.40 dB
+64-QAM, Es/N0 22.55 dB           22.43 +- 0.40 dB        22.43 +- 0.40 dB
 ==============================  ======================  ======================
 
-The part of the start outside the signal band makes the PDL at 45 degrees
-and the DGD read low, whatever the arithmetic. Leakage (ADAPT.LEAK) lets
-that part decay, and the estimates then approach the channel values.
+ADAPT.LEAK lets the part of the start outside the signal band decay, which
+moves the readings within these bounds and keeps the centre-tap matrix
+away from singular (section 14.1).
 
 14.5 Skew alignment
 -------------------
@@ -2327,63 +2416,58 @@ Output ``p`` of the butterfly is delayed by about ``(c_p - (T-1)/2)/2``
 symbols when the main tap of row ``p`` lies at ``c_p``, so two rows that
 adapt to different taps give outputs whose pilots lie whole symbols apart.
 The control unit aligns them with a shift operation (section 5.4), and it
-centres row 0 before every re-initialization. Both need the tap-energy
-centroid of the rows, which a sequential engine finds on the active bank
-by counting, without a divider. ``C = (T-1)/2`` is the centre tap and
-``R = floor((T-1)/4)`` the largest shift in symbols (1 at ``T = 7``, 2 at
-``T = 11``).
+centres row 0 before every re-initialization. Both take the in-band delay
+of each row from an evaluation of the tap monitor (section 14.3), which
+serves the skew alignment as well. A tap-energy centroid is not used,
+because the part of the centre-tap start outside the signal band stays in
+the taps and pulls it toward the centre tap: at ``T = 7`` a row whose
+in-band main tap lies at tap 5 has its centroid near 3.9. ``C = (T-1)/2`` is
+the centre tap and ``R = floor((T-1)/4)`` the largest shift in symbols (1 at
+``T = 7``, 2 at ``T = 11``).
 
-**Centroids.** For row ``p`` and tap ``t``,
-``e_p[t] = floor((|M_p0[t]|^2 + |M_p1[t]|^2) / 64)``, ``E_p`` is the sum of
-``e_p[t]`` over the taps and ``N_p`` the sum of ``t*e_p[t]``. The centroid
-in quarter taps is ``Q_p``, the number of ``x`` in ``1 .. 4(T-1)`` with
-``x*E_p <= 4*N_p``, which is ``floor(4*N_p/E_p)``, and ``Q_p = 4C`` when
-``E_p`` is 0. A row shifted by ``s`` symbols has its centroid at
-``Q_p + 8s``.
+**Delays.** The in-band delay of row ``p`` in taps from the centre tap is
+``Re(h1_p*h0_p^H)/|h0_p|^2 = n_p/r_p``, with the row sums ``n_p`` and ``r_p``
+of section 14.3. A row that is a pure delay of ``x`` taps gives ``x``. The
+monitor gives it in quarter taps, without a divider, as
+
+``delta_p = -4C + (the number of x in -4C+1 .. 4C with x*r_p <= 4*n_p)``,
+
+which is ``floor(4*n_p/r_p)`` limited to ``[-4C, 4C]``, and
+``delta_p = 0`` when ``r_p`` is 0. A row shifted by ``s`` symbols has its
+delay at ``delta_p + 8s``.
 
 **Choice.** The split for a skew ``k`` with ``|k| <= R`` is the pair
 ``(s_0, s_1)`` with ``s_0 - s_1 = k``, both in ``[-R, R]``, that gives the
-smallest ``|Q_0 + 8*s_0 - 4C| + |Q_1 + 8*s_1 - 4C|``. The candidates are
+smallest ``|delta_0 + 8*s_0| + |delta_1 + 8*s_1|``. The candidates are
 taken in ascending ``s_1`` and the first with the smallest sum wins, so a
 tie goes to the split with the earlier outputs. The pilots of output ``p``
 then come ``s_p`` symbols later, which puts both in the same symbol. The
 centring shift ``s_c`` is the ``s`` in ``[-R, R]`` with the smallest
-``|Q_0 + 8s - 4C|``, again the first in ascending order.
+``|delta_0 + 8s|``, again the first in ascending order.
 
-**Engine.** The engine is idle after reset and soft reset. In a clock ``c``
-in which it is idle, SOFT_RESET reads 0, no operation is applied and the
-epoch of the active bank equals the accumulator epoch, it starts a job, and
-it copies the active bank held at ``c`` with the job's inputs:
+**Jobs.** The skew engine is idle after reset and soft reset. In a clock
+``c`` in which it is idle, SOFT_RESET reads 0, no operation is applied and
+the epoch of the active bank equals the accumulator epoch, it starts a
+job:
 
 1. a centring job when a re-initialization is pending whose centring
    shift is not known;
-2. otherwise a split job for the skew ``k = SKEW`` when a skew act is due.
+2. otherwise a split job for the skew ``k = SKEW`` held at ``c`` when a
+   skew act is due.
 
-The steps, in clocks after ``c``, are given in the following table.
-
-==============================  ============================================================
-Clock                           Work
-==============================  ============================================================
-``c + 1 + j``, ``j < T``        the squares of the components of the four coefficients of
-                                tap ``T - 1 - j`` of each row pair, registered
-``c + 2 + j``, ``j < T``        ``e_p[T - 1 - j]``, registered
-``c + 3 + j``, ``j < T``        ``N_p = N_p + U_p`` and ``U_p = U_p + e_p[T - 1 - j]``, from
-                                zero, so ``U_p`` ends at ``E_p`` and ``N_p`` at the moment
-``c + T + 3``                   ``a_p = E_p`` and ``Q_p = 0``
-``c + T + 3 + x``,              ``Q_p = Q_p + 1`` when ``a_p <= 4*N_p``, and
-``1 <= x <= 4(T-1)``            ``a_p = a_p + E_p``
-``c + 5T``                      choice and result
-==============================  ============================================================
-
-The engine is idle again from ``c + 5T + 1``. A job is dropped, and the
-engine is idle from the next clock, at the end of any clock ``c + 1`` to
-``c + 5T - 1`` in which an operation is applied, and at the end of any clock
-``c + 1`` to ``c + 5T`` in which SOFT_RESET reads 1 or, for a split job, a
-re-initialization is pending or fast loss or LOS is held. The result of a centring job makes the
-centring shift known from ``c + 5T + 1``. A split job raises the shift
-request with ``(s_0, s_1)`` in clock ``c + 5T``, which is pending from the
-next clock unless an operation is applied in that clock, which cancels
-it.
+The job takes the delays of the first evaluation of the tap monitor that
+starts (copies the bank) in clock ``c`` or later, and it decides in the
+clock ``e`` in which that evaluation writes its results, which is at most
+``c + 2T + 224``. The engine is idle again from ``e + 1``. A job is
+dropped, and the engine is idle from the next clock, at the end of any
+clock ``c + 1`` to ``e - 1`` in which an operation is applied, and at the
+end of any clock ``c + 1`` to ``e`` in which SOFT_RESET reads 1 or, for a
+split job, a re-initialization is pending or fast loss or LOS is held. The
+result of a centring job makes the centring shift known from ``e + 1``. A
+split job raises the shift request with ``(s_0, s_1)`` in clock ``e``,
+which is pending from the next clock unless an operation is applied in
+that clock, which cancels it. Because no operation is applied between
+``c`` and the copy, the copied bank has the epoch of the job.
 
 **Requests.** The control unit hands a pending re-initialization to the
 gradient engine only once its centring shift is known, and a pending shift
