@@ -346,6 +346,7 @@ module tb_top
     check_eq("output blocks compared by the scoreboard against blocks out of the block checker",
              u_sb.compared_blocks, u_blocks.blocks_out);
     check_eq("block checker errors", u_blocks.errors, 0);
+    u_sb.report_centre();
     if (fail_count != 0) begin
       $fatal(1, "TEST FAILED: test %s seed %0d S=%0d: %0d errors, first: %s", test_name, seed, S,
              fail_count, first_failure);

@@ -41,6 +41,11 @@ package wsc_tb_pkg;
   );
 
   // Probes of the model state held in the current clock
+  import "DPI-C" function int wsc_dpi_coef(
+    input chandle model,
+    input int     idx
+  );
+  import "DPI-C" function int wsc_dpi_seq_state(input chandle model);
   import "DPI-C" function int wsc_dpi_fast_loss(input chandle model);
   import "DPI-C" function int wsc_dpi_los(input chandle model);
   import "DPI-C" function int wsc_dpi_agc_gain(
@@ -201,6 +206,53 @@ package wsc_tb_pkg;
                                                 logic [3:0] strb);
     logic [31:0] mask = strobe_mask(strb);
     return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  // ===========================================================================
+  // Centre-tap invariant
+  // ===========================================================================
+
+  function automatic int coef_field(logic [11:0] value);
+    return int'($signed(value));
+  endfunction
+
+  // |det|^2 and the row powers of a 2x2 matrix of coefficient words M00,
+  // M01, M10 and M11, exact
+  function automatic void det_powers(input logic [31:0] words[4], output longint det_square,
+                                     output longint power[2]);
+    longint m_re[4];
+    longint m_im[4];
+    longint det_re;
+    longint det_im;
+    for (int i = 0; i < 4; i++) begin
+      m_re[i] = longint'(coef_field(words[i][11:0]));
+      m_im[i] = longint'(coef_field(words[i][27:16]));
+    end
+    det_re = m_re[0] * m_re[3] - m_im[0] * m_im[3] - m_re[1] * m_re[2] + m_im[1] * m_im[2];
+    det_im = m_re[0] * m_im[3] + m_im[0] * m_re[3] - m_re[1] * m_im[2] - m_im[1] * m_re[2];
+    det_square = det_re * det_re + det_im * det_im;
+    power[0] = m_re[0] * m_re[0] + m_im[0] * m_im[0] + m_re[1] * m_re[1] + m_im[1] * m_im[1];
+    power[1] = m_re[2] * m_re[2] + m_im[2] * m_im[2] + m_re[3] * m_re[3] + m_im[3] * m_im[3];
+  endfunction
+
+  // |det|^2 over the product of the row powers, 0 for a zero row
+  function automatic real det_ratio(logic [31:0] words[4]);
+    longint det_square;
+    longint power[2];
+    det_powers(words, det_square, power);
+    if (power[0] == 0 || power[1] == 0) return 0.0;
+    return real'(det_square) / (real'(power[0]) * real'(power[1]));
+  endfunction
+
+  // Centre-tap invariant of tracking, 8*|det|^2 > P0*P1 on the 12-bit
+  // coefficients
+  localparam int unsigned CENTRE_DET_FACTOR = 8;
+
+  function automatic bit centre_invariant(logic [31:0] words[4]);
+    longint det_square;
+    longint power[2];
+    det_powers(words, det_square, power);
+    return longint'(CENTRE_DET_FACTOR) * det_square > power[0] * power[1];
   endfunction
 
   // Identity coefficient word of the staging window

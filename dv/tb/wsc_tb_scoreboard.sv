@@ -52,6 +52,13 @@ module wsc_tb_scoreboard
   longint unsigned compared_blocks = 0;
   string           test_name = "";
 
+  // Centre-tap invariant in SEQ_TRACK
+  localparam int unsigned CENTRE = (T - 1) / 2;
+  longint unsigned track_clocks = 0;
+  longint unsigned centre_crossings = 0;
+  longint unsigned first_crossing = 0;
+  real             centre_least = 1.0;
+
   initial begin
     model = wsc_dpi_new(S, T);
     if (model == null) $fatal(1, "TEST FAILED: bit-exact model refused S=%0d T=%0d", S, T);
@@ -146,6 +153,8 @@ module wsc_tb_scoreboard
     end
     if (out_valid_i === 1'b1) compared_blocks++;
 
+    check_centre();
+
     // First mismatching clock and a few after it, then stop
     if (lines != lines_before) begin
       if (mismatch_clocks == 0) first_mismatch = cycle_i;
@@ -162,5 +171,36 @@ module wsc_tb_scoreboard
              test_name, first_mismatch, lines, mismatch_clocks);
     end
   end
+
+  // ===========================================================================
+  // Centre-tap invariant
+  // ===========================================================================
+
+  // The active bank and the sequencer state are read from the model, which
+  // the comparison above holds equal to the slice in every clock
+  function automatic void check_centre();
+    logic [31:0] centre[4];
+    real         ratio;
+    if (seq_state_e'(wsc_dpi_seq_state(model)) != SEQ_TRACK) return;
+    for (int i = 0; i < 4; i++) centre[i] = 32'(wsc_dpi_coef(model, i * T + CENTRE));
+    ratio = det_ratio(centre);
+    track_clocks++;
+    if (ratio < centre_least) centre_least = ratio;
+    if (!centre_invariant(centre)) begin
+      if (centre_crossings == 0) begin
+        first_crossing = cycle_i;
+        fail($sformatf(
+             "test %s: centre-tap invariant crossed in SEQ_TRACK at clock %0d, |det|^2 over the row powers %.4f, bound 1/%0d",
+             test_name, cycle_i, ratio, CENTRE_DET_FACTOR));
+      end
+      centre_crossings++;
+    end
+  endfunction
+
+  function automatic void report_centre();
+    if (track_clocks == 0) return;
+    $display("centre-tap invariant: %0d clocks in SEQ_TRACK, least |det|^2 over the row powers %.4f, bound 1/%0d, %0d clocks crossed from clock %0d",
+             track_clocks, centre_least, CENTRE_DET_FACTOR, centre_crossings, first_crossing);
+  endfunction
 
 endmodule

@@ -35,34 +35,12 @@
     foreach (words[i]) rd(REG_COEF_SNAP + 12'(4 * i), words[i]);
   endtask
 
-  function automatic int coef_part(input logic [11:0] value);
-    return int'($signed(value));
-  endfunction
-
-  // 256*|det|^2 against the product of the row powers at the centre tap,
-  // in double precision
+  // |det|^2 against the product of the row powers at the centre tap
   function automatic real centre_ratio(input logic [31:0] words[]);
     int unsigned c = (T - 1) / 2;
-    real m_re[2][2];
-    real m_im[2][2];
-    real det_re;
-    real det_im;
-    real p0;
-    real p1;
-    for (int p = 0; p < 2; p++) begin
-      for (int q = 0; q < 2; q++) begin
-        m_re[p][q] = real'(coef_part(words[(2*p+q)*T+c][11:0]));
-        m_im[p][q] = real'(coef_part(words[(2*p+q)*T+c][27:16]));
-      end
-    end
-    det_re = m_re[0][0] * m_re[1][1] - m_im[0][0] * m_im[1][1] - m_re[0][1] * m_re[1][0] +
-             m_im[0][1] * m_im[1][0];
-    det_im = m_re[0][0] * m_im[1][1] + m_im[0][0] * m_re[1][1] - m_re[0][1] * m_im[1][0] -
-             m_im[0][1] * m_re[1][0];
-    p0 = m_re[0][0] ** 2 + m_im[0][0] ** 2 + m_re[0][1] ** 2 + m_im[0][1] ** 2;
-    p1 = m_re[1][0] ** 2 + m_im[1][0] ** 2 + m_re[1][1] ** 2 + m_im[1][1] ** 2;
-    if (p0 * p1 == 0.0) return 0.0;
-    return (det_re ** 2 + det_im ** 2) / (p0 * p1);
+    logic [31:0] centre[4];
+    for (int i = 0; i < 4; i++) centre[i] = words[i*T+c];
+    return det_ratio(centre);
   endfunction
 
   // Full acquisition on a link until SEQ_TRACK

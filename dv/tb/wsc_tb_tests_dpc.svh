@@ -20,10 +20,10 @@
   // an identity channel; the carrier recovery takes the common phase
   function automatic real centre_difference(input logic [31:0] words[]);
     int unsigned c = (T - 1) / 2;
-    real a_re = real'(coef_part(words[c][11:0]));
-    real a_im = real'(coef_part(words[c][27:16]));
-    real b_re = real'(coef_part(words[3*T+c][11:0]));
-    real b_im = real'(coef_part(words[3*T+c][27:16]));
+    real a_re = real'(coef_field(words[c][11:0]));
+    real a_im = real'(coef_field(words[c][27:16]));
+    real b_re = real'(coef_field(words[3*T+c][11:0]));
+    real b_im = real'(coef_field(words[3*T+c][27:16]));
     real re = a_re * b_re + a_im * b_im;
     real im = a_im * b_re - a_re * b_im;
     return $atan2(im, re) / DEGREE;

@@ -96,7 +96,7 @@
         longint energy = 0;
         for (int q = 0; q < 2; q++) begin
           logic [31:0] w = words[(2*p+q)*T+t];
-          energy += longint'(coef_part(w[11:0])) ** 2 + longint'(coef_part(w[27:16])) ** 2;
+          energy += longint'(coef_field(w[11:0])) ** 2 + longint'(coef_field(w[27:16])) ** 2;
         end
         if (energy > best) begin
           best = energy;
