@@ -2,7 +2,9 @@
  * test_model.c: self-test of the slice model
  * ============================================================================= */
 
+#include <complex.h>
 #include <math.h>
+#include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -1594,6 +1596,8 @@ static void test_ctrl_lanes(void)
   CHECK_EQ("lane cleared by a soft reset", b.ctrl.frame_lane, 0);
 }
 
+static void test_mon_taps_random(void);
+
 static void test_ctrl_monitors(void)
 {
   wsc_cplx_t m[2][2];
@@ -1604,8 +1608,7 @@ static void test_ctrl_monitors(void)
   static const int apart[2] = {256, 362};
   static const int half[2]  = {256, 512};
   static const int zero[2]  = {0, 0};
-  int pdl;
-  int dgd;
+  wsc_mon_taps_t mon;
 
   /* Logarithm */
   CHECK_EQ("L(1)", wsc_mon_log(1), 0);
@@ -1633,33 +1636,36 @@ static void test_ctrl_monitors(void)
   wsc_sing_terms(m, &power, &ref);
   CHECK_EQ("rank one D", power, 0);
 
-  /* PDL of a 6 dB row ratio and DGD of one symbol */
+  /* PDL of a 6 dB column ratio; row 1 a symbol after row 0 */
   memset(bank, 0, sizeof(bank));
   bank[0][0][5].re = 1024;
   bank[1][1][5].re = 512;
-  CHECK_EQ("taps valid", wsc_mon_taps(bank, 11, unity, &pdl, &dgd), 1);
-  CHECK_EQ("PDL 6.0 dB", pdl, 60);
+  CHECK_EQ("taps valid", wsc_mon_taps(bank, 11, unity, &mon), 1);
+  CHECK_EQ("PDL 6.0 dB", mon.pdl, 60);
+  CHECK_EQ("DGD of a diagonal set", mon.dgd, 0);
   bank[1][1][5].re = 0;
   bank[1][1][7].re = 1024;
-  wsc_mon_taps(bank, 11, unity, &pdl, &dgd);
-  CHECK_EQ("PDL of equal rows", pdl, 0);
-  CHECK_EQ("DGD of one symbol within 3 %", dgd >= 248 && dgd <= 264, 1);
+  wsc_mon_taps(bank, 11, unity, &mon);
+  CHECK_EQ("PDL of equal rows", mon.pdl, 0);
+  CHECK_EQ("DGD of one symbol within 1 % and a code", mon.dgd >= 253 && mon.dgd <= 259, 1);
+  CHECK_EQ("delay of the centred row", mon.delay[0], 0);
+  CHECK_EQ("delay of the row two taps late", mon.delay[1], 8);
 
   /* Identity taps behind AGC gains 3.01 dB apart, then gains that undo a
    * 6.02 dB column ratio */
   memset(bank, 0, sizeof(bank));
   bank[0][0][5].re = 1024;
   bank[1][1][5].re = 1024;
-  CHECK_EQ("gains valid", wsc_mon_taps(bank, 11, apart, &pdl, &dgd), 1);
-  CHECK_EQ("PDL of the gains alone 3.0 dB", pdl, 30);
-  CHECK_EQ("DGD of the gains alone", dgd, 0);
+  CHECK_EQ("gains valid", wsc_mon_taps(bank, 11, apart, &mon), 1);
+  CHECK_EQ("PDL of the gains alone 3.0 dB", mon.pdl, 30);
+  CHECK_EQ("DGD of the gains alone", mon.dgd, 0);
   bank[1][1][5].re = 512;
-  wsc_mon_taps(bank, 11, apart, &pdl, &dgd);
-  CHECK_EQ("PDL of taps and gains 3.0 dB within 0.1 dB", pdl >= 29 && pdl <= 31, 1);
+  wsc_mon_taps(bank, 11, apart, &mon);
+  CHECK_EQ("PDL of taps and gains 3.0 dB within 0.1 dB", mon.pdl >= 29 && mon.pdl <= 31, 1);
   bank[1][1][5].re = 724;
-  wsc_mon_taps(bank, 11, apart, &pdl, &dgd);
-  CHECK_EQ("PDL of taps that undo the gains", pdl, 0);
-  CHECK_EQ("zero gains not valid", wsc_mon_taps(bank, 11, zero, &pdl, &dgd), 0);
+  wsc_mon_taps(bank, 11, apart, &mon);
+  CHECK_EQ("PDL of taps that undo the gains", mon.pdl, 0);
+  CHECK_EQ("zero gains not valid", wsc_mon_taps(bank, 11, zero, &mon), 0);
 
   /* PDL at 45 degrees: the cross entry scales by g0*g1 */
   memset(bank, 0, sizeof(bank));
@@ -1667,13 +1673,148 @@ static void test_ctrl_monitors(void)
   bank[0][1][5].re = 512;
   bank[1][0][5].re = 512;
   bank[1][1][5].re = 1024;
-  wsc_mon_taps(bank, 11, unity, &pdl, &dgd);
-  CHECK_EQ("PDL 9.5 dB at 45 degrees", pdl, 95);
-  wsc_mon_taps(bank, 11, half, &pdl, &dgd);
-  CHECK_EQ("PDL 11.8 dB at 45 degrees behind gains 2:1 within 0.1 dB", pdl >= 117 && pdl <= 119,
-           1);
+  wsc_mon_taps(bank, 11, unity, &mon);
+  CHECK_EQ("PDL 9.5 dB at 45 degrees", mon.pdl, 95);
+  wsc_mon_taps(bank, 11, half, &mon);
+  CHECK_EQ("PDL 11.8 dB at 45 degrees behind gains 2:1 within 0.1 dB",
+           mon.pdl >= 117 && mon.pdl <= 119, 1);
+
+  /* A rank-one set reads the largest DGD code */
+  bank[0][1][5].re = 1024;
+  bank[1][0][5].re = 1024;
+  CHECK_EQ("singular set valid", wsc_mon_taps(bank, 11, unity, &mon), 1);
+  CHECK_EQ("DGD of a singular set", mon.dgd, 4095);
   memset(bank, 0, sizeof(bank));
-  CHECK_EQ("zero bank not valid", wsc_mon_taps(bank, 11, unity, &pdl, &dgd), 0);
+  CHECK_EQ("zero bank not valid", wsc_mon_taps(bank, 11, unity, &mon), 0);
+  CHECK_EQ("zero bank PDL", mon.pdl, 0);
+  CHECK_EQ("zero bank DGD", mon.dgd, 0);
+
+  /* Random sets against a direct evaluation in double precision */
+  test_mon_taps_random();
+}
+
+/* PDL in dB, DGD in symbols and row delays in taps of a set, directly from
+ * H0 = sum M[t]*G and H1 = sum (t - C)*M[t]*G */
+static void taps_direct(const wsc_cplx_t bank[2][2][WSC_MAX_TAPS], int taps, const int gain[2],
+                        double *pdl_db, double *dgd, double delay[2])
+{
+  double complex h0[2][2];
+  double complex h1[2][2];
+  double complex det;
+  double complex b[2][2];
+  double complex disc;
+  double a;
+  double bb;
+  double complex e;
+  double root;
+  int centre = (taps - 1) / 2;
+  int p;
+  int q;
+  int t;
+
+  for (p = 0; p < 2; p++) {
+    for (q = 0; q < 2; q++) {
+      h0[p][q] = 0.0;
+      h1[p][q] = 0.0;
+      for (t = 0; t < taps; t++) {
+        double complex m = bank[p][q][t].re + I * bank[p][q][t].im;
+        h0[p][q] += m * gain[q];
+        h1[p][q] += (t - centre) * m * gain[q];
+      }
+    }
+  }
+  a    = cabs(h0[0][0]) * cabs(h0[0][0]) + cabs(h0[1][0]) * cabs(h0[1][0]);
+  bb   = cabs(h0[0][1]) * cabs(h0[0][1]) + cabs(h0[1][1]) * cabs(h0[1][1]);
+  e    = conj(h0[0][0]) * h0[0][1] + conj(h0[1][0]) * h0[1][1];
+  root = sqrt((a - bb) * (a - bb) + 4.0 * cabs(e) * cabs(e));
+  *pdl_db = 10.0 * log10((a + bb + root) / (a + bb - root));
+  det = h0[0][0] * h0[1][1] - h0[0][1] * h0[1][0];
+  b[0][0] = h0[1][1] * h1[0][0] - h0[0][1] * h1[1][0];
+  b[0][1] = h0[1][1] * h1[0][1] - h0[0][1] * h1[1][1];
+  b[1][0] = h0[0][0] * h1[1][0] - h0[1][0] * h1[0][0];
+  b[1][1] = h0[0][0] * h1[1][1] - h0[1][0] * h1[0][1];
+  disc = (b[0][0] - b[1][1]) * (b[0][0] - b[1][1]) + 4.0 * b[0][1] * b[1][0];
+  *dgd = 0.5 * sqrt(cabs(disc)) / cabs(det);
+  for (p = 0; p < 2; p++) {
+    double n = creal(h1[p][0] * conj(h0[p][0]) + h1[p][1] * conj(h0[p][1]));
+    double r = cabs(h0[p][0]) * cabs(h0[p][0]) + cabs(h0[p][1]) * cabs(h0[p][1]);
+    delay[p] = n / r;
+  }
+}
+
+static uint32_t draw(uint64_t *state)
+{
+  *state = *state * 6364136223846793005u + 1442695040888963407u;
+  return (uint32_t)(*state >> 33);
+}
+
+/* Random sets of taps within +-800 behind gains near unity */
+static void test_mon_taps_random(void)
+{
+  uint64_t rng = 11u;
+  int bad_pdl = 0;
+  int bad_dgd = 0;
+  int bad_delay = 0;
+  int n;
+
+    for (n = 0; n < 400; n++) {
+    wsc_cplx_t bank[2][2][WSC_MAX_TAPS];
+    wsc_mon_taps_t mon;
+    int taps = (n & 1) ? 11 : 7;
+    int gain[2];
+    double pdl_db;
+    double dgd;
+    double delay[2];
+    double want;
+    int p;
+    int q;
+    int t;
+
+    memset(bank, 0, sizeof(bank));
+    gain[0] = 200 + (int)(draw(&rng) % 120u);
+    gain[1] = 200 + (int)(draw(&rng) % 120u);
+    for (p = 0; p < 2; p++) {
+      for (q = 0; q < 2; q++) {
+        for (t = 0; t < taps; t++) {
+          bank[p][q][t].re = (int)(draw(&rng) % 1601u) - 800;
+          bank[p][q][t].im = (int)(draw(&rng) % 1601u) - 800;
+        }
+      }
+    }
+    if (!wsc_mon_taps(bank, taps, gain, &mon)) {
+      bad_pdl++;
+      continue;
+    }
+    taps_direct(bank, taps, gain, &pdl_db, &dgd, delay);
+
+    /* PDL within a code and 2 % of the eigenvalue difference over their
+     * sum, below 10 dB */
+    want = 10.0 * pdl_db;
+    if (want < 100.0) {
+      double g = (pow(10.0, pdl_db / 10.0) - 1.0) / (pow(10.0, pdl_db / 10.0) + 1.0);
+      if (fabs(mon.pdl - want) > 1.0 + 100.0 / log(10.0) * 2.0 / (1.0 - g * g) * 0.02 * g) {
+        bad_pdl++;
+      }
+    }
+
+    /* DGD within 1 %, a code and the cuts, below the largest code */
+    want = 256.0 * dgd;
+    if (want < 4000.0 && fabs(mon.dgd - want) > 2.0 + 0.02 * want) {
+      bad_dgd++;
+    }
+    for (p = 0; p < 2; p++) {
+      double quarters = floor(4.0 * delay[p]);
+      int centre = (taps - 1) / 2;
+      if (quarters > 4 * centre) quarters = 4 * centre;
+      if (quarters < -4 * centre) quarters = -4 * centre;
+      if (fabs(mon.delay[p] - quarters) > 1.0) {
+        bad_delay++;
+      }
+    }
+  }
+  CHECK_EQ("random sets: PDL off the direct value", bad_pdl, 0);
+  CHECK_EQ("random sets: DGD off the direct value", bad_dgd, 0);
+  CHECK_EQ("random sets: row delay off the direct value", bad_delay, 0);
 }
 
 static void test_ctrl_singularity(void)

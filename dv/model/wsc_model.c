@@ -576,7 +576,10 @@ int wsc_model_skew_engine(const wsc_model_t *model, int *split)
   if (split != NULL) {
     *split = model->ctrl.skew_split;
   }
-  return model->ctrl.skew_busy ? model->ctrl.skew_step + 1 : 0;
+  if (!model->ctrl.skew_busy) {
+    return 0;
+  }
+  return model->ctrl.skew_age < 254 ? model->ctrl.skew_age + 1 : 255;
 }
 
 int wsc_model_fast_loss(const wsc_model_t *model)

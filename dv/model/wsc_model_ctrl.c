@@ -363,7 +363,7 @@ static void datapath_reset(wsc_ctrl_t *c)
   c->centred         = 0;
   c->shift_pending   = 0;
   c->skew_busy       = 0;
-  c->skew_step       = 0;
+  c->skew_age        = 0;
   c->shifted         = 0;
   c->frame_number    = 0u;
   c->frame_position  = 0u;
@@ -393,6 +393,8 @@ static void datapath_reset(wsc_ctrl_t *c)
   c->snr_valid        = 0;
   c->tap_busy         = 0;
   c->tap_age          = 0;
+  c->tap_delay[0]     = 0;
+  c->tap_delay[1]     = 0;
   c->pdl              = 0;
   c->dgd              = 0;
   c->tap_result_epoch = 0;
@@ -818,62 +820,23 @@ static int skew_act(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view)
          !c->reinit_pending && !view->fast_loss && !view->los;
 }
 
-/* Centroids of both rows in quarter taps */
-static void centroids(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view, int quarters[WSC_NUM_POL])
+static int delay_distance(int delay, int shift)
 {
-  int T = c->taps;
-  int centre = (T - 1) / 2;
-  int p;
-  int q;
-  int t;
-  int x;
-
-  for (p = 0; p < WSC_NUM_POL; p++) {
-    int64_t energy = 0;
-    int64_t moment = 0;
-    for (t = 0; t < T; t++) {
-      int64_t squares = 0;
-      for (q = 0; q < WSC_NUM_POL; q++) {
-        int64_t re = view->bank[p][q][t].re;
-        int64_t im = view->bank[p][q][t].im;
-        squares += re * re + im * im;
-      }
-      energy += squares >> 6;
-      moment += (int64_t)t * (squares >> 6);
-    }
-    if (energy == 0) {
-      quarters[p] = 4 * centre;
-    } else {
-      quarters[p] = 0;
-      for (x = 1; x <= 4 * (T - 1); x++) {
-        if ((int64_t)x * energy <= 4 * moment) {
-          quarters[p]++;
-        }
-      }
-    }
-  }
-}
-
-static int quarter_distance(int quarters, int shift, int centre)
-{
-  int d = quarters + 8 * shift - 4 * centre;
+  int d = delay + 8 * shift;
   return d < 0 ? -d : d;
 }
 
-/* Centring shift of row 0 and the split for the skew k, first smallest cost
- * in ascending order */
-static void skew_choose(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, int k)
+/* Centring shift of row 0 and the split for the skew k from the in-band
+ * row delays, first smallest cost in ascending order */
+static void skew_choose(wsc_ctrl_t *c, const int delay[WSC_NUM_POL], int k)
 {
-  int quarters[WSC_NUM_POL];
   int r = shift_max(c);
-  int centre = (c->taps - 1) / 2;
   int best = -1;
   int s;
 
-  centroids(c, view, quarters);
   c->skew_centre = 0;
   for (s = -r; s <= r; s++) {
-    int cost = quarter_distance(quarters[0], s, centre);
+    int cost = delay_distance(delay[0], s);
     if (best < 0 || cost < best) {
       best           = cost;
       c->skew_centre = s;
@@ -885,8 +848,7 @@ static void skew_choose(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, int k)
   for (s = -r; s <= r; s++) {
     int other = s + k;
     if (other >= -r && other <= r) {
-      int cost = quarter_distance(quarters[0], other, centre) +
-                 quarter_distance(quarters[1], s, centre);
+      int cost = delay_distance(delay[0], other) + delay_distance(delay[1], s);
       if (best < 0 || cost < best) {
         best             = cost;
         c->skew_shift[0] = other;
@@ -896,28 +858,33 @@ static void skew_choose(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, int k)
   }
 }
 
-/* Engine of one clock: start, drop or the last step. Raises the centring
- * result or the shift request of the clock. */
+/* Engine of one clock: start, drop or the decision. A job decides in the
+ * write clock of the tap-monitor evaluation it waits for; tap_written is
+ * set when the monitor wrote in this clock, with its number in tap_eval.
+ * monitor_idle is the monitor's state held in the clock. Raises the
+ * centring result or the shift request of the clock. */
 static void skew_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_drive_t *drive,
-                      int applied, int *centre_done, int *shift_req)
+                      int applied, int monitor_idle, int tap_written, int *centre_done,
+                      int *shift_req)
 {
-  int last_step = 5 * c->taps - 1;
-
   *centre_done = 0;
   *shift_req   = 0;
   if (c->skew_busy) {
-    int last = c->skew_step == last_step;
+    int last   = tap_written && c->tap_eval == c->skew_eval;
     int freeze = view->fast_loss || view->los;
     int drop   = drive->clear || (c->skew_split && (c->reinit_pending || freeze)) ||
                (applied && !last);
+    if (last && !drop) {
+      skew_choose(c, c->tap_delay, c->skew_k);
+    }
     if (last) {
-      *centre_done = !c->skew_split;
+      *centre_done = !c->skew_split && !drive->clear;
       *shift_req   = c->skew_split && !c->reinit_pending && !freeze && !drive->clear;
     }
     if (drop || last) {
       c->skew_busy = 0;
     } else {
-      c->skew_step++;
+      c->skew_age++;
     }
     return;
   }
@@ -926,8 +893,10 @@ static void skew_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl
     c->skew_split = !(c->reinit_pending && !c->centred);
     c->skew_k     = wsc_sign_extend((uint32_t)view->pilot.skew & 0x3Fu, 6);
     c->skew_busy  = 1;
-    c->skew_step  = 0;
-    skew_choose(c, view, c->skew_k);
+    c->skew_age   = 0;
+    /* The monitor starts an evaluation in this clock when it is idle, and
+     * otherwise in the clock after its write */
+    c->skew_eval  = monitor_idle ? c->tap_eval : c->tap_eval + 1u;
   }
 }
 
@@ -1178,8 +1147,9 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
   }
 }
 
-/* PDL and DGD monitor, one clock */
-static void tap_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_drive_t *drive)
+/* PDL and DGD monitor, one clock; returns 1 in the clock that writes the
+ * results */
+static int tap_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_drive_t *drive)
 {
   if (drive->clear) {
     c->tap_busy  = 0;
@@ -1187,24 +1157,28 @@ static void tap_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
     c->pdl       = 0;
     c->dgd       = 0;
     c->tap_result_epoch = 0;
-    return;
+    return 0;
   }
   if (c->tap_busy) {
     c->tap_age++;
-    if (c->tap_age == 16 * c->taps + 30) {
+    if (c->tap_age == c->taps + 112) {
       c->tap_busy         = 0;
-      c->tap_valid        = c->tap_valid_next;
-      c->pdl              = c->tap_pdl_next;
-      c->dgd              = c->tap_dgd_next;
+      c->tap_valid        = c->tap_next.valid;
+      c->pdl              = c->tap_next.pdl;
+      c->dgd              = c->tap_next.dgd;
+      c->tap_delay[0]     = c->tap_next.delay[0];
+      c->tap_delay[1]     = c->tap_next.delay[1];
       c->tap_result_epoch = c->tap_epoch;
+      return 1;
     }
-    return;
+    return 0;
   }
-  c->tap_valid_next =
-      wsc_mon_taps(view->bank, c->taps, view->agc_gain, &c->tap_pdl_next, &c->tap_dgd_next);
-  c->tap_epoch      = view->bank_epoch & 15;
-  c->tap_busy       = 1;
-  c->tap_age        = 0;
+  wsc_mon_taps(view->bank, c->taps, view->agc_gain, &c->tap_next);
+  c->tap_epoch = view->bank_epoch & 15;
+  c->tap_busy  = 1;
+  c->tap_age   = 0;
+  c->tap_eval++;
+  return 0;
 }
 
 void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_view_t *view,
@@ -1228,6 +1202,8 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
   int reinit_raise;
   int rot_raise;
   int centre_done;
+  int monitor_idle;
+  int tap_written;
   int shift_raise;
   uint32_t dwell_next;
   uint32_t bounds_next;
@@ -1306,8 +1282,9 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
 
   /* Monitors and the skew engine, from the state held in the clock */
   snr_step(c, view, drive);
-  tap_step(c, view, drive);
-  skew_step(c, view, drive, applied, &centre_done, &shift_raise);
+  monitor_idle = !c->tap_busy;
+  tap_written  = tap_step(c, view, drive);
+  skew_step(c, view, drive, applied, monitor_idle, tap_written, &centre_done, &shift_raise);
 
   /* Sequencer */
   dwell_next  = c->seq_dwell + (counts ? 1u : 0u);

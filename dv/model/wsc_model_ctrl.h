@@ -256,6 +256,14 @@ typedef struct {
   wsc_frame_align_t  align;
 } wsc_ctrl_events_t;
 
+/* Results of one evaluation of the tap monitor */
+typedef struct {
+  int valid;
+  int pdl;
+  int dgd;
+  int delay[WSC_NUM_POL];
+} wsc_mon_taps_t;
+
 typedef struct {
   int      symbols;
   int      taps;
@@ -289,11 +297,12 @@ typedef struct {
   int      shift_value[WSC_NUM_POL];
   int      last_shift[WSC_NUM_POL];
 
-  /* Skew alignment engine: the result is computed at the start and
-   * delivered at the last step */
+  /* Skew alignment engine: the job waits for the evaluation of the tap
+   * monitor with the number skew_eval and decides in its write clock */
   int      skew_busy;
   int      skew_split;
-  int      skew_step;
+  uint32_t skew_eval;
+  int      skew_age;
   int      skew_k;
   int      skew_centre;
   int      skew_shift[WSC_NUM_POL];
@@ -347,13 +356,14 @@ typedef struct {
   int      snr_valid;
   int      snr_scale[WSC_NUM_POL];
 
-  /* PDL and DGD monitor */
+  /* PDL and DGD monitor: the evaluation in progress, its number, and the
+   * row delays it wrote */
   int      tap_busy;
   int      tap_age;
   int      tap_epoch;
-  int      tap_valid_next;
-  int      tap_pdl_next;
-  int      tap_dgd_next;
+  uint32_t tap_eval;
+  wsc_mon_taps_t tap_next;
+  int      tap_delay[WSC_NUM_POL];
   int      pdl;
   int      dgd;
   int      tap_result_epoch;
@@ -394,10 +404,10 @@ int      wsc_mon_dgd_code(int u);
  * tap): the terms D and q of step 4 */
 void     wsc_sing_terms(const wsc_cplx_t m[WSC_NUM_POL][WSC_NUM_POL], int64_t *power,
                         int64_t *ref);
-/* PDL and DGD codes of a coefficient set behind the AGC gains (unity 256);
- * returns 0 when not valid */
+/* PDL and DGD codes and the in-band row delays in quarter taps of a
+ * coefficient set behind the AGC gains (unity 256); returns valid */
 int      wsc_mon_taps(const wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS], int taps,
-                      const int gain[WSC_NUM_POL], int *pdl, int *dgd);
+                      const int gain[WSC_NUM_POL], wsc_mon_taps_t *result);
 
 /* Configuration of a set of shadowed register words */
 void wsc_ctrl_decode(const uint32_t *words, wsc_cfg_t *cfg);

@@ -180,121 +180,194 @@ int wsc_mon_dgd_code(int u)
   return v > 4095 ? 4095 : (int)v;
 }
 
-typedef struct {
-  int64_t a;
-  int64_t b;
-  int64_t h_re;
-  int64_t h_im;
-} herm_t;
-
-static int herm_shift(const herm_t *s, int bits)
+/* Cut of a set at bit b: the shift k = max(0, msb(V) - b) with V the OR of
+ * the magnitudes, 0 for an all-zero set */
+static int cut_shift(const int64_t *values, int count, int bit)
 {
-  uint64_t all = (uint64_t)abs64(s->a) | (uint64_t)abs64(s->b) | (uint64_t)abs64(s->h_re) |
-                 (uint64_t)abs64(s->h_im);
-  int k = all == 0u ? 0 : msb64(all) - (bits - 1);
+  uint64_t all = 0u;
+  int k;
+  int i;
 
+  for (i = 0; i < count; i++) {
+    all |= (uint64_t)abs64(values[i]);
+  }
+  k = all == 0u ? 0 : msb64(all) - bit;
   return k < 0 ? 0 : k;
 }
 
-/* Entry (q, r) scaled by g_q*g_r, after the sums are cut to 16 bits */
-static void herm_scale(const herm_t *s, const int64_t weight[3], int *k, herm_t *out)
+static int cut(int64_t *values, int count, int bit)
 {
-  *k          = herm_shift(s, 15);
-  out->a      = wsc_floor_pow2(s->a, *k) * weight[0];
-  out->b      = wsc_floor_pow2(s->b, *k) * weight[1];
-  out->h_re   = wsc_floor_pow2(s->h_re, *k) * weight[2];
-  out->h_im   = wsc_floor_pow2(s->h_im, *k) * weight[2];
+  int k = cut_shift(values, count, bit);
+  int i;
+
+  for (i = 0; i < count; i++) {
+    values[i] = wsc_floor_pow2(values[i], k);
+  }
+  return k;
 }
 
-static void herm_norm(const herm_t *s, int *k, int64_t *s2, int64_t *r2)
+/* In-band delay of a row in quarter taps, floor(4n/r) in [-4C, 4C], by
+ * counting */
+static int row_delay(int64_t n, int64_t r, int centre)
 {
-  int64_t as;
-  int64_t bs;
-  int64_t cr;
-  int64_t ci;
+  int delay = -4 * centre;
+  int x;
 
-  *k  = herm_shift(s, 14);
-  as  = wsc_floor_pow2(s->a, *k);
-  bs  = wsc_floor_pow2(s->b, *k);
-  cr  = wsc_floor_pow2(s->h_re, *k);
-  ci  = wsc_floor_pow2(s->h_im, *k);
-  *s2 = as + bs;
-  *r2 = (as - bs) * (as - bs) + (2 * cr) * (2 * cr) + (2 * ci) * (2 * ci);
+  if (r == 0) {
+    return 0;
+  }
+  for (x = -4 * centre + 1; x <= 4 * centre; x++) {
+    if ((int64_t)x * r <= 4 * n) {
+      delay++;
+    }
+  }
+  return delay;
 }
+
+/* Component index of entry (p, q): re at 2(2p + q), im one above */
+#define RE(p, q) (2 * (2 * (p) + (q)))
+#define IM(p, q) (2 * (2 * (p) + (q)) + 1)
 
 int wsc_mon_taps(const wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS], int taps,
-                 const int gain[WSC_NUM_POL], int *pdl, int *dgd)
+                 const int gain[WSC_NUM_POL], wsc_mon_taps_t *result)
 {
-  herm_t plain  = {0, 0, 0, 0};
-  herm_t weight = {0, 0, 0, 0};
-  herm_t scaled;
-  herm_t scaled_w;
-  int64_t product[3];
-  int64_t factor[3];
+  int64_t sums[16];
+  int64_t h[16];
+  int64_t *h0 = h;
+  int64_t *h1 = h + 8;
+  int64_t gram[4];
+  int64_t bmat[6];
+  int64_t dv[2];
+  int64_t det[2];
+  int64_t b00[2];
+  int64_t b11[2];
+  int64_t z;
+  int64_t y;
   int64_t s2;
   int64_t r2;
-  int64_t s2w;
-  int64_t r2w;
-  int k;
-  int kw;
-  int pre;
-  int prew;
-  int shift;
   int centre = (taps - 1) / 2;
+  int k3;
+  int k4;
+  int k5;
   int p;
+  int q;
   int t;
 
+  result->valid = 0;
+  result->pdl   = 0;
+  result->dgd   = 0;
+  result->delay[0] = 0;
+  result->delay[1] = 0;
+
+  /* Response at the carrier and its slope, cut together at bit 14 */
   for (p = 0; p < WSC_NUM_POL; p++) {
-    for (t = 0; t < taps; t++) {
-      wsc_cplx_t x = bank[p][0][t];
-      wsc_cplx_t y = bank[p][1][t];
-      int64_t aa   = (int64_t)x.re * x.re + (int64_t)x.im * x.im;
-      int64_t bb   = (int64_t)y.re * y.re + (int64_t)y.im * y.im;
-      int64_t hr   = (int64_t)x.re * y.re + (int64_t)x.im * y.im;
-      int64_t hi   = (int64_t)x.re * y.im - (int64_t)x.im * y.re;
-      plain.a += aa;
-      plain.b += bb;
-      plain.h_re += hr;
-      plain.h_im += hi;
-      weight.a += (t - centre) * aa;
-      weight.b += (t - centre) * bb;
-      weight.h_re += (t - centre) * hr;
-      weight.h_im += (t - centre) * hi;
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      int64_t s_re = 0;
+      int64_t s_im = 0;
+      int64_t w_re = 0;
+      int64_t w_im = 0;
+      for (t = 0; t < taps; t++) {
+        s_re += bank[p][q][t].re;
+        s_im += bank[p][q][t].im;
+        w_re += (int64_t)(t - centre) * bank[p][q][t].re;
+        w_im += (int64_t)(t - centre) * bank[p][q][t].im;
+      }
+      sums[RE(p, q)]     = s_re;
+      sums[IM(p, q)]     = s_im;
+      sums[8 + RE(p, q)] = w_re;
+      sums[8 + IM(p, q)] = w_im;
     }
   }
+  cut(sums, 16, 14);
 
-  /* Gain products g0^2, g1^2 and g0*g1 cut to 15 bits together */
-  product[0] = (int64_t)(gain[0] & 0xFFF) * (gain[0] & 0xFFF);
-  product[1] = (int64_t)(gain[1] & 0xFFF) * (gain[1] & 0xFFF);
-  product[2] = (int64_t)(gain[0] & 0xFFF) * (gain[1] & 0xFFF);
+  /* Column gains, then h0 and h1 cut together at bit 14 */
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      int64_t g = gain[q] & 0xFFF;
+      h0[RE(p, q)] = sums[RE(p, q)] * g;
+      h0[IM(p, q)] = sums[IM(p, q)] * g;
+      h1[RE(p, q)] = sums[8 + RE(p, q)] * g;
+      h1[IM(p, q)] = sums[8 + IM(p, q)] * g;
+    }
+  }
+  cut(h, 16, 14);
+
+  /* Gram sums a, b and e */
+  gram[0] = h0[RE(0, 0)] * h0[RE(0, 0)] + h0[IM(0, 0)] * h0[IM(0, 0)] +
+            h0[RE(1, 0)] * h0[RE(1, 0)] + h0[IM(1, 0)] * h0[IM(1, 0)];
+  gram[1] = h0[RE(0, 1)] * h0[RE(0, 1)] + h0[IM(0, 1)] * h0[IM(0, 1)] +
+            h0[RE(1, 1)] * h0[RE(1, 1)] + h0[IM(1, 1)] * h0[IM(1, 1)];
+  gram[2] = h0[RE(0, 0)] * h0[RE(0, 1)] + h0[IM(0, 0)] * h0[IM(0, 1)] +
+            h0[RE(1, 0)] * h0[RE(1, 1)] + h0[IM(1, 0)] * h0[IM(1, 1)];
+  gram[3] = h0[RE(0, 0)] * h0[IM(0, 1)] - h0[IM(0, 0)] * h0[RE(0, 1)] +
+            h0[RE(1, 0)] * h0[IM(1, 1)] - h0[IM(1, 0)] * h0[RE(1, 1)];
+
+  /* Row sums and in-band delays */
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    int64_t n = 0;
+    int64_t r = 0;
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      n += h1[RE(p, q)] * h0[RE(p, q)] + h1[IM(p, q)] * h0[IM(p, q)];
+      r += h0[RE(p, q)] * h0[RE(p, q)] + h0[IM(p, q)] * h0[IM(p, q)];
+    }
+    result->delay[p] = row_delay(n, r, centre);
+  }
+
+  /* Determinant and B = adj(h0)*h1 */
   {
-    uint64_t all = (uint64_t)(product[0] | product[1] | product[2]);
-    shift = all == 0u ? 0 : msb64(all) - 14;
-    if (shift < 0) {
-      shift = 0;
-    }
-  }
-  for (p = 0; p < 3; p++) {
-    factor[p] = product[p] >> shift;
-  }
+    int64_t a_re = h0[RE(0, 0)], a_im = h0[IM(0, 0)];
+    int64_t b_re = h0[RE(0, 1)], b_im = h0[IM(0, 1)];
+    int64_t c_re = h0[RE(1, 0)], c_im = h0[IM(1, 0)];
+    int64_t d_re = h0[RE(1, 1)], d_im = h0[IM(1, 1)];
+    int64_t e_re = h1[RE(0, 0)], e_im = h1[IM(0, 0)];
+    int64_t f_re = h1[RE(0, 1)], f_im = h1[IM(0, 1)];
+    int64_t g_re = h1[RE(1, 0)], g_im = h1[IM(1, 0)];
+    int64_t i_re = h1[RE(1, 1)], i_im = h1[IM(1, 1)];
 
-  herm_scale(&plain, factor, &pre, &scaled);
-  herm_scale(&weight, factor, &prew, &scaled_w);
-  herm_norm(&scaled, &k, &s2, &r2);
-  herm_norm(&scaled_w, &kw, &s2w, &r2w);
-  k += pre;
-  kw += prew;
-  *pdl = 0;
-  *dgd = 0;
+    det[0] = (a_re * d_re - a_im * d_im) - (b_re * c_re - b_im * c_im);
+    det[1] = (a_re * d_im + a_im * d_re) - (b_re * c_im + b_im * c_re);
+    b00[0] = (d_re * e_re - d_im * e_im) - (b_re * g_re - b_im * g_im);
+    b00[1] = (d_re * e_im + d_im * e_re) - (b_re * g_im + b_im * g_re);
+    bmat[2] = (d_re * f_re - d_im * f_im) - (b_re * i_re - b_im * i_im);
+    bmat[3] = (d_re * f_im + d_im * f_re) - (b_re * i_im + b_im * i_re);
+    bmat[4] = (a_re * g_re - a_im * g_im) - (c_re * e_re - c_im * e_im);
+    bmat[5] = (a_re * g_im + a_im * g_re) - (c_re * e_im + c_im * e_re);
+    b11[0] = (a_re * i_re - a_im * i_im) - (c_re * f_re - c_im * f_im);
+    b11[1] = (a_re * i_im + a_im * i_re) - (c_re * f_im + c_im * f_re);
+  }
+  bmat[0] = b00[0] - b11[0];
+  bmat[1] = b00[1] - b11[1];
+
+  /* D = f^2 + 4*B01*B10 on the cut values */
+  k3 = cut(bmat, 6, 13);
+  dv[0] = bmat[0] * bmat[0] - bmat[1] * bmat[1] +
+          4 * (bmat[2] * bmat[4] - bmat[3] * bmat[5]);
+  dv[1] = 2 * bmat[0] * bmat[1] + 4 * (bmat[2] * bmat[5] + bmat[3] * bmat[4]);
+  k4 = cut(dv, 2, 14);
+  k5 = cut(det, 2, 14);
+  z  = dv[0] * dv[0] + dv[1] * dv[1];
+  y  = det[0] * det[0] + det[1] * det[1];
+
+  /* Eigenvalue sum and difference of h0^H*h0 */
+  cut(gram, 4, 13);
+  s2 = gram[0] + gram[1];
+  r2 = (gram[0] - gram[1]) * (gram[0] - gram[1]) + (2 * gram[2]) * (2 * gram[2]) +
+       (2 * gram[3]) * (2 * gram[3]);
+
   if (s2 == 0) {
     return 0;
   }
+  result->valid = 1;
   if (r2 != 0) {
-    *pdl = wsc_mon_pdl_code(2 * wsc_mon_log((uint64_t)s2) - wsc_mon_log((uint64_t)r2));
+    result->pdl = wsc_mon_pdl_code(2 * wsc_mon_log((uint64_t)s2) - wsc_mon_log((uint64_t)r2));
   }
-  if (r2w != 0) {
-    *dgd = wsc_mon_dgd_code(wsc_mon_log((uint64_t)r2w) + 128 * kw -
-                            2 * wsc_mon_log((uint64_t)s2) - 128 * k + 1024);
+  if (y == 0) {
+    result->dgd = 4095;
+  } else if (z != 0) {
+    int64_t u = wsc_floor_pow2(1792 + wsc_mon_log((uint64_t)z) - 2 * wsc_mon_log((uint64_t)y) +
+                                   256 * (k3 - k5) + 128 * k4,
+                               1);
+    result->dgd = wsc_mon_dgd_code((int)u);
   }
   return 1;
 }
