@@ -21,6 +21,9 @@ SLICE_DEFAULTS = [
 ]
 
 
+SIZES = [16, 11]
+
+
 def channel(index, seed):
     draw = random.Random(seed * 1000 + index)
     jones = 2 if index == 0 else 1
@@ -29,19 +32,24 @@ def channel(index, seed):
     return jones, pdl, offset
 
 
-def run_one(binary, index, seed, snr, symbols, count_after):
+def run_one(binary, index, seed, snr, symbols, count_after, leak):
     jones, pdl, offset = channel(index, seed)
     command = [binary, "--format", "16qam", "--snr", str(snr), "--seed", str(seed * 1000 + index),
                "--symbols", str(symbols), "--jones", str(jones), "--pdl", str(pdl),
-               "--foffset", str(offset), "--count-after", str(count_after)] + SLICE_DEFAULTS
+               "--foffset", str(offset), "--count-after", str(count_after),
+               "--S", str(SIZES[0]), "--taps", str(SIZES[1]),
+               "--set", "leak=%d" % leak] + SLICE_DEFAULTS
     done = subprocess.run(command, capture_output=True, text=True, check=False)
     line = [l for l in done.stdout.splitlines() if l.startswith("snr_db")]
     if not line:
-        return index, jones, pdl, offset, None, None, done.stderr.strip()
+        return index, jones, pdl, offset, None, None, None, done.stderr.strip()
     words = line[-1].split()
     ber = float(words[words.index("ber") + 1])
     aligned = int(words[words.index("aligned") + 1])
-    return index, jones, pdl, offset, ber, aligned, ""
+    taps = {key: float(words[words.index(key) + 1])
+            for key in ("band_rest", "band_rest_budget", "band_rest_deadline", "band_settled",
+                        "centre_det", "centre_least")}
+    return index, jones, pdl, offset, ber, aligned, taps, ""
 
 
 def main():
@@ -54,23 +62,59 @@ def main():
     parser.add_argument("--count-after", type=int, default=50000)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--mu-cma", default=MU_CMA)
+    parser.add_argument("--leak", type=int, default=0, help="ADAPT.LEAK, 0 for none")
+    parser.add_argument("--symbols-per-clock", type=int, default=16)
+    parser.add_argument("--taps", type=int, default=11)
     args = parser.parse_args()
+    SIZES[0] = args.symbols_per_clock
+    SIZES[1] = args.taps
     for k, value in enumerate(SLICE_DEFAULTS):
         if value == MU_CMA and SLICE_DEFAULTS[k - 1] in ("--cma-mu", "--mu"):
             SLICE_DEFAULTS[k] = args.mu_cma
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(
-            lambda i: run_one(args.binary, i, args.seed, args.snr, args.symbols, args.count_after),
+            lambda i: run_one(args.binary, i, args.seed, args.snr, args.symbols, args.count_after,
+                              args.leak),
             range(args.channels)))
     misses = 0
-    for index, jones, pdl, offset, ber, aligned, error in results:
+    settled = []
+    least = []
+    budget = []
+    deadline = []
+    for index, jones, pdl, offset, ber, aligned, taps, error in results:
         ok = ber is not None and aligned and ber < 1e-2
         misses += 0 if ok else 1
-        print("channel %3d %s PDL %.2f dB offset %7.1f MHz: %s BER %s %s" %
+        tap_text = ""
+        if taps is not None:
+            tap_text = "rest %.3f %.3f %.3f settled %d centre %.3f least %.3f" % (
+                taps["band_rest_budget"], taps["band_rest_deadline"], taps["band_rest"],
+                taps["band_settled"], taps["centre_det"], taps["centre_least"])
+            budget.append(taps["band_rest_budget"])
+            deadline.append(taps["band_rest_deadline"])
+            settled.append(taps["band_settled"] if taps["band_settled"] >= 0 else float("inf"))
+            if ok:
+                least.append(taps["centre_least"])
+        print("channel %3d %s PDL %.2f dB offset %7.1f MHz: %s BER %s %s %s" %
               (index, "example" if jones == 2 else "unitary", pdl, offset / 1e6,
-               "tracking" if ok else "MISS", "%.3e" % ber if ber is not None else "-", error))
-    print("model acquisition, MU_CMA %s: %d of %d channels with BER below 1e-2 from symbol %d on, %d misses" %
-          (args.mu_cma, args.channels - misses, args.channels, args.count_after, misses))
+               "tracking" if ok else "MISS", "%.3e" % ber if ber is not None else "-", tap_text,
+               error))
+    print("model acquisition, MU_CMA %s LEAK %d: %d of %d channels with BER below 1e-2 from symbol %d on, %d misses" %
+          (args.mu_cma, args.leak, args.channels - misses, args.channels, args.count_after, misses))
+    if settled:
+        settled.sort()
+        print("out-of-band rest below %.2f of the start: median symbol %s, worst %s, %d channels within %d symbols" %
+              (0.1, settled[len(settled) // 2], settled[-1],
+               sum(1 for v in settled if v <= args.count_after), args.count_after))
+    if budget:
+        budget.sort()
+        deadline.sort()
+        print("out-of-band rest |Hpi|^2/|H0|^2 (1 at the start): median %.3f, worst %.3f at symbol 29600; median %.3f, worst %.3f at symbol %d" %
+              (budget[len(budget) // 2], budget[-1], deadline[len(deadline) // 2], deadline[-1],
+               args.count_after))
+    if least:
+        least.sort()
+        print("centre-tap |det|^2 over the row powers in MDDA, tracking channels: least %.4f, median %.4f" %
+              (least[0], least[len(least) // 2]))
     return 0
 
 

@@ -29,6 +29,7 @@ typedef struct {
   int    separate_carrier;
   long   single_ring_blocks;
   long   count_after;
+  long   budget;
   int    trace;
   long   window;
   double sweep_low;
@@ -74,6 +75,12 @@ typedef struct {
   double gain_db[2];
   double freq_word;
   double shifts;
+  double band_rest;
+  double band_rest_budget;
+  double band_rest_deadline;
+  long   band_settled;
+  double centre_det;
+  double centre_least;
 } result_t;
 
 /* =============================================================================
@@ -156,13 +163,67 @@ static void monitor_result(const monitor_t *mon, double *iso_db, int *source, in
   }
 }
 
+/* =============================================================================
+ * Tap measures
+ * =============================================================================
+ *
+ * The T/2 taps respond at the symbol rate with Hpi = sum of (-1)^(t-c) M[t],
+ * outside the signal band, where the centre-tap start gets no gradient. The
+ * rest of the start is |Hpi|^2 over |H0|^2 (Frobenius norms), 1 at the
+ * start. The centre-tap ratio is |det M[c]|^2 over the product of its row
+ * powers.
+ */
+#define BAND_SETTLED 0.1
+
+static void tap_measures(wsc_algo_t *model, int taps, double *band_rest, double *centre_det) {
+  double h0_re[4] = {0.0};
+  double h0_im[4] = {0.0};
+  double hpi_re[4] = {0.0};
+  double hpi_im[4] = {0.0};
+  double c_re[4];
+  double c_im[4];
+  double h0_norm = 0.0;
+  double hpi_norm = 0.0;
+  double det_re;
+  double det_im;
+  double row0;
+  double row1;
+  int    centre = (taps - 1) / 2;
+  int    i;
+  int    t;
+  for (i = 0; i < 4; i++) {
+    for (t = 0; t < taps; t++) {
+      double re;
+      double im;
+      double sign = ((t - centre) & 1) ? -1.0 : 1.0;
+      wsc_algo_get_coef(model, i / 2, i % 2, t, &re, &im);
+      h0_re[i] += re;
+      h0_im[i] += im;
+      hpi_re[i] += sign * re;
+      hpi_im[i] += sign * im;
+      if (t == centre) {
+        c_re[i] = re;
+        c_im[i] = im;
+      }
+    }
+    h0_norm += h0_re[i] * h0_re[i] + h0_im[i] * h0_im[i];
+    hpi_norm += hpi_re[i] * hpi_re[i] + hpi_im[i] * hpi_im[i];
+  }
+  *band_rest = h0_norm > 0.0 ? hpi_norm / h0_norm : 1.0;
+  det_re = c_re[0] * c_re[3] - c_im[0] * c_im[3] - c_re[1] * c_re[2] + c_im[1] * c_im[2];
+  det_im = c_re[0] * c_im[3] + c_im[0] * c_re[3] - c_re[1] * c_im[2] - c_im[1] * c_re[2];
+  row0 = c_re[0] * c_re[0] + c_im[0] * c_im[0] + c_re[1] * c_re[1] + c_im[1] * c_im[1];
+  row1 = c_re[2] * c_re[2] + c_im[2] * c_im[2] + c_re[3] * c_re[3] + c_im[3] * c_im[3];
+  *centre_det = row0 * row1 > 0.0 ? (det_re * det_re + det_im * det_im) / (row0 * row1) : 0.0;
+}
+
 static void usage(void) {
   fprintf(stderr,
           "usage: run_algo [--format qpsk|16qam|64qam] [--snr dB] [--seed N]\n"
           "                [--symbols N] [--S 16|4] [--taps T] [--mu m] [--half h]\n"
           "                [--jones 0|1|2] [--pdl dB] [--dgd symbols] [--linewidth dfT]\n"
           "                [--foffset Hz] [--rotation rad/s] [--gaps mode]\n"
-          "                [--count-after N] [--separate-carrier 0|1]\n"
+          "                [--count-after N] [--budget N] [--separate-carrier 0|1]\n"
           "                [--single-ring-blocks N] [--trace] [--window N]\n"
           "                [--sweep low:high:step] [--cma-blocks N] [--mode 0|1]\n"
           "                [--dpc 0|1] [--dpc-mu m] [--dd-mu m] [--seq 0|1|2] [--freq 0|1]\n"
@@ -257,6 +318,8 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   memset(result, 0, sizeof(*result));
   result->converged       = -1;
   result->worst_iso_after = 99.0;
+  result->band_settled    = -1;
+  result->centre_least    = 1.0;
   while (wsc_chan_stat(ch, "blocks_out") * opt->symbols_per_clock < opt->symbols) {
     int valid;
     int out_valid;
@@ -328,6 +391,25 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
       }
     }
     if (valid) {
+      double band_rest;
+      double centre_det;
+      tap_measures(model, opt->taps, &band_rest, &centre_det);
+      if ((model_blocks + 1) * opt->symbols_per_clock == opt->budget ||
+          (model_blocks * opt->symbols_per_clock < opt->budget &&
+           (model_blocks + 1) * opt->symbols_per_clock > opt->budget)) {
+        result->band_rest_budget = band_rest;
+      }
+      if ((model_blocks + 1) * opt->symbols_per_clock == opt->count_after ||
+          (model_blocks * opt->symbols_per_clock < opt->count_after &&
+           (model_blocks + 1) * opt->symbols_per_clock > opt->count_after)) {
+        result->band_rest_deadline = band_rest;
+      }
+      if (band_rest < BAND_SETTLED && result->band_settled < 0) {
+        result->band_settled = (model_blocks + 1) * opt->symbols_per_clock;
+      }
+      if ((int)wsc_algo_stat(model, "seq_state") == 6 && centre_det < result->centre_least) {
+        result->centre_least = centre_det;
+      }
       model_blocks++;
     }
     for (k = 0; k < 16; k++) {
@@ -361,6 +443,7 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   result->dd_error    = wsc_algo_stat(model, "dd_error");
   result->freq_word   = wsc_algo_stat(model, "freq_word");
   result->shifts      = wsc_algo_stat(model, "shifts");
+  tap_measures(model, opt->taps, &result->band_rest, &result->centre_det);
   wsc_algo_free(model);
   wsc_chan_free(ch);
 }
@@ -368,11 +451,15 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
 static void print_result(double snr_db, const result_t *r) {
   printf("snr_db %6.2f ber %.4e bits %.0f mi %.4f aligned %d swap %d delay %d %d "
          "quad %d %d slips %.0f cma_error %.4f ring_error %.4f dd_error %.4f "
-         "iso %.2f %.2f gain_db %.2f %.2f src %d %d converged %ld freq_word %.0f shifts %.0f\n",
+         "iso %.2f %.2f gain_db %.2f %.2f src %d %d converged %ld freq_word %.0f shifts %.0f "
+         "band_rest %.4f band_rest_budget %.4f band_rest_deadline %.4f band_settled %ld "
+         "centre_det %.4f centre_least %.4f\n",
          snr_db, r->ber, r->bits, r->mi, r->aligned, r->swap, r->delay[0], r->delay[1],
          r->quadrant[0], r->quadrant[1], r->slips, r->cma_error, r->ring_error, r->dd_error,
          r->iso_db[0], r->iso_db[1], r->gain_db[0], r->gain_db[1], r->source[0], r->source[1],
-         r->converged, r->freq_word, r->shifts);
+         r->converged, r->freq_word, r->shifts, r->band_rest, r->band_rest_budget,
+         r->band_rest_deadline, r->band_settled, r->centre_det,
+         r->centre_least);
 }
 
 int main(int argc, char **argv) {
@@ -391,6 +478,7 @@ int main(int argc, char **argv) {
   opt.half              = 2;
   opt.jones             = 1;
   opt.count_after       = 100000;
+  opt.budget            = 29600;
   opt.window            = 8192;
   opt.dpc_shift         = 5;
   opt.dd_shift          = 8;
@@ -428,6 +516,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(arg, "--separate-carrier")) opt.separate_carrier = atoi(value);
     else if (!strcmp(arg, "--single-ring-blocks")) opt.single_ring_blocks = atol(value);
     else if (!strcmp(arg, "--count-after")) opt.count_after = atol(value);
+    else if (!strcmp(arg, "--budget")) opt.budget = atol(value);
     else if (!strcmp(arg, "--window")) opt.window = atol(value);
     else if (!strcmp(arg, "--cma-blocks")) opt.cma_blocks = atol(value);
     else if (!strcmp(arg, "--mode")) opt.mode = atoi(value);
