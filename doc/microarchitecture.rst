@@ -2307,8 +2307,9 @@ butterfly, and the gains in ``H0`` bring that part back into the estimate.
 the copied epoch when ``S2`` is 0. Otherwise both are written with VALID
 set. Hard reset and soft reset clear PDL and DGD.
 
-**Engine.** One 16-by-16 signed multiplier with a registered input and a
-registered output forms every product of an evaluation in turn: the 16
+**Engine.** One 17-by-16 signed multiplier with a registered input and a
+registered output forms every product of an evaluation in turn (the
+17-bit operand carries the sign of a product that is subtracted): the 16
 gain products, the 64 products of the Gram sums, the row sums, ``d`` and
 ``B`` (the eight squares of the components of ``h0`` serve both ``a``, ``b``
 and ``r_p``), the 7 products of ``D`` and the 2 of ``y``, the 3 of ``R2`` and the 2

@@ -53,6 +53,7 @@ rtl/pilot/wsc_pilot.sv
 rtl/demap/wsc_demap_dim.sv
 rtl/demap/wsc_demap.sv
 rtl/ctrl/wsc_mon_tables_pkg.sv
+rtl/ctrl/wsc_mon_arith_pkg.sv
 rtl/ctrl/wsc_apb_regs.sv
 rtl/ctrl/wsc_commit.sv
 rtl/ctrl/wsc_coef_window.sv

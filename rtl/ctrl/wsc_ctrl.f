@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
 rtl/ctrl/wsc_mon_tables_pkg.sv
+rtl/ctrl/wsc_mon_arith_pkg.sv
 rtl/ctrl/wsc_apb_regs.sv
 rtl/ctrl/wsc_commit.sv
 rtl/ctrl/wsc_coef_window.sv

@@ -172,6 +172,9 @@ module wsc_ctrl
   logic       [    APB_DATA_W-1:0]              snr_word;
   logic       [    APB_DATA_W-1:0]              pdl_word;
   logic       [    APB_DATA_W-1:0]              dgd_word;
+  logic                                         tap_eval_start;
+  logic                                         tap_eval_done;
+  logic       [       NUM_POL-1:0][ROW_DELAY_W-1:0] row_delay;
   logic                                         auto_scale_valid;
   logic       [       NUM_POL-1:0][LLR_SCALE_W-1:0] auto_scale;
 
@@ -386,7 +389,9 @@ module wsc_ctrl
       .skew_i          (pilot_status_i.skew),
       .skew_epoch_i    (pilot_status_i.skew_epoch),
       .restart_o       (skew_restart),
-      .bank_i          (active_coef_i),
+      .eval_start_i    (tap_eval_start),
+      .eval_done_i     (tap_eval_done),
+      .row_delay_i     (row_delay),
       .bank_epoch_i    (active_epoch_i),
       .acc_epoch_i     (acc_epoch_i),
       .op_ack_i        (op_ack_i),
@@ -501,7 +506,10 @@ module wsc_ctrl
       .active_epoch_i(active_epoch_i),
       .agc_gain_i    (agc_gain_i),
       .pdl_word_o    (pdl_word),
-      .dgd_word_o    (dgd_word)
+      .dgd_word_o    (dgd_word),
+      .eval_start_o  (tap_eval_start),
+      .eval_done_o   (tap_eval_done),
+      .row_delay_o   (row_delay)
   );
 
   // ===========================================================================

@@ -1,5 +1,5 @@
 // =============================================================================
-// wsc_mon_taps.sv: PDL and DGD estimates from the butterfly taps
+// wsc_mon_taps.sv: PDL, DGD and row delays from the in-band response
 // =============================================================================
 
 `include "wsc_assert.svh"
@@ -7,6 +7,7 @@
 module wsc_mon_taps
   import wsc_pkg::*;
   import wsc_mon_tables_pkg::*;
+  import wsc_mon_arith_pkg::*;
 #(
     parameter int unsigned T = TAPS_PRODUCT
 ) (
@@ -16,67 +17,145 @@ module wsc_mon_taps
 
     input coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] active_coef_i,
     input logic  [EPOCH_W-1:0]                     active_epoch_i,
-    input logic  [NUM_POL-1:0][GAIN_W-1:0]         agc_gain_i,
+    input logic  [NUM_POL-1:0][ GAIN_W-1:0]        agc_gain_i,
 
     output logic [APB_DATA_W-1:0] pdl_word_o,
-    output logic [APB_DATA_W-1:0] dgd_word_o
+    output logic [APB_DATA_W-1:0] dgd_word_o,
+
+    // Row delays for the skew alignment
+    output logic                                eval_start_o,
+    output logic                                eval_done_o,
+    output logic [NUM_POL-1:0][ROW_DELAY_W-1:0] row_delay_o
 );
 
-  localparam int unsigned STEP_W = 9;
-  localparam int unsigned PRODUCTS = 16 * T;
-  localparam int unsigned STEP_GAIN = PRODUCTS + 1;
-  localparam int unsigned STEP_CENTRE = PRODUCTS + 5;
-  localparam int unsigned STEP_PRE = PRODUCTS + 6;
-  localparam int unsigned STEP_SCALE = PRODUCTS + 7;
-  localparam int unsigned STEP_NORM = PRODUCTS + 17;
-  localparam int unsigned STEP_SQUARE = PRODUCTS + 18;
-  localparam int unsigned STEP_PARTS = PRODUCTS + 26;
-  localparam int unsigned STEP_LOG = PRODUCTS + 27;
-  localparam int unsigned STEP_RATIO = PRODUCTS + 28;
-  localparam int unsigned STEP_TABLE = PRODUCTS + 29;
-  localparam int unsigned CENTRE_TAP = (T - 1) / 2;
-  localparam int unsigned STEP_WRITE = PRODUCTS + 30;
+  localparam int CENTRE = int'((T - 1) / 2);
+  localparam int QUARTERS = 4 * CENTRE;
+
+  // Step of each phase, in clocks after the copy
+  localparam int unsigned STEP_SLOPE = T + 1;
+  localparam int unsigned STEP_CUT_S_OR = T + 2;
+  localparam int unsigned STEP_CUT_S = T + 3;
+  localparam int unsigned STEP_GAIN = T + 4;
+  localparam int unsigned STEP_CUT_H_OR = T + 22;
+  localparam int unsigned STEP_CUT_H = T + 23;
+  localparam int unsigned STEP_MAIN = T + 24;
+  localparam int unsigned STEP_QUOT = T + 42;
+  localparam int unsigned STEP_CUT_B_OR = T + 90;
+  localparam int unsigned STEP_CUT_B = T + 91;
+  localparam int unsigned STEP_TERMS = T + 92;
+  localparam int unsigned STEP_DPROD = T + 92;
+  localparam int unsigned STEP_YPROD = T + 99;
+  localparam int unsigned STEP_DFORM = T + 101;
+  localparam int unsigned STEP_RPROD = T + 101;
+  localparam int unsigned STEP_CUT_D_OR = T + 102;
+  localparam int unsigned STEP_CUT_D = T + 103;
+  localparam int unsigned STEP_ZPROD = T + 104;
+  localparam int unsigned STEP_PARTS = T + 108;
+  localparam int unsigned STEP_LOG = T + 109;
+  localparam int unsigned STEP_RATIO = T + 110;
+  localparam int unsigned STEP_TABLE = T + 111;
+  localparam int unsigned STEP_WRITE = T + 112;
+  localparam int unsigned STEP_W = $clog2(STEP_WRITE + 1);
+
+  localparam int unsigned GAIN_PRODUCTS = 16;
+  localparam int unsigned MAIN_PRODUCTS = 64;
+  localparam int unsigned D_PRODUCTS = 7;
+
+  localparam int unsigned OPERAND_A_W = 17;
   localparam int unsigned MUL_W = 16;
-  localparam int unsigned PROD_W = 2 * MUL_W;
-  localparam int unsigned SUM_W = 34;
-  localparam int unsigned SUM_LOW_W = SUM_W / 2;
-  localparam int unsigned SUM_HIGH_W = SUM_W - SUM_LOW_W;
-  localparam int unsigned GAIN_PROD_W = 2 * GAIN_W;
-  localparam int unsigned PRE_BITS = 15;
-  localparam int unsigned NORM_BITS = 14;
-  localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned LOG_W = 12;
+  localparam int unsigned PROD_W = OPERAND_A_W + MUL_W;
+  localparam int unsigned TAP_SUM_W = COEF_W + 4;
+  localparam int unsigned MOMENT_W = COEF_W + 8;
+  localparam int unsigned SLOPE_W = COEF_W + 6;
+  localparam int unsigned GAINED_W = MUL_W + GAIN_W + 1;
+  localparam int unsigned TERM_W = 36;
+  localparam int unsigned FORM_W = TERM_W + 3;
+  localparam int unsigned QUOT_W = 40;
+  localparam int unsigned CANDIDATE_W = $clog2(2 * QUARTERS + 1);
+  localparam int unsigned LOG_W = MON_LOG_W;
   localparam int unsigned RATIO_W = 16;
+  localparam int unsigned SHIFT_W = MON_MSB_W;
 
   typedef logic signed [MUL_W-1:0] operand_t;
+  typedef logic signed [OPERAND_A_W-1:0] operand_a_t;
+  typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
+  typedef logic signed [MOMENT_W-1:0] moment_t;
+  typedef logic signed [SLOPE_W-1:0] slope_t;
+  typedef logic signed [GAINED_W-1:0] gained_t;
+  typedef logic signed [TERM_W-1:0] acc_t;
+  typedef logic signed [FORM_W-1:0] form_t;
+  typedef logic signed [QUOT_W-1:0] quot_t;
+  typedef logic signed [ROW_DELAY_W-1:0] delay_t;
 
-  // Sum and difference terms of one Hermitian pair a, b, h
+  // Entries [row][column][component], component 0 the real part
+  typedef operand_t [NUM_POL-1:0][NUM_POL-1:0][1:0] matrix_t;
+
+  // Accumulators of the products
+  typedef enum logic [4:0] {
+    ACC_A,
+    ACC_B,
+    ACC_E_RE,
+    ACC_E_IM,
+    ACC_N0,
+    ACC_N1,
+    ACC_R0,
+    ACC_R1,
+    ACC_DET_RE,
+    ACC_DET_IM,
+    ACC_F_RE,
+    ACC_F_IM,
+    ACC_B01_RE,
+    ACC_B01_IM,
+    ACC_B10_RE,
+    ACC_B10_IM,
+    ACC_SQUARE_RE,
+    ACC_CROSS_RE,
+    ACC_SQUARE_IM,
+    ACC_CROSS_IM,
+    ACC_Y,
+    ACC_R2,
+    ACC_Z,
+    ACC_COUNT
+  } acc_e;
+
+  localparam int unsigned ACCS = int'(ACC_COUNT);
+
+  // Destination of one product
   typedef struct packed {
-    logic signed [SUM_W-1:0] a;
-    logic signed [SUM_W-1:0] b;
-    logic signed [SUM_W-1:0] h_re;
-    logic signed [SUM_W-1:0] h_im;
-  } gram_t;
+    logic            gain;
+    logic [3:0]      gain_index;
+    logic [ACCS-1:0] targets;
+  } plan_t;
 
   // ===========================================================================
   // Evaluation control
   // ===========================================================================
 
-  logic                                          busy_q;
-  logic  [ STEP_W-1:0]                           step_q;
-  logic  [EPOCH_W-1:0]                           epoch_q;
-  coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0]       bank_q;
-  logic  [NUM_POL-1:0][GAIN_W-1:0]               gain_q;
-  logic                                          start;
+  logic                                    busy_q;
+  logic  [ STEP_W-1:0]                     step_q;
+  logic  [EPOCH_W-1:0]                     epoch_q;
+  coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] bank_q;
+  logic  [NUM_POL-1:0][ GAIN_W-1:0]        gain_q;
+  logic                                    start;
+  logic                                    write;
 
   assign start = !busy_q && !clear_i;
+  assign write = busy_q && (32'(step_q) == STEP_WRITE);
+
+  function automatic logic at_step(logic [STEP_W-1:0] step, int unsigned value);
+    return 32'(step) == value;
+  endfunction
+
+  function automatic logic in_steps(logic [STEP_W-1:0] step, int unsigned first,
+                                    int unsigned count);
+    return (32'(step) >= first) && (32'(step) < first + count);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q  <= 1'b0;
       step_q  <= '0;
       epoch_q <= '0;
-      bank_q  <= '0;
       gain_q  <= '0;
     end else if (clear_i) begin
       busy_q <= 1'b0;
@@ -85,9 +164,8 @@ module wsc_mon_taps
       busy_q  <= 1'b1;
       step_q  <= STEP_W'(1);
       epoch_q <= active_epoch_i;
-      bank_q  <= active_coef_i;
       gain_q  <= agc_gain_i;
-    end else if (32'(step_q) == STEP_WRITE) begin
+    end else if (write) begin
       busy_q <= 1'b0;
       step_q <= '0;
     end else begin
@@ -95,342 +173,510 @@ module wsc_mon_taps
     end
   end
 
+  // The copy moves up one tap per step, so the tap being summed always sits
+  // at the top and no tap select is needed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= '0;
+    end else if (start) begin
+      bank_q <= active_coef_i;
+    end else if (busy_q && (32'(step_q) <= T)) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int t = T - 1; t > 0; t--) begin
+            bank_q[p][q][t] <= bank_q[p][q][t-1];
+          end
+          bank_q[p][q][0] <= '0;
+        end
+      end
+    end
+  end
+
+  assign eval_start_o = start;
+  assign eval_done_o  = write;
+
+  // ===========================================================================
+  // Response and slope sums
+  // ===========================================================================
+
+  // In step j the top tap is T - j. The moment adds the sum of the taps
+  // above it, so it ends at sum t*M[t].
+  tap_sum_t [NUM_POL-1:0][NUM_POL-1:0][1:0] sum_q;
+  moment_t  [NUM_POL-1:0][NUM_POL-1:0][1:0] moment_q;
+  slope_t   [NUM_POL-1:0][NUM_POL-1:0][1:0] slope_q;
+  tap_sum_t [NUM_POL-1:0][NUM_POL-1:0][1:0] response_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q      <= '0;
+      moment_q   <= '0;
+      slope_q    <= '0;
+      response_q <= '0;
+    end else if (start) begin
+      sum_q    <= '0;
+      moment_q <= '0;
+    end else if (busy_q && (32'(step_q) <= T)) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          sum_q[p][q][0]    <= sum_q[p][q][0] + TAP_SUM_W'(bank_q[p][q][T-1].re);
+          sum_q[p][q][1]    <= sum_q[p][q][1] + TAP_SUM_W'(bank_q[p][q][T-1].im);
+          moment_q[p][q][0] <= moment_q[p][q][0] + MOMENT_W'(sum_q[p][q][0]);
+          moment_q[p][q][1] <= moment_q[p][q][1] + MOMENT_W'(sum_q[p][q][1]);
+        end
+      end
+    end else if (busy_q && at_step(step_q, STEP_SLOPE)) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int c = 0; c < 2; c++) begin
+            response_q[p][q][c] <= sum_q[p][q][c];
+            slope_q[p][q][c] <= SLOPE_W'(moment_q[p][q][c]
+                                         - MOMENT_W'(CENTRE) * MOMENT_W'(sum_q[p][q][c]));
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cuts
+  // ===========================================================================
+
+  // Each cut takes two steps: the OR of the magnitudes, then the shift
+  logic    [MON_MAG_W-1:0] cut_s_or_q;
+  logic    [MON_MAG_W-1:0] cut_h_or_q;
+  matrix_t                 response_cut_q;
+  matrix_t                 slope_cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_s_or_q     <= '0;
+      response_cut_q <= '0;
+      slope_cut_q    <= '0;
+    end else if (busy_q && at_step(step_q, STEP_CUT_S_OR)) begin
+      logic [MON_MAG_W-1:0] magnitudes;
+      magnitudes = '0;
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int c = 0; c < 2; c++) begin
+            magnitudes = magnitudes | magnitude(MON_MAG_W'(response_q[p][q][c])) |
+                magnitude(MON_MAG_W'(slope_q[p][q][c]));
+          end
+        end
+      end
+      cut_s_or_q <= magnitudes;
+    end else if (busy_q && at_step(step_q, STEP_CUT_S)) begin
+      logic [SHIFT_W-1:0] shift;
+      shift = cut_shift(cut_s_or_q, 14);
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int c = 0; c < 2; c++) begin
+            response_cut_q[p][q][c] <= MUL_W'(response_q[p][q][c] >>> shift);
+            slope_cut_q[p][q][c]    <= MUL_W'(slope_q[p][q][c] >>> shift);
+          end
+        end
+      end
+    end
+  end
+
+  // Gain products of the response and the slope, [matrix][row][column][component]
+  gained_t [1:0][NUM_POL-1:0][NUM_POL-1:0][1:0] gained_q;
+  matrix_t                                      h0_q;
+  matrix_t                                      h1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_h_or_q <= '0;
+      h0_q       <= '0;
+      h1_q       <= '0;
+    end else if (busy_q && at_step(step_q, STEP_CUT_H_OR)) begin
+      logic [MON_MAG_W-1:0] magnitudes;
+      magnitudes = '0;
+      for (int m = 0; m < 2; m++) begin
+        for (int p = 0; p < NUM_POL; p++) begin
+          for (int q = 0; q < NUM_POL; q++) begin
+            for (int c = 0; c < 2; c++) begin
+              magnitudes = magnitudes | magnitude(MON_MAG_W'(gained_q[m][p][q][c]));
+            end
+          end
+        end
+      end
+      cut_h_or_q <= magnitudes;
+    end else if (busy_q && at_step(step_q, STEP_CUT_H)) begin
+      logic [SHIFT_W-1:0] shift;
+      shift = cut_shift(cut_h_or_q, 14);
+      for (int p = 0; p < NUM_POL; p++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int c = 0; c < 2; c++) begin
+            h0_q[p][q][c] <= MUL_W'(gained_q[0][p][q][c] >>> shift);
+            h1_q[p][q][c] <= MUL_W'(gained_q[1][p][q][c] >>> shift);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Product plans
+  // ===========================================================================
+
+  // Source of an operand of the main products: [matrix][row][column][component]
+  typedef struct packed {
+    logic matrix;
+    logic row;
+    logic column;
+    logic component;
+  } source_t;
+
+  typedef struct packed {
+    source_t         a;
+    source_t         b;
+    logic            negate;
+    logic [ACCS-1:0] targets;
+  } main_plan_t;
+
+  function automatic logic [ACCS-1:0] target(acc_e acc);
+    return ACCS'(1) << acc;
+  endfunction
+
+  // Part j of the complex product x*y: xr*yr, -xi*yi, xr*yi, xi*yr
+  function automatic main_plan_t complex_part(source_t x, source_t y, logic [1:0] part,
+                                              logic negate, acc_e acc_re, acc_e acc_im);
+    main_plan_t plan;
+    plan.a = x;
+    plan.b = y;
+    plan.a.component = part[0];
+    plan.b.component = part[0] ^ part[1];
+    plan.negate = negate ^ (part == 2'd1);
+    plan.targets = part[1] ? target(acc_im) : target(acc_re);
+    return plan;
+  endfunction
+
+  function automatic source_t h0_at(logic row, logic column);
+    return '{matrix: 1'b0, row: row, column: column, component: 1'b0};
+  endfunction
+
+  function automatic source_t h1_at(logic row, logic column);
+    return '{matrix: 1'b1, row: row, column: column, component: 1'b0};
+  endfunction
+
+  // Products 0-7 the squares, 8-15 the row sums n, 16-23 the Gram cross
+  // sum, 24-31 the determinant, 32-63 the terms of f, B01 and B10
+  function automatic main_plan_t main_plan(logic [5:0] index);
+    main_plan_t plan;
+    logic [2:0] low;
+    low  = index[2:0];
+    plan = '0;
+    unique case (index[5:3])
+      3'd0: begin
+        plan.a = '{matrix: 1'b0, row: low[2], column: low[1], component: low[0]};
+        plan.b = plan.a;
+        plan.targets = (low[1] ? target(ACC_B) : target(ACC_A)) |
+            (low[2] ? target(ACC_R1) : target(ACC_R0));
+      end
+      3'd1: begin
+        plan.a = '{matrix: 1'b1, row: low[2], column: low[1], component: low[0]};
+        plan.b = '{matrix: 1'b0, row: low[2], column: low[1], component: low[0]};
+        plan.targets = low[2] ? target(ACC_N1) : target(ACC_N0);
+      end
+      3'd2: begin
+        // conj(h0_p0)*h0_p1
+        plan.a = '{matrix: 1'b0, row: low[2], column: 1'b0, component: low[0]};
+        plan.b = '{matrix: 1'b0, row: low[2], column: 1'b1, component: low[0] ^ low[1]};
+        plan.negate = (low[1:0] == 2'd3);
+        plan.targets = low[1] ? target(ACC_E_IM) : target(ACC_E_RE);
+      end
+      3'd3: begin
+        plan = low[2] ?
+            complex_part(h0_at(0, 1), h0_at(1, 0), low[1:0], 1'b1, ACC_DET_RE, ACC_DET_IM) :
+            complex_part(h0_at(0, 0), h0_at(1, 1), low[1:0], 1'b0, ACC_DET_RE, ACC_DET_IM);
+      end
+      3'd4: begin
+        plan = low[2] ? complex_part(h0_at(0, 1), h1_at(1, 0), low[1:0], 1'b1, ACC_F_RE, ACC_F_IM) :
+            complex_part(h0_at(1, 1), h1_at(0, 0), low[1:0], 1'b0, ACC_F_RE, ACC_F_IM);
+      end
+      3'd5: begin
+        plan = low[2] ? complex_part(h0_at(1, 0), h1_at(0, 1), low[1:0], 1'b0, ACC_F_RE, ACC_F_IM) :
+            complex_part(h0_at(0, 0), h1_at(1, 1), low[1:0], 1'b1, ACC_F_RE, ACC_F_IM);
+      end
+      3'd6: begin
+        plan = low[2] ?
+            complex_part(h0_at(0, 1), h1_at(1, 1), low[1:0], 1'b1, ACC_B01_RE, ACC_B01_IM) :
+            complex_part(h0_at(1, 1), h1_at(0, 1), low[1:0], 1'b0, ACC_B01_RE, ACC_B01_IM);
+      end
+      default: begin
+        plan = low[2] ?
+            complex_part(h0_at(1, 0), h1_at(0, 0), low[1:0], 1'b1, ACC_B10_RE, ACC_B10_IM) :
+            complex_part(h0_at(0, 0), h1_at(1, 0), low[1:0], 1'b0, ACC_B10_RE, ACC_B10_IM);
+      end
+    endcase
+    return plan;
+  endfunction
+
+  function automatic operand_t pick(matrix_t h0, matrix_t h1, source_t source);
+    return source.matrix ? h1[source.row][source.column][source.component]
+                         : h0[source.row][source.column][source.component];
+  endfunction
+
   // ===========================================================================
   // Shared multiplier
   // ===========================================================================
 
-  logic     [STEP_W-1:0] select_index;
-  logic     [       3:0] select_term;
-  logic     [       3:0] select_tap;
-  coef_t                 m0;
-  coef_t                 m1;
-  operand_t              operand_a_d;
-  operand_t              operand_b_d;
-  operand_t              operand_a_q;
-  operand_t              operand_b_q;
+  operand_t    [       5:0] dgd_terms_q;
+  operand_t    [       1:0] det_cut_q;
+  operand_t    [       2:0] pdl_terms_q;
+  operand_t    [       1:0] d_cut_q;
+
+  operand_a_t               operand_a_d;
+  operand_t                 operand_b_d;
+  plan_t                    plan_d;
+  operand_a_t               operand_a_q;
+  operand_t                 operand_b_q;
+  plan_t                    plan_q;
   logic signed [PROD_W-1:0] product_q;
-
-  // Normalized pair terms for the squares, sums and gain products for the scaling
-  operand_t [1:0][2:0] square_terms_q;
-  operand_t [1:0][3:0] pre_terms_q;
-  operand_t [2:0]      weight_q;
-  logic     [2:0]      scale_index;
-
-  assign scale_index = 3'(32'(step_q) - STEP_SCALE);
-
-  // Product j = step - 1 is term j mod 16 of tap T-1-j/16
-  assign select_index = step_q - 1'b1;
-  assign select_term = select_index[3:0];
-  assign select_tap = 4'(T - 1 - 32'(select_index[STEP_W-1:4]));
+  plan_t                    product_plan_q;
 
   always_comb begin
-    m0 = '0;
-    m1 = '0;
-    for (int t = 0; t < T; t++) begin
-      if (32'(select_tap) == t) begin
-        m0 = bank_q[select_term[3]][0][t];
-        m1 = bank_q[select_term[3]][1][t];
-      end
-    end
-  end
-
-  always_comb begin
-    operand_a_d = '0;
+    logic       [5:0] index;
+    main_plan_t       main;
+    operand_a_t       a;
+    logic             negate;
+    a           = '0;
+    negate      = 1'b0;
     operand_b_d = '0;
-    if (busy_q && (step_q >= 1) && (32'(step_q) <= PRODUCTS)) begin
-      unique case (select_term[2:0])
-        3'd0: {operand_a_d, operand_b_d} = {operand_t'(m0.re), operand_t'(m0.re)};
-        3'd1: {operand_a_d, operand_b_d} = {operand_t'(m0.im), operand_t'(m0.im)};
-        3'd2: {operand_a_d, operand_b_d} = {operand_t'(m1.re), operand_t'(m1.re)};
-        3'd3: {operand_a_d, operand_b_d} = {operand_t'(m1.im), operand_t'(m1.im)};
-        3'd4: {operand_a_d, operand_b_d} = {operand_t'(m0.re), operand_t'(m1.re)};
-        3'd5: {operand_a_d, operand_b_d} = {operand_t'(m0.im), operand_t'(m1.im)};
-        3'd6: {operand_a_d, operand_b_d} = {operand_t'(m0.re), operand_t'(m1.im)};
-        default: {operand_a_d, operand_b_d} = {operand_t'(m0.im), operand_t'(m1.re)};
+    plan_d      = '0;
+    main        = '0;
+    index       = '0;
+    if (busy_q && in_steps(step_q, STEP_GAIN, GAIN_PRODUCTS)) begin
+      index = 6'(step_q - STEP_W'(STEP_GAIN));
+      a = index[3] ? OPERAND_A_W'(slope_cut_q[index[2]][index[1]][index[0]])
+                   : OPERAND_A_W'(response_cut_q[index[2]][index[1]][index[0]]);
+      operand_b_d = operand_t'({1'b0, gain_q[index[1]]});
+      plan_d.gain = 1'b1;
+      plan_d.gain_index = index[3:0];
+    end else if (busy_q && in_steps(step_q, STEP_MAIN, MAIN_PRODUCTS)) begin
+      index = 6'(step_q - STEP_W'(STEP_MAIN));
+      main = main_plan(index);
+      a = OPERAND_A_W'(pick(h0_q, h1_q, main.a));
+      negate = main.negate;
+      operand_b_d = pick(h0_q, h1_q, main.b);
+      plan_d.targets = main.targets;
+    end else if (busy_q && in_steps(step_q, STEP_DPROD, D_PRODUCTS)) begin
+      // D = f^2 + 4*B01*B10 from the terms f.re, f.im, B01.re, B01.im,
+      // B10.re, B10.im
+      index = 6'(step_q - STEP_W'(STEP_DPROD));
+      unique case (index[2:0])
+        3'd0: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[0]), dgd_terms_q[0]};
+        3'd1: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[1]), dgd_terms_q[1]};
+        3'd2: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[0]), dgd_terms_q[1]};
+        3'd3: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[2]), dgd_terms_q[4]};
+        3'd4: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[3]), dgd_terms_q[5]};
+        3'd5: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[2]), dgd_terms_q[5]};
+        default: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[3]), dgd_terms_q[4]};
       endcase
-    end else if (busy_q && (32'(step_q) >= STEP_GAIN) && (32'(step_q) < STEP_GAIN + 3)) begin
-      unique case (2'(32'(step_q) - STEP_GAIN))
-        2'd0: {operand_a_d, operand_b_d} = {operand_t'(gain_q[0]), operand_t'(gain_q[0])};
-        2'd1: {operand_a_d, operand_b_d} = {operand_t'(gain_q[1]), operand_t'(gain_q[1])};
-        default: {operand_a_d, operand_b_d} = {operand_t'(gain_q[0]), operand_t'(gain_q[1])};
+      negate = (index[2:0] == 3'd1) || (index[2:0] == 3'd4);
+      unique case (index[2:0])
+        3'd0, 3'd1: plan_d.targets = target(ACC_SQUARE_RE);
+        3'd2: plan_d.targets = target(ACC_SQUARE_IM);
+        3'd3, 3'd4: plan_d.targets = target(ACC_CROSS_RE);
+        default: plan_d.targets = target(ACC_CROSS_IM);
       endcase
-    end else if (busy_q && (32'(step_q) >= STEP_SCALE) && (32'(step_q) < STEP_SCALE + 8)) begin
-      operand_a_d = pre_terms_q[scale_index[2]][scale_index[1:0]];
-      unique case (scale_index[1:0])
-        2'd0: operand_b_d = weight_q[0];
-        2'd1: operand_b_d = weight_q[1];
-        default: operand_b_d = weight_q[2];
+    end else if (busy_q && in_steps(step_q, STEP_YPROD, 2)) begin
+      index = 6'(step_q - STEP_W'(STEP_YPROD));
+      a = OPERAND_A_W'(det_cut_q[index[0]]);
+      operand_b_d = det_cut_q[index[0]];
+      plan_d.targets = target(ACC_Y);
+    end else if (busy_q && in_steps(step_q, STEP_RPROD, 3)) begin
+      index = 6'(step_q - STEP_W'(STEP_RPROD));
+      unique case (index[1:0])
+        2'd0: operand_b_d = pdl_terms_q[0];
+        2'd1: operand_b_d = pdl_terms_q[1];
+        default: operand_b_d = pdl_terms_q[2];
       endcase
-    end else if (busy_q && (32'(step_q) >= STEP_SQUARE) && (32'(step_q) < STEP_SQUARE + 6)) begin
-      unique case (3'(32'(step_q) - STEP_SQUARE))
-        3'd0: operand_a_d = square_terms_q[0][0];
-        3'd1: operand_a_d = square_terms_q[0][1];
-        3'd2: operand_a_d = square_terms_q[0][2];
-        3'd3: operand_a_d = square_terms_q[1][0];
-        3'd4: operand_a_d = square_terms_q[1][1];
-        default: operand_a_d = square_terms_q[1][2];
-      endcase
-      operand_b_d = operand_a_d;
+      a = OPERAND_A_W'(operand_b_d);
+      plan_d.targets = target(ACC_R2);
+    end else if (busy_q && in_steps(step_q, STEP_ZPROD, 2)) begin
+      index = 6'(step_q - STEP_W'(STEP_ZPROD));
+      a = OPERAND_A_W'(d_cut_q[index[0]]);
+      operand_b_d = d_cut_q[index[0]];
+      plan_d.targets = target(ACC_Z);
     end
+    // Operand a has a bit more than its sources, so a negated -2^15 fits
+    operand_a_d = negate ? -a : a;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      operand_a_q <= '0;
-      operand_b_q <= '0;
-      product_q   <= '0;
+      operand_a_q    <= '0;
+      operand_b_q    <= '0;
+      plan_q         <= '0;
+      product_q      <= '0;
+      product_plan_q <= '0;
     end else begin
-      operand_a_q <= operand_a_d;
-      operand_b_q <= operand_b_d;
-      product_q   <= operand_a_q * operand_b_q;
+      operand_a_q    <= operand_a_d;
+      operand_b_q    <= operand_b_d;
+      plan_q         <= plan_d;
+      product_q      <= operand_a_q * operand_b_q;
+      product_plan_q <= plan_q;
     end
   end
 
   // ===========================================================================
-  // Per-tap terms and running sums
+  // Gain products and accumulators
   // ===========================================================================
 
-  // Product j sits in the product register in step j + 3
-  logic     [STEP_W-1:0] sum_index;
-  logic     [       2:0] sum_term;
-  logic                  sum_active;
-  logic                  tap_last;
-  gram_t                 partial_q;
-  gram_t                 partial_d;
-  gram_t                 tap_q;
-  logic                  tap_valid_q;
-  logic     [       3:0] tap_index_q;
-  gram_t                 plain_q;
-  gram_t                 running_q;
-  gram_t                 weighted_q;
-  logic                  running_valid_q;
-  logic     [       3:0] running_index_q;
-
-  assign sum_index = step_q - STEP_W'(3);
-  assign sum_term = sum_index[2:0];
-  assign sum_active = busy_q && (step_q >= 3) && (32'(step_q) < PRODUCTS + 3);
-  assign tap_last = (sum_index[3:0] == 4'd15);
-
-  // Carry-select sum: the upper half is formed for both carries beside the
-  // lower half, so the carry chain is half as long
-  function automatic logic [SUM_W-1:0] select_add(logic [SUM_W-1:0] x, logic [SUM_W-1:0] y);
-    logic [  SUM_LOW_W:0] low;
-    logic [SUM_HIGH_W-1:0] high_carry;
-    logic [SUM_HIGH_W-1:0] high_plain;
-    low = {1'b0, x[SUM_LOW_W-1:0]} + {1'b0, y[SUM_LOW_W-1:0]};
-    high_plain = x[SUM_W-1:SUM_LOW_W] + y[SUM_W-1:SUM_LOW_W];
-    high_carry = x[SUM_W-1:SUM_LOW_W] + y[SUM_W-1:SUM_LOW_W] + 1'b1;
-    return {low[SUM_LOW_W] ? high_carry : high_plain, low[SUM_LOW_W-1:0]};
-  endfunction
-
-  always_comb begin
-    logic signed [SUM_W-1:0] product;
-    product   = SUM_W'(product_q);
-    partial_d = partial_q;
-    unique case (sum_term)
-      3'd0, 3'd1: partial_d.a = select_add(partial_q.a, product);
-      3'd2, 3'd3: partial_d.b = select_add(partial_q.b, product);
-      3'd4, 3'd5: partial_d.h_re = select_add(partial_q.h_re, product);
-      3'd6: partial_d.h_im = select_add(partial_q.h_im, product);
-      default: partial_d.h_im = partial_q.h_im - product;
-    endcase
-  end
-
-  function automatic gram_t gram_add(gram_t x, gram_t y);
-    gram_t sum;
-    sum.a    = select_add(x.a, y.a);
-    sum.b    = select_add(x.b, y.b);
-    sum.h_re = select_add(x.h_re, y.h_re);
-    sum.h_im = select_add(x.h_im, y.h_im);
-    return sum;
-  endfunction
+  acc_t [ACCS-1:0] acc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      partial_q       <= '0;
-      tap_q           <= '0;
-      tap_valid_q     <= 1'b0;
-      tap_index_q     <= '0;
-      plain_q         <= '0;
-      running_q       <= '0;
-      weighted_q      <= '0;
-      running_valid_q <= 1'b0;
-      running_index_q <= '0;
+      gained_q <= '0;
+      acc_q    <= '0;
     end else if (start || clear_i) begin
-      partial_q       <= '0;
-      tap_valid_q     <= 1'b0;
-      plain_q         <= '0;
-      running_q       <= '0;
-      weighted_q      <= '0;
-      running_valid_q <= 1'b0;
+      acc_q <= '0;
     end else begin
-      tap_valid_q <= sum_active && tap_last;
-      if (sum_active) begin
-        if (tap_last) begin
-          tap_q       <= partial_d;
-          tap_index_q <= 4'(T - 1 - 32'(sum_index[STEP_W-1:4]));
-          partial_q   <= '0;
-        end else begin
-          partial_q <= partial_d;
+      if (product_plan_q.gain) begin
+        gained_q[product_plan_q.gain_index[3]][product_plan_q.gain_index[2]]
+            [product_plan_q.gain_index[1]][product_plan_q.gain_index[0]] <= GAINED_W'(product_q);
+      end
+      for (int i = 0; i < ACCS; i++) begin
+        if (product_plan_q.targets[i]) begin
+          acc_q[i] <= TERM_W'(select_add(MON_ADD_W'(acc_q[i]), MON_ADD_W'(product_q), TERM_W));
         end
       end
-
-      // Sum over t of t*x[t] is the sum over k >= 1 of the running sums
-      // from the top tap down to k, so no product by t is needed.
-      running_valid_q <= tap_valid_q;
-      running_index_q <= tap_index_q;
-      if (tap_valid_q) begin
-        plain_q   <= gram_add(plain_q, tap_q);
-        running_q <= gram_add(running_q, tap_q);
-      end
-      if (running_valid_q && (running_index_q != '0)) begin
-        weighted_q <= gram_add(weighted_q, running_q);
-      end
     end
   end
 
   // ===========================================================================
-  // Normalization and squares
+  // Row delays in quarter taps
   // ===========================================================================
 
-  function automatic logic [SHIFT_W-1:0] msb_of(logic [SUM_W-1:0] value);
-    logic [SHIFT_W-1:0] msb;
-    msb = '0;
-    for (int b = 0; b < SUM_W; b++) begin
-      if (value[b]) msb = SHIFT_W'(b);
+  // Candidates x = 1 .. 4C count from 4n - r down, x = 0 .. 1 - 4C from 4n up
+  quot_t  [NUM_POL-1:0]                  above_q;
+  quot_t  [NUM_POL-1:0]                  below_q;
+  quot_t  [NUM_POL-1:0]                  power_q;
+  logic   [NUM_POL-1:0][CANDIDATE_W-1:0] count_q;
+  delay_t [NUM_POL-1:0]                  delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= '0;
+      below_q <= '0;
+      power_q <= '0;
+      count_q <= '0;
+      delay_q <= '0;
+    end else if (busy_q && at_step(step_q, STEP_QUOT)) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        quot_t moment;
+        quot_t power;
+        moment = QUOT_W'(acc_q[int'(ACC_N0)+p]) <<< 2;
+        power  = QUOT_W'(acc_q[int'(ACC_R0)+p]);
+        power_q[p] <= power;
+        above_q[p] <= moment - power;
+        below_q[p] <= moment;
+        count_q[p] <= '0;
+      end
+    end else if (busy_q && in_steps(step_q, STEP_QUOT + 1, QUARTERS)) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        count_q[p] <= count_q[p] + CANDIDATE_W'(!above_q[p][QUOT_W-1])
+                    + CANDIDATE_W'(!below_q[p][QUOT_W-1]);
+        above_q[p] <= QUOT_W'(select_add(MON_ADD_W'(above_q[p]), MON_ADD_W'(-power_q[p]), QUOT_W));
+        below_q[p] <= QUOT_W'(select_add(MON_ADD_W'(below_q[p]), MON_ADD_W'(power_q[p]), QUOT_W));
+      end
+    end else if (busy_q && at_step(step_q, STEP_QUOT + QUARTERS + 1)) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        delay_q[p] <= (power_q[p] == '0) ? '0 :
+            ROW_DELAY_W'($signed({1'b0, count_q[p]}) - $signed((CANDIDATE_W + 1)'(QUARTERS)));
+      end
     end
-    return msb;
+  end
+
+  assign row_delay_o = delay_q;
+
+  // ===========================================================================
+  // DGD and PDL terms
+  // ===========================================================================
+
+  logic     [MON_MAG_W-1:0] dgd_or_q;
+  logic     [MON_MAG_W-1:0] det_or_q;
+  logic     [MON_MAG_W-1:0] gram_or_q;
+  logic     [MON_MAG_W-1:0] d_or_q;
+  logic     [  SHIFT_W-1:0] dgd_shift_q;
+  logic     [  SHIFT_W-1:0] det_shift_q;
+  logic     [  SHIFT_W-1:0] d_shift_q;
+  operand_t [          3:0] gram_cut_q;
+  logic     [    MUL_W-1:0] s2_q;
+  form_t    [          1:0] d_form_q;
+
+  function automatic logic [MON_MAG_W-1:0] magnitudes_of(acc_t [ACCS-1:0] acc, acc_e first,
+                                                         int unsigned count);
+    logic [MON_MAG_W-1:0] result;
+    result = '0;
+    for (int i = 0; i < count; i++) begin
+      result = result | magnitude(MON_MAG_W'(acc[int'(first)+i]));
+    end
+    return result;
   endfunction
 
-  function automatic logic [SUM_W-1:0] magnitude(logic signed [SUM_W-1:0] value);
-    return value[SUM_W-1] ? -value : value;
-  endfunction
-
-  function automatic logic [SHIFT_W-1:0] norm_shift(gram_t gram, int unsigned bits);
-    logic [SHIFT_W-1:0] msb;
-    msb = msb_of(magnitude(gram.a) | magnitude(gram.b) | magnitude(gram.h_re)
-               | magnitude(gram.h_im));
-    return (32'(msb) > bits - 1) ? SHIFT_W'(32'(msb) - (bits - 1)) : '0;
-  endfunction
-
-  // Weights t - (T-1)/2 centre the delays on the centre tap, so a matrix
-  // with PDL but no DGD gives no spread whatever its own delay.
-  gram_t centred_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      centred_q <= '0;
-    end else if (busy_q && (32'(step_q) == STEP_CENTRE)) begin
-      centred_q.a    <= weighted_q.a - plain_q.a * SUM_W'(CENTRE_TAP);
-      centred_q.b    <= weighted_q.b - plain_q.b * SUM_W'(CENTRE_TAP);
-      centred_q.h_re <= weighted_q.h_re - plain_q.h_re * SUM_W'(CENTRE_TAP);
-      centred_q.h_im <= weighted_q.h_im - plain_q.h_im * SUM_W'(CENTRE_TAP);
-    end
-  end
-
-  // ===========================================================================
-  // AGC gain scaling
-  // ===========================================================================
-
-  // Entry (q, r) of both sums is scaled by g_q*g_r, so the estimates see the
-  // taps together with the AGC gains that precede them.
-  logic [2:0][GAIN_PROD_W-1:0] gain_product_q;
-  logic [1:0][SHIFT_W-1:0]     pre_shift_q;
-  gram_t [1:0]                 scaled_q;
-  logic [2:0]                  capture_index;
-
-  assign capture_index = 3'(32'(step_q) - STEP_SCALE - 2);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gain_product_q <= '0;
-    end else if (busy_q && (32'(step_q) >= STEP_GAIN + 2) && (32'(step_q) < STEP_GAIN + 5)) begin
-      gain_product_q[2'(32'(step_q) - STEP_GAIN - 2)] <= GAIN_PROD_W'(unsigned'(product_q));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_shift_q <= '0;
-      pre_terms_q <= '0;
-      weight_q    <= '0;
-    end else if (busy_q && (32'(step_q) == STEP_PRE)) begin
-      logic [GAIN_PROD_W-1:0] gain_all;
-      logic [    SHIFT_W-1:0] gain_shift;
-      logic [    SHIFT_W-1:0] gain_msb;
-      gain_all = gain_product_q[0] | gain_product_q[1] | gain_product_q[2];
-      gain_msb = msb_of(SUM_W'(gain_all));
-      gain_shift = (32'(gain_msb) > PRE_BITS - 1) ? SHIFT_W'(32'(gain_msb) - (PRE_BITS - 1)) : '0;
-      for (int i = 0; i < 3; i++) begin
-        weight_q[i] <= MUL_W'(gain_product_q[i] >> gain_shift);
+      dgd_or_q    <= '0;
+      det_or_q    <= '0;
+      gram_or_q   <= '0;
+      d_or_q      <= '0;
+      dgd_shift_q <= '0;
+      det_shift_q <= '0;
+      d_shift_q   <= '0;
+      dgd_terms_q <= '0;
+      det_cut_q   <= '0;
+      gram_cut_q  <= '0;
+      pdl_terms_q <= '0;
+      s2_q        <= '0;
+      d_form_q    <= '0;
+      d_cut_q     <= '0;
+    end else if (busy_q) begin
+      if (at_step(step_q, STEP_CUT_B_OR)) begin
+        dgd_or_q  <= magnitudes_of(acc_q, ACC_F_RE, 6);
+        det_or_q  <= magnitudes_of(acc_q, ACC_DET_RE, 2);
+        gram_or_q <= magnitudes_of(acc_q, ACC_A, 4);
       end
-      for (int g = 0; g < 2; g++) begin
-        gram_t              gram;
-        logic [SHIFT_W-1:0] shift;
-        gram = (g == 0) ? plain_q : centred_q;
-        shift = norm_shift(gram, PRE_BITS);
-        pre_shift_q[g]    <= shift;
-        pre_terms_q[g][0] <= MUL_W'(gram.a >>> shift);
-        pre_terms_q[g][1] <= MUL_W'(gram.b >>> shift);
-        pre_terms_q[g][2] <= MUL_W'(gram.h_re >>> shift);
-        pre_terms_q[g][3] <= MUL_W'(gram.h_im >>> shift);
+      if (at_step(step_q, STEP_CUT_B)) begin
+        logic [SHIFT_W-1:0] dgd_shift;
+        logic [SHIFT_W-1:0] det_shift;
+        logic [SHIFT_W-1:0] gram_shift;
+        dgd_shift  = cut_shift(dgd_or_q, 13);
+        det_shift  = cut_shift(det_or_q, 14);
+        gram_shift = cut_shift(gram_or_q, 13);
+        dgd_shift_q <= dgd_shift;
+        det_shift_q <= det_shift;
+        for (int i = 0; i < 6; i++) begin
+          dgd_terms_q[i] <= MUL_W'(acc_q[int'(ACC_F_RE)+i] >>> dgd_shift);
+        end
+        for (int i = 0; i < 2; i++) begin
+          det_cut_q[i] <= MUL_W'(acc_q[int'(ACC_DET_RE)+i] >>> det_shift);
+        end
+        for (int i = 0; i < 4; i++) begin
+          gram_cut_q[i] <= MUL_W'(acc_q[int'(ACC_A)+i] >>> gram_shift);
+        end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scaled_q <= '0;
-    end else if (busy_q && (32'(step_q) >= STEP_SCALE + 2) && (32'(step_q) < STEP_SCALE + 10))
-        begin
-      logic signed [SUM_W-1:0] product;
-      product = SUM_W'(product_q);
-      unique case (capture_index[1:0])
-        2'd0: scaled_q[capture_index[2]].a <= product;
-        2'd1: scaled_q[capture_index[2]].b <= product;
-        2'd2: scaled_q[capture_index[2]].h_re <= product;
-        default: scaled_q[capture_index[2]].h_im <= product;
-      endcase
-    end
-  end
-
-  // ===========================================================================
-  // Eigenvalue sum and difference
-  // ===========================================================================
-
-  logic     [1:0][SHIFT_W-1:0] shift_q;
-  logic          [ MUL_W-1:0]  sum2_q;
-  logic     [1:0][PROD_W+1:0]  diff2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shift_q        <= '0;
-      sum2_q         <= '0;
-      square_terms_q <= '0;
-      diff2_q        <= '0;
-    end else if (busy_q && (32'(step_q) == STEP_NORM)) begin
-      for (int g = 0; g < 2; g++) begin
-        gram_t                   gram;
-        logic  [    SHIFT_W-1:0] shift;
-        logic signed [SUM_W-1:0] a_shifted;
-        logic signed [SUM_W-1:0] b_shifted;
-        gram = scaled_q[g];
-        shift = norm_shift(gram, NORM_BITS);
-        a_shifted = gram.a >>> shift;
-        b_shifted = gram.b >>> shift;
-        shift_q[g] <= shift + pre_shift_q[g];
-        if (g == 0) sum2_q <= MUL_W'(a_shifted + b_shifted);
-        square_terms_q[g][0] <= MUL_W'(a_shifted - b_shifted);
-        square_terms_q[g][1] <= MUL_W'((gram.h_re >>> shift) <<< 1);
-        square_terms_q[g][2] <= MUL_W'((gram.h_im >>> shift) <<< 1);
+      if (at_step(step_q, STEP_TERMS)) begin
+        s2_q           <= MUL_W'(gram_cut_q[0] + gram_cut_q[1]);
+        pdl_terms_q[0] <= gram_cut_q[0] - gram_cut_q[1];
+        pdl_terms_q[1] <= gram_cut_q[2] <<< 1;
+        pdl_terms_q[2] <= gram_cut_q[3] <<< 1;
       end
-      diff2_q <= '0;
-    end else if (busy_q && (32'(step_q) >= STEP_SQUARE + 2) && (32'(step_q) < STEP_SQUARE + 8))
-        begin
-      if (32'(step_q) < STEP_SQUARE + 5) begin
-        diff2_q[0] <= diff2_q[0] + (PROD_W + 2)'(unsigned'(product_q));
-      end else begin
-        diff2_q[1] <= diff2_q[1] + (PROD_W + 2)'(unsigned'(product_q));
+      if (at_step(step_q, STEP_DFORM)) begin
+        d_form_q[0] <= FORM_W'(acc_q[ACC_SQUARE_RE]) + (FORM_W'(acc_q[ACC_CROSS_RE]) <<< 2);
+        d_form_q[1] <= (FORM_W'(acc_q[ACC_SQUARE_IM]) <<< 1) + (FORM_W'(acc_q[ACC_CROSS_IM]) <<< 2);
+      end
+      if (at_step(step_q, STEP_CUT_D_OR)) begin
+        d_or_q <= magnitude(MON_MAG_W'(d_form_q[0])) | magnitude(MON_MAG_W'(d_form_q[1]));
+      end
+      if (at_step(step_q, STEP_CUT_D)) begin
+        logic [SHIFT_W-1:0] d_shift;
+        d_shift = cut_shift(d_or_q, 14);
+        d_shift_q <= d_shift;
+        for (int i = 0; i < 2; i++) begin
+          d_cut_q[i] <= MUL_W'(d_form_q[i] >>> d_shift);
+        end
       end
     end
   end
@@ -439,74 +685,51 @@ module wsc_mon_taps
   // Logarithms and tables
   // ===========================================================================
 
-  // Leading one and mantissa in one step, the table in the next
-  typedef struct packed {
-    logic [SHIFT_W-1:0] msb;
-    logic [5:0]         mantissa;
-  } log_parts_t;
+  log_parts_t  [        3:0]            parts_q;
+  logic        [        3:0]            zero_q;
+  logic        [        3:0][LOG_W-1:0] log_q;
+  logic signed [RATIO_W-1:0]            pdl_ratio_q;
+  logic signed [RATIO_W-1:0]            dgd_ratio_q;
+  logic        [  PDL_W-1:0]            pdl_code_q;
+  logic        [  DGD_W-1:0]            dgd_code_q;
 
-  function automatic log_parts_t log_parts(logic [PROD_W+1:0] value);
-    log_parts_t parts;
-    parts.msb = '0;
-    for (int b = 0; b < PROD_W + 2; b++) begin
-      if (value[b]) parts.msb = SHIFT_W'(b);
-    end
-    parts.mantissa = 6'({value, 6'd0} >> parts.msb);
-    return parts;
-  endfunction
-
-  function automatic logic [LOG_W-1:0] log_value(log_parts_t parts);
-    return {parts.msb, 6'd0} + LOG_W'(LOG_FRACTION[parts.mantissa]);
-  endfunction
-
-  log_parts_t [2:0] parts_q;
-
-  logic               [LOG_W-1:0] log_sum_q;
-  logic               [LOG_W-1:0] log_diff_q;
-  logic               [LOG_W-1:0] log_weighted_q;
-  logic                           sum_zero_q;
-  logic                           diff_zero_q;
-  logic                           weighted_zero_q;
-  logic signed        [RATIO_W-1:0] pdl_ratio_q;
-  logic signed        [RATIO_W-1:0] dgd_ratio_q;
-  logic               [PDL_W-1:0] pdl_code_q;
-  logic               [DGD_W-1:0] dgd_code_q;
-
+  // Values 0 to 3: S2, R2, z, y
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      parts_q         <= '0;
-      log_sum_q       <= '0;
-      log_diff_q      <= '0;
-      log_weighted_q  <= '0;
-      sum_zero_q      <= 1'b0;
-      diff_zero_q     <= 1'b0;
-      weighted_zero_q <= 1'b0;
-      pdl_ratio_q     <= '0;
-      dgd_ratio_q     <= '0;
-      pdl_code_q      <= '0;
-      dgd_code_q      <= '0;
+      parts_q     <= '0;
+      zero_q      <= '0;
+      log_q       <= '0;
+      pdl_ratio_q <= '0;
+      dgd_ratio_q <= '0;
+      pdl_code_q  <= '0;
+      dgd_code_q  <= '0;
     end else if (busy_q) begin
-      if (32'(step_q) == STEP_PARTS) begin
-        parts_q[0]      <= log_parts((PROD_W + 2)'(sum2_q));
-        parts_q[1]      <= log_parts(diff2_q[0]);
-        parts_q[2]      <= log_parts(diff2_q[1]);
-        sum_zero_q      <= (sum2_q == '0);
-        diff_zero_q     <= (diff2_q[0] == '0);
-        weighted_zero_q <= (diff2_q[1] == '0);
+      if (at_step(step_q, STEP_PARTS)) begin
+        logic [3:0][MON_LOG_IN_W-1:0] values;
+        values[0] = MON_LOG_IN_W'(s2_q);
+        values[1] = MON_LOG_IN_W'(unsigned'(acc_q[ACC_R2]));
+        values[2] = MON_LOG_IN_W'(unsigned'(acc_q[ACC_Z]));
+        values[3] = MON_LOG_IN_W'(unsigned'(acc_q[ACC_Y]));
+        for (int i = 0; i < 4; i++) begin
+          parts_q[i] <= log_parts(values[i]);
+          zero_q[i]  <= (values[i] == '0);
+        end
       end
-      if (32'(step_q) == STEP_LOG) begin
-        log_sum_q      <= log_value(parts_q[0]);
-        log_diff_q     <= log_value(parts_q[1]);
-        log_weighted_q <= log_value(parts_q[2]);
+      if (at_step(step_q, STEP_LOG)) begin
+        for (int i = 0; i < 4; i++) begin
+          log_q[i] <= log_value(parts_q[i]);
+        end
       end
-      if (32'(step_q) == STEP_RATIO) begin
-        pdl_ratio_q <= RATIO_W'({log_sum_q, 1'b0}) - RATIO_W'(log_diff_q);
-        dgd_ratio_q <= RATIO_W'(log_weighted_q) + RATIO_W'({shift_q[1], 7'd0})
-                     - RATIO_W'({log_sum_q, 1'b0}) - RATIO_W'({shift_q[0], 7'd0})
-                     + RATIO_W'(1024);
+      if (at_step(step_q, STEP_RATIO)) begin
+        logic signed [RATIO_W-1:0] twice;
+        pdl_ratio_q <= RATIO_W'({log_q[0], 1'b0}) - RATIO_W'(log_q[1]);
+        twice = RATIO_W'(1792) + RATIO_W'(log_q[2]) - RATIO_W'({log_q[3], 1'b0})
+              + RATIO_W'({dgd_shift_q, 8'd0}) - RATIO_W'({det_shift_q, 8'd0})
+              + RATIO_W'({d_shift_q, 7'd0});
+        dgd_ratio_q <= twice >>> 1;
       end
-      if (32'(step_q) == STEP_TABLE) begin
-        if (diff_zero_q) begin
+      if (at_step(step_q, STEP_TABLE)) begin
+        if (zero_q[1]) begin
           pdl_code_q <= '0;
         end else if (pdl_ratio_q < 0) begin
           pdl_code_q <= PDL_W'(255);
@@ -516,12 +739,15 @@ module wsc_mon_taps
           pdl_code_q <= PDL_TABLE[pdl_ratio_q[9:0]];
         end
 
-        if (weighted_zero_q || (dgd_ratio_q < 0)) begin
+        if (zero_q[3]) begin
+          dgd_code_q <= DGD_W'(4095);
+        end else if (zero_q[2] || (dgd_ratio_q < 0)) begin
           dgd_code_q <= '0;
         end else if (dgd_ratio_q >= RATIO_W'(12 * 128)) begin
           dgd_code_q <= DGD_W'(4095);
         end else begin
-          dgd_code_q <= DGD_W'(({11'd0, EXP_FRACTION[dgd_ratio_q[6:0]]} << dgd_ratio_q[10:7]) >> 10);
+          dgd_code_q <= DGD_W'(({11'd0, EXP_FRACTION[dgd_ratio_q[6:0]]} << dgd_ratio_q[10:7])
+                               >> 10);
         end
       end
     end
@@ -538,15 +764,17 @@ module wsc_mon_taps
     end else if (clear_i) begin
       pdl_word_o <= '0;
       dgd_word_o <= '0;
-    end else if (busy_q && (32'(step_q) == STEP_WRITE)) begin
+    end else if (write) begin
       pdl_word_o        <= '0;
       dgd_word_o        <= '0;
-      pdl_word_o[7:0]   <= pdl_code_q;
       pdl_word_o[11:8]  <= epoch_q;
-      pdl_word_o[31]    <= !sum_zero_q;
-      dgd_word_o[11:0]  <= dgd_code_q;
       dgd_word_o[19:16] <= epoch_q;
-      dgd_word_o[31]    <= !sum_zero_q;
+      if (!zero_q[0]) begin
+        pdl_word_o[7:0]  <= pdl_code_q;
+        pdl_word_o[31]   <= 1'b1;
+        dgd_word_o[11:0] <= dgd_code_q;
+        dgd_word_o[31]   <= 1'b1;
+      end
     end
   end
 
@@ -554,20 +782,43 @@ module wsc_mon_taps
   // Assertions
   // ===========================================================================
 
-  `WSC_ASSERT_STATIC(taps_check, (T % 2 == 1) && (T <= 15) && (STEP_WRITE < 2 ** STEP_W))
-  `WSC_ASSERT_STATIC(width_check, (PDL_W == 8) && (DGD_W == 12))
+  `WSC_ASSERT_STATIC(taps_check, (T % 2 == 1) && (T >= 7) && (T <= 15))
+  `WSC_ASSERT_STATIC(width_check, (PDL_W == 8) && (DGD_W == 12) && (EPOCH_W == 4))
+  `WSC_ASSERT_STATIC(schedule_check, (STEP_QUOT + QUARTERS + 1 < STEP_WRITE)
+                     && (STEP_MAIN + MAIN_PRODUCTS + 2 == STEP_CUT_B_OR)
+                     && (STEP_GAIN + GAIN_PRODUCTS + 2 == STEP_CUT_H_OR)
+                     && (STEP_ZPROD + 4 == STEP_PARTS))
+  `WSC_ASSERT_STATIC(delay_width_check, 2 ** (ROW_DELAY_W - 1) > QUARTERS)
 
-  `WSC_ASSERT(step_range_a, busy_q |-> (step_q >= 1) && (32'(step_q) <= STEP_WRITE), clk_i,
+  logic powers_negative;
+  logic delay_outside;
+
+  always_comb begin
+    powers_negative = 1'b0;
+    for (int i = 0; i < ACCS; i++) begin
+      if ((acc_e'(i) inside {ACC_A, ACC_B, ACC_R0, ACC_R1, ACC_Y, ACC_R2, ACC_Z})
+          && acc_q[i][TERM_W-1]) begin
+        powers_negative = 1'b1;
+      end
+    end
+    delay_outside = 1'b0;
+    for (int p = 0; p < NUM_POL; p++) begin
+      if ((int'(delay_q[p]) < -QUARTERS) || (int'(delay_q[p]) > QUARTERS)) begin
+        delay_outside = 1'b1;
+      end
+    end
+  end
+
+  `WSC_ASSERT(step_range_a, busy_q |-> (step_q >= 1) && (32'(step_q) <= STEP_WRITE), clk_i, rst_ni)
+  `WSC_ASSERT(one_destination_a, !(product_plan_q.gain && (product_plan_q.targets != '0)), clk_i,
               rst_ni)
-  `WSC_ASSERT(energies_positive_a, !plain_q.a[SUM_W-1] && !plain_q.b[SUM_W-1]
-              && !weighted_q.a[SUM_W-1] && !weighted_q.b[SUM_W-1], clk_i, rst_ni)
-  `WSC_ASSERT(scaled_energies_positive_a, !scaled_q[0].a[SUM_W-1] && !scaled_q[0].b[SUM_W-1],
-              clk_i, rst_ni)
-  `WSC_ASSERT(weights_in_range_a, !weight_q[0][MUL_W-1] && !weight_q[1][MUL_W-1]
-              && !weight_q[2][MUL_W-1], clk_i, rst_ni)
+  `WSC_ASSERT(powers_positive_a, !powers_negative, clk_i, rst_ni)
+  `WSC_ASSERT(delay_range_a, !delay_outside, clk_i, rst_ni)
 
-  `WSC_COVER(written_c, busy_q && (32'(step_q) == STEP_WRITE), clk_i, rst_ni)
+  `WSC_COVER(written_c, write, clk_i, rst_ni)
+  `WSC_COVER(singular_c, write && !zero_q[0] && zero_q[3], clk_i, rst_ni)
   `WSC_COVER(pdl_nonzero_c, pdl_word_o[7:0] != '0, clk_i, rst_ni)
   `WSC_COVER(dgd_nonzero_c, dgd_word_o[11:0] != '0, clk_i, rst_ni)
+  `WSC_COVER(delay_off_centre_c, write && (delay_q[0] != '0), clk_i, rst_ni)
 
 endmodule

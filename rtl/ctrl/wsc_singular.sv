@@ -6,6 +6,7 @@
 
 module wsc_singular
   import wsc_pkg::*;
+  import wsc_mon_arith_pkg::*;
 #(
     parameter int unsigned T = TAPS_PRODUCT
 ) (
@@ -123,15 +124,16 @@ module wsc_singular
   logic  [           3:0]                  msb;
   coef_t [NUM_POL-1:0][NUM_POL-1:0]        norm_q;
 
-  function automatic logic [COPY_MAG_W-1:0] magnitude(logic signed [COPY_W-1:0] value);
-    return value[COPY_W-1] ? COPY_MAG_W'(-value) : COPY_MAG_W'(value);
+  function automatic logic [COPY_MAG_W-1:0] copy_magnitude(logic signed [COPY_W-1:0] value);
+    return COPY_MAG_W'(magnitude(MON_MAG_W'(value)));
   endfunction
 
   always_comb begin
     magnitude_or = '0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
-        magnitude_or = magnitude_or | magnitude(copy_q[p][q].re) | magnitude(copy_q[p][q].im);
+        magnitude_or = magnitude_or | copy_magnitude(copy_q[p][q].re)
+                     | copy_magnitude(copy_q[p][q].im);
       end
     end
   end
@@ -149,9 +151,9 @@ module wsc_singular
                                                          logic [3:0] leading);
     logic [MAG_W-1:0] scaled;
     if (32'(leading) >= MAG_W - 1) begin
-      scaled = MAG_W'(magnitude(value) >> (leading - 4'(MAG_W - 1)));
+      scaled = MAG_W'(copy_magnitude(value) >> (leading - 4'(MAG_W - 1)));
     end else begin
-      scaled = MAG_W'(magnitude(value) << (4'(MAG_W - 1) - leading));
+      scaled = MAG_W'(copy_magnitude(value) << (4'(MAG_W - 1) - leading));
     end
     return value[COPY_W-1] ? -COEF_W'(scaled) : COEF_W'(scaled);
   endfunction

@@ -106,6 +106,8 @@ package wsc_pkg;
   localparam int unsigned SNR_W           = 8;
   localparam int unsigned PDL_W           = 8;
   localparam int unsigned DGD_W           = 12;
+  // In-band delay of a butterfly row, in quarter taps from the centre tap
+  localparam int unsigned ROW_DELAY_W     = 6;
 
   // Acquisition durations, in accepted blocks
   localparam int unsigned ACQ_COUNT_W     = 16;

@@ -1,0 +1,94 @@
+// =============================================================================
+// wsc_mon_arith_pkg.sv: arithmetic shared by the monitors
+// =============================================================================
+
+package wsc_mon_arith_pkg;
+
+  import wsc_mon_tables_pkg::*;
+
+  // Widest operand of each function. A unit extends its operand to this
+  // width and takes the low bits of the result, which are the same as at
+  // its own width.
+  localparam int unsigned MON_LOG_IN_W = 40;
+  localparam int unsigned MON_MSB_W = 6;
+  localparam int unsigned MON_LOG_W = 12;
+  localparam int unsigned MON_ADD_W = 40;
+  localparam int unsigned MON_MAG_W = 40;
+
+  // ===========================================================================
+  // Logarithm in 1/64 octave
+  // ===========================================================================
+
+  // Leading one and mantissa in one stage, the table in the next
+  typedef struct packed {
+    logic [MON_MSB_W-1:0] msb;
+    logic [5:0]           mantissa;
+  } log_parts_t;
+
+  function automatic log_parts_t log_parts(logic [MON_LOG_IN_W-1:0] value);
+    log_parts_t parts;
+    parts.msb = '0;
+    for (int b = 0; b < MON_LOG_IN_W; b++) begin
+      if (value[b]) parts.msb = MON_MSB_W'(b);
+    end
+    parts.mantissa = 6'({value, 6'd0} >> parts.msb);
+    return parts;
+  endfunction
+
+  function automatic logic [MON_LOG_W-1:0] log_value(log_parts_t parts);
+    return {parts.msb, 6'd0} + MON_LOG_W'(LOG_FRACTION[parts.mantissa]);
+  endfunction
+
+  // ===========================================================================
+  // Carry-select sum
+  // ===========================================================================
+
+  // The upper part of a sum of width bits is formed for both carries beside
+  // the lower half, so the carry chain is half as long. width is a constant
+  // at every call.
+  function automatic logic [MON_ADD_W-1:0] select_add(logic [MON_ADD_W-1:0] x,
+                                                      logic [MON_ADD_W-1:0] y, int unsigned width);
+    logic        [MON_ADD_W-1:0] low_mask;
+    logic        [MON_ADD_W-1:0] width_mask;
+    logic        [  MON_ADD_W:0] low;
+    logic        [MON_ADD_W-1:0] high_plain;
+    logic        [MON_ADD_W-1:0] high_carry;
+    int unsigned                 low_width;
+    low_width = width / 2;
+    low_mask = (MON_ADD_W'(1) << low_width) - 1'b1;
+    width_mask = (width >= MON_ADD_W) ? '1 : (MON_ADD_W'(1) << width) - 1'b1;
+    low = {1'b0, x & low_mask} + {1'b0, y & low_mask};
+    high_plain = (x >> low_width) + (y >> low_width);
+    high_carry = (x >> low_width) + (y >> low_width) + 1'b1;
+    return ((((low[low_width] ? high_carry : high_plain) << low_width)
+             | (low[MON_ADD_W-1:0] & low_mask)) & width_mask);
+  endfunction
+
+  // ===========================================================================
+  // Magnitude and leading one
+  // ===========================================================================
+
+  // The most negative value of a width keeps its bit pattern, as at that width
+  function automatic logic [MON_MAG_W-1:0] magnitude(logic signed [MON_MAG_W-1:0] value);
+    return value[MON_MAG_W-1] ? MON_MAG_W'(-value) : MON_MAG_W'(value);
+  endfunction
+
+  function automatic logic [MON_MSB_W-1:0] msb_of(logic [MON_MAG_W-1:0] value);
+    logic [MON_MSB_W-1:0] msb;
+    msb = '0;
+    for (int b = 0; b < MON_MAG_W; b++) begin
+      if (value[b]) msb = MON_MSB_W'(b);
+    end
+    return msb;
+  endfunction
+
+  // Shift of a cut at bit top: the leading one of the OR of the magnitudes
+  // lands at or below bit top
+  function automatic logic [MON_MSB_W-1:0] cut_shift(logic [MON_MAG_W-1:0] magnitudes,
+                                                     int unsigned top);
+    logic [MON_MSB_W-1:0] msb;
+    msb = msb_of(magnitudes);
+    return (32'(msb) > top) ? MON_MSB_W'(32'(msb) - top) : '0;
+  endfunction
+
+endpackage
