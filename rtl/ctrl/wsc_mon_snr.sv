@@ -7,6 +7,12 @@
 module wsc_mon_snr
   import wsc_pkg::*;
   import wsc_mon_tables_pkg::*;
+  import wsc_mon_arith_pkg::MON_ADD_W;
+  import wsc_mon_arith_pkg::MON_LOG_IN_W;
+  import wsc_mon_arith_pkg::log_parts_t;
+  import wsc_mon_arith_pkg::log_parts;
+  import wsc_mon_arith_pkg::log_value;
+  import wsc_mon_arith_pkg::select_add;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
@@ -35,12 +41,9 @@ module wsc_mon_snr
   localparam int unsigned SQUARE_W = 2 * Z_W;
   localparam int unsigned LEVEL_POWER_W = 15;
   localparam int unsigned BLOCK_W = SQUARE_W + 3;
-  localparam int unsigned BLOCK_LOW_W = BLOCK_W / 2;
-  localparam int unsigned BLOCK_HIGH_W = BLOCK_W - BLOCK_LOW_W;
   localparam int unsigned TOTAL_W = 40;
   localparam int unsigned WINDOW_COUNT_W = 13;
   localparam int unsigned LOG_W = 12;
-  localparam int unsigned MSB_W = 6;
 
   // Demapper level spacing per format
   localparam int unsigned SPACING[3] = '{91, 40, 20};
@@ -165,17 +168,6 @@ module wsc_mon_snr
   logic    [NUM_POL-1:0][BLOCK_W-1:0]                    block_error_q;
   logic    [NUM_POL-1:0][BLOCK_W-1:0]                    block_power_q;
 
-  function automatic logic [BLOCK_W-1:0] select_add(logic [BLOCK_W-1:0] x,
-                                                    logic [BLOCK_W-1:0] y);
-    logic [  BLOCK_LOW_W:0] low;
-    logic [BLOCK_HIGH_W-1:0] high_plain;
-    logic [BLOCK_HIGH_W-1:0] high_carry;
-    low = {1'b0, x[BLOCK_LOW_W-1:0]} + {1'b0, y[BLOCK_LOW_W-1:0]};
-    high_plain = x[BLOCK_W-1:BLOCK_LOW_W] + y[BLOCK_W-1:BLOCK_LOW_W];
-    high_carry = x[BLOCK_W-1:BLOCK_LOW_W] + y[BLOCK_W-1:BLOCK_LOW_W] + 1'b1;
-    return {low[BLOCK_LOW_W] ? high_carry : high_plain, low[BLOCK_LOW_W-1:0]};
-  endfunction
-
   function automatic logic [BLOCK_W-1:0] block_sum(logic [DIMS-1:0][BLOCK_W-1:0] terms);
     logic [DIMS-1:0][BLOCK_W-1:0] rows;
     logic [DIMS-1:0][BLOCK_W-1:0] next_rows;
@@ -199,7 +191,7 @@ module wsc_mon_snr
       rows = next_rows;
       count = next_count;
     end
-    return select_add(rows[0], rows[1]);
+    return BLOCK_W'(select_add(MON_ADD_W'(rows[0]), MON_ADD_W'(rows[1]), BLOCK_W));
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,27 +294,6 @@ module wsc_mon_snr
   // Logarithms and SNR
   // ===========================================================================
 
-  // L(x) = 64*msb(x) + table of the six bits below the leading one, in
-  // two stages: leading one and mantissa, then the table.
-  typedef struct packed {
-    logic [MSB_W-1:0] msb;
-    logic [5:0]       mantissa;
-  } log_parts_t;
-
-  function automatic log_parts_t log_parts(logic [TOTAL_W-1:0] value);
-    log_parts_t parts;
-    parts.msb = '0;
-    for (int b = 0; b < TOTAL_W; b++) begin
-      if (value[b]) parts.msb = MSB_W'(b);
-    end
-    parts.mantissa = 6'({value, 6'd0} >> parts.msb);
-    return parts;
-  endfunction
-
-  function automatic logic [LOG_W-1:0] log_value(log_parts_t parts);
-    return {parts.msb, 6'd0} + LOG_W'(LOG_FRACTION[parts.mantissa]);
-  endfunction
-
   localparam int unsigned DIFF_W = LOG_W + 1;
   localparam int unsigned SCALED_W = DIFF_W + 9;
 
@@ -358,8 +329,8 @@ module wsc_mon_snr
       error_zero_q   <= {error_zero_q[1:0], {(error_result_q[1] == '0), (error_result_q[0] == '0)}};
       for (int p = 0; p < NUM_POL; p++) begin
         logic signed [SCALED_W-1:0] scaled;
-        error_parts_q[p] <= log_parts(error_result_q[p]);
-        power_parts_q[p] <= log_parts(power_result_q[p]);
+        error_parts_q[p] <= log_parts(MON_LOG_IN_W'(error_result_q[p]));
+        power_parts_q[p] <= log_parts(MON_LOG_IN_W'(power_result_q[p]));
         diff_q[p] <= $signed({1'b0, log_value(power_parts_q[p])})
                    - $signed({1'b0, log_value(error_parts_q[p])});
 
