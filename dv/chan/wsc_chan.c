@@ -43,7 +43,7 @@ static const setting_t settings[] = {
   SET_INT(first_frame, 0, 65535, 1),
   SET_INT(pilots, 0, 1, 1),
   SET_REAL(snr_db, -20.0, 1000.0, 0),
-  SET_INT(jones, 0, 3, 0),
+  SET_INT(jones, 0, 4, 0),
   SET_REAL(pdl_db, 0.0, 20.0, 0),
   SET_REAL(pdl_axis_deg, -90.0, 90.0, 0),
   SET_REAL(dgd, -4.0, 4.0, 0),
@@ -191,6 +191,14 @@ static void build_jones(wsc_chan_t *ch) {
     ch->jones_re[0][1] = (1.0 - loss) * c * s;
     ch->jones_re[1][0] = (1.0 - loss) * c * s;
     ch->jones_re[1][1] = s * s + loss * c * c;
+  } else if (ch->set.jones == 4) {
+    /* Rotation by pdl_axis_deg, no loss */
+    double angle = ch->set.pdl_axis_deg * PI / 180.0;
+    memset(ch->jones_im, 0, sizeof(ch->jones_im));
+    ch->jones_re[0][0] = cos(angle);
+    ch->jones_re[0][1] = -sin(angle);
+    ch->jones_re[1][0] = sin(angle);
+    ch->jones_re[1][1] = cos(angle);
   } else {
     /* Example matrix (33), "Electronic Polarization Control Algorithms for
      * Coherent Optical Transmission", section IV.A */

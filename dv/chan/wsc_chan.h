@@ -89,10 +89,12 @@ void        wsc_chan_free(wsc_chan_t *ch);
  *                             pdl_db, 2 the example matrix (33) of section IV.A
  *                             of "Electronic Polarization Control Algorithms
  *                             for Coherent Optical Transmission", 3 PDL alone
- *                             along the axis pdl_axis_deg; every matrix is
+ *                             along the axis pdl_axis_deg, 4 a rotation by
+ *                             pdl_axis_deg with no loss; every matrix is
  *                             scaled to unit mean power gain
  *   pdl_db           0        polarization-dependent loss of jones 1 and 3, dB
- *   pdl_axis_deg     0        lossy axis of jones 3 from Y towards X, degrees
+ *   pdl_axis_deg     0        lossy axis of jones 3 from Y towards X, or the
+ *                             rotation of jones 4, degrees
  *   dgd              0        differential group delay in symbols, fractional,
  *                             between the transmitted polarizations
  *   linewidth        0        sum linewidth times symbol duration, delta_f*T
