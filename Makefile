@@ -91,6 +91,7 @@ CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
 FREQ_F       := dv/unit/freq/tb_freq.f
 EVENTS_F     := dv/unit/events/tb_events.f
+MON_F        := dv/unit/mon/tb_mon.f
 TRACK_F      := rtl/track/wsc_track.f
 CHECKERS     := $(wildcard dv/formal/*_checker.sv dv/formal/*_bind.sv)
 
@@ -126,10 +127,15 @@ $(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMO
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
 	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
 
+$(BUILD)/vl/mon-%/Vtb_mon: $(RTL_SRC) $(wildcard dv/unit/mon/*) $(COMMON_TB) $(DPI_OBJ)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(MON_F) $(abspath $(DPI_OBJ)) \
+	  --top-module tb_mon -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_mon
+
 VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
              $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
              $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq \
-             $(BUILD)/vl/events-$(b)/Vtb_events)
+             $(BUILD)/vl/events-$(b)/Vtb_events $(BUILD)/vl/mon-$(b)/Vtb_mon)
 
 # =============================================================================
 # Tests

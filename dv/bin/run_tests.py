@@ -5,7 +5,7 @@
 """Run the tests of one or more test lists and print a summary.
 
 A list line is "bench build test seed [plusarg ...]". The bench is top,
-adapt, carrier, pilot, freq or events, and the build is product or layout.
+adapt, carrier, pilot, freq, events or mon, and the build is product or layout.
 A test passes when the simulator exits with 0 and its log holds
 "TEST PASSED" and no failure line. A test on the known-issues list, as
 'bench build test seed | "pattern" ... | reason', may fail without failing
@@ -32,7 +32,7 @@ import time
 
 SIZES = {"product": (16, 11), "layout": (4, 7)}
 BENCH_TOP = {"top": "tb_top", "adapt": "tb_adapt", "carrier": "tb_carrier", "pilot": "tb_pilot",
-             "freq": "tb_freq", "events": "tb_events"}
+             "freq": "tb_freq", "events": "tb_events", "mon": "tb_mon"}
 # Modules that start from a random state in the team simulator
 BENCH_DUT = {
     "top": ["wsc_slice"],
@@ -41,6 +41,7 @@ BENCH_DUT = {
     "pilot": ["wsc_pilot"],
     "freq": ["wsc_freq_est"],
     "events": ["wsc_event_counters"],
+    "mon": ["wsc_mon_taps"],
 }
 BENCH_LIST = {
     "top": "dv/tb/tb.f",
@@ -49,6 +50,7 @@ BENCH_LIST = {
     "pilot": "dv/unit/pilot/tb_pilot.f",
     "freq": "dv/unit/freq/tb_freq.f",
     "events": "dv/unit/events/tb_events.f",
+    "mon": "dv/unit/mon/tb_mon.f",
 }
 # Failure lines in the words of Verilator, which the team simulator is set
 # to use too, and those of the assertion macros in either simulator

@@ -171,6 +171,16 @@ void  wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int
                          int *zp_valid, int *zp_re, int *zp_im, int *zp_tag, int *zp_pilot,
                          int *status, int *events, int *align);
 
+/* =============================================================================
+ * Tap monitor
+ * ============================================================================= */
+
+/* One evaluation of the tap monitor on coefficient arrays (2p + q)T + t and
+ * the AGC gains (unity 256): result holds valid, PDL, DGD and the row
+ * delays of rows 0 and 1 in quarter taps */
+void wsc_dpi_mon_taps(int taps, const int *coef_re, const int *coef_im, const int *gain,
+                      int *result);
+
 #ifdef __cplusplus
 }
 #endif

@@ -11,6 +11,7 @@
 #include "wsc_model_fls.h"
 #include "wsc_model_arith.h"
 #include "wsc_model_carrier.h"
+#include "wsc_model_ctrl.h"
 #include "wsc_model_pilot.h"
 #include "wsc_model_dpi.h"
 
@@ -783,4 +784,34 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   align[1]  = out.align.pos_delta;
   align[2]  = out.align.num_delta;
   align[3]  = out.align.lane;
+}
+
+/* =============================================================================
+ * Tap monitor
+ * ============================================================================= */
+
+void wsc_dpi_mon_taps(int taps, const int *coef_re, const int *coef_im, const int *gain,
+                      int *result)
+{
+  wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+  wsc_mon_taps_t mon;
+  int p;
+  int q;
+  int t;
+
+  memset(bank, 0, sizeof(bank));
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      for (t = 0; t < taps; t++) {
+        bank[p][q][t].re = coef_re[(2 * p + q) * taps + t];
+        bank[p][q][t].im = coef_im[(2 * p + q) * taps + t];
+      }
+    }
+  }
+  wsc_mon_taps(bank, taps, gain, &mon);
+  result[0] = mon.valid;
+  result[1] = mon.pdl;
+  result[2] = mon.dgd;
+  result[3] = mon.delay[0];
+  result[4] = mon.delay[1];
 }
