@@ -445,6 +445,7 @@ module tb_top
       "skew_shift":       test_skew_shift();
       "skew_dgd":         test_skew_dgd();
       "dup_centre":       test_dup_centre();
+      "dup_cma":          test_dup_cma();
       "skew_load":        test_skew_load();
       "skew_reinit":      test_skew_reinit();
       "skew_los":         test_skew_los();

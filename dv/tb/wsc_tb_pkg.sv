@@ -46,6 +46,14 @@ package wsc_tb_pkg;
     input int     idx
   );
   import "DPI-C" function int wsc_dpi_seq_state(input chandle model);
+  // Tap-monitor arithmetic on a coefficient set: valid, PDL, DGD, delays
+  import "DPI-C" function void wsc_dpi_mon_taps(
+    input  int taps,
+    input  int coef_re[44],
+    input  int coef_im[44],
+    input  int gain   [ 2],
+    output int result [ 5]
+  );
   import "DPI-C" function int wsc_dpi_fast_loss(input chandle model);
   import "DPI-C" function int wsc_dpi_los(input chandle model);
   import "DPI-C" function int wsc_dpi_agc_gain(

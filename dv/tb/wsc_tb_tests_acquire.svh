@@ -389,66 +389,72 @@
   // monitors
   // ===========================================================================
 
-  // Expected readings of the monitor accuracy section, T = 7 then T = 11:
-  // PDL at 45 degrees (tenths of a dB) and DGD (1/256 symbol), low and high
-  localparam int PDL_45_LOW[2][4] = '{'{0, 4, 9, 14}, '{0, 4, 9, 14}};
-  localparam int PDL_45_HIGH[2][4] = '{'{1, 8, 14, 21}, '{1, 7, 13, 19}};
-  localparam int DGD_LOW[2][5] = '{'{0, 13, 23, 28, 37}, '{0, 15, 23, 24, 27}};
-  localparam int DGD_HIGH[2][5] = '{'{1, 48, 94, 138, 181}, '{1, 40, 82, 127, 176}};
-  localparam real PDL_AXES_BOUND[4] = '{0.15, 0.19, 0.22, 0.27};
+  // Expected readings of the monitor accuracy section in hundredths of a dB
+  // and thousandths of a symbol, [build][format][X/Y, 45 degrees][PDL dB]
+  // and [build][quarter symbol], T = 7 first
+  localparam int PDL_LOW[2][3][2][4] = '{'{'{'{0, 63, 140, 215}, '{0, 73, 150, 225}},
+                                           '{'{0, 77, 169, 260}, '{0, 87, 179, 270}},
+                                           '{'{0, 80, 175, 270}, '{0, 90, 185, 280}}},
+                                         '{'{'{0, 63, 140, 215}, '{0, 72, 148, 222}},
+                                           '{'{0, 77, 169, 260}, '{0, 86, 177, 267}},
+                                           '{'{0, 80, 175, 270}, '{0, 89, 183, 277}}}};
+  localparam int PDL_HIGH[2][3][2][4] = '{'{'{'{15, 99, 182, 263}, '{5, 90, 173, 255}},
+                                            '{'{15, 114, 213, 312}, '{5, 105, 205, 304}},
+                                            '{'{15, 117, 220, 323}, '{5, 108, 212, 315}}},
+                                          '{'{'{15, 99, 182, 264}, '{5, 89, 172, 253}},
+                                            '{'{15, 114, 213, 312}, '{5, 104, 203, 302}},
+                                            '{'{15, 117, 220, 323}, '{5, 107, 210, 313}}}};
+  localparam int DGD_LOW[2][5] = '{'{0, 169, 349, 553, 814}, '{0, 224, 473, 724, 964}};
+  localparam int DGD_HIGH[2][5] = '{'{4, 263, 514, 765, 1025}, '{4, 343, 686, 755, 1000}};
   localparam real SNR_EXPECTED[3] = '{10.16, 16.53, 22.43};
   localparam real SNR_BOUND = 0.40;
+  localparam int unsigned MON_EVAL_CLOCKS = T + 113;
 
-  // Mean PDL and DGD codes of four evaluations after CMA on a channel
-  task automatic monitor_point(input int jones, input real pdl_db, input real axis_deg,
-                               input real dgd, output real pdl, output real dgd_code);
+  // Mean PDL and DGD readings of four evaluations in tracking, after the
+  // full acquisition from the centre tap at the format's BER 1e-3 SNR. The
+  // channel is PDL along the Y axis or at 45 degrees, or DGD between the
+  // transmitted polarizations alone or followed by a 45-degree rotation.
+  task automatic monitor_point(input int unsigned format, input real pdl_db, input real dgd,
+                               input bit at_45, output real pdl, output real dgd_symbols);
     link_t       link;
     logic [31:0] data;
-    hard_reset(4);
-    blind_only();
-    wr(REG_FORMAT, 32'h0);
+    logic [31:0] status;
+    start_test();
+    wr(REG_FORMAT, 32'(format));
     commit_next();
     link        = link_default();
-    link.jones  = jones;
+    link.format = format;
+    link.snr_db = snr_for_ber(format, 1.0e-3);
+    link.jones  = (dgd != 0.0) ? (at_45 ? 4 : 0) : 3;
     link.pdl_db = pdl_db;
     link.dgd    = dgd;
-    link.snr_db = 20.0;
+    link.delay  = rng.range(0, 15);
     link_start(link);
-    wsc_chan_config(link_chan, "pdl_axis_deg", axis_deg);
-    wait_blocks((S == 16) ? 1500 : 3000);
-    pdl      = 0.0;
-    dgd_code = 0.0;
+    wsc_chan_config(link_chan, "pdl_axis_deg", at_45 ? 45.0 : 0.0);
+    wait_seq(SEQ_TRACK, 2 * ACQUIRE_SYMBOLS / S, $sformatf(
+             "%s, PDL %.0f dB, DGD %.2f symbol%s", format_name(format), pdl_db, dgd,
+             at_45 ? " at 45 degrees" : ""));
+    wait_blocks(2 * FRAME_BLOCKS);
+    pdl = 0.0;
+    dgd_symbols = 0.0;
     for (int i = 0; i < 4; i++) begin
-      wait_clocks(16 * T + 32);
+      wait_clocks(MON_EVAL_CLOCKS);
+      rd(REG_STATUS, status);
       rd(REG_PDL, data);
       check(data[31] == 1'b1, "PDL not valid");
       pdl += real'(data[7:0]) / 40.0;
       rd(REG_DGD, data);
       check(data[31] == 1'b1, "DGD not valid");
-      dgd_code += real'(data[11:0]) / 4.0;
+      dgd_symbols += real'(data[11:0]) / 1024.0;
     end
-
-    // Tap energies of the two diagonal entries, for the log
-    wr(REG_COEF_CMD, 32'h2);
-    for (int p = 0; p < 2; p++) begin
-      string line = "";
-      for (int t = 0; t < T; t++) begin
-        int re;
-        int im;
-        rd(REG_COEF_SNAP + 12'(4 * ((3 * p) * T + t)), data);
-        re   = int'($signed(data[11:0]));
-        im   = int'($signed(data[27:16]));
-        line = {line, $sformatf(" %0d", (re * re + im * im) / 1024)};
-      end
-      note($sformatf("tap energies of M%0d%0d in 1/1024:%s", p, p, line));
-    end
+    check((status & STATUS_SEQ_MASK) == seq_field(SEQ_TRACK), "left SEQ_TRACK while the monitors were read");
     link_stop();
   endtask
 
   // SNR at the BER 1e-3 point of each format with the taps held at the
-  // identity, PDL and DGD of staged sets, then PDL after CMA on
-  // emulated channels, each against the expected reading of the monitor
-  // accuracy section: 3 dB, or with +MON_FULL=1 every PDL from 0 to 3 dB
+  // identity, PDL and DGD of staged sets, then PDL in tracking on emulated
+  // channels, each against the expected reading of the monitor accuracy
+  // section
   task automatic test_monitors();
     int unsigned centre = (T - 1) / 2;
     int unsigned build = (T == 7) ? 0 : 1;
@@ -457,7 +463,7 @@
     real         reading;
     real         gains;
     real         pdl;
-    real         dgd_code;
+    real         dgd;
     logic [31:0] data;
     link_t       link;
 
@@ -532,48 +538,47 @@
     rd(REG_PDL, data);
     check(data[7:0] == 8'h0, "PDL of rows of equal power");
 
-    // PDL along the X/Y axes and at 45 degrees
-    for (int level = 0; level < 4; level++) begin
-      if (!full && level != 3) continue;
-      for (int at_45 = 0; at_45 < 2; at_45++) begin
-        monitor_point(3, real'(level), at_45 ? 45.0 : 0.0, 0.0, pdl, dgd_code);
-        if (at_45) begin
-          note($sformatf("PDL %0d dB at 45 degrees reads %.2f dB, expected %.1f to %.1f dB", level,
-                         pdl, real'(PDL_45_LOW[build][level]) / 10.0,
-                         real'(PDL_45_HIGH[build][level]) / 10.0));
-          check(pdl >= real'(PDL_45_LOW[build][level]) / 10.0
-                && pdl <= real'(PDL_45_HIGH[build][level]) / 10.0, $sformatf(
-                "PDL %0d dB at 45 degrees outside its accuracy", level));
-        end else begin
-          note($sformatf("PDL %0d dB on the Y axis reads %.2f dB, expected %0d +- %.2f dB", level,
-                         pdl, level, PDL_AXES_BOUND[level]));
-          check(pdl >= real'(level) - PDL_AXES_BOUND[level]
-                && pdl <= real'(level) + PDL_AXES_BOUND[level], $sformatf(
-                "PDL %0d dB on the Y axis outside its accuracy", level));
+    // PDL along the Y axis and at 45 degrees in tracking: 16-QAM at 3 dB,
+    // or with +MON_FULL=1 every format and every PDL from 0 to 3 dB
+    for (int unsigned format = 0; format < 3; format++) begin
+      for (int level = 0; level < 4; level++) begin
+        if (!full && (format != 1 || level != 3)) continue;
+        for (int at_45 = 0; at_45 < 2; at_45++) begin
+          real low = real'(PDL_LOW[build][format][at_45][level]) / 100.0;
+          real high = real'(PDL_HIGH[build][format][at_45][level]) / 100.0;
+          string what = $sformatf("%s, PDL %0d dB %s", format_name(format), level,
+                                  at_45 ? "at 45 degrees" : "on the Y axis");
+          monitor_point(format, real'(level), 0.0, at_45[0], pdl, dgd);
+          note($sformatf("%s reads %.2f dB, expected %.2f to %.2f dB", what, pdl, low, high));
+          check(pdl >= low - 0.005 && pdl <= high + 0.005, $sformatf("%s outside its accuracy", what));
         end
       end
     end
 
   endtask
 
-  // DGD between X and Y after CMA, against the expected reading of the
+  // DGD in tracking, between the transmitted polarizations alone and
+  // followed by a 45-degree rotation, against the expected reading of the
   // monitor accuracy section: half and one symbol, or with +MON_FULL=1 every
   // quarter symbol from 0 to 1
   task automatic test_monitors_dgd();
     int unsigned build = (T == 7) ? 0 : 1;
     bit          full = 1'b0;
     real         pdl;
-    real         dgd_code;
+    real         dgd;
 
     void'($value$plusargs("MON_FULL=%d", full));
     for (int step = 0; step < 5; step++) begin
       if (!full && step != 2 && step != 4) continue;
-      monitor_point(0, 0.0, 0.0, 0.25 * real'(step), pdl, dgd_code);
-      note($sformatf("DGD %.2f symbol reads %.3f symbol, expected %.3f to %.3f symbol",
-                     0.25 * real'(step), dgd_code / 256.0, real'(DGD_LOW[build][step]) / 256.0,
-                     real'(DGD_HIGH[build][step]) / 256.0));
-      check(dgd_code >= real'(DGD_LOW[build][step]) && dgd_code <= real'(DGD_HIGH[build][step]),
-            $sformatf("DGD %.2f symbol outside its accuracy", 0.25 * real'(step)));
+      for (int at_45 = 0; at_45 < 2; at_45++) begin
+        real low = real'(DGD_LOW[build][step]) / 1000.0;
+        real high = real'(DGD_HIGH[build][step]) / 1000.0;
+        string what = $sformatf("DGD %.2f symbol%s", 0.25 * real'(step),
+                                at_45 ? " at 45 degrees" : "");
+        monitor_point(0, 0.0, 0.25 * real'(step), at_45[0], pdl, dgd);
+        note($sformatf("%s reads %.3f symbol, expected %.3f to %.3f symbol", what, dgd, low, high));
+        check(dgd >= low - 0.0005 && dgd <= high + 0.0005, $sformatf("%s outside its accuracy", what));
+      end
     end
   endtask
 

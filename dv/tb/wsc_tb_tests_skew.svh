@@ -292,3 +292,103 @@
     expect_reg(REG_EVENT, 32'h1 << EV_LOS_SET, 32'h1 << EV_LOS_SET, "LOS declared");
     link_stop();
   endtask
+
+  // ===========================================================================
+  // dup_cma
+  // ===========================================================================
+
+  localparam int unsigned DUP_CHANNELS = 6;
+
+  // In-band delays of both rows in quarter taps, from the model's active
+  // bank and AGC gains by the tap-monitor arithmetic
+  function automatic void model_row_delays(output int delay[2]);
+    int coef_re[44];
+    int coef_im[44];
+    int gains[2];
+    int result[5];
+    for (int i = 0; i < 44; i++) begin
+      logic [31:0] word = (i < COEF_WORDS) ? 32'(wsc_dpi_coef(u_sb.model, i)) : 32'h0;
+      coef_re[i] = coef_field(word[11:0]);
+      coef_im[i] = coef_field(word[27:16]);
+    end
+    gains[0] = wsc_dpi_agc_gain(u_sb.model, 0);
+    gains[1] = wsc_dpi_agc_gain(u_sb.model, 1);
+    wsc_dpi_mon_taps(T, coef_re, coef_im, gains, result);
+    delay[0] = result[3];
+    delay[1] = result[4];
+  endfunction
+
+  // A duplicate-polarization start reached by CMA from the centre-tap
+  // identity, not staged: on a channel with one symbol of DGD between the
+  // transmitted polarizations and a random unitary matrix, the first channel
+  // of the seeded set on which the slice declares a singularity with its
+  // rows at in-band delays a symbol apart is taken. The re-initialization
+  // centres row 0 on its in-band delay, and the slice reaches tracking with
+  // the transmitted assignment and quadrants and both main taps within one
+  // T/2 position of the centre.
+  task automatic test_dup_cma();
+    link_t           link;
+    int              delay[2];
+    int              taps[2];
+    bit              found = 1'b0;
+    longint unsigned limit;
+    logic [31:0]     count;
+    logic [31:0]     status;
+    logic [31:0]     data;
+
+    for (int k = 0; k < int'(DUP_CHANNELS) && !found; k++) begin
+      start_test();
+      wr(REG_CTRL, 32'h7);
+      wr(REG_ACQ_CMA, {16'(1024 / S), 16'(1024 / S)});
+      wr(REG_ACQ_DPC, {16'(1024 / S), 16'(2048 / S)});
+      wr(REG_FORMAT, 32'h0);
+      commit_next();
+      wr(REG_CTRL, 32'h6);
+      link = link_default();
+      link.format = 0;
+      link.snr_db = 18.0;
+      link.jones = 1;
+      link.dgd = 1.0;
+      link.chan_seed = seed * 100 + k;
+      link.delay = rng.range(0, 31);
+      link_start(link);
+
+      // Up to the first singularity, or tracking without one
+      limit = u_src.blocks_sent + ACQUIRE_SYMBOLS / S;
+      do begin
+        @(negedge clk);
+        count = 32'(wsc_dpi_reg(u_sb.model, int'(REG_CNT_SING)));
+        status = 32'(wsc_dpi_reg(u_sb.model, int'(REG_STATUS)));
+      end while (count == 0 && (status & STATUS_SEQ_MASK) != seq_field(SEQ_TRACK) &&
+                 u_src.blocks_sent < limit);
+      if (count != 0) begin
+        model_row_delays(delay);
+        note($sformatf("channel %0d: singularity with the rows at in-band delays %0d and %0d quarter taps",
+                       link.chan_seed, delay[0], delay[1]));
+        found = (delay[0] - delay[1] >= 8) || (delay[1] - delay[0] >= 8);
+      end else begin
+        note($sformatf("channel %0d: no singularity, sequencer state %0d", link.chan_seed,
+                       status[15:12]));
+      end
+      if (!found) link_stop();
+    end
+    check(found, $sformatf(
+          "no duplicate start with the rows a symbol apart reached by CMA in %0d channels",
+          DUP_CHANNELS));
+    if (!found) return;
+
+    wait_seq(SEQ_TRACK, 2 * ACQUIRE_SYMBOLS / S, "duplicate start reached by CMA");
+    rd(REG_CNT_REINIT, data);
+    check(data >= 1, "no re-initialization of the duplicate start");
+    main_taps(taps);
+    for (int p = 0; p < 2; p++) begin
+      int offset = taps[p] - CENTRE_TAP;
+      check(offset >= -1 && offset <= 1, $sformatf(
+            "duplicate start: main tap of row %0d at %0d, centre %0d", p, taps[p], CENTRE_TAP));
+    end
+    link_count_clean(2, "duplicate start reached by CMA", 1.0e-4);
+    rd(REG_PILOT_STAT, data);
+    check((data & PILOT_RESOLVED) == PILOT_RESOLVED, "duplicate start: pilots not resolved");
+    expect_reg(REG_STATUS, seq_field(SEQ_TRACK), STATUS_SEQ_MASK, "duplicate start: still in SEQ_TRACK");
+    link_stop();
+  endtask
