@@ -32,13 +32,13 @@ def channel(index, seed):
     return jones, pdl, offset
 
 
-def run_one(binary, index, seed, snr, symbols, count_after, leak):
+def run_one(binary, index, seed, snr, symbols, count_after, leak, rotation):
     jones, pdl, offset = channel(index, seed)
     command = [binary, "--format", "16qam", "--snr", str(snr), "--seed", str(seed * 1000 + index),
                "--symbols", str(symbols), "--jones", str(jones), "--pdl", str(pdl),
                "--foffset", str(offset), "--count-after", str(count_after),
                "--S", str(SIZES[0]), "--taps", str(SIZES[1]),
-               "--set", "leak=%d" % leak] + SLICE_DEFAULTS
+               "--rotation", str(rotation), "--set", "leak=%d" % leak] + SLICE_DEFAULTS
     done = subprocess.run(command, capture_output=True, text=True, check=False)
     line = [l for l in done.stdout.splitlines() if l.startswith("snr_db")]
     if not line:
@@ -63,6 +63,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--mu-cma", default=MU_CMA)
     parser.add_argument("--leak", type=int, default=0, help="ADAPT.LEAK, 0 for none")
+    parser.add_argument("--rotation", type=float, default=0.0,
+                        help="endless polarization rotation in rad/s")
     parser.add_argument("--symbols-per-clock", type=int, default=16)
     parser.add_argument("--taps", type=int, default=11)
     args = parser.parse_args()
@@ -74,7 +76,7 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(
             lambda i: run_one(args.binary, i, args.seed, args.snr, args.symbols, args.count_after,
-                              args.leak),
+                              args.leak, args.rotation),
             range(args.channels)))
     misses = 0
     settled = []

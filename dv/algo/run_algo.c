@@ -81,6 +81,7 @@ typedef struct {
   long   band_settled;
   double centre_det;
   double centre_least;
+  int    main_tap[2];
 } result_t;
 
 /* =============================================================================
@@ -265,6 +266,7 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   double      x_re[32];
   double      x_im[32];
   int         set;
+  int         k;
 
   if (ch == NULL || model == NULL) {
     fprintf(stderr, "run_algo: bad build sizes\n");
@@ -384,7 +386,8 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
         int    delay[2];
         double gain[2];
         monitor_result(&skew_mon, iso, source, delay, gain);
-        if (source[0] != source[1] && delay[0] != delay[1]) {
+        if (source[0] != source[1] && delay[0] != delay[1] &&
+            abs(delay[1] - delay[0]) <= (opt->taps - 1) / 4) {
           wsc_algo_config(model, "skew_align", (double)(delay[1] - delay[0]));
         }
         skew_done = 1;
@@ -444,6 +447,24 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   result->freq_word   = wsc_algo_stat(model, "freq_word");
   result->shifts      = wsc_algo_stat(model, "shifts");
   tap_measures(model, opt->taps, &result->band_rest, &result->centre_det);
+  for (k = 0; k < 2; k++) {
+    double best = -1.0;
+    int    t;
+    for (t = 0; t < opt->taps; t++) {
+      double energy = 0.0;
+      int    q;
+      for (q = 0; q < 2; q++) {
+        double re;
+        double im;
+        wsc_algo_get_coef(model, k, q, t, &re, &im);
+        energy += re * re + im * im;
+      }
+      if (energy > best) {
+        best                 = energy;
+        result->main_tap[k] = t;
+      }
+    }
+  }
   wsc_algo_free(model);
   wsc_chan_free(ch);
 }
@@ -453,13 +474,13 @@ static void print_result(double snr_db, const result_t *r) {
          "quad %d %d slips %.0f cma_error %.4f ring_error %.4f dd_error %.4f "
          "iso %.2f %.2f gain_db %.2f %.2f src %d %d converged %ld freq_word %.0f shifts %.0f "
          "band_rest %.4f band_rest_budget %.4f band_rest_deadline %.4f band_settled %ld "
-         "centre_det %.4f centre_least %.4f\n",
+         "centre_det %.4f centre_least %.4f main_tap %d %d\n",
          snr_db, r->ber, r->bits, r->mi, r->aligned, r->swap, r->delay[0], r->delay[1],
          r->quadrant[0], r->quadrant[1], r->slips, r->cma_error, r->ring_error, r->dd_error,
          r->iso_db[0], r->iso_db[1], r->gain_db[0], r->gain_db[1], r->source[0], r->source[1],
          r->converged, r->freq_word, r->shifts, r->band_rest, r->band_rest_budget,
          r->band_rest_deadline, r->band_settled, r->centre_det,
-         r->centre_least);
+         r->centre_least, r->main_tap[0], r->main_tap[1]);
 }
 
 int main(int argc, char **argv) {
