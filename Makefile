@@ -60,7 +60,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # =============================================================================
 
 .PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
-        accuracy tracking monitor-accuracy monitors-long
+        accuracy tracking monitor-accuracy monitors-long leak-sweep
 
 ci: lint elab test coverage formal mutants mutant-proofs
 
@@ -190,6 +190,21 @@ gain-sweep: $(BUILD)/bin/run_algo
 # Expected readings of the monitors on the emulated channel
 monitor-accuracy:
 	$(PYTHON) dv/algo/monitor_accuracy.py
+
+# Acquisition, out-of-band rest of the taps and centre-tap ratio of the
+# double-precision model for each ADAPT.LEAK, both sizes, and with the
+# endless rotation from symbol 50,000 on, outside CI
+LEAK_VALUES  := 0 12 13 14
+
+leak-sweep: $(BUILD)/bin/run_algo
+	for leak in $(LEAK_VALUES); do \
+	  $(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9 \
+	    --leak $$leak | tail -n 4; \
+	  $(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9 \
+	    --leak $$leak --channels 40 --symbols-per-clock 4 --taps 7 | tail -n 4; \
+	  $(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9 \
+	    --leak $$leak --channels 30 --rotation 5e5 --symbols 250000 | tail -n 4; \
+	done
 
 algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10

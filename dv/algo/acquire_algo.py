@@ -38,7 +38,8 @@ def run_one(binary, index, seed, snr, symbols, count_after, leak, rotation):
                "--symbols", str(symbols), "--jones", str(jones), "--pdl", str(pdl),
                "--foffset", str(offset), "--count-after", str(count_after),
                "--S", str(SIZES[0]), "--taps", str(SIZES[1]),
-               "--rotation", str(rotation), "--set", "leak=%d" % leak] + SLICE_DEFAULTS
+               "--rotation", str(rotation), "--rotation-start", str(count_after),
+               "--set", "leak=%d" % leak] + SLICE_DEFAULTS
     done = subprocess.run(command, capture_output=True, text=True, check=False)
     line = [l for l in done.stdout.splitlines() if l.startswith("snr_db")]
     if not line:
@@ -64,7 +65,7 @@ def main():
     parser.add_argument("--mu-cma", default=MU_CMA)
     parser.add_argument("--leak", type=int, default=0, help="ADAPT.LEAK, 0 for none")
     parser.add_argument("--rotation", type=float, default=0.0,
-                        help="endless polarization rotation in rad/s")
+                        help="endless polarization rotation in rad/s, from the counted symbols on")
     parser.add_argument("--symbols-per-clock", type=int, default=16)
     parser.add_argument("--taps", type=int, default=11)
     args = parser.parse_args()

@@ -25,6 +25,7 @@ typedef struct {
   double linewidth;
   double freq_offset_hz;
   double rotation_rad_s;
+  long   rotation_start;
   int    gap_mode;
   int    separate_carrier;
   long   single_ring_blocks;
@@ -223,7 +224,7 @@ static void usage(void) {
           "usage: run_algo [--format qpsk|16qam|64qam] [--snr dB] [--seed N]\n"
           "                [--symbols N] [--S 16|4] [--taps T] [--mu m] [--half h]\n"
           "                [--jones 0|1|2] [--pdl dB] [--dgd symbols] [--linewidth dfT]\n"
-          "                [--foffset Hz] [--rotation rad/s] [--gaps mode]\n"
+          "                [--foffset Hz] [--rotation rad/s] [--rotation-start N] [--gaps mode]\n"
           "                [--count-after N] [--budget N] [--separate-carrier 0|1]\n"
           "                [--single-ring-blocks N] [--trace] [--window N]\n"
           "                [--sweep low:high:step] [--cma-blocks N] [--mode 0|1]\n"
@@ -279,7 +280,7 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   wsc_chan_config(ch, "dgd", opt->dgd);
   wsc_chan_config(ch, "linewidth", opt->linewidth);
   wsc_chan_config(ch, "freq_offset_hz", opt->freq_offset_hz);
-  wsc_chan_config(ch, "rotation_rad_s", opt->rotation_rad_s);
+  wsc_chan_config(ch, "rotation_rad_s", opt->rotation_start > 0 ? 0.0 : opt->rotation_rad_s);
   wsc_chan_config(ch, "gap_mode", opt->gap_mode);
   wsc_chan_config(ch, "align_after", (double)(opt->count_after / 2));
   wsc_chan_config(ch, "count_after", force ? 0.0 : (double)opt->count_after);
@@ -328,6 +329,10 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
     int out_format;
     int out_formats[16];
     int k;
+    if (opt->rotation_start > 0 &&
+        (long)wsc_chan_stat(ch, "blocks_out") * opt->symbols_per_clock >= opt->rotation_start) {
+      wsc_chan_config(ch, "rotation_rad_s", opt->rotation_rad_s);
+    }
     wsc_chan_block(ch, &valid, in_re, in_im);
     wsc_algo_clock_real(model, valid, in_re, in_im, (int)wsc_chan_stat(ch, "block_format"),
                         &out_valid, hard, real_llr, &out_format);
@@ -533,6 +538,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(arg, "--linewidth")) opt.linewidth = atof(value);
     else if (!strcmp(arg, "--foffset")) opt.freq_offset_hz = atof(value);
     else if (!strcmp(arg, "--rotation")) opt.rotation_rad_s = atof(value);
+    else if (!strcmp(arg, "--rotation-start")) opt.rotation_start = atol(value);
     else if (!strcmp(arg, "--gaps")) opt.gap_mode = atoi(value);
     else if (!strcmp(arg, "--separate-carrier")) opt.separate_carrier = atoi(value);
     else if (!strcmp(arg, "--single-ring-blocks")) opt.single_ring_blocks = atol(value);

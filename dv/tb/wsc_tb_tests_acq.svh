@@ -288,6 +288,7 @@
     longint unsigned start_blocks;
     longint unsigned acquired;
     int unsigned  state;
+    logic [31:0]  adapt;
 
     start_test();
     wr(REG_FORMAT, 32'(format));
@@ -303,8 +304,11 @@
     wsc_chan_config(ch_ref, "linewidth", linewidth);
     wsc_chan_config(ch, "align_after", 1.0e9);
     wsc_chan_config(ch_ref, "align_after", 1.0e9);
+    // The model takes the slice's reset leakage
+    rd(REG_ADAPT, adapt);
     algo = wsc_algo_new(S, T);
     wsc_algo_config(algo, "mu_shift", 9.0);
+    wsc_algo_config(algo, "leak", real'(adapt[12:8]));
     wsc_algo_config(algo, "cma_blocks", real'(16384 / S));
     wsc_algo_config(algo, "seq_qam_blocks", real'(4096 / S));
     wsc_algo_config(algo, "seq_dpc_blocks", real'(4096 / S));

@@ -72,6 +72,7 @@
     chandle          ch;
     chandle          ch_ref = null;
     chandle          algo = null;
+    logic [31:0]     adapt;
     longint unsigned start_blocks;
 
     hard_reset(4);
@@ -84,6 +85,8 @@
       ch_ref = new_channel(run);
       algo   = wsc_algo_new(S, T);
       if (algo == null) $fatal(1, "TEST FAILED: double-precision model refused S=%0d T=%0d", S, T);
+      rd(REG_ADAPT, adapt);
+      wsc_algo_config(algo, "leak", real'(adapt[12:8]));
     end
 
     @(negedge clk);

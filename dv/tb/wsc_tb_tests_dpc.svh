@@ -466,6 +466,7 @@
       logic [31:0]     pilots;
       logic [31:0]     rotations;
       logic [31:0]     freq;
+      logic [31:0]     adapt;
       bit              clean;
 
       start_test();
@@ -485,6 +486,8 @@
       algo = wsc_algo_new(S, T);
       if (algo == null) $fatal(1, "TEST FAILED: double-precision model refused S=%0d T=%0d", S, T);
       wsc_algo_config(algo, "mu_shift", 9.0);
+      rd(REG_ADAPT, adapt);
+      wsc_algo_config(algo, "leak", real'(adapt[12:8]));
       wsc_algo_config(algo, "cma_blocks", real'(16384 / S));
       wsc_algo_config(algo, "seq_qam_blocks", real'(4096 / S));
       wsc_algo_config(algo, "seq_dpc_blocks", real'(4096 / S));
