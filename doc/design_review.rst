@@ -192,10 +192,10 @@ run that covers it. A finding whose test does not exist yet says so.
        tap.
      - high
      - The shift moves each row by its own even number of T/2 positions,
-       chosen from the tap-energy centroids of the rows so that both main
-       taps land as near the centre tap as the split allows, with ties
-       going to the split with the earlier outputs. A re-initialization
-       first centres row 0 by the even shift that brings its centroid
+       chosen from the in-band delays of the rows so that both main taps
+       land as near the centre tap as the split allows, with ties going to
+       the split with the earlier outputs. A re-initialization first
+       centres row 0 by the even shift that brings its in-band delay
        nearest the centre tap and then forms row 1 from it.
      - Top-level tests ``skew_shift`` (skews of +1 and -1 symbol in both
        builds, +2 and -2 in the product build, from staged rows with

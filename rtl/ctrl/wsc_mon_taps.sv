@@ -241,76 +241,80 @@ module wsc_mon_taps
   // Cuts
   // ===========================================================================
 
-  // Each cut takes two steps: the OR of the magnitudes, then the shift
-  logic    [MON_MAG_W-1:0] cut_s_or_q;
-  logic    [MON_MAG_W-1:0] cut_h_or_q;
-  matrix_t                 response_cut_q;
-  matrix_t                 slope_cut_q;
+  // Each cut takes two steps: the OR of the magnitudes, then the shift. A
+  // set is packed into 16 wide values, [matrix][row][column][component]
+  // for the matrices.
+  localparam int unsigned CUT_N = 16;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cut_s_or_q     <= '0;
-      response_cut_q <= '0;
-      slope_cut_q    <= '0;
-    end else if (busy_q && at_step(step_q, STEP_CUT_S_OR)) begin
-      logic [MON_MAG_W-1:0] magnitudes;
-      magnitudes = '0;
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          for (int c = 0; c < 2; c++) begin
-            magnitudes = magnitudes | magnitude(MON_MAG_W'(response_q[p][q][c])) |
-                magnitude(MON_MAG_W'(slope_q[p][q][c]));
-          end
-        end
-      end
-      cut_s_or_q <= magnitudes;
-    end else if (busy_q && at_step(step_q, STEP_CUT_S)) begin
-      logic [SHIFT_W-1:0] shift;
-      shift = cut_shift(cut_s_or_q, 14);
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          for (int c = 0; c < 2; c++) begin
-            response_cut_q[p][q][c] <= MUL_W'(response_q[p][q][c] >>> shift);
-            slope_cut_q[p][q][c]    <= MUL_W'(slope_q[p][q][c] >>> shift);
-          end
+  typedef logic signed [MON_MAG_W-1:0] wide_t;
+
+  function automatic logic [MON_MAG_W-1:0] magnitude_or(wide_t [CUT_N-1:0] values);
+    logic [MON_MAG_W-1:0] result;
+    result = '0;
+    for (int i = 0; i < CUT_N; i++) begin
+      result = result | magnitude(values[i]);
+    end
+    return result;
+  endfunction
+
+  function automatic operand_t cut_value(wide_t value, logic [SHIFT_W-1:0] shift);
+    return MUL_W'(value >>> shift);
+  endfunction
+
+  function automatic operand_t [CUT_N-1:0] cut_values(wide_t [CUT_N-1:0] values,
+                                                      logic [SHIFT_W-1:0] shift);
+    operand_t [CUT_N-1:0] result;
+    for (int i = 0; i < CUT_N; i++) begin
+      result[i] = cut_value(values[i], shift);
+    end
+    return result;
+  endfunction
+
+  // Gain products of the response and the slope
+  gained_t [      1:0][NUM_POL-1:0][NUM_POL-1:0][1:0] gained_q;
+  wide_t   [CUT_N-1:0]                                sums_wide;
+  wide_t   [CUT_N-1:0]                                gained_wide;
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int c = 0; c < 2; c++) begin
+          sums_wide[4*p+2*q+c]     = MON_MAG_W'(response_q[p][q][c]);
+          sums_wide[8+4*p+2*q+c]   = MON_MAG_W'(slope_q[p][q][c]);
+          gained_wide[4*p+2*q+c]   = MON_MAG_W'(gained_q[0][p][q][c]);
+          gained_wide[8+4*p+2*q+c] = MON_MAG_W'(gained_q[1][p][q][c]);
         end
       end
     end
   end
 
-  // Gain products of the response and the slope, [matrix][row][column][component]
-  gained_t [1:0][NUM_POL-1:0][NUM_POL-1:0][1:0] gained_q;
-  matrix_t                                      h0_q;
-  matrix_t                                      h1_q;
+  logic    [MON_MAG_W-1:0] cut_s_or_q;
+  logic    [MON_MAG_W-1:0] cut_h_or_q;
+  matrix_t                 response_cut_q;
+  matrix_t                 slope_cut_q;
+  matrix_t                 h0_q;
+  matrix_t                 h1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cut_h_or_q <= '0;
-      h0_q       <= '0;
-      h1_q       <= '0;
-    end else if (busy_q && at_step(step_q, STEP_CUT_H_OR)) begin
-      logic [MON_MAG_W-1:0] magnitudes;
-      magnitudes = '0;
-      for (int m = 0; m < 2; m++) begin
-        for (int p = 0; p < NUM_POL; p++) begin
-          for (int q = 0; q < NUM_POL; q++) begin
-            for (int c = 0; c < 2; c++) begin
-              magnitudes = magnitudes | magnitude(MON_MAG_W'(gained_q[m][p][q][c]));
-            end
-          end
-        end
+      cut_s_or_q     <= '0;
+      cut_h_or_q     <= '0;
+      response_cut_q <= '0;
+      slope_cut_q    <= '0;
+      h0_q           <= '0;
+      h1_q           <= '0;
+    end else if (busy_q) begin
+      if (at_step(step_q, STEP_CUT_S_OR)) begin
+        cut_s_or_q <= magnitude_or(sums_wide);
       end
-      cut_h_or_q <= magnitudes;
-    end else if (busy_q && at_step(step_q, STEP_CUT_H)) begin
-      logic [SHIFT_W-1:0] shift;
-      shift = cut_shift(cut_h_or_q, 14);
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          for (int c = 0; c < 2; c++) begin
-            h0_q[p][q][c] <= MUL_W'(gained_q[0][p][q][c] >>> shift);
-            h1_q[p][q][c] <= MUL_W'(gained_q[1][p][q][c] >>> shift);
-          end
-        end
+      if (at_step(step_q, STEP_CUT_S)) begin
+        {slope_cut_q, response_cut_q} <= cut_values(sums_wide, cut_shift(cut_s_or_q, 14));
+      end
+      if (at_step(step_q, STEP_CUT_H_OR)) begin
+        cut_h_or_q <= magnitude_or(gained_wide);
+      end
+      if (at_step(step_q, STEP_CUT_H)) begin
+        {h1_q, h0_q} <= cut_values(gained_wide, cut_shift(cut_h_or_q, 14));
       end
     end
   end
@@ -606,15 +610,31 @@ module wsc_mon_taps
   logic     [    MUL_W-1:0] s2_q;
   form_t    [          1:0] d_form_q;
 
-  function automatic logic [MON_MAG_W-1:0] magnitudes_of(acc_t [ACCS-1:0] acc, acc_e first,
-                                                         int unsigned count);
-    logic [MON_MAG_W-1:0] result;
+  // Sets of the accumulators starting at first, padded with zeros
+  function automatic wide_t [CUT_N-1:0] acc_set(acc_t [ACCS-1:0] acc, acc_e first,
+                                                int unsigned count);
+    wide_t [CUT_N-1:0] result;
     result = '0;
     for (int i = 0; i < count; i++) begin
-      result = result | magnitude(MON_MAG_W'(acc[int'(first)+i]));
+      result[i] = MON_MAG_W'(acc[int'(first)+i]);
     end
     return result;
   endfunction
+
+  wide_t [CUT_N-1:0] dgd_wide;
+  wide_t [CUT_N-1:0] det_wide;
+  wide_t [CUT_N-1:0] gram_wide;
+  wide_t [CUT_N-1:0] d_wide;
+
+  assign dgd_wide  = acc_set(acc_q, ACC_F_RE, 6);
+  assign det_wide  = acc_set(acc_q, ACC_DET_RE, 2);
+  assign gram_wide = acc_set(acc_q, ACC_A, 4);
+
+  always_comb begin
+    d_wide    = '0;
+    d_wide[0] = MON_MAG_W'(d_form_q[0]);
+    d_wide[1] = MON_MAG_W'(d_form_q[1]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -634,27 +654,17 @@ module wsc_mon_taps
       d_cut_q     <= '0;
     end else if (busy_q) begin
       if (at_step(step_q, STEP_CUT_B_OR)) begin
-        dgd_or_q  <= magnitudes_of(acc_q, ACC_F_RE, 6);
-        det_or_q  <= magnitudes_of(acc_q, ACC_DET_RE, 2);
-        gram_or_q <= magnitudes_of(acc_q, ACC_A, 4);
+        dgd_or_q  <= magnitude_or(dgd_wide);
+        det_or_q  <= magnitude_or(det_wide);
+        gram_or_q <= magnitude_or(gram_wide);
       end
       if (at_step(step_q, STEP_CUT_B)) begin
-        logic [SHIFT_W-1:0] dgd_shift;
-        logic [SHIFT_W-1:0] det_shift;
-        logic [SHIFT_W-1:0] gram_shift;
-        dgd_shift  = cut_shift(dgd_or_q, 13);
-        det_shift  = cut_shift(det_or_q, 14);
-        gram_shift = cut_shift(gram_or_q, 13);
-        dgd_shift_q <= dgd_shift;
-        det_shift_q <= det_shift;
-        for (int i = 0; i < 6; i++) begin
-          dgd_terms_q[i] <= MUL_W'(acc_q[int'(ACC_F_RE)+i] >>> dgd_shift);
-        end
-        for (int i = 0; i < 2; i++) begin
-          det_cut_q[i] <= MUL_W'(acc_q[int'(ACC_DET_RE)+i] >>> det_shift);
-        end
-        for (int i = 0; i < 4; i++) begin
-          gram_cut_q[i] <= MUL_W'(acc_q[int'(ACC_A)+i] >>> gram_shift);
+        dgd_shift_q <= cut_shift(dgd_or_q, 13);
+        det_shift_q <= cut_shift(det_or_q, 14);
+        for (int i = 0; i < CUT_N; i++) begin
+          if (i < 6) dgd_terms_q[i] <= cut_value(dgd_wide[i], cut_shift(dgd_or_q, 13));
+          if (i < 2) det_cut_q[i] <= cut_value(det_wide[i], cut_shift(det_or_q, 14));
+          if (i < 4) gram_cut_q[i] <= cut_value(gram_wide[i], cut_shift(gram_or_q, 13));
         end
       end
       if (at_step(step_q, STEP_TERMS)) begin
@@ -668,15 +678,12 @@ module wsc_mon_taps
         d_form_q[1] <= (FORM_W'(acc_q[ACC_SQUARE_IM]) <<< 1) + (FORM_W'(acc_q[ACC_CROSS_IM]) <<< 2);
       end
       if (at_step(step_q, STEP_CUT_D_OR)) begin
-        d_or_q <= magnitude(MON_MAG_W'(d_form_q[0])) | magnitude(MON_MAG_W'(d_form_q[1]));
+        d_or_q <= magnitude_or(d_wide);
       end
       if (at_step(step_q, STEP_CUT_D)) begin
-        logic [SHIFT_W-1:0] d_shift;
-        d_shift = cut_shift(d_or_q, 14);
-        d_shift_q <= d_shift;
-        for (int i = 0; i < 2; i++) begin
-          d_cut_q[i] <= MUL_W'(d_form_q[i] >>> d_shift);
-        end
+        d_shift_q  <= cut_shift(d_or_q, 14);
+        d_cut_q[0] <= cut_value(d_wide[0], cut_shift(d_or_q, 14));
+        d_cut_q[1] <= cut_value(d_wide[1], cut_shift(d_or_q, 14));
       end
     end
   end
@@ -784,10 +791,11 @@ module wsc_mon_taps
 
   `WSC_ASSERT_STATIC(taps_check, (T % 2 == 1) && (T >= 7) && (T <= 15))
   `WSC_ASSERT_STATIC(width_check, (PDL_W == 8) && (DGD_W == 12) && (EPOCH_W == 4))
-  `WSC_ASSERT_STATIC(schedule_check, (STEP_QUOT + QUARTERS + 1 < STEP_WRITE)
-                     && (STEP_MAIN + MAIN_PRODUCTS + 2 == STEP_CUT_B_OR)
-                     && (STEP_GAIN + GAIN_PRODUCTS + 2 == STEP_CUT_H_OR)
-                     && (STEP_ZPROD + 4 == STEP_PARTS))
+  localparam bit SCHEDULE_OK = (STEP_QUOT + QUARTERS + 1 < STEP_WRITE)
+      && (STEP_MAIN + MAIN_PRODUCTS + 2 == STEP_CUT_B_OR)
+      && (STEP_GAIN + GAIN_PRODUCTS + 2 == STEP_CUT_H_OR) && (STEP_ZPROD + 4 == STEP_PARTS);
+
+  `WSC_ASSERT_STATIC(schedule_check, SCHEDULE_OK)
   `WSC_ASSERT_STATIC(delay_width_check, 2 ** (ROW_DELAY_W - 1) > QUARTERS)
 
   logic powers_negative;
