@@ -42,11 +42,20 @@ of the model, requires ``out_valid_o`` to equal the accepted input valid of
 ``L`` clocks earlier. A cycle watchdog ends a hung test. Tests start from a
 random initial state of the slice.
 
-Five benches test units alone, because their state is hard to reach
+The scoreboard also checks the centre-tap invariant of the requirements in
+every clock in which the sequencer is in SEQ_TRACK, in every top-level test
+and target run. It reads the centre-tap matrix of the active bank from the
+bit-exact model, which the comparison holds equal to the slice, and fails
+the test in the first clock in which ``8*|det|^2 > P0*P1`` does not hold
+in exact integers (section 14.1 of the microarchitecture). The least ratio
+``|det|^2/(P0*P1)`` seen in SEQ_TRACK is printed at the end of each test.
+
+Six benches test units alone, because their state is hard to reach
 from the ports: the adaptation loop (``dv/unit/adapt``, the blind error
 unit and the gradient engine wired as in the slice), the carrier recovery
 (``dv/unit/carrier``), the pilot unit (``dv/unit/pilot``), the frequency
-estimator (``dv/unit/freq``) and the event counters (``dv/unit/events``).
+estimator (``dv/unit/freq``), the event counters (``dv/unit/events``) and
+the tap monitor (``dv/unit/mon``).
 The first four compare every output of their unit in every clock with the
 stage model. The
 pilot bench sends frames of the pilot scheme from the channel emulator's
@@ -187,12 +196,16 @@ op_collide          a software load during a false-lock rotation, a load in the
                     in that clock, each with its cancellation and epochs
 monitors            SNR at the BER 1e-3 point of each format with the taps at
                     the identity, PDL and DGD of staged sets, and PDL of 3 dB
-                    along the Y axis and at 45 degrees after CMA, each against
-                    the monitor accuracy of the microarchitecture; with
-                    ``+MON_FULL=1`` (``make monitors-long``) PDL of 0 to 3 dB
-monitors_dgd        DGD of 0.5 and 1 symbol between X and Y after CMA against
-                    the monitor accuracy; with ``+MON_FULL=1`` every quarter
-                    symbol from 0 to 1
+                    of 16-QAM along the Y axis and at 45 degrees, read in
+                    tracking after the full acquisition at the BER 1e-3 SNR,
+                    each against the monitor accuracy of the
+                    microarchitecture; with ``+MON_FULL=1`` (``make
+                    monitors-long``) PDL of 0 to 3 dB in every format
+monitors_dgd        DGD of 0.5 and 1 symbol between the transmitted
+                    polarizations, alone and followed by a 45-degree
+                    rotation, read in tracking of QPSK at its BER 1e-3 SNR
+                    against the monitor accuracy; with ``+MON_FULL=1`` every
+                    quarter symbol from 0 to 1
 cma_modulus         plain CMA with the reset QPSK modulus and with a committed
                     modulus of 12000, bit-exact, the tap gain at least 5 %
                     lower with the lower modulus
@@ -265,6 +278,17 @@ dup_centre          rows on X at taps 5 and 3 (T = 7) or 7 and 3 (T = 11): the
                     re-initialization centres row 0 before it forms row 1, and
                     the slice tracks with both main taps on the centre tap and
                     no shift
+dup_cma             a duplicate-polarization start reached by CMA from the
+                    centre tap, not staged: QPSK at 18 dB on a channel with one
+                    symbol of DGD and a random unitary matrix, taking the first
+                    of six channels from ``+DUP_CHANNEL`` on which the slice
+                    declares a singularity with its rows, just before the
+                    re-initialization, at in-band delays at least 1.5 taps
+                    apart (both on one polarization, outputs a symbol apart);
+                    the re-initialization centres row 0 on its in-band delay,
+                    and the slice tracks with the transmitted assignment and
+                    quadrants and both main taps within one T/2 position of
+                    the centre
 skew_load           a software load while the shift is computed: no shift from
                     the report of the old epoch, one shift from the new one
 skew_reinit         a singularity while the shift is computed: the
@@ -303,8 +327,9 @@ errors cover windows with few errors.
 2.2 Unit tests
 --------------
 
-The unit tests of the five unit benches (adapt, carrier, pilot, freq and
-events) are listed in the following table. Each runs in both builds. The
+The unit tests of the six unit benches (adapt, carrier, pilot, freq,
+events and mon) are listed in the following table. Each runs in both
+builds. The
 freq bench compares the frequency estimator of the tracking unit with its
 stage model in every clock. The events bench runs the event counters with a
 width of 4 bits, so that saturation is reached, against a reference of its
@@ -414,6 +439,17 @@ freq random           gaps, formats, commits, holds, configuration moves, soft
 events saturation     flags, mask, interrupt and 4-bit counters against a
                       reference in every clock, every counter held at 15 under
                       further events, clears in the clock of an event
+mon constructed       PDL, DGD, epoch, VALID and the row delays of the tap
+                      monitor against the model for pure row delays of every
+                      tap, rotations with and without row delays, PDL of 0 to
+                      6 dB on the axes and at 45 degrees, AGC gains that add
+                      or undo a column loss, a swap, near-singular and
+                      singular sets (the largest DGD code), full-scale taps,
+                      a zero set and zero gains, with the copy, write and
+                      restart clocks of every evaluation
+mon random            random sets of four magnitude ranges, gains and epochs
+                      changed at random clocks, so that copies meet changes,
+                      and clear_i at random clocks
 ====================  =========================================================
 
 2.3 Design review cases
@@ -463,6 +499,16 @@ symbols on different
 polarizations
 a re-initialization of rows     dup_centre
 off the centre
+the part of the centre-tap      the centre-tap check of the scoreboard in
+start outside the signal band   every top-level test and target run (``make
+left in the taps: monitors      tracking`` among them), monitors,
+that read low, centroids        monitors_dgd, dup_cma and the leakage
+pulled to the centre, and a     measurement of ``make leak-sweep``
+centre tap near singular in
+tracking
+PDL read low by the MMSE        mon constructed (near-singular and singular
+solution, D formed without the  sets), mon random, monitors and
+common delay, det(H0) = 0       ``make monitors-long``
 a stale skew report and a       skew_shift, skew_load, skew_reinit, skew_los
 shift that meets a load, a      and pilot skew; a shift that meets a rotation
 re-initialization or a loss of  only in adapt coef_ops (gradient engine

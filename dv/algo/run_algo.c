@@ -83,6 +83,7 @@ typedef struct {
   double centre_det;
   double centre_least;
   int    main_tap[2];
+  double row_delay[2];
 } result_t;
 
 /* =============================================================================
@@ -454,7 +455,27 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   tap_measures(model, opt->taps, &result->band_rest, &result->centre_det);
   for (k = 0; k < 2; k++) {
     double best = -1.0;
+    double h0[2][2];
+    double h1[2][2];
+    double n = 0.0;
+    double r = 0.0;
     int    t;
+    int    q;
+    for (q = 0; q < 2; q++) {
+      h0[q][0] = h0[q][1] = h1[q][0] = h1[q][1] = 0.0;
+      for (t = 0; t < opt->taps; t++) {
+        double re;
+        double im;
+        wsc_algo_get_coef(model, k, q, t, &re, &im);
+        h0[q][0] += re;
+        h0[q][1] += im;
+        h1[q][0] += (t - (opt->taps - 1) / 2) * re;
+        h1[q][1] += (t - (opt->taps - 1) / 2) * im;
+      }
+      n += h1[q][0] * h0[q][0] + h1[q][1] * h0[q][1];
+      r += h0[q][0] * h0[q][0] + h0[q][1] * h0[q][1];
+    }
+    result->row_delay[k] = r > 0.0 ? n / r : 0.0;
     for (t = 0; t < opt->taps; t++) {
       double energy = 0.0;
       int    q;
@@ -479,13 +500,13 @@ static void print_result(double snr_db, const result_t *r) {
          "quad %d %d slips %.0f cma_error %.4f ring_error %.4f dd_error %.4f "
          "iso %.2f %.2f gain_db %.2f %.2f src %d %d converged %ld freq_word %.0f shifts %.0f "
          "band_rest %.4f band_rest_budget %.4f band_rest_deadline %.4f band_settled %ld "
-         "centre_det %.4f centre_least %.4f main_tap %d %d\n",
+         "centre_det %.4f centre_least %.4f main_tap %d %d row_delay %.2f %.2f\n",
          snr_db, r->ber, r->bits, r->mi, r->aligned, r->swap, r->delay[0], r->delay[1],
          r->quadrant[0], r->quadrant[1], r->slips, r->cma_error, r->ring_error, r->dd_error,
          r->iso_db[0], r->iso_db[1], r->gain_db[0], r->gain_db[1], r->source[0], r->source[1],
          r->converged, r->freq_word, r->shifts, r->band_rest, r->band_rest_budget,
          r->band_rest_deadline, r->band_settled, r->centre_det,
-         r->centre_least, r->main_tap[0], r->main_tap[1]);
+         r->centre_least, r->main_tap[0], r->main_tap[1], r->row_delay[0], r->row_delay[1]);
 }
 
 int main(int argc, char **argv) {

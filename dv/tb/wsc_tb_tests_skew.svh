@@ -319,23 +319,30 @@
   endfunction
 
   // A duplicate-polarization start reached by CMA from the centre-tap
-  // identity, not staged: on a channel with one symbol of DGD between the
-  // transmitted polarizations and a random unitary matrix, the first channel
-  // of the seeded set on which the slice declares a singularity with its
-  // rows at in-band delays a symbol apart is taken. The re-initialization
-  // centres row 0 on its in-band delay, and the slice reaches tracking with
-  // the transmitted assignment and quadrants and both main taps within one
-  // T/2 position of the centre.
+  // identity, not staged: QPSK on a channel with one symbol of DGD between
+  // the transmitted polarizations and a random unitary matrix. Channels are
+  // taken from DUP_CHANNEL on (seed * 100 without it) until the slice
+  // declares a singularity and, in the last clock before the
+  // re-initialization is applied, its rows lie at in-band delays at least
+  // 1.5 taps apart, the rows of one polarization whose outputs are a symbol
+  // apart. The re-initialization centres row 0 on its in-band delay, and the
+  // slice reaches tracking with the transmitted assignment and quadrants and
+  // both main taps within one T/2 position of the centre.
+  localparam int DUP_APART = 6;
+
   task automatic test_dup_cma();
     link_t           link;
     int              delay[2];
+    int              before[2];
     int              taps[2];
+    int unsigned     first = seed * 100;
     bit              found = 1'b0;
     longint unsigned limit;
     logic [31:0]     count;
     logic [31:0]     status;
     logic [31:0]     data;
 
+    void'($value$plusargs("DUP_CHANNEL=%d", first));
     for (int k = 0; k < int'(DUP_CHANNELS) && !found; k++) begin
       start_test();
       wr(REG_CTRL, 32'h7);
@@ -349,7 +356,7 @@
       link.snr_db = 18.0;
       link.jones = 1;
       link.dgd = 1.0;
-      link.chan_seed = seed * 100 + k;
+      link.chan_seed = first + k;
       link.delay = rng.range(0, 31);
       link_start(link);
 
@@ -362,10 +369,17 @@
       end while (count == 0 && (status & STATUS_SEQ_MASK) != seq_field(SEQ_TRACK) &&
                  u_src.blocks_sent < limit);
       if (count != 0) begin
-        model_row_delays(delay);
-        note($sformatf("channel %0d: singularity with the rows at in-band delays %0d and %0d quarter taps",
+        // The delays of the bank that the re-initialization replaces
+        model_row_delays(before);
+        do begin
+          delay = before;
+          @(negedge clk);
+          count = 32'(wsc_dpi_reg(u_sb.model, int'(REG_CNT_REINIT)));
+          if (count == 0) model_row_delays(before);
+        end while (count == 0 && u_src.blocks_sent < limit);
+        note($sformatf("channel %0d: singularity, rows at in-band delays %0d and %0d quarter taps before the re-initialization",
                        link.chan_seed, delay[0], delay[1]));
-        found = (delay[0] - delay[1] >= 8) || (delay[1] - delay[0] >= 8);
+        found = count != 0 && (delay[0] - delay[1] >= DUP_APART || delay[1] - delay[0] >= DUP_APART);
       end else begin
         note($sformatf("channel %0d: no singularity, sequencer state %0d", link.chan_seed,
                        status[15:12]));
