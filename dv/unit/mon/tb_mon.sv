@@ -83,6 +83,8 @@ module tb_mon
     int          delay[2];
     logic [3:0]  epoch;
     string       what;
+    coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef;
+    logic [NUM_POL-1:0][GAIN_W-1:0] gain;
   } expect_t;
 
   string           set_name = "";
@@ -94,6 +96,25 @@ module tb_mon
   int unsigned     evaluations = 0;
   int unsigned     results_compared = 0;
   int unsigned     errors_before = 0;
+  bit              set_printed = 1'b0;
+
+  // The copied set of the first evaluation whose results differ
+  function automatic void print_set(input expect_t e);
+    string line;
+    if (set_printed) return;
+    set_printed = 1'b1;
+    $display("set of %s: gains %0d %0d, expected PDL %0d DGD %0d delays %0d %0d", e.what,
+             e.gain[0], e.gain[1], e.pdl, e.dgd, e.delay[0], e.delay[1]);
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        line = "";
+        for (int t = 0; t < T; t++) begin
+          line = {line, $sformatf(" %0d%+0dj", $signed(e.coef[p][q][t].re), $signed(e.coef[p][q][t].im))};
+        end
+        $display("  M%0d%0d:%s", p, q, line);
+      end
+    end
+  endfunction
 
   function automatic expect_t reference(input string what);
     int      coef_re[44];
@@ -123,6 +144,8 @@ module tb_mon
     e.delay[1] = result[4];
     e.epoch = epoch;
     e.what = what;
+    e.coef = coef;
+    e.gain = gain;
     return e;
   endfunction
 
@@ -143,6 +166,9 @@ module tb_mon
       // Results written at the end of the clock before
       if (has_written) begin
         results_compared++;
+        if (pdl_word != pdl_expected(written) || dgd_word != dgd_expected(written)) begin
+          print_set(written);
+        end
         check_eq($sformatf("PDL word of %s", written.what), pdl_word, pdl_expected(written));
         check_eq($sformatf("DGD word of %s", written.what), dgd_word, dgd_expected(written));
       end else begin
@@ -167,6 +193,10 @@ module tb_mon
 
       if (running && !clear && cycle == copy_clock + T + 112) begin
         check(eval_done, $sformatf("eval_done_o low in the write clock of %s", pending.what));
+        if (int'($signed(row_delay[0])) != pending.delay[0] ||
+            int'($signed(row_delay[1])) != pending.delay[1]) begin
+          print_set(pending);
+        end
         for (int p = 0; p < NUM_POL; p++) begin
           check_eq($sformatf("row %0d delay of %s", p, pending.what),
                    int'($signed(row_delay[p])), pending.delay[p]);
