@@ -333,7 +333,7 @@
   task automatic test_dup_cma();
     link_t           link;
     int              delay[2];
-    int              before[2];
+    int              last_delay[2];
     int              taps[2];
     int unsigned     first = seed * 100;
     bit              found = 1'b0;
@@ -370,12 +370,12 @@
                  u_src.blocks_sent < limit);
       if (count != 0) begin
         // The delays of the bank that the re-initialization replaces
-        model_row_delays(before);
+        model_row_delays(last_delay);
         do begin
-          delay = before;
+          delay = last_delay;
           @(negedge clk);
           count = 32'(wsc_dpi_reg(u_sb.model, int'(REG_CNT_REINIT)));
-          if (count == 0) model_row_delays(before);
+          if (count == 0) model_row_delays(last_delay);
         end while (count == 0 && u_src.blocks_sent < limit);
         note($sformatf("channel %0d: singularity, rows at in-band delays %0d and %0d quarter taps before the re-initialization",
                        link.chan_seed, delay[0], delay[1]));
