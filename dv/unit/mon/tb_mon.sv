@@ -95,7 +95,6 @@ module tb_mon
   bit              has_written = 1'b0;
   int unsigned     evaluations = 0;
   int unsigned     results_compared = 0;
-  int unsigned     errors_before = 0;
   bit              set_printed = 1'b0;
 
   // The copied set of the first evaluation whose results differ
@@ -208,10 +207,6 @@ module tb_mon
         check(!eval_done, $sformatf("eval_done_o outside a write clock, clock %0d", cycle));
       end
 
-      if (fail_count != errors_before) begin
-        errors_before = fail_count;
-        if (fail_count > 20) $fatal(1, "TEST FAILED: test %s: too many errors", test_name);
-      end
     end
   end
 
