@@ -60,7 +60,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # =============================================================================
 
 .PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
-        accuracy tracking monitor-accuracy monitors-long
+        accuracy tracking monitor-accuracy monitors-long leak-sweep
 
 ci: lint elab test coverage formal mutants mutant-proofs
 
@@ -91,6 +91,7 @@ CARRIER_F    := dv/unit/carrier/tb_carrier.f
 PILOT_F      := dv/unit/pilot/tb_pilot.f
 FREQ_F       := dv/unit/freq/tb_freq.f
 EVENTS_F     := dv/unit/events/tb_events.f
+MON_F        := dv/unit/mon/tb_mon.f
 TRACK_F      := rtl/track/wsc_track.f
 CHECKERS     := $(wildcard dv/formal/*_checker.sv dv/formal/*_bind.sv)
 
@@ -126,10 +127,15 @@ $(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMO
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
 	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
 
+$(BUILD)/vl/mon-%/Vtb_mon: $(RTL_SRC) $(wildcard dv/unit/mon/*) $(COMMON_TB) $(DPI_OBJ)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(MON_F) $(abspath $(DPI_OBJ)) \
+	  --top-module tb_mon -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_mon
+
 VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
              $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
              $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq \
-             $(BUILD)/vl/events-$(b)/Vtb_events)
+             $(BUILD)/vl/events-$(b)/Vtb_events $(BUILD)/vl/mon-$(b)/Vtb_mon)
 
 # =============================================================================
 # Tests
@@ -184,6 +190,21 @@ gain-sweep: $(BUILD)/bin/run_algo
 # Expected readings of the monitors on the emulated channel
 monitor-accuracy:
 	$(PYTHON) dv/algo/monitor_accuracy.py
+
+# Acquisition, out-of-band rest of the taps and centre-tap ratio of the
+# double-precision model for each ADAPT.LEAK, both sizes, and with the
+# endless rotation from symbol 50,000 on, outside CI
+LEAK_VALUES  := 0 12 13 14
+
+leak-sweep: $(BUILD)/bin/run_algo
+	for leak in $(LEAK_VALUES); do \
+	  $(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9 \
+	    --leak $$leak | tail -n 4; \
+	  $(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9 \
+	    --leak $$leak --channels 40 --symbols-per-clock 4 --taps 7 | tail -n 4; \
+	  $(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9 \
+	    --leak $$leak --channels 30 --rotation 5e5 --symbols 250000 | tail -n 4; \
+	done
 
 algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10

@@ -25,6 +25,7 @@ typedef struct {
   double linewidth;
   double freq_offset_hz;
   double rotation_rad_s;
+  long   rotation_start;
   int    gap_mode;
   int    separate_carrier;
   long   single_ring_blocks;
@@ -81,6 +82,8 @@ typedef struct {
   long   band_settled;
   double centre_det;
   double centre_least;
+  int    main_tap[2];
+  double row_delay[2];
 } result_t;
 
 /* =============================================================================
@@ -222,7 +225,7 @@ static void usage(void) {
           "usage: run_algo [--format qpsk|16qam|64qam] [--snr dB] [--seed N]\n"
           "                [--symbols N] [--S 16|4] [--taps T] [--mu m] [--half h]\n"
           "                [--jones 0|1|2] [--pdl dB] [--dgd symbols] [--linewidth dfT]\n"
-          "                [--foffset Hz] [--rotation rad/s] [--gaps mode]\n"
+          "                [--foffset Hz] [--rotation rad/s] [--rotation-start N] [--gaps mode]\n"
           "                [--count-after N] [--budget N] [--separate-carrier 0|1]\n"
           "                [--single-ring-blocks N] [--trace] [--window N]\n"
           "                [--sweep low:high:step] [--cma-blocks N] [--mode 0|1]\n"
@@ -265,6 +268,7 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   double      x_re[32];
   double      x_im[32];
   int         set;
+  int         k;
 
   if (ch == NULL || model == NULL) {
     fprintf(stderr, "run_algo: bad build sizes\n");
@@ -277,7 +281,7 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   wsc_chan_config(ch, "dgd", opt->dgd);
   wsc_chan_config(ch, "linewidth", opt->linewidth);
   wsc_chan_config(ch, "freq_offset_hz", opt->freq_offset_hz);
-  wsc_chan_config(ch, "rotation_rad_s", opt->rotation_rad_s);
+  wsc_chan_config(ch, "rotation_rad_s", opt->rotation_start > 0 ? 0.0 : opt->rotation_rad_s);
   wsc_chan_config(ch, "gap_mode", opt->gap_mode);
   wsc_chan_config(ch, "align_after", (double)(opt->count_after / 2));
   wsc_chan_config(ch, "count_after", force ? 0.0 : (double)opt->count_after);
@@ -326,6 +330,10 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
     int out_format;
     int out_formats[16];
     int k;
+    if (opt->rotation_start > 0 &&
+        (long)wsc_chan_stat(ch, "blocks_out") * opt->symbols_per_clock >= opt->rotation_start) {
+      wsc_chan_config(ch, "rotation_rad_s", opt->rotation_rad_s);
+    }
     wsc_chan_block(ch, &valid, in_re, in_im);
     wsc_algo_clock_real(model, valid, in_re, in_im, (int)wsc_chan_stat(ch, "block_format"),
                         &out_valid, hard, real_llr, &out_format);
@@ -384,7 +392,8 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
         int    delay[2];
         double gain[2];
         monitor_result(&skew_mon, iso, source, delay, gain);
-        if (source[0] != source[1] && delay[0] != delay[1]) {
+        if (source[0] != source[1] && delay[0] != delay[1] &&
+            abs(delay[1] - delay[0]) <= (opt->taps - 1) / 4) {
           wsc_algo_config(model, "skew_align", (double)(delay[1] - delay[0]));
         }
         skew_done = 1;
@@ -444,6 +453,44 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   result->freq_word   = wsc_algo_stat(model, "freq_word");
   result->shifts      = wsc_algo_stat(model, "shifts");
   tap_measures(model, opt->taps, &result->band_rest, &result->centre_det);
+  for (k = 0; k < 2; k++) {
+    double best = -1.0;
+    double h0[2][2];
+    double h1[2][2];
+    double n = 0.0;
+    double r = 0.0;
+    int    t;
+    int    q;
+    for (q = 0; q < 2; q++) {
+      h0[q][0] = h0[q][1] = h1[q][0] = h1[q][1] = 0.0;
+      for (t = 0; t < opt->taps; t++) {
+        double re;
+        double im;
+        wsc_algo_get_coef(model, k, q, t, &re, &im);
+        h0[q][0] += re;
+        h0[q][1] += im;
+        h1[q][0] += (t - (opt->taps - 1) / 2) * re;
+        h1[q][1] += (t - (opt->taps - 1) / 2) * im;
+      }
+      n += h1[q][0] * h0[q][0] + h1[q][1] * h0[q][1];
+      r += h0[q][0] * h0[q][0] + h0[q][1] * h0[q][1];
+    }
+    result->row_delay[k] = r > 0.0 ? n / r : 0.0;
+    for (t = 0; t < opt->taps; t++) {
+      double energy = 0.0;
+      int    q;
+      for (q = 0; q < 2; q++) {
+        double re;
+        double im;
+        wsc_algo_get_coef(model, k, q, t, &re, &im);
+        energy += re * re + im * im;
+      }
+      if (energy > best) {
+        best                 = energy;
+        result->main_tap[k] = t;
+      }
+    }
+  }
   wsc_algo_free(model);
   wsc_chan_free(ch);
 }
@@ -453,13 +500,13 @@ static void print_result(double snr_db, const result_t *r) {
          "quad %d %d slips %.0f cma_error %.4f ring_error %.4f dd_error %.4f "
          "iso %.2f %.2f gain_db %.2f %.2f src %d %d converged %ld freq_word %.0f shifts %.0f "
          "band_rest %.4f band_rest_budget %.4f band_rest_deadline %.4f band_settled %ld "
-         "centre_det %.4f centre_least %.4f\n",
+         "centre_det %.4f centre_least %.4f main_tap %d %d row_delay %.2f %.2f\n",
          snr_db, r->ber, r->bits, r->mi, r->aligned, r->swap, r->delay[0], r->delay[1],
          r->quadrant[0], r->quadrant[1], r->slips, r->cma_error, r->ring_error, r->dd_error,
          r->iso_db[0], r->iso_db[1], r->gain_db[0], r->gain_db[1], r->source[0], r->source[1],
          r->converged, r->freq_word, r->shifts, r->band_rest, r->band_rest_budget,
          r->band_rest_deadline, r->band_settled, r->centre_det,
-         r->centre_least);
+         r->centre_least, r->main_tap[0], r->main_tap[1], r->row_delay[0], r->row_delay[1]);
 }
 
 int main(int argc, char **argv) {
@@ -512,6 +559,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(arg, "--linewidth")) opt.linewidth = atof(value);
     else if (!strcmp(arg, "--foffset")) opt.freq_offset_hz = atof(value);
     else if (!strcmp(arg, "--rotation")) opt.rotation_rad_s = atof(value);
+    else if (!strcmp(arg, "--rotation-start")) opt.rotation_start = atol(value);
     else if (!strcmp(arg, "--gaps")) opt.gap_mode = atoi(value);
     else if (!strcmp(arg, "--separate-carrier")) opt.separate_carrier = atoi(value);
     else if (!strcmp(arg, "--single-ring-blocks")) opt.single_ring_blocks = atol(value);
