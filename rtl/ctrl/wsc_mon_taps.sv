@@ -140,7 +140,7 @@ module wsc_mon_taps
   logic                                    write;
 
   assign start = !busy_q && !clear_i;
-  assign write = busy_q && (32'(step_q) == STEP_WRITE);
+  assign write = busy_q && !clear_i && (32'(step_q) == STEP_WRITE);
 
   function automatic logic at_step(logic [STEP_W-1:0] step, int unsigned value);
     return 32'(step) == value;
@@ -516,11 +516,19 @@ module wsc_mon_taps
       product_q      <= '0;
       product_plan_q <= '0;
     end else begin
-      operand_a_q    <= operand_a_d;
-      operand_b_q    <= operand_b_d;
-      plan_q         <= plan_d;
-      product_q      <= operand_a_q * operand_b_q;
-      product_plan_q <= plan_q;
+      operand_a_q <= operand_a_d;
+      operand_b_q <= operand_b_d;
+      product_q   <= operand_a_q * operand_b_q;
+
+      // A soft reset drops the products in flight, so none of them reaches
+      // the sums of the next evaluation
+      if (clear_i) begin
+        plan_q         <= '0;
+        product_plan_q <= '0;
+      end else begin
+        plan_q         <= plan_d;
+        product_plan_q <= plan_q;
+      end
     end
   end
 
@@ -821,6 +829,8 @@ module wsc_mon_taps
   `WSC_ASSERT(one_destination_a, !(product_plan_q.gain && (product_plan_q.targets != '0)), clk_i,
               rst_ni)
   `WSC_ASSERT(powers_positive_a, !powers_negative, clk_i, rst_ni)
+  `WSC_ASSERT(no_product_at_start_a, start |-> (plan_q == '0) && (product_plan_q == '0), clk_i,
+              rst_ni)
   `WSC_ASSERT(delay_range_a, !delay_outside, clk_i, rst_ni)
 
   `WSC_COVER(written_c, write, clk_i, rst_ni)
