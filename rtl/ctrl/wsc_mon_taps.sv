@@ -780,10 +780,11 @@ module wsc_mon_taps
       pdl_word_o <= '0;
       dgd_word_o <= '0;
     end else if (write) begin
+      // The register fields hold the low four bits of the epoch
       pdl_word_o        <= '0;
       dgd_word_o        <= '0;
-      pdl_word_o[11:8]  <= epoch_q;
-      dgd_word_o[19:16] <= epoch_q;
+      pdl_word_o[11:8]  <= 4'(epoch_q);
+      dgd_word_o[19:16] <= 4'(epoch_q);
       if (!zero_q[0]) begin
         pdl_word_o[7:0]  <= pdl_code_q;
         pdl_word_o[31]   <= 1'b1;
@@ -798,7 +799,7 @@ module wsc_mon_taps
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(taps_check, (T % 2 == 1) && (T >= 7) && (T <= 15))
-  `WSC_ASSERT_STATIC(width_check, (PDL_W == 8) && (DGD_W == 12) && (EPOCH_W == 4))
+  `WSC_ASSERT_STATIC(width_check, (PDL_W == 8) && (DGD_W == 12) && (EPOCH_W >= 4))
   localparam bit SCHEDULE_OK = (STEP_QUOT + QUARTERS + 1 < STEP_WRITE)
       && (STEP_MAIN + MAIN_PRODUCTS + 2 == STEP_CUT_B_OR)
       && (STEP_GAIN + GAIN_PRODUCTS + 2 == STEP_CUT_H_OR) && (STEP_ZPROD + 4 == STEP_PARTS);
