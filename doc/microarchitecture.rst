@@ -2167,6 +2167,39 @@ swapped solution whose row phases sum to zero gives
 value that CMA leaves without leakage, and crosses 1/8 at ``x = 0.41``.
 The bound is the default SING.FRACTION of 32/256 applied to the centre tap.
 
+**Leakage.** ADAPT.LEAK resets to 13, so that the part of the start outside
+the signal band, which receives no gradient, decays by 2^-13 per update.
+Leakage acts per block, so this part decays four times faster per symbol
+at ``S = 4`` than at ``S = 16``. The value was chosen with the
+double-precision model, which carries the same leakage, by
+``make leak-sweep``: the reset acquisition of 16-QAM at its BER 10^-3 SNR
+on seeded unitary channels with up to 3 dB PDL and offsets across
++-200 MHz, 100 channels at ``S = 16`` and 40 at ``S = 4``, and 30 channels at
+``S = 16`` under a rotation of 500 krad/s from symbol 50,000. The rest is the
+power of the response at the symbol rate over that at the carrier, which is
+1 at the start. Its results are given in the following table.
+
+=========================================  =============  =============  =============
+Figure                                     LEAK 0         LEAK 13        LEAK 14
+=========================================  =============  =============  =============
+tracking by 50,000 symbols, S = 16         99 of 100      98 of 100      99 of 100
+rest at 29,600 / 50,000 symbols, S = 16    1.02 / 0.96    0.67 / 0.53    0.82 / 0.71
+tracking, S = 4, T = 7                     39 of 40       39 of 40       40 of 40
+rest at 29,600 / 50,000 symbols, S = 4     1.09 / 1.06    0.095 / 0.023  0.34 / 0.13
+least centre-tap ratio under rotation      0.33           0.85           0.76
+=========================================  =============  =============  =============
+
+The rests are medians. A leakage of 2^-12 acquires only 90 channels of 100
+at ``S = 16`` and 2^-11 only 11, where CMA-QAM falls to the inner-ring
+state, so 13 is the strongest leakage that keeps the acquisition target.
+At ``S = 16`` the part outside the band falls to about half its power by
+50,000 symbols and not further, which moves the worst swapped case above
+from ``x = 0.45`` to about 0.33 to 0.37, a ratio above 0.2. At ``S = 4`` it
+falls below a tenth by symbol 29,080 (median). The double-precision
+model's sweep of the required SNR gave 17.10 dB for 16-QAM and 10.44 dB for
+QPSK at LEAK 13 against 17.08 dB and 10.44 dB without leakage, and a
+tracking penalty at 500 krad/s of 0.11 dB against 0.16 dB.
+
 14.2 SNR monitor
 ----------------
 
