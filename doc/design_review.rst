@@ -231,8 +231,47 @@ run that covers it. A finding whose test does not exist yet says so.
        1.41 and the taps converge to the identity. Scaling only the
        columns of the tap sums by the gains reads 1.5 dB.
      - medium
-     - The PDL and DGD estimates work on ``G*S*G``, which scales entry
-       ``(q, r)`` of the Hermitian tap sums by ``g_q*g_r``.
+     - The PDL estimate works on ``G*S*G``, which scales entry ``(q, r)``
+       of the Hermitian sum ``S`` by ``g_q*g_r``. With the estimates taken
+       from the in-band response (finding below), ``S`` is the Gram matrix
+       of the summed taps and each column of that sum is multiplied by its
+       gain.
      - Top-level test ``monitors`` (PDL of 0 to 3 dB along the X and Y
        axes and at 45 degrees, DGD of 0 to 1 symbol; the points other
        than 3 dB and 1 symbol run in ``make monitors-long``).
+   * - The part of the centre-tap start outside the signal band never
+       adapts, so after CMA the centre tap is about 0.55*U + 0.45*I. A
+       swapped solution U whose row phases sum to about zero gives a
+       centre tap whose rows are about 11 degrees apart (ratio 0.04),
+       against the requirement's invariant in tracking. At T = 7 a row
+       whose in-band main tap lies at tap 5 has a tap-energy centroid near
+       3.9, so no centring shift is made before a re-initialization, the
+       complement lands at tap 1 two symbols away, and acquisition
+       restarts on every retry.
+     - high
+     - The skew split and the centring take the in-band delay of each row,
+       ``Re(h1_p*h0_p^H)/|h0_p|^2``, from the sums ``H0`` and ``H1`` of the
+       tap monitor, which serves both. ADAPT.LEAK has a non-zero reset
+       value, chosen by measurement so that the part outside the signal
+       band decays while the accuracy and tracking targets hold. The
+       testbench checks the centre-tap invariant, ``8*|det|^2 > P0*P1``,
+       in every clock of SEQ_TRACK.
+     - The invariant check of the scoreboard in every top-level test that
+       reaches SEQ_TRACK and in ``make tracking``. Top-level test
+       ``dup_cma`` (rows on one polarization a symbol apart, reached by CMA
+       from the centre tap at T = 7, centred, re-initialized and tracking
+       with the transmitted assignment and quadrants). ``make accuracy``
+       and ``make tracking`` with the reset leakage.
+   * - At finite SNR the equalizer is MMSE, so 3 dB of PDL reads about
+       2.4 dB at QPSK's BER 10^-3 point. Forming D as
+       ``tr(B)^2 - 4*det(H0)*det(H1)`` loses precision to the common delay,
+       and ``det(H0) = 0`` has no code.
+     - medium
+     - The accuracy statement carries the MMSE solution of the emulated
+       signal and noise at each format's BER 10^-3 point. D is formed as
+       ``(b11 - b22)^2 + 4*b12*b21``, and ``det(H0) = 0`` gives the
+       largest DGD code.
+     - Unit tests ``mon constructed`` (pure row delays, rotations, PDL, a
+       swap and a near-singular ``H0``, against the model) and ``mon
+       random``. Top-level tests ``monitors`` and ``monitors_dgd`` against
+       the derived accuracy, with every point in ``make monitors-long``.
