@@ -439,35 +439,42 @@ module wsc_mon_taps
   logic signed [PROD_W-1:0] product_q;
   plan_t                    product_plan_q;
 
+  // The plan of each main product is decoded a clock ahead
+  main_plan_t               main_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_q <= '0;
+    end else begin
+      main_q <= main_plan(6'(step_q + 1'b1 - STEP_W'(STEP_MAIN)));
+    end
+  end
+
   always_comb begin
-    logic       [5:0] index;
-    main_plan_t       main;
+    logic       [3:0] index;
     operand_a_t       a;
     logic             negate;
     a           = '0;
     negate      = 1'b0;
     operand_b_d = '0;
     plan_d      = '0;
-    main        = '0;
     index       = '0;
     if (busy_q && in_steps(step_q, STEP_GAIN, GAIN_PRODUCTS)) begin
-      index = 6'(step_q - STEP_W'(STEP_GAIN));
+      index = 4'(step_q - STEP_W'(STEP_GAIN));
       a = index[3] ? OPERAND_A_W'(slope_cut_q[index[2]][index[1]][index[0]])
                    : OPERAND_A_W'(response_cut_q[index[2]][index[1]][index[0]]);
       operand_b_d = operand_t'({1'b0, gain_q[index[1]]});
       plan_d.gain = 1'b1;
-      plan_d.gain_index = index[3:0];
+      plan_d.gain_index = index;
     end else if (busy_q && in_steps(step_q, STEP_MAIN, MAIN_PRODUCTS)) begin
-      index = 6'(step_q - STEP_W'(STEP_MAIN));
-      main = main_plan(index);
-      a = OPERAND_A_W'(pick(h0_q, h1_q, main.a));
-      negate = main.negate;
-      operand_b_d = pick(h0_q, h1_q, main.b);
-      plan_d.targets = main.targets;
+      a = OPERAND_A_W'(pick(h0_q, h1_q, main_q.a));
+      negate = main_q.negate;
+      operand_b_d = pick(h0_q, h1_q, main_q.b);
+      plan_d.targets = main_q.targets;
     end else if (busy_q && in_steps(step_q, STEP_DPROD, D_PRODUCTS)) begin
       // D = f^2 + 4*B01*B10 from the terms f.re, f.im, B01.re, B01.im,
       // B10.re, B10.im
-      index = 6'(step_q - STEP_W'(STEP_DPROD));
+      index = 4'(step_q - STEP_W'(STEP_DPROD));
       unique case (index[2:0])
         3'd0: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[0]), dgd_terms_q[0]};
         3'd1: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[1]), dgd_terms_q[1]};
@@ -485,12 +492,12 @@ module wsc_mon_taps
         default: plan_d.targets = target(ACC_CROSS_IM);
       endcase
     end else if (busy_q && in_steps(step_q, STEP_YPROD, 2)) begin
-      index = 6'(step_q - STEP_W'(STEP_YPROD));
+      index = 4'(step_q - STEP_W'(STEP_YPROD));
       a = OPERAND_A_W'(det_cut_q[index[0]]);
       operand_b_d = det_cut_q[index[0]];
       plan_d.targets = target(ACC_Y);
     end else if (busy_q && in_steps(step_q, STEP_RPROD, 3)) begin
-      index = 6'(step_q - STEP_W'(STEP_RPROD));
+      index = 4'(step_q - STEP_W'(STEP_RPROD));
       unique case (index[1:0])
         2'd0: operand_b_d = pdl_terms_q[0];
         2'd1: operand_b_d = pdl_terms_q[1];
@@ -499,7 +506,7 @@ module wsc_mon_taps
       a = OPERAND_A_W'(operand_b_d);
       plan_d.targets = target(ACC_R2);
     end else if (busy_q && in_steps(step_q, STEP_ZPROD, 2)) begin
-      index = 6'(step_q - STEP_W'(STEP_ZPROD));
+      index = 4'(step_q - STEP_W'(STEP_ZPROD));
       a = OPERAND_A_W'(d_cut_q[index[0]]);
       operand_b_d = d_cut_q[index[0]];
       plan_d.targets = target(ACC_Z);
