@@ -140,7 +140,7 @@ module wsc_mon_taps
   logic                                    write;
 
   assign start = !busy_q && !clear_i;
-  assign write = busy_q && (32'(step_q) == STEP_WRITE);
+  assign write = busy_q && !clear_i && (32'(step_q) == STEP_WRITE);
 
   function automatic logic at_step(logic [STEP_W-1:0] step, int unsigned value);
     return 32'(step) == value;
@@ -439,35 +439,42 @@ module wsc_mon_taps
   logic signed [PROD_W-1:0] product_q;
   plan_t                    product_plan_q;
 
+  // The plan of each main product is decoded a clock ahead
+  main_plan_t               main_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_q <= '0;
+    end else begin
+      main_q <= main_plan(6'(step_q + 1'b1 - STEP_W'(STEP_MAIN)));
+    end
+  end
+
   always_comb begin
-    logic       [5:0] index;
-    main_plan_t       main;
+    logic       [3:0] index;
     operand_a_t       a;
     logic             negate;
     a           = '0;
     negate      = 1'b0;
     operand_b_d = '0;
     plan_d      = '0;
-    main        = '0;
     index       = '0;
     if (busy_q && in_steps(step_q, STEP_GAIN, GAIN_PRODUCTS)) begin
-      index = 6'(step_q - STEP_W'(STEP_GAIN));
+      index = 4'(step_q - STEP_W'(STEP_GAIN));
       a = index[3] ? OPERAND_A_W'(slope_cut_q[index[2]][index[1]][index[0]])
                    : OPERAND_A_W'(response_cut_q[index[2]][index[1]][index[0]]);
       operand_b_d = operand_t'({1'b0, gain_q[index[1]]});
       plan_d.gain = 1'b1;
-      plan_d.gain_index = index[3:0];
+      plan_d.gain_index = index;
     end else if (busy_q && in_steps(step_q, STEP_MAIN, MAIN_PRODUCTS)) begin
-      index = 6'(step_q - STEP_W'(STEP_MAIN));
-      main = main_plan(index);
-      a = OPERAND_A_W'(pick(h0_q, h1_q, main.a));
-      negate = main.negate;
-      operand_b_d = pick(h0_q, h1_q, main.b);
-      plan_d.targets = main.targets;
+      a = OPERAND_A_W'(pick(h0_q, h1_q, main_q.a));
+      negate = main_q.negate;
+      operand_b_d = pick(h0_q, h1_q, main_q.b);
+      plan_d.targets = main_q.targets;
     end else if (busy_q && in_steps(step_q, STEP_DPROD, D_PRODUCTS)) begin
       // D = f^2 + 4*B01*B10 from the terms f.re, f.im, B01.re, B01.im,
       // B10.re, B10.im
-      index = 6'(step_q - STEP_W'(STEP_DPROD));
+      index = 4'(step_q - STEP_W'(STEP_DPROD));
       unique case (index[2:0])
         3'd0: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[0]), dgd_terms_q[0]};
         3'd1: {a, operand_b_d} = {OPERAND_A_W'(dgd_terms_q[1]), dgd_terms_q[1]};
@@ -485,12 +492,12 @@ module wsc_mon_taps
         default: plan_d.targets = target(ACC_CROSS_IM);
       endcase
     end else if (busy_q && in_steps(step_q, STEP_YPROD, 2)) begin
-      index = 6'(step_q - STEP_W'(STEP_YPROD));
+      index = 4'(step_q - STEP_W'(STEP_YPROD));
       a = OPERAND_A_W'(det_cut_q[index[0]]);
       operand_b_d = det_cut_q[index[0]];
       plan_d.targets = target(ACC_Y);
     end else if (busy_q && in_steps(step_q, STEP_RPROD, 3)) begin
-      index = 6'(step_q - STEP_W'(STEP_RPROD));
+      index = 4'(step_q - STEP_W'(STEP_RPROD));
       unique case (index[1:0])
         2'd0: operand_b_d = pdl_terms_q[0];
         2'd1: operand_b_d = pdl_terms_q[1];
@@ -499,7 +506,7 @@ module wsc_mon_taps
       a = OPERAND_A_W'(operand_b_d);
       plan_d.targets = target(ACC_R2);
     end else if (busy_q && in_steps(step_q, STEP_ZPROD, 2)) begin
-      index = 6'(step_q - STEP_W'(STEP_ZPROD));
+      index = 4'(step_q - STEP_W'(STEP_ZPROD));
       a = OPERAND_A_W'(d_cut_q[index[0]]);
       operand_b_d = d_cut_q[index[0]];
       plan_d.targets = target(ACC_Z);
@@ -516,11 +523,19 @@ module wsc_mon_taps
       product_q      <= '0;
       product_plan_q <= '0;
     end else begin
-      operand_a_q    <= operand_a_d;
-      operand_b_q    <= operand_b_d;
-      plan_q         <= plan_d;
-      product_q      <= operand_a_q * operand_b_q;
-      product_plan_q <= plan_q;
+      operand_a_q <= operand_a_d;
+      operand_b_q <= operand_b_d;
+      product_q   <= operand_a_q * operand_b_q;
+
+      // A soft reset drops the products in flight, so none of them reaches
+      // the sums of the next evaluation
+      if (clear_i) begin
+        plan_q         <= '0;
+        product_plan_q <= '0;
+      end else begin
+        plan_q         <= plan_d;
+        product_plan_q <= plan_q;
+      end
     end
   end
 
@@ -772,10 +787,11 @@ module wsc_mon_taps
       pdl_word_o <= '0;
       dgd_word_o <= '0;
     end else if (write) begin
+      // The register fields hold the low four bits of the epoch
       pdl_word_o        <= '0;
       dgd_word_o        <= '0;
-      pdl_word_o[11:8]  <= epoch_q;
-      dgd_word_o[19:16] <= epoch_q;
+      pdl_word_o[11:8]  <= 4'(epoch_q);
+      dgd_word_o[19:16] <= 4'(epoch_q);
       if (!zero_q[0]) begin
         pdl_word_o[7:0]  <= pdl_code_q;
         pdl_word_o[31]   <= 1'b1;
@@ -790,7 +806,7 @@ module wsc_mon_taps
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(taps_check, (T % 2 == 1) && (T >= 7) && (T <= 15))
-  `WSC_ASSERT_STATIC(width_check, (PDL_W == 8) && (DGD_W == 12) && (EPOCH_W == 4))
+  `WSC_ASSERT_STATIC(width_check, (PDL_W == 8) && (DGD_W == 12) && (EPOCH_W >= 4))
   localparam bit SCHEDULE_OK = (STEP_QUOT + QUARTERS + 1 < STEP_WRITE)
       && (STEP_MAIN + MAIN_PRODUCTS + 2 == STEP_CUT_B_OR)
       && (STEP_GAIN + GAIN_PRODUCTS + 2 == STEP_CUT_H_OR) && (STEP_ZPROD + 4 == STEP_PARTS);
@@ -821,6 +837,8 @@ module wsc_mon_taps
   `WSC_ASSERT(one_destination_a, !(product_plan_q.gain && (product_plan_q.targets != '0)), clk_i,
               rst_ni)
   `WSC_ASSERT(powers_positive_a, !powers_negative, clk_i, rst_ni)
+  `WSC_ASSERT(no_product_at_start_a, start |-> (plan_q == '0) && (product_plan_q == '0), clk_i,
+              rst_ni)
   `WSC_ASSERT(delay_range_a, !delay_outside, clk_i, rst_ni)
 
   `WSC_COVER(written_c, write, clk_i, rst_ni)
