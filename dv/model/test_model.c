@@ -277,6 +277,7 @@ static void adapt_idle_inputs(wsc_adapt_in_t *in, int symbols)
   wsc_cfg_reset(&in->cfg, symbols);
   in->cfg.format = WSC_FMT_QPSK;
   in->cfg.mu_cma = 10;
+  in->cfg.leak   = 0;
   in->adapt      = 1;
 }
 
