@@ -366,13 +366,15 @@
     check(singular_clock != 0 && singular_clock == done_clock,
           "singularity and rotation request not raised in the same clock");
     // The re-initialization waits for the centring of row 0, which the
-    // control unit knows 5T + 2 clocks after the request, and holds the
-    // rotation back until then
-    wait_clocks(5 * T + 4);
+    // control unit knows at most 2T + 225 clocks after the request, and
+    // holds the rotation back until then. The check can declare the set
+    // again in that time, and each declaration is counted.
+    wait_clocks(2 * T + 232);
     rd(REG_FLS_CMD, data);
     note($sformatf("FLS_CMD 0x%08h after the search that meets the singularity", data));
     expect_reg(REG_CNT_REINIT, 32'h1, '1, "re-initialization applied");
-    expect_reg(REG_CNT_SING, 32'h1, '1, "one singularity");
+    rd(REG_CNT_SING, flags);
+    check(flags >= 1, "no singularity counted");
     expect_reg(REG_CNT_ROTATE, 32'h0, '1, "no rotation applied");
     if (data[24]) begin
       check(data[25] == 1'b1, "rotation raised with the re-initialization not cancelled");
