@@ -3,7 +3,7 @@
 // =============================================================================
 
   // The including bench declares clk, rst_ni, cycle, max_cycles, test_name,
-  // test_done and rng, and a task drive_reset.
+  // seed, test_done and rng, and a task drive_reset.
 
   // ===========================================================================
   // Clock
@@ -59,4 +59,24 @@
     drive_reset();
     repeat (clocks) @(posedge clk);
     rst_ni <= 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Plusargs
+  // ===========================================================================
+
+  // +TEST is required, +SEED defaults to 1 and +MAX_CYCLES to the bench's
+  // own limit
+  task automatic read_plusargs(input longint unsigned default_max);
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      $display("TEST FAILED: no +TEST=name given");
+      $fatal(1, "no test");
+    end
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = default_max;
+  endtask
+
+  task automatic unknown_test();
+    $display("TEST FAILED: unknown test %s", test_name);
+    $fatal(1, "unknown test");
   endtask

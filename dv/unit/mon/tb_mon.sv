@@ -102,13 +102,13 @@ module tb_mon
     string line;
     if (set_printed) return;
     set_printed = 1'b1;
-    $display("set of %s: gains %0d %0d, expected PDL %0d DGD %0d delays %0d %0d", e.what,
+    $display("set of %s (re,im per tap): gains %0d %0d, expected PDL %0d DGD %0d delays %0d %0d", e.what,
              e.gain[0], e.gain[1], e.pdl, e.dgd, e.delay[0], e.delay[1]);
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         line = "";
         for (int t = 0; t < T; t++) begin
-          line = {line, $sformatf(" %0d%+0dj", $signed(e.coef[p][q][t].re), $signed(e.coef[p][q][t].im))};
+          line = {line, $sformatf(" %0d,%0d", $signed(e.coef[p][q][t].re), $signed(e.coef[p][q][t].im))};
         end
         $display("  M%0d%0d:%s", p, q, line);
       end
@@ -397,22 +397,14 @@ module tb_mon
   endtask
 
   initial begin : main
-    if (!$value$plusargs("TEST=%s", test_name)) begin
-      $display("TEST FAILED: no +TEST=name given");
-      $fatal(1, "no test");
-    end
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
+    read_plusargs(400000);
     rng = new(seed, 6);
     drive_reset();
     $display("tb_mon test %s seed %0d T=%0d", test_name, seed, T);
     case (test_name)
       "constructed": test_constructed();
       "random":      test_random();
-      default: begin
-        $display("TEST FAILED: unknown test %s", test_name);
-        $fatal(1, "unknown test");
-      end
+      default:       unknown_test();
     endcase
     finish_test();
   end
