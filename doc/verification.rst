@@ -996,33 +996,49 @@ SNR monitor at BER 1e-3, X and Y, S = 4        QPSK 10.00 and 10.00 dB, 16-QAM  
 SNR monitor at BER 1e-3, X and Y, S = 16       QPSK 10.00 and 10.25 dB, 16-QAM       ``make test``
                                                16.25 and 16.50 dB, 64-QAM 22.50
                                                and 22.50 dB
-PDL monitor, 0, 1, 2, 3 dB on the Y axis       S = 4: 0.12, 0.92, 1.92, 2.93 dB,     ``make monitors-long``
-                                               S = 16: 0.10, 1.02, 1.90, 2.88 dB
-PDL monitor, 0, 1, 2, 3 dB at 45 degrees       S = 4: 0.12, 0.67, 1.27, 1.95 dB,     ``make monitors-long``
-                                               S = 16: 0.10, 0.57, 1.15, 1.72 dB
-DGD monitor, 0 to 1 symbol in quarters         S = 4: 0, 0.006, 0.057, 0.187,        ``make monitors-long``
-                                               0.009 symbol, S = 16: 0, 0.003,
-                                               0.024, 0.083, 0.009 symbol
+PDL monitor in tracking, 16-QAM, 3 dB on       S = 4: 2.75 and 3.00 dB               ``make test``
+the Y axis and at 45 degrees                                                         (team simulator)
+DGD monitor in tracking, QPSK, 0.5 and 1       S = 4: 0.425 and 0.905 symbol on      ``make test``
+symbol                                         the axes, 0.404 and 0.834 symbol      (team simulator)
+                                               at 45 degrees
+PDL monitor in tracking, 0 to 3 dB, Y axis     S = 4, LEAK 0: QPSK 0.82/0.93,        ``+MON_FULL=1``
+and 45 degrees                                 1.27/1.27, 2.08/2.17, 2.75/3.12       team simulator,
+                                               dB; 16-QAM 0.25/0.33, 1.15/1.05,      not a make target
+                                               2.12/2.02, 2.80 dB
+DGD monitor in tracking, 0 to 1 symbol in      S = 4, LEAK 0: 0.099/0.083,           ``+MON_FULL=1``
+quarters, axes and 45 degrees                  0.199/0.211, 0.413/0.426,             team simulator,
+                                               0.687/0.654, 0.928/0.841 symbol       not a make target
+least centre-tap ratio in SEQ_TRACK of the     0.92 (monitors) to 0.9998             ``make test``
+layout runs                                    (skew_shift), bound 1/8               (team simulator)
 =============================================  ====================================  ==================
 
-The monitor readings are those of ``make monitors-long``, which runs every
-point with ``+MON_FULL=1`` in Verilator, and the CI points (3 dB, 0.5 and 1
-symbol, every SNR) read the same in ``make test``. Against the expected readings of
-section 14.4 of the microarchitecture, the SNR readings and every PDL
-reading lie within their bounds, except 0 dB at 45 degrees in the layout
-build, which reads 0.12 dB against at most 0.1 dB because that bound
-leaves out the AGC term of the X/Y bound, so the layout run of
-``monitors`` fails in ``make monitors-long``. The DGD
-readings lie below their bounds from 0.25 to 1 symbol, except 0.75 symbol
-in the layout build. The adapted taps keep most of their energy on the
-centre tap, and a DGD of one symbol is met by shifting both rows the same
-way, which a blind equalizer cannot tell from a one-symbol offset of one
-output, so ``monitors_dgd`` fails and is on the known-issues list.
+The monitor figures of this revision were measured on the layout build in
+the team simulator: the CI points by ``monitors`` and ``monitors_dgd`` with
+ADAPT.LEAK at its reset value of 13, and every point of the same
+tests with ``+MON_FULL=1`` (the runs of ``make monitors-long``, which that
+target makes in Verilator) with ADAPT.LEAK at 0,
+before its reset value changed, with the 64-QAM points and the 3 dB 16-QAM
+point at 45 degrees not reached in the time of this revision. Neither was
+run in Verilator or on the product build. The CI points lie within the
+bounds of section 14.4 of the microarchitecture. Of the full set, QPSK
+reads above its bounds at every PDL in both orientations, the 16-QAM
+readings at 0 dB lie above theirs, and DGD reads 0.08 to 0.10 symbol at no
+DGD against at most 0.004 symbol. The readings from 0.25 to 1 symbol lie
+within their bounds. The bounds leave out gradient noise, which keeps the
+in-band response away from its mean at the low SNR of QPSK, so the layout
+runs of ``monitors`` and ``monitors_dgd`` fail in ``make monitors-long``
+and are listed in ``dv/tests/known_issues.list``.
 
-The target runs ran once each on the RTL of this revision, in Verilator on
-the product build, and not in the team simulator or on the layout build.
-The slice reached SEQ_TRACK at every SNR point of ``make accuracy`` and
-``make tracking``. The tests that fail for a known reason are listed, each
+The acquisition, accuracy and tracking figures above were measured on the
+RTL before the in-band tap monitor and the reset leakage of 13, and ``make
+acquire``, ``make accuracy`` and ``make tracking`` were not run on this
+revision. The double-precision model with the same leakage is given in
+section 14.1 of the microarchitecture (``make leak-sweep``).
+
+The target runs ran once each on the RTL of the revision before, in
+Verilator on the product build, and not in the team simulator or on the
+layout build. The slice reached SEQ_TRACK at every SNR point of ``make
+accuracy`` and ``make tracking``. The tests that fail for a known reason are listed, each
 with its reason, in ``dv/tests/known_issues.list``.
 
 6 Coverage
