@@ -63,7 +63,8 @@ def main():
     parser.add_argument("--count-after", type=int, default=50000)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--mu-cma", default=MU_CMA)
-    parser.add_argument("--leak", type=int, default=0, help="ADAPT.LEAK, 0 for none")
+    parser.add_argument("--leak", type=int, default=13,
+                        help="ADAPT.LEAK, 0 for none; the reset value by default")
     parser.add_argument("--rotation", type=float, default=0.0,
                         help="endless polarization rotation in rad/s, from the counted symbols on")
     parser.add_argument("--symbols-per-clock", type=int, default=16)
