@@ -1015,8 +1015,8 @@ layout runs                                    (skew_shift), bound 1/8          
 The monitor figures of this revision were measured on the layout build in
 the team simulator: the CI points by ``monitors`` and ``monitors_dgd`` with
 ADAPT.LEAK at its reset value of 13, and every point of the same
-tests with ``+MON_FULL=1`` (the runs of ``make monitors-long``, which that
-target makes in Verilator) with ADAPT.LEAK at 0,
+tests with ``+MON_FULL=1`` (the runs that ``make monitors-long`` makes in
+Verilator) with ADAPT.LEAK at 0,
 before its reset value changed, with the 64-QAM points and the 3 dB 16-QAM
 point at 45 degrees not reached in the time of this revision. Neither was
 run in Verilator or on the product build. The CI points lie within the
