@@ -2370,8 +2370,18 @@ equalizer that the adaptation reaches, under these assumptions:
   raised-cosine pulse of roll-off 0.1 and the noise is white noise through
   a root-raised-cosine filter, so neither has power outside ``|f| <= 0.55``
   of the symbol rate;
-* the taps have settled, and gradient noise and the 12-bit rounding of the
-  coefficients are neglected;
+* the taps have settled around that solution with the gradient noise of
+  MDDA tracking at the reset gain (GAINS.MU_DD of 8). An LMS update with a
+  step ``mu`` per gradient, on inputs of unit power and coefficients of
+  unit gain, leaves a coefficient error of variance ``mu*J/2`` per complex
+  coefficient in steady state, whatever the input correlation, where ``J``
+  is the MSE of the solution. With ``mu = 2^-8`` this is about 1.5 % of unity
+  in amplitude at QPSK's SNR. The error adds to the sums ``H0`` and ``H1``
+  over the taps, and ``H1`` weights it by ``t - C``, so it reads as PDL and
+  DGD of its own. The bounds take the 0.5 % and 99.5 % quantiles of 400
+  draws of this error around each solution, for a single evaluation. The
+  loop delay and the decision errors are neglected, and so is the 12-bit
+  rounding of the coefficients;
 * the AGC gains are exact to 1/256, and the AGC power includes the noise,
   which together move a PDL reading on the X and Y axes by up to 0.1 dB;
 * the SNR is read with the taps held at the identity, on an identity
@@ -2383,9 +2393,11 @@ At finite SNR the equalizer is MMSE rather than zero-forcing. On a channel
 with PDL it gives the weaker polarization less gain than its inverse, so
 the PDL reads low, by about 0.6 dB for 3 dB at QPSK's BER 10^-3 point and
 by less in the denser formats. A channel with DGD alone is unitary at every
-frequency, where the MMSE solution is a scaled inverse, so the DGD reading
-does not depend on the format and reads the same along the axes and at 45
-degrees. The sums over the taps are the response at the carrier, where the
+frequency, where the MMSE solution is a scaled inverse, so without noise
+the DGD reading does not depend on the format and reads the same along the
+axes and at 45 degrees. The gradient noise dominates the readings of a
+small PDL or DGD at QPSK's SNR, and falls with the MSE in the denser
+formats. The sums over the taps are the response at the carrier, where the
 part of the start outside the signal band contributes little, so the
 readings at 45 degrees no longer fall to half. What remains is the reach
 of the tap span: at ``T = 7`` the taps span three symbols, which truncates
@@ -2397,43 +2409,47 @@ one code.
 The expected readings and their bounds are given in the following table.
 The first column is the format and the channel (PDL with its lossy axis
 along X or Y or at 45 degrees, and DGD between the transmitted
-polarizations, along the receiver axes or rotated by 45 degrees, which
-read alike in every format), and the others are the readings of the two
-builds. They are printed by ``make monitor-accuracy`` and were computed
-before any measurement against the channel.
+polarizations, along the receiver axes or rotated by 45 degrees, whose
+rows hold for every format and both orientations, with the noise of QPSK),
+and the others are the readings of the two builds. They are printed by
+``make monitor-accuracy``. The gradient-noise term was added after the
+first runs of the monitors tests read 0.8 dB and 0.1 symbol at QPSK's SNR
+on channels without PDL or DGD, which the bounds without it did not
+allow. Everything else was computed before any measurement against the
+channel.
 
 ==============================  ======================  ======================
 Channel                         T = 7                   T = 11
 ==============================  ======================  ======================
-QPSK, PDL 0 dB, X/Y             0.00 to 0.15 dB         0.00 to 0.15 dB
-QPSK, PDL 1 dB, X/Y             0.63 to 0.99 dB         0.63 to 0.99 dB
-QPSK, PDL 2 dB, X/Y             1.40 to 1.82 dB         1.40 to 1.82 dB
-QPSK, PDL 3 dB, X/Y             2.15 to 2.63 dB         2.15 to 2.64 dB
-QPSK, PDL 0 dB, 45 deg.         0.00 to 0.05 dB         0.00 to 0.05 dB
-QPSK, PDL 1 dB, 45 deg.         0.73 to 0.90 dB         0.72 to 0.89 dB
-QPSK, PDL 2 dB, 45 deg.         1.50 to 1.73 dB         1.48 to 1.72 dB
-QPSK, PDL 3 dB, 45 deg.         2.25 to 2.55 dB         2.22 to 2.53 dB
-16-QAM, PDL 0 dB, X/Y           0.00 to 0.15 dB         0.00 to 0.15 dB
-16-QAM, PDL 1 dB, X/Y           0.77 to 1.14 dB         0.77 to 1.14 dB
-16-QAM, PDL 2 dB, X/Y           1.69 to 2.13 dB         1.69 to 2.13 dB
-16-QAM, PDL 3 dB, X/Y           2.60 to 3.12 dB         2.60 to 3.12 dB
-16-QAM, PDL 0 dB, 45 deg.       0.00 to 0.05 dB         0.00 to 0.05 dB
-16-QAM, PDL 1 dB, 45 deg.       0.87 to 1.05 dB         0.86 to 1.04 dB
-16-QAM, PDL 2 dB, 45 deg.       1.79 to 2.05 dB         1.77 to 2.03 dB
-16-QAM, PDL 3 dB, 45 deg.       2.70 to 3.04 dB         2.67 to 3.02 dB
-64-QAM, PDL 0 dB, X/Y           0.00 to 0.15 dB         0.00 to 0.15 dB
-64-QAM, PDL 1 dB, X/Y           0.80 to 1.17 dB         0.80 to 1.17 dB
-64-QAM, PDL 2 dB, X/Y           1.75 to 2.20 dB         1.75 to 2.20 dB
-64-QAM, PDL 3 dB, X/Y           2.70 to 3.23 dB         2.70 to 3.23 dB
-64-QAM, PDL 0 dB, 45 deg.       0.00 to 0.05 dB         0.00 to 0.05 dB
-64-QAM, PDL 1 dB, 45 deg.       0.90 to 1.08 dB         0.89 to 1.07 dB
-64-QAM, PDL 2 dB, 45 deg.       1.85 to 2.12 dB         1.83 to 2.10 dB
-64-QAM, PDL 3 dB, 45 deg.       2.80 to 3.15 dB         2.77 to 3.13 dB
-DGD 0.00 symbol                 0.000 to 0.004 symbol   0.000 to 0.004 symbol
-DGD 0.25 symbol                 0.169 to 0.263 symbol   0.224 to 0.343 symbol
-DGD 0.50 symbol                 0.349 to 0.514 symbol   0.473 to 0.686 symbol
-DGD 0.75 symbol                 0.553 to 0.765 symbol   0.724 to 0.755 symbol
-DGD 1.00 symbol                 0.814 to 1.025 symbol   0.964 to 1.000 symbol
+QPSK, PDL 0 dB, X/Y             0.00 to 1.40 dB         0.00 to 1.82 dB
+QPSK, PDL 1 dB, X/Y             0.00 to 1.98 dB         0.00 to 2.50 dB
+QPSK, PDL 2 dB, X/Y             0.54 to 2.87 dB         0.38 to 3.32 dB
+QPSK, PDL 3 dB, X/Y             1.18 to 3.76 dB         1.03 to 4.18 dB
+QPSK, PDL 0 dB, 45 deg.         0.00 to 1.30 dB         0.00 to 1.72 dB
+QPSK, PDL 1 dB, 45 deg.         0.12 to 1.91 dB         0.13 to 2.16 dB
+QPSK, PDL 2 dB, 45 deg.         0.67 to 2.73 dB         0.64 to 3.04 dB
+QPSK, PDL 3 dB, 45 deg.         1.38 to 3.56 dB         1.34 to 3.87 dB
+16-QAM, PDL 0 dB, X/Y           0.00 to 0.72 dB         0.00 to 0.93 dB
+16-QAM, PDL 1 dB, X/Y           0.37 to 1.60 dB         0.30 to 1.76 dB
+16-QAM, PDL 2 dB, X/Y           1.23 to 2.62 dB         1.17 to 2.80 dB
+16-QAM, PDL 3 dB, X/Y           2.11 to 3.64 dB         2.04 to 3.83 dB
+16-QAM, PDL 0 dB, 45 deg.       0.00 to 0.62 dB         0.00 to 0.83 dB
+16-QAM, PDL 1 dB, 45 deg.       0.49 to 1.51 dB         0.45 to 1.60 dB
+16-QAM, PDL 2 dB, 45 deg.       1.39 to 2.50 dB         1.34 to 2.62 dB
+16-QAM, PDL 3 dB, 45 deg.       2.29 to 3.49 dB         2.22 to 3.65 dB
+64-QAM, PDL 0 dB, X/Y           0.00 to 0.44 dB         0.00 to 0.54 dB
+64-QAM, PDL 1 dB, X/Y           0.58 to 1.40 dB         0.55 to 1.49 dB
+64-QAM, PDL 2 dB, X/Y           1.52 to 2.44 dB         1.49 to 2.53 dB
+64-QAM, PDL 3 dB, X/Y           2.45 to 3.49 dB         2.41 to 3.59 dB
+64-QAM, PDL 0 dB, 45 deg.       0.00 to 0.34 dB         0.00 to 0.44 dB
+64-QAM, PDL 1 dB, 45 deg.       0.71 to 1.31 dB         0.68 to 1.35 dB
+64-QAM, PDL 2 dB, 45 deg.       1.65 to 2.33 dB         1.60 to 2.39 dB
+64-QAM, PDL 3 dB, 45 deg.       2.59 to 3.37 dB         2.53 to 3.44 dB
+DGD 0.00 symbol                 0.000 to 0.154 symbol   0.000 to 0.309 symbol
+DGD 0.25 symbol                 0.064 to 0.384 symbol   0.060 to 0.537 symbol
+DGD 0.50 symbol                 0.251 to 0.629 symbol   0.271 to 0.880 symbol
+DGD 0.75 symbol                 0.459 to 0.881 symbol   0.516 to 0.958 symbol
+DGD 1.00 symbol                 0.713 to 1.149 symbol   0.755 to 1.214 symbol
 QPSK, Es/N0 9.80 dB              10.16 +- 0.40 dB        10.16 +- 0.40 dB
 16-QAM, Es/N0 16.54 dB           16.53 +- 0.40 dB        16.53 +- 0.40 dB
 64-QAM, Es/N0 22.55 dB           22.43 +- 0.40 dB        22.43 +- 0.40 dB

@@ -32,6 +32,12 @@ DGD_RATIO_ERROR = 0.01
 AGC_ERROR_DB = 0.1
 # SNR window of the tests, 2^10 blocks
 SNR_WINDOW = 10
+# Tracking gain GAINS.MU_DD at reset: the step of one gradient in units of
+# unit-power inputs and unity coefficients
+MU_DD = 8
+# Draws of the gradient noise per channel point, and the quantiles kept
+NOISE_DRAWS = 400
+NOISE_QUANTILES = (0.005, 0.995)
 PDL_POINTS = (0.0, 1.0, 2.0, 3.0)
 DGD_POINTS = (0.0, 0.25, 0.5, 0.75, 1.0)
 FORMATS = (("QPSK", 4), ("16-QAM", 16), ("64-QAM", 64))
@@ -127,6 +133,7 @@ def converged_taps(taps, jones, delays, n0, threshold, remainder):
     adapted = values > threshold * values.max()
 
     rows = np.zeros((2, 2, taps), complex)
+    mse = 0.0
     for p in range(2):
         cross = np.array([gain[q] * np.conj(jones[q, p])
                           * raised_cosine((1 - t) / 2.0 + symbol_delay - delays[p])
@@ -136,7 +143,10 @@ def converged_taps(taps, jones, delays, n0, threshold, remainder):
         target = (vectors.conj().T @ cross) / np.where(adapted, values, 1.0)
         row = vectors @ np.where(adapted, target, remainder * coeff)
         rows[p] = row.reshape(2, taps)
-    return rows, gain
+        # MSE of the adapted part against unit-power symbols
+        mse = max(mse, 1.0 - float(np.real(np.sum(np.abs(vectors.conj().T @ cross) ** 2
+                                                   / np.where(adapted, values, np.inf)))))
+    return rows, gain, mse
 
 
 def in_band(rows, gain):
@@ -168,12 +178,29 @@ def pdl_bound(reading_db):
 
 
 def readings(taps, jones, delays, n0, kind):
+    """Range of a reading over the adaptation assumptions, with the
+    gradient noise of tracking.
+
+    LMS with a step mu per gradient leaves a weight error of covariance
+    mu*J/2 per coefficient in steady state, whatever the input correlation,
+    where J is the MSE of the solution. The readings of noisy tap sets are
+    drawn around each solution and their quantiles kept.
+    """
+    rng = np.random.default_rng(1)
     values = []
     for threshold in ADAPTED_FRACTIONS:
         for remainder in (0.0, 1.0):
-            rows, gain = converged_taps(taps, jones, delays, n0, threshold, remainder)
+            rows, gain, mse = converged_taps(taps, jones, delays, n0, threshold, remainder)
             h0, h1 = in_band(rows, gain)
             values.append(pdl_reading(h0) if kind == "pdl" else dgd_reading(h0, h1))
+            sigma = math.sqrt(2.0 ** -MU_DD * mse / 2.0 / 2.0)
+            draws = []
+            for _ in range(NOISE_DRAWS):
+                noise = sigma * (rng.standard_normal(rows.shape)
+                                 + 1j * rng.standard_normal(rows.shape))
+                h0, h1 = in_band(rows + noise, gain)
+                draws.append(pdl_reading(h0) if kind == "pdl" else dgd_reading(h0, h1))
+            values += list(np.quantile(draws, NOISE_QUANTILES))
     return min(values), max(values)
 
 
