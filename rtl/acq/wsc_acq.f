@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
+rtl/pkg/wsc_arith_pkg.sv
 rtl/adapt/wsc_dpc_pkg.sv
 rtl/adapt/wsc_dpc_tables_pkg.sv
 rtl/acq/wsc_fls_grid.sv

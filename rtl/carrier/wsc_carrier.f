@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
+rtl/pkg/wsc_arith_pkg.sv
 rtl/carrier/wsc_carrier_tables_pkg.sv
 rtl/carrier/wsc_bps_select.sv
 rtl/carrier/wsc_bps_rotate.sv

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
+rtl/pkg/wsc_arith_pkg.sv
 rtl/ctrl/wsc_mon_tables_pkg.sv
 rtl/ctrl/wsc_apb_regs.sv
 rtl/ctrl/wsc_commit.sv

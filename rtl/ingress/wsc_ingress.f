@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
+rtl/pkg/wsc_arith_pkg.sv
 rtl/ingress/wsc_phasor_rom.sv
 rtl/ingress/wsc_ingress_osc.sv
 rtl/ingress/wsc_ingress_derot.sv

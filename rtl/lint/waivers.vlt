@@ -12,6 +12,11 @@ lint_off -rule SYNCASYNCNET
 // uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*wsc_pkg.sv"
 
+// The arithmetic package holds its width-generic functions in classes
+// named for the operation, which the file name rule takes for misplaced
+// declarations
+lint_off -rule DECLFILENAME -file "*wsc_arith_pkg.sv" -match "*CLASS name*"
+
 // Several units name a local shift width SHIFT_W, which hides the row shift
 // width of the package. Each unit means its own, and none of them reads the
 // package value.

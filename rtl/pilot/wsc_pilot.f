@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
+rtl/pkg/wsc_arith_pkg.sv
 rtl/pilot/wsc_pilot_table_pkg.sv
 rtl/pilot/wsc_pilot_pkg.sv
 rtl/pilot/wsc_pilot_hunt.sv
