@@ -6,6 +6,7 @@
 
 module wsc_bf_adder_tree
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
 #(
     parameter int unsigned NUM_TERMS = NUM_POL * TAPS_PRODUCT,
     parameter int unsigned PRODUCT_W = COEF_W + SAMPLE_W - 1,
@@ -42,6 +43,8 @@ module wsc_bf_adder_tree
   // ~v + 1, and their ones join the rounding offset
   localparam logic signed [SUM_W-1:0] ROUND_OFFSET_RE = ROUND_OFFSET + SUM_W'(2 * NUM_TERMS);
 
+  typedef wsc_carry_save#(SUM_W, OPERANDS)::save_t term_save_t;
+
   logic signed [TERM_W-1:0] term_re_d[NUM_TERMS], term_re_q[NUM_TERMS];
   logic signed [TERM_W-1:0] term_im_d[NUM_TERMS], term_im_q[NUM_TERMS];
   logic signed [PAIR_W-1:0] pair_re_d[NUM_PAIRS], pair_re_q[NUM_PAIRS];
@@ -57,39 +60,12 @@ module wsc_bf_adder_tree
   // Carry-save sums
   // ===========================================================================
 
-  // Parallel-prefix carry chain, as synthesis builds a ripple-carry adder
-  // for a plus sign, which misses the clock at this width
-  function automatic logic [SUM_W-1:0] prefix_sum(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b);
-    logic [SUM_W-1:0] generate_bits, propagate_bits, next_generate, next_propagate;
-    generate_bits  = a & b;
-    propagate_bits = a ^ b;
-    for (int span = 1; span < SUM_W; span = 2 * span) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int i = span; i < SUM_W; i++) begin
-        next_generate[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
-        next_propagate[i] = propagate_bits[i] & propagate_bits[i-span];
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
-    end
-    return a ^ b ^ {generate_bits[SUM_W-2:0], 1'b0};
-  endfunction
-
   // A sum of up to five terms as 3:2 compressor levels and one carry
-  // chain, since synthesis otherwise chains a carry adder for each term.
-  // Unused terms are zero and fold away.
+  // chain. Unused terms are zero and fold away.
   function automatic logic [SUM_W-1:0] carry_save_sum(logic [OPERANDS-1:0][SUM_W-1:0] term);
-    logic [SUM_W-1:0] sum, carry, next_sum, next_carry;
-    sum   = term[0] ^ term[1] ^ term[2];
-    carry = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
-    for (int i = 3; i < OPERANDS; i++) begin
-      next_sum   = sum ^ carry ^ term[i];
-      next_carry = ((sum & carry) | (sum & term[i]) | (carry & term[i])) << 1;
-      sum        = next_sum;
-      carry      = next_carry;
-    end
-    return prefix_sum(sum, carry);
+    term_save_t partial;
+    partial = wsc_carry_save#(SUM_W, OPERANDS)::chain(term, OPERANDS);
+    return wsc_adder#(SUM_W)::prefix_add(partial.sum, partial.carry);
   endfunction
 
   // ===========================================================================
@@ -125,25 +101,14 @@ module wsc_bf_adder_tree
   // Pair sums: two terms per adder
   // ===========================================================================
 
-  // Carry select: the upper half is summed for both carries of the lower
-  // half, as synthesis builds a single ripple-carry adder here otherwise
-  function automatic logic signed [PAIR_W-1:0] select_sum(logic signed [TERM_W-1:0] a,
-                                                          logic signed [TERM_W-1:0] b);
-    logic [PAIR_W-1:0] a_wide, b_wide;
-    logic [SPLIT_W:0] low;
-    logic [PAIR_W-SPLIT_W-1:0] high_carry, high_no_carry;
-    a_wide        = PAIR_W'(a);
-    b_wide        = PAIR_W'(b);
-    low           = (SPLIT_W + 1)'(a_wide[SPLIT_W-1:0]) + (SPLIT_W + 1)'(b_wide[SPLIT_W-1:0]);
-    high_no_carry = a_wide[PAIR_W-1:SPLIT_W] + b_wide[PAIR_W-1:SPLIT_W];
-    high_carry    = a_wide[PAIR_W-1:SPLIT_W] + b_wide[PAIR_W-1:SPLIT_W] + 1'b1;
-    return {low[SPLIT_W] ? high_carry : high_no_carry, low[SPLIT_W-1:0]};
-  endfunction
-
+  // Carry select, as synthesis builds a single ripple-carry adder here
+  // otherwise
   always_comb begin
     for (int g = 0; g < NUM_PAIRS; g++) begin
-      pair_re_d[g] = select_sum(term_re_q[2*g], term_re_q[2*g+1]);
-      pair_im_d[g] = select_sum(term_im_q[2*g], term_im_q[2*g+1]);
+      pair_re_d[g] = wsc_adder#(PAIR_W, SPLIT_W)::select_add(PAIR_W'(term_re_q[2*g]),
+                                                             PAIR_W'(term_re_q[2*g+1]));
+      pair_im_d[g] = wsc_adder#(PAIR_W, SPLIT_W)::select_add(PAIR_W'(term_im_q[2*g]),
+                                                             PAIR_W'(term_im_q[2*g+1]));
     end
   end
 

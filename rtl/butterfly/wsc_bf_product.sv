@@ -6,6 +6,7 @@
 
 module wsc_bf_product
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
 #(
     parameter int unsigned NUM_TERMS = NUM_POL * TAPS_PRODUCT,
     parameter int unsigned PART_W    = SAMPLE_W + COEF_W / 2
@@ -24,6 +25,8 @@ module wsc_bf_product
   // Rows of a half product and the one of the negated row
   localparam int unsigned ROWS = LOW_W + 1;
 
+  typedef wsc_carry_save#(PART_W, ROWS)::save_t row_save_t;
+
   // Coefficient part times sample part, as named
   logic signed [1:0][PART_W-1:0] re_re_d[NUM_TERMS], re_re_q[NUM_TERMS];
   logic signed [1:0][PART_W-1:0] im_im_d[NUM_TERMS], im_im_q[NUM_TERMS];
@@ -39,28 +42,11 @@ module wsc_bf_product
   // would end each product in a ripple-carry adder that misses the clock.
   // The top row of the signed upper half has negative weight and enters
   // as ~row + 1.
-  function automatic logic [PART_W-1:0] prefix_sum(logic [PART_W-1:0] a, logic [PART_W-1:0] b);
-    logic [PART_W-1:0] generate_bits, propagate_bits, next_generate, next_propagate;
-    generate_bits  = a & b;
-    propagate_bits = a ^ b;
-    for (int span = 1; span < PART_W; span = 2 * span) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int i = span; i < PART_W; i++) begin
-        next_generate[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
-        next_propagate[i] = propagate_bits[i] & propagate_bits[i-span];
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
-    end
-    return a ^ b ^ {generate_bits[PART_W-2:0], 1'b0};
-  endfunction
-
   function automatic logic signed [PART_W-1:0] row_product(logic signed [SAMPLE_W-1:0] sample,
                                                            logic [LOW_W-1:0] bits,
                                                            logic top_negative);
     logic [ROWS-1:0][PART_W-1:0] row;
-    logic [PART_W-1:0] sum, carry, next_sum, next_carry;
+    row_save_t partial;
     for (int j = 0; j < LOW_W; j++) begin
       row[j] = bits[j] ? PART_W'(sample) << j : '0;
     end
@@ -69,15 +55,8 @@ module wsc_bf_product
       row[LOW_W-1] = ~row[LOW_W-1];
       row[LOW_W]   = PART_W'(1);
     end
-    sum   = row[0] ^ row[1] ^ row[2];
-    carry = ((row[0] & row[1]) | (row[0] & row[2]) | (row[1] & row[2])) << 1;
-    for (int j = 3; j < ROWS; j++) begin
-      next_sum   = sum ^ carry ^ row[j];
-      next_carry = ((sum & carry) | (sum & row[j]) | (carry & row[j])) << 1;
-      sum        = next_sum;
-      carry      = next_carry;
-    end
-    return prefix_sum(sum, carry);
+    partial = wsc_carry_save#(PART_W, ROWS)::chain(row, ROWS);
+    return wsc_adder#(PART_W)::prefix_add(partial.sum, partial.carry);
   endfunction
 
   // Each product is taken by the upper and the lower half of the
