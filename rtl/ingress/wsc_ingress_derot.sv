@@ -6,6 +6,7 @@
 
 module wsc_ingress_derot
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
@@ -103,58 +104,19 @@ module wsc_ingress_derot
   logic sat_d, sat_q;
 
   // ===========================================================================
-  // Carry chains
+  // Row sums
   // ===========================================================================
 
-  // Parallel-prefix carry chain, as synthesis builds a ripple-carry adder
-  // for a plus sign, which misses the clock at these widths
-  function automatic logic [SUM_W-1:0] prefix_sum(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b);
-    logic [SUM_W-1:0] generate_bits, propagate_bits, next_generate, next_propagate;
-    generate_bits  = a & b;
-    propagate_bits = a ^ b;
-    for (int span = 1; span < SUM_W; span = 2 * span) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int i = span; i < SUM_W; i++) begin
-        next_generate[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
-        next_propagate[i] = propagate_bits[i] & propagate_bits[i-span];
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
-    end
-    return a ^ b ^ {generate_bits[SUM_W-2:0], 1'b0};
-  endfunction
+  typedef wsc_carry_save#(SUM_W, MAX_ROWS)::save_t save_t;
+  typedef wsc_carry_save#(SUM_W, MAX_ROWS)::rows_t rows_t;
 
-  // Shifted rows of a product summed in a tree of 3:2 compressors, as
-  // synthesis ends each product in a ripple-carry adder that misses the
-  // clock. Rows past the count are zero and left out.
-  function automatic logic [SUM_W-1:0] row_sum(logic [MAX_ROWS-1:0][SUM_W-1:0] row,
-                                               int unsigned rows);
-    logic [MAX_ROWS-1:0][SUM_W-1:0] level, next;
-    int unsigned count, groups;
-    level = row;
-    count = rows;
-    for (int l = 0; l < MAX_ROWS; l++) begin
-      if (count > 2) begin
-        groups = count / 3;
-        next   = '0;
-        for (int g = 0; g < MAX_ROWS / 3; g++) begin
-          if (g < groups) begin
-            next[2*g] = level[3*g] ^ level[3*g+1] ^ level[3*g+2];
-            next[2*g+1] = ((level[3*g] & level[3*g+1]) | (level[3*g] & level[3*g+2]) |
-                           (level[3*g+1] & level[3*g+2])) << 1;
-          end
-        end
-        for (int r = 0; r < MAX_ROWS; r++) begin
-          if (r >= 3 * groups && r < count) begin
-            next[r-groups] = level[r];
-          end
-        end
-        count = 2 * groups + count % 3;
-        level = next;
-      end
-    end
-    return prefix_sum(level[0], level[1]);
+  // Shifted rows of a product summed in a tree of 3:2 compressors and one
+  // carry chain, as synthesis ends each product in a ripple-carry adder
+  // that misses the clock. Rows past the count are zero.
+  function automatic logic [SUM_W-1:0] row_sum(rows_t row, int unsigned rows);
+    save_t partial;
+    partial = wsc_carry_save#(SUM_W, MAX_ROWS)::tree(row, rows);
+    return wsc_adder#(SUM_W)::prefix_add(partial.sum, partial.carry);
   endfunction
 
   // ===========================================================================
@@ -211,7 +173,7 @@ module wsc_ingress_derot
 
   function automatic scale_part_t scale_multiply(logic [GAIN_W-1:0] gain,
                                                  logic [MAGNITUDE_W-1:0] magnitude);
-    logic [MAX_ROWS-1:0][SUM_W-1:0] high_row, low_row;
+    rows_t high_row, low_row;
     scale_part_t product;
     high_row = '0;
     low_row  = '0;
@@ -246,13 +208,15 @@ module wsc_ingress_derot
   // The half joins the parts in carry-save form ahead of one carry chain.
   function automatic logic [SCALE_MAGNITUDE_W-1:0] scale_round(scale_part_t product,
                                                                logic negative);
-    logic [SCALE_PRODUCT_W-1:0] high, low, half, sum, carry;
-    high  = SCALE_PRODUCT_W'(product.high) << MAGNITUDE_LOW_W;
-    low   = SCALE_PRODUCT_W'(product.low);
-    half  = GAIN_HALF - SCALE_PRODUCT_W'(negative);
-    sum   = high ^ low ^ half;
-    carry = ((high & low) | (high & half) | (low & half)) << 1;
-    return SCALE_MAGNITUDE_W'(prefix_sum(SUM_W'(sum), SUM_W'(carry)) >> GAIN_SHIFT);
+    logic [SCALE_PRODUCT_W-1:0] high, low, half;
+    save_t partial;
+    high    = SCALE_PRODUCT_W'(product.high) << MAGNITUDE_LOW_W;
+    low     = SCALE_PRODUCT_W'(product.low);
+    half    = GAIN_HALF - SCALE_PRODUCT_W'(negative);
+    partial = wsc_carry_save#(SUM_W, MAX_ROWS)::compress(SUM_W'(high), SUM_W'(low), SUM_W'(half));
+    return SCALE_MAGNITUDE_W'(wsc_adder#(SUM_W)::prefix_add(
+        SUM_W'(partial.sum[SCALE_PRODUCT_W-1:0]), SUM_W'(partial.carry[SCALE_PRODUCT_W-1:0])) >>
+                              GAIN_SHIFT);
   endfunction
 
   always_comb begin
@@ -281,7 +245,7 @@ module wsc_ingress_derot
   // stay out of this clock
   function automatic part_product_t multiply(logic signed [SIGNED_SAMPLE_W-1:0] sample,
                                              logic [SCALE_MAGNITUDE_W-1:0] scale);
-    logic [MAX_ROWS-1:0][SUM_W-1:0] high_row, low_row;
+    rows_t high_row, low_row;
     part_product_t product;
     high_row = '0;
     low_row  = '0;
@@ -319,8 +283,9 @@ module wsc_ingress_derot
   // that a single carry chain ends the sum
   function automatic logic signed [SUM_W-1:0] round_sum(part_product_t plus,
                                                         part_product_t minus, logic negate);
-    logic [4:0][SUM_W-1:0] term;
-    logic [SUM_W-1:0] sum, carry, next_sum, next_carry;
+    rows_t term;
+    save_t partial;
+    term    = '0;
     term[0] = SUM_W'(plus.high) << PART_SCALE_W;
     term[1] = SUM_W'(plus.low);
     term[2] = SUM_W'(minus.high) << PART_SCALE_W;
@@ -331,15 +296,8 @@ module wsc_ingress_derot
       term[3] = ~term[3];
       term[4] = SAMPLE_HALF + SUM_W'(2);
     end
-    sum   = term[0] ^ term[1] ^ term[2];
-    carry = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
-    for (int i = 3; i < 5; i++) begin
-      next_sum   = sum ^ carry ^ term[i];
-      next_carry = ((sum & carry) | (sum & term[i]) | (carry & term[i])) << 1;
-      sum        = next_sum;
-      carry      = next_carry;
-    end
-    return prefix_sum(sum, carry);
+    partial = wsc_carry_save#(SUM_W, MAX_ROWS)::chain(term, 5);
+    return wsc_adder#(SUM_W)::prefix_add(partial.sum, partial.carry);
   endfunction
 
   function automatic logic signed [SAMPLE_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
@@ -409,6 +367,6 @@ module wsc_ingress_derot
   // The scale fits SCALE_W bits: |G*cos| + 128 stays below 2^23
   `WSC_ASSERT_STATIC(g_scale_fits, SCALE_MAGNITUDE_W + GAIN_SHIFT >= GAIN_W + MAGNITUDE_W)
   `WSC_ASSERT_STATIC(g_scale_bytes, SCALE_W % 2 == 0)
-  `WSC_ASSERT_STATIC(g_rows, MAX_ROWS >= MAGNITUDE_LOW_W && MAX_ROWS >= 3)
+  `WSC_ASSERT_STATIC(g_rows, MAX_ROWS >= MAGNITUDE_LOW_W && MAX_ROWS >= 5)
 
 endmodule
