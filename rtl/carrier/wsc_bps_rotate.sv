@@ -6,6 +6,7 @@
 
 module wsc_bps_rotate
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_carrier_tables_pkg::*;
 (
     input  logic                    clk_i,
@@ -25,19 +26,14 @@ module wsc_bps_rotate
   localparam int COS_OFFSET = 1 << (BPS_PHASOR_FRAC - 1);
   localparam int SIN_OFFSET = -1;
 
-  // A product in carry-save form, whose value is sum + carry modulo 2^SUM_W
-  typedef struct packed {
-    logic [SUM_W-1:0] sum;
-    logic [SUM_W-1:0] carry;
-  } save_t;
+  typedef wsc_carry_save#(SUM_W, MAX_ROWS)::save_t save_t;
+  typedef wsc_carry_save#(SUM_W, MAX_ROWS)::rows_t rows_t;
 
   // Phasor part in non-adjacent form, as masks of its +1 and -1 digits
   typedef struct packed {
     logic [BPS_TEST_W:0] plus;
     logic [BPS_TEST_W:0] minus;
   } digits_t;
-
-  typedef logic [SUM_W-1:0] rows_t[MAX_ROWS];
 
   // Xq part as floor(X/8) and a rounding bit, both clamped, in one copy for
   // the cosine and one for the sine products
@@ -70,35 +66,6 @@ module wsc_bps_rotate
     return digits;
   endfunction
 
-  // Rows reduced by levels of full adders to carry-save form
-  function automatic save_t reduce(rows_t rows_in, int count_in);
-    rows_t rows;
-    logic [SUM_W-1:0] sum, carry;
-    int count, next;
-    rows  = rows_in;
-    count = count_in;
-    for (int level = 0; level < MAX_ROWS; level++) begin
-      if (count > 2) begin
-        next = 0;
-        for (int r = 0; r + 2 < count; r += 3) begin
-          sum = rows[r] ^ rows[r+1] ^ rows[r+2];
-          carry = ((rows[r] & rows[r+1]) | (rows[r] & rows[r+2]) | (rows[r+1] & rows[r+2])) << 1;
-          rows[next] = sum;
-          rows[next+1] = carry;
-          next = next + 2;
-        end
-        for (int r = count - count % 3; r < count; r++) begin
-          rows[next] = rows[r];
-          next = next + 1;
-        end
-        count = next;
-      end
-    end
-    if (count == 0) rows[0] = '0;
-    if (count <= 1) rows[1] = '0;
-    return '{sum: rows[0], carry: rows[1]};
-  endfunction
-
   // Xq times a phasor part plus an offset: one shifted row of the clamped
   // floor(X/8) per digit of the part, the part itself for the rounding bit,
   // and a constant row. A negative digit adds the complement of its row, and
@@ -111,7 +78,7 @@ module wsc_bps_rotate
     rows_t rows;
     int count;
     digits = to_digits(int'(part));
-    rows   = '{default: '0};
+    rows   = '0;
     count  = 0;
     for (int k = 0; k <= BPS_TEST_W; k++) begin
       if (digits.plus[k]) begin
@@ -128,23 +95,7 @@ module wsc_bps_rotate
     end
     rows[count] = SUM_W'(offset + $countones(digits.minus));
     count = count + 1;
-    return reduce(rows, count);
-  endfunction
-
-  // Sum of two words by a parallel-prefix carry network
-  function automatic logic [SUM_W-1:0] prefix_add(logic [SUM_W-1:0] first,
-                                                  logic [SUM_W-1:0] second);
-    logic [SUM_W-1:0] generate_bits, propagate_bits, carry_in;
-    generate_bits  = first & second;
-    propagate_bits = first ^ second;
-    for (int distance = 1; distance < SUM_W; distance = 2 * distance) begin
-      for (int i = SUM_W - 1; i >= distance; i--) begin
-        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-distance]);
-        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-distance];
-      end
-    end
-    carry_in = generate_bits << 1;
-    return first ^ second ^ carry_in;
+    return wsc_carry_save#(SUM_W, MAX_ROWS)::tree(rows, count);
   endfunction
 
   // First plus or minus second product, rounded. The cosine products carry
@@ -156,13 +107,13 @@ module wsc_bps_rotate
     rows_t rows;
     save_t reduced;
     logic signed [SUM_W-1:0] biased;
-    rows    = '{default: '0};
+    rows    = '0;
     rows[0] = first.sum;
     rows[1] = {first.carry[SUM_W-1:1], 1'b1};
     rows[2] = subtract ? ~second.sum : second.sum;
     rows[3] = subtract ? ~second.carry : second.carry;
-    reduced = reduce(rows, 4);
-    biased  = prefix_add(reduced.sum, reduced.carry);
+    reduced = wsc_carry_save#(SUM_W, MAX_ROWS)::tree(rows, 4);
+    biased  = wsc_adder#(SUM_W)::prefix_add(reduced.sum, reduced.carry);
     return Y_ROUNDED_W'(biased >>> BPS_PHASOR_FRAC);
   endfunction
 

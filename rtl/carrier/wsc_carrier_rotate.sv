@@ -6,6 +6,7 @@
 
 module wsc_carrier_rotate
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_carrier_tables_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
@@ -25,11 +26,8 @@ module wsc_carrier_rotate
   localparam int unsigned ROUNDED_W = SUM_W - ROT_SHIFT;
   localparam logic signed [Z_W-1:0] Z_MAX = Z_W'((1 << (Z_W - 1)) - 1);
 
-  // A product in carry-save form, whose value is sum + carry modulo 2^SUM_W
-  typedef struct packed {
-    logic [SUM_W-1:0] sum;
-    logic [SUM_W-1:0] carry;
-  } save_t;
+  typedef wsc_carry_save#(SUM_W, ROT_W)::save_t save_t;
+  typedef wsc_carry_save#(SUM_W, ROT_W)::rows_t rows_t;
 
   (* keep *)logic signed [ROT_W-1:0] cos_q[NUM_POL][S];
   (* keep *)logic signed [ROT_W-1:0] sin_q[NUM_POL][S];
@@ -45,33 +43,13 @@ module wsc_carrier_rotate
   // its shifted symbol part, and its missing one sits in the free lowest bit
   // of the second row.
   function automatic save_t product(logic signed [X_W-1:0] value, logic signed [ROT_W-1:0] phasor);
-    logic [SUM_W-1:0] rows[ROT_W];
-    logic [SUM_W-1:0] sum, carry;
-    int count, next;
+    rows_t rows;
     for (int k = 0; k < ROT_W - 1; k++) begin
       rows[k] = phasor[k] ? SUM_W'(value) << k : '0;
     end
     rows[ROT_W-1] = phasor[ROT_W-1] ? ~(SUM_W'(value) << (ROT_W - 1)) : '0;
     rows[1][0]    = phasor[ROT_W-1];
-    count = ROT_W;
-    for (int level = 0; level < ROT_W; level++) begin
-      if (count > 2) begin
-        next = 0;
-        for (int r = 0; r + 2 < count; r += 3) begin
-          sum = rows[r] ^ rows[r+1] ^ rows[r+2];
-          carry = ((rows[r] & rows[r+1]) | (rows[r] & rows[r+2]) | (rows[r+1] & rows[r+2])) << 1;
-          rows[next] = sum;
-          rows[next+1] = carry;
-          next = next + 2;
-        end
-        for (int r = count - count % 3; r < count; r++) begin
-          rows[next] = rows[r];
-          next = next + 1;
-        end
-        count = next;
-      end
-    end
-    return '{sum: rows[0], carry: rows[1]};
+    return wsc_carry_save#(SUM_W, ROT_W)::tree(rows, ROT_W);
   endfunction
 
   // The sum of two carry-save products, or their difference, with the
