@@ -2062,9 +2062,9 @@ trackers by the row shifts of its tag (section 13.2).
 The singularity check and the monitors are sequential and share one
 multiplier each. The tap monitor of section 14.3 also gives the in-band
 delay of each row, which the skew alignment of section 14.5 uses. The
-arithmetic that several of these units share (the logarithm, the
-carry-select sum and the magnitude) is held once in the package
-``wsc_mon_arith_pkg``. ``msb(x)`` is the index of the highest set bit of
+logarithm and the magnitude that several of these units share are held
+once in the package ``wsc_mon_arith_pkg``, and their sums come from the
+adders and carry-save sums of ``wsc_arith_pkg``. ``msb(x)`` is the index of the highest set bit of
 ``x > 0``. The logarithm used by the monitors, in units of 1/64 of an
 octave, is
 

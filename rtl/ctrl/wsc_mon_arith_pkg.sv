@@ -1,5 +1,5 @@
 // =============================================================================
-// wsc_mon_arith_pkg.sv: arithmetic shared by the monitors
+// wsc_mon_arith_pkg.sv: logarithm and magnitude of the monitors
 // =============================================================================
 
 package wsc_mon_arith_pkg;
@@ -12,7 +12,6 @@ package wsc_mon_arith_pkg;
   localparam int unsigned MON_LOG_IN_W = 40;
   localparam int unsigned MON_MSB_W = 6;
   localparam int unsigned MON_LOG_W = 12;
-  localparam int unsigned MON_ADD_W = 40;
   localparam int unsigned MON_MAG_W = 40;
 
   // ===========================================================================
@@ -37,31 +36,6 @@ package wsc_mon_arith_pkg;
 
   function automatic logic [MON_LOG_W-1:0] log_value(log_parts_t parts);
     return {parts.msb, 6'd0} + MON_LOG_W'(LOG_FRACTION[parts.mantissa]);
-  endfunction
-
-  // ===========================================================================
-  // Carry-select sum
-  // ===========================================================================
-
-  // The upper part of a sum of width bits is formed for both carries beside
-  // the lower half, so the carry chain is half as long. width is a constant
-  // at every call.
-  function automatic logic [MON_ADD_W-1:0] select_add(logic [MON_ADD_W-1:0] x,
-                                                      logic [MON_ADD_W-1:0] y, int unsigned width);
-    logic        [MON_ADD_W-1:0] low_mask;
-    logic        [MON_ADD_W-1:0] width_mask;
-    logic        [  MON_ADD_W:0] low;
-    logic        [MON_ADD_W-1:0] high_plain;
-    logic        [MON_ADD_W-1:0] high_carry;
-    int unsigned                 low_width;
-    low_width = width / 2;
-    low_mask = (MON_ADD_W'(1) << low_width) - 1'b1;
-    width_mask = (width >= MON_ADD_W) ? '1 : (MON_ADD_W'(1) << width) - 1'b1;
-    low = {1'b0, x & low_mask} + {1'b0, y & low_mask};
-    high_plain = (x >> low_width) + (y >> low_width);
-    high_carry = (x >> low_width) + (y >> low_width) + 1'b1;
-    return ((((low[low_width] ? high_carry : high_plain) << low_width)
-             | (low[MON_ADD_W-1:0] & low_mask)) & width_mask);
   endfunction
 
   // ===========================================================================

@@ -8,6 +8,7 @@ module wsc_mon_taps
   import wsc_pkg::*;
   import wsc_mon_tables_pkg::*;
   import wsc_mon_arith_pkg::*;
+  import wsc_arith_pkg::*;
 #(
     parameter int unsigned T = TAPS_PRODUCT
 ) (
@@ -68,9 +69,9 @@ module wsc_mon_taps
   localparam int unsigned MOMENT_W = COEF_W + 8;
   localparam int unsigned SLOPE_W = COEF_W + 6;
   localparam int unsigned GAINED_W = MUL_W + GAIN_W + 1;
-  localparam int unsigned TERM_W = 36;
-  localparam int unsigned FORM_W = TERM_W + 3;
-  localparam int unsigned QUOT_W = 40;
+  localparam int unsigned TERM_W = 40;
+  localparam int unsigned FORM_W = 39;
+  localparam int unsigned QUOT_W = TERM_W;
   localparam int unsigned CANDIDATE_W = $clog2(2 * QUARTERS + 1);
   localparam int unsigned LOG_W = MON_LOG_W;
   localparam int unsigned RATIO_W = 16;
@@ -558,7 +559,7 @@ module wsc_mon_taps
       end
       for (int i = 0; i < ACCS; i++) begin
         if (product_plan_q.targets[i]) begin
-          acc_q[i] <= TERM_W'(select_add(MON_ADD_W'(acc_q[i]), MON_ADD_W'(product_q), TERM_W));
+          acc_q[i] <= wsc_adder#(TERM_W)::select_add(acc_q[i], TERM_W'(product_q));
         end
       end
     end
@@ -597,8 +598,8 @@ module wsc_mon_taps
       for (int p = 0; p < NUM_POL; p++) begin
         count_q[p] <= count_q[p] + CANDIDATE_W'(!above_q[p][QUOT_W-1])
                     + CANDIDATE_W'(!below_q[p][QUOT_W-1]);
-        above_q[p] <= QUOT_W'(select_add(MON_ADD_W'(above_q[p]), MON_ADD_W'(-power_q[p]), QUOT_W));
-        below_q[p] <= QUOT_W'(select_add(MON_ADD_W'(below_q[p]), MON_ADD_W'(power_q[p]), QUOT_W));
+        above_q[p] <= wsc_adder#(TERM_W)::select_add(above_q[p], -power_q[p]);
+        below_q[p] <= wsc_adder#(TERM_W)::select_add(below_q[p], power_q[p]);
       end
     end else if (busy_q && at_step(step_q, STEP_QUOT + QUARTERS + 1)) begin
       for (int p = 0; p < NUM_POL; p++) begin
