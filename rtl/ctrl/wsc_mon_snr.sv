@@ -7,12 +7,11 @@
 module wsc_mon_snr
   import wsc_pkg::*;
   import wsc_mon_tables_pkg::*;
-  import wsc_mon_arith_pkg::MON_ADD_W;
   import wsc_mon_arith_pkg::MON_LOG_IN_W;
   import wsc_mon_arith_pkg::log_parts_t;
   import wsc_mon_arith_pkg::log_parts;
   import wsc_mon_arith_pkg::log_value;
-  import wsc_mon_arith_pkg::select_add;
+  import wsc_arith_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
@@ -168,30 +167,12 @@ module wsc_mon_snr
   logic    [NUM_POL-1:0][BLOCK_W-1:0]                    block_error_q;
   logic    [NUM_POL-1:0][BLOCK_W-1:0]                    block_power_q;
 
+  typedef wsc_carry_save#(BLOCK_W, DIMS)::save_t block_save_t;
+
   function automatic logic [BLOCK_W-1:0] block_sum(logic [DIMS-1:0][BLOCK_W-1:0] terms);
-    logic [DIMS-1:0][BLOCK_W-1:0] rows;
-    logic [DIMS-1:0][BLOCK_W-1:0] next_rows;
-    int count;
-    int next_count;
-    rows = terms;
-    count = DIMS;
-    while (count > 2) begin
-      next_rows = '0;
-      next_count = 0;
-      for (int j = 0; j + 2 < count; j += 3) begin
-        next_rows[next_count] = rows[j] ^ rows[j+1] ^ rows[j+2];
-        next_rows[next_count+1] = ((rows[j] & rows[j+1]) | (rows[j] & rows[j+2])
-                                 | (rows[j+1] & rows[j+2])) << 1;
-        next_count += 2;
-      end
-      for (int j = count - count % 3; j < count; j++) begin
-        next_rows[next_count] = rows[j];
-        next_count += 1;
-      end
-      rows = next_rows;
-      count = next_count;
-    end
-    return BLOCK_W'(select_add(MON_ADD_W'(rows[0]), MON_ADD_W'(rows[1]), BLOCK_W));
+    block_save_t rows;
+    rows = wsc_carry_save#(BLOCK_W, DIMS)::tree(terms, DIMS);
+    return wsc_adder#(BLOCK_W)::select_add(rows.sum, rows.carry);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
