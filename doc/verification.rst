@@ -1014,20 +1014,18 @@ layout runs                                    (skew_shift), bound 1/8          
 
 The monitor figures of this revision were measured on the layout build in
 the team simulator: the CI points by ``monitors`` and ``monitors_dgd`` with
-ADAPT.LEAK at its reset value of 13, and every point of the same
-tests with ``+MON_FULL=1`` (the runs that ``make monitors-long`` makes in
-Verilator) with ADAPT.LEAK at 0,
-before its reset value changed, with the 64-QAM points and the 3 dB 16-QAM
-point at 45 degrees not reached in the time of this revision. Neither was
-run in Verilator or on the product build. The CI points lie within the
-bounds of section 14.4 of the microarchitecture. Of the full set, QPSK
-reads above its bounds at every PDL in both orientations, the 16-QAM
-readings at 0 dB lie above theirs, and DGD reads 0.08 to 0.10 symbol at no
-DGD against at most 0.004 symbol. The readings from 0.25 to 1 symbol lie
-within their bounds. The bounds leave out gradient noise, which keeps the
-in-band response away from its mean at the low SNR of QPSK, so the layout
-runs of ``monitors`` and ``monitors_dgd`` fail in ``make monitors-long``
-and are listed in ``dv/tests/known_issues.list``.
+ADAPT.LEAK at its reset value of 13, and the points of the same tests with
+``+MON_FULL=1`` (the runs that ``make monitors-long`` makes in Verilator)
+with ADAPT.LEAK at 0, before its reset value changed, up to the 16-QAM
+points. Neither was run in Verilator, and the full set not on the product
+build. Section 14.4 of the microarchitecture first gave bounds without the
+gradient noise of tracking, against which QPSK read high at every PDL,
+16-QAM at 0 dB, and DGD at 0.08 to 0.10 symbol with no DGD. It now carries
+that noise, and every reading above lies within the present bounds. The
+layout run of ``monitors_dgd`` and its product run in the team simulator,
+0.659 and 0.641 symbol at 0.5 symbol and 1.127 and 1.048 symbol at 1
+symbol, lie within them too. The known-issues list keeps these tests until
+they pass in Verilator as well.
 
 The acquisition, accuracy and tracking figures above were measured on the
 RTL before the in-band tap monitor and the reset leakage of 13, and ``make
