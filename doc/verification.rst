@@ -500,10 +500,10 @@ polarizations
 a re-initialization of rows     dup_centre
 off the centre
 the part of the centre-tap      the centre-tap check of the scoreboard in
-start outside the signal band   every top-level test and target run (``make
-left in the taps: monitors      tracking`` among them), monitors,
-that read low, centroids        monitors_dgd, dup_cma and the leakage
-pulled to the centre, and a     measurement of ``make leak-sweep``
+start outside the signal band   every top-level test and target run, the
+left in the taps: monitors      runs of ``make tracking`` among them,
+that read low, centroids        monitors, monitors_dgd, dup_cma and the
+pulled to the centre, and a     leakage measurement of ``make leak-sweep``
 centre tap near singular in
 tracking
 PDL read low by the MMSE        mon constructed (near-singular and singular
