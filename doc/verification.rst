@@ -996,11 +996,12 @@ SNR monitor at BER 1e-3, X and Y, S = 4        QPSK 10.00 and 10.00 dB, 16-QAM  
 SNR monitor at BER 1e-3, X and Y, S = 16       QPSK 10.00 and 10.25 dB, 16-QAM       ``make test``
                                                16.25 and 16.50 dB, 64-QAM 22.50
                                                and 22.50 dB
-PDL monitor in tracking, 16-QAM, 3 dB on       S = 4: 2.75 and 3.00 dB               ``make test``
-the Y axis and at 45 degrees                                                         (team simulator)
+PDL monitor in tracking, 16-QAM, 3 dB on       S = 4: 2.75 and 3.00 dB, S = 16:      ``make test``
+the Y axis and at 45 degrees                   2.65 and 2.90 dB                      (team simulator)
 DGD monitor in tracking, QPSK, 0.5 and 1       S = 4: 0.425 and 0.905 symbol on      ``make test``
 symbol                                         the axes, 0.404 and 0.834 symbol      (team simulator)
-                                               at 45 degrees
+                                               at 45 degrees, S = 16: 0.659 and
+                                               1.127, 0.641 and 1.048 symbol
 PDL monitor in tracking, 0 to 3 dB, Y axis     S = 4, LEAK 0: QPSK 0.82/0.93,        ``+MON_FULL=1``
 and 45 degrees                                 1.27/1.27, 2.08/2.17, 2.75/3.12       team simulator,
                                                dB; 16-QAM 0.25/0.33, 1.15/1.05,      not a make target
@@ -1009,7 +1010,8 @@ DGD monitor in tracking, 0 to 1 symbol in      S = 4, LEAK 0: 0.099/0.083,      
 quarters, axes and 45 degrees                  0.199/0.211, 0.413/0.426,             team simulator,
                                                0.687/0.654, 0.928/0.841 symbol       not a make target
 least centre-tap ratio in SEQ_TRACK of the     0.92 (monitors) to 0.9998             ``make test``
-layout runs                                    (skew_shift), bound 1/8               (team simulator)
+runs of this revision                          (skew_shift), bound 1/8, never        (team simulator)
+                                               crossed
 =============================================  ====================================  ==================
 
 The monitor figures of this revision were measured on the layout build in
