@@ -40,6 +40,9 @@ static const setting_t settings[] = {
   SET_INT(switch_format_2, -1, 2, 1),
   SET_INT(switch_format_3, -1, 2, 1),
   SET_INT(switch_format_4, -1, 2, 1),
+  SET_INT(switch_format_5, -1, 2, 1),
+  SET_INT(switch_format_6, -1, 2, 1),
+  SET_INT(switch_repeat, 0, 1, 1),
   SET_INT(first_frame, 0, 65535, 1),
   SET_INT(pilots, 0, 1, 1),
   SET_REAL(snr_db, -20.0, 1000.0, 0),
@@ -313,6 +316,9 @@ wsc_chan_t *chan_create(int symbols, int seed) {
   ch->set.switch_format_2 = -1;
   ch->set.switch_format_3 = -1;
   ch->set.switch_format_4 = -1;
+  ch->set.switch_format_5 = -1;
+  ch->set.switch_format_6 = -1;
+  ch->set.switch_repeat   = 0;
   ch->set.first_frame    = 0;
   ch->set.pilots         = 1;
   ch->set.snr_db         = 99.0;
@@ -411,17 +417,25 @@ static void tx_symbol(wsc_chan_t *ch) {
   int       pol;
 
   if (position == 0) {
-    int formats[4];
+    int formats[CHAN_SWITCHES];
+    int listed = 0;
+    int step;
     formats[0] = ch->set.switch_format;
     formats[1] = ch->set.switch_format_2;
     formats[2] = ch->set.switch_format_3;
     formats[3] = ch->set.switch_format_4;
+    formats[4] = ch->set.switch_format_5;
+    formats[5] = ch->set.switch_format_6;
+    while (listed < CHAN_SWITCHES && formats[listed] >= 0) {
+      listed++;
+    }
     if (ch->switched == 0) {
       ch->tx_format = ch->set.format;
     }
-    if (ch->set.switch_frame >= 0 && ch->switched < 4 && formats[ch->switched] >= 0 &&
+    step = (ch->set.switch_repeat && listed > 0) ? ch->switched % listed : ch->switched;
+    if (ch->set.switch_frame >= 0 && step < listed &&
         number == ((unsigned)(ch->set.switch_frame + ch->switched * ch->set.switch_every) & 0xFFFFu)) {
-      ch->tx_format = formats[ch->switched];
+      ch->tx_format = formats[step];
       ch->switched++;
     }
   }

@@ -82,6 +82,10 @@ void        wsc_chan_free(wsc_chan_t *ch);
  *                             switch_every on, -1 for no further switch
  *   switch_format_3  -1       start: the same, two steps after switch_frame
  *   switch_format_4  -1       start: the same, three steps after switch_frame
+ *   switch_format_5  -1       start: the same, four steps after switch_frame
+ *   switch_format_6  -1       start: the same, five steps after switch_frame
+ *   switch_repeat    0        start: 1 starts the list of switch formats again
+ *                             after its last entry, at the same spacing
  *   first_frame      0        start: frame number of the first frame, 0..65535
  *   pilots           1        start: 1 inserts pilots, 0 sends data only
  *   snr_db           99       Es/N0 per polarization in dB, 99 or more: no noise

@@ -23,6 +23,7 @@ extern "C" {
 #define CHAN_NOISE_RING   512
 #define CHAN_WINDOW_MAX   8192
 #define CHAN_LLR_BINS     32
+#define CHAN_SWITCHES     6
 
 /* ============================================================================
  * Settings
@@ -36,6 +37,9 @@ typedef struct {
   int    switch_format_2;
   int    switch_format_3;
   int    switch_format_4;
+  int    switch_format_5;
+  int    switch_format_6;
+  int    switch_repeat;
   int    first_frame;
   int    pilots;
   double snr_db;
