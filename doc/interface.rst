@@ -239,7 +239,7 @@ STATUS          4        GAIN_RANGE    0                         an active gain 
 STATUS          5        FRAME_LOCK    0                         the pilot unit holds frame lock
 STATUS          6        FRAME_STALE   0                         received frame number lost, target commits wait
 STATUS          7        REINIT_PEND   0                         a re-initialization is pending
-STATUS          11:8     EPOCH         0                         epoch of the active coefficient bank
+STATUS          11:8     EPOCH         0                         low four bits of the epoch of the active bank
 STATUS          15:12    SEQ_STATE     0                         sequencer state (``seq_state_e``)
 STATUS          17:16    FORMAT        1                         active format
 STATUS          19:18    ERR_MODE      0                         error that drives adaptation (``err_mode_e``)
@@ -255,7 +255,7 @@ FRAME           15:0     NUMBER        0                         frame number of
 FRAME           24:16    POSITION      0                         block position of the next block in its frame
 COEF_CMD        0        LOAD          0                         write 1: request a load; read: pending
 COEF_CMD        1        SNAPSHOT      0                         write 1: take a snapshot; reads 0
-COEF_CMD        11:8     SNAP_EPOCH    0                         epoch of the snapshot
+COEF_CMD        11:8     SNAP_EPOCH    0                         low four bits of the epoch of the snapshot
 EVENT           20:0     FLAGS         0                         event flags (section 9)
 EVENT_MASK      20:0     MASK          0                         1 enables the flag onto ``irq_o``
 AGC_GAIN        11:0     GAIN_X        256                       AGC gain of X, unity 256
@@ -279,10 +279,10 @@ SNR             7:0      SNR_X         0                         SNR of X in ste
 SNR             15:8     SNR_Y         0                         SNR of Y in steps of 0.25 dB
 SNR             31       VALID         0                         a full window has been measured
 PDL             7:0      PDL           0                         PDL in steps of 0.1 dB
-PDL             11:8     EPOCH         0                         coefficient epoch of the estimate
+PDL             11:8     EPOCH         0                         low four bits of the epoch of the estimate
 PDL             31       VALID         0                         estimate present
 DGD             11:0     DGD           0                         DGD in steps of 1/256 symbol
-DGD             19:16    EPOCH         0                         coefficient epoch of the estimate
+DGD             19:16    EPOCH         0                         low four bits of the epoch of the estimate
 DGD             31       VALID         0                         estimate present
 FORMAT          1:0      FORMAT        1                         0 QPSK, 1 16-QAM, 2 64-QAM
 ADAPT           3:0      MU_CMA        9                         CMA and CMA-QAM gain 2^-MU_CMA, 2 to 12
@@ -343,7 +343,7 @@ CMA_MOD_A       31:16    QAM16         21627                     plain-CMA modul
 CMA_MOD_B       15:0     QAM64         22626                     plain-CMA modulus of 64-QAM
 SKEW            5:0      SKEW          0                         pilot position of output Y minus that of X, signed
 SKEW            6        VALID         0                         a skew is reported
-SKEW            11:8     EPOCH         0                         coefficient epoch of the report
+SKEW            11:8     EPOCH         0                         low four bits of the epoch of the report
 SKEW            18:16    SHIFT_X       0                         row X shift of the last shift applied, signed symbols
 SKEW            22:20    SHIFT_Y       0                         row Y shift of the last shift applied, signed symbols
 CNT_*           31:0     COUNT         0                         saturating count
@@ -490,6 +490,16 @@ the old coefficients. A rotation request that carries an epoch other than
 the accumulator epoch of the gradient engine in the clock it is raised is
 dropped in the same way. Each clock with a cancellation is one CANCEL
 event. A load is never cancelled.
+
+The coefficient epoch has 6 bits and the registers show its low four, so
+software that compares epochs across more than 15 operations must count
+them itself. Each operation tells the pilot unit what it did to the delay of
+the outputs (section 5.4 of the microarchitecture). A rotation keeps frame
+lock, and a shift keeps it with the pilot positions moved. A load or a
+re-initialization can move an output by any number of symbols, so it drops
+frame lock, with a pilot ``unlock`` event when lock was held, and the pilot
+unit hunts again. In SEQ_TRACK the sequencer answers that event as any
+other loss of lock.
 
 A re-initialization first centres row X on the centre tap and needs the
 tap centroid of that row, which the control unit computes after the

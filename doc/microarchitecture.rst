@@ -202,9 +202,10 @@ block, and zero before the first block after reset. The centre tap is
 ``t = (T-1)/2``. A block in the ingress output register at clock ``c`` is
 filtered with the active bank held at clock ``c``. The active bank takes a
 whole coefficient set from the gradient engine in one clock together with
-its epoch and the row shifts of the operation that began the epoch
-(section 5.4), and the block carries both in its tag. A block in which any component
-of ``X`` saturated is an XSAT event.
+its epoch and its delay report (section 5.4). The block carries the epoch
+of the bank and the delay reports of the sets taken since the previous
+valid block in its tag (``xtag_t``). A block in which any component of
+``X`` saturated is an XSAT event.
 
 4.1 History and active bank
 ---------------------------
@@ -224,9 +225,19 @@ coefficient of the active bank lies in ``[-2047, 2047]``, as every
 coefficient the gradient engine computes does, which keeps every product
 within 19 bits.
 
-XSAT is raised only for a valid block. The symbols, tag and epoch in the
-butterfly output register have no meaning in a clock without a valid
-block.
+The bank merges (section 5.4) the delay reports of the sets it takes into
+a running report. A valid block in the ingress output register at clock
+``c`` carries the running report held at ``c``, and at the end of that
+clock the running report becomes the report of a set taken in clock ``c``,
+or the empty report when none is taken. In a clock without a valid block
+the report of a set taken in that clock is merged into the running report.
+A block therefore reports every operation that took effect on the bank
+since the previous valid block, however many there were. Hard and soft
+reset empty the running report.
+
+XSAT is raised only for a valid block. The symbols, tag, epoch and delay
+report in the butterfly output register have no meaning in a clock without
+a valid block.
 
 4.2 Pipeline
 ------------
@@ -256,7 +267,8 @@ c + 2     term sum    one complex product per symbol and component, 20 bits,
 c + 3     pair sum    two term sums, 21 bits
 c + 4     quad sum    up to four pair sums, 23 bits
 c + 5     rounded     ``rnd(A, 8)`` of each component, 17 bits
-c + 6     output      ``X``, XSAT, tag and epoch, with the valid bit
+c + 6     output      ``X``, XSAT, tag, epoch and delay report, with the
+                      valid bit
 ========  ==========  =========================================================
 
 5 Adaptation
@@ -487,7 +499,7 @@ without a wrap at ``m = 2``.
 --------------------------
 
 A coefficient operation replaces every accumulator in one clock ``u`` and
-advances the epoch by one, modulo 16. At most one operation applies per
+advances the epoch by one, modulo 64. At most one operation applies per
 clock, in the priority load, re-initialization, shift, rotation. A request
 that is pending in a clock is applied in that clock, and when one applies
 every other pending re-initialization, shift or rotation is cancelled,
@@ -517,11 +529,7 @@ The negations of a re-initialization are saturated as well, although a
 symmetric accumulator never overflows there.
 
 A positive ``s_p`` moves the taps of row ``p`` to higher indices, which
-delays output ``p`` by ``s_p`` symbols. The gradient engine registers the
-row shifts of the operation that began the epoch with the coefficient set:
-``(s_0, s_1)`` for a shift, ``(s_c, 0)`` for a re-initialization and zero
-for a load or a rotation. The active bank takes them with the epoch, and
-the butterfly passes them in the tag of every block of that epoch.
+delays output ``p`` by ``s_p`` symbols.
 
 An operation is applied in the clock in which it is pending: it is
 acknowledged to the control unit in that clock, and every other pending
@@ -554,6 +562,74 @@ and zero into the epoch. They discard every term in flight, and
 ``err_mode`` counts as selecting the blind error unit in every clock of the
 reset, for the source of the next clock and for the discard rule of
 section 5.3.
+
+**Delay report.** Every applied operation reports what it did to the delay
+of each output, so that the pilot unit can follow it (section 13). A delay
+report (``delay_report_t``) has three fields: ``op``, set when it holds an
+operation, ``unknown``, set when it holds an operation whose new set can
+place an output at any delay, and ``shift``, a signed 6-bit number per row,
+the number of symbols by which the operations delay the output of that row.
+The report of each operation is given in the following table, and the empty
+report has every field zero.
+
+==================  ======  ===========  ======================
+Operation           ``op``  ``unknown``  ``shift``
+==================  ======  ===========  ======================
+load                1       1            0
+re-initialization   1       1            0
+shift               1       0            ``(s_0, s_1)``
+rotation            1       0            0
+==================  ======  ===========  ======================
+
+A re-initialization is unknown although its centring shift is known,
+because row 1 is replaced by the complement of row 0, whose delay mirrors
+that of row 0 about the centre tap.
+
+Merging an older report ``a`` with a newer report ``b`` gives ``op = a.op or
+b.op`` and, with ``v_p = a.shift_p + b.shift_p``, ``unknown = a.unknown or
+b.unknown or v_p`` outside ``[-16, 15]`` for either row. The merged
+``shift_p`` is ``v_p`` when ``unknown`` is clear and 0 when it is set. The
+function ``delay_merge`` of ``wsc_pkg`` forms it, and every merge below
+takes the older report first.
+
+The gradient engine keeps a pending report. In the clock ``u`` of every
+applied operation it merges the operation's report into it. In a clock in
+which it registers the coefficient set for the active bank (section 5.3),
+the register takes the pending report as held in that clock, and the
+pending report then becomes the report of an operation applied in that
+clock, or the empty report. The report therefore travels with the first
+set that holds the operation: the set of a load, re-initialization or shift
+registered at the end of ``u + 1``, and the completed set of a rotation. A
+load that abandons a rotation hands over both reports merged, with its own
+set. A registered set with no operation since the previous one carries the
+empty report. Reset and soft reset empty both reports. The active bank takes
+the registered report with the set and merges it into its running report
+(section 4.1).
+
+**Epoch range.** The epoch never aliases, so a block's epoch identifies its
+coefficient set in every compare. The units compare epochs in two ways.
+
+* A unit that acts on the first block of a new epoch (the pilot unit) reads
+  ``op`` in the block's delay report rather than comparing the block's
+  epoch with that of the previous block. ``op`` is set exactly when an
+  operation took effect on the bank since the previous valid block, however
+  many were applied while no block passed, for example loads during a loss
+  of signal.
+* The other compares set the epoch of a block, or a value derived from the
+  block, against the accumulator epoch (the gradient terms, the false-lock
+  pairs and rotation request, the skew report) or the bank epoch against
+  the accumulator epoch (the singularity check and the monitors). At most
+  one operation is applied per clock. The bank at clock ``c`` holds the set
+  of every operation applied up to clock ``c - 3``, except a rotation still
+  in flight, which only a load can follow. A block filtered at clock ``c``
+  is compared at the latest at clock ``c + L``, and the skew report, which
+  is kept after its block, is cleared by every applied operation (section
+  13.2). The accumulator epoch is thus at most ``L + 4`` operations, 41 at
+  ``S = 4``, past any epoch it is compared with, well below the 64 values of
+  the 6-bit epoch.
+
+No operation waits for the epoch. STATUS.EPOCH, COEF_CMD.SNAP_EPOCH,
+SKEW.EPOCH and the epochs of PDL and DGD show its low four bits.
 
 6 Carrier recovery
 ==================
@@ -817,13 +893,15 @@ Signal                 From             To               Contents
                                                          on the port
 ``r_*``                ingress          butterfly,       R block, tag
                                         gradient
-``x_*``                butterfly        carrier, blind   X block, tag with epoch
+``x_*``                butterfly        carrier, blind   X block, tag with epoch and delay report
                                         error, gradient
 ``sel_slot``           gradient         blind error,     slot indices of the block at the butterfly output
                                         carrier
 ``e_*``                blind error      gradient         errors of the selected symbols, epoch
-``coef``               gradient         butterfly        whole coefficient set, epoch, row shifts of the
-                                                         epoch, load strobe
+``coef``               gradient         butterfly        whole coefficient set, epoch, delay report, load
+                                                         strobe
+``op_applied``         gradient         pilot            high in every clock in which an operation is
+                                                         applied
 ``coef_op``            control          gradient         pending load with staging set, re-initialization
                                                          with its centring shift, shift with its row
                                                          shifts, rotation with its angle
@@ -941,8 +1019,8 @@ the rule to the symbols it reads, as stated in its own section: the carrier
 recovery to every symbol and to the selected symbols of its short estimate,
 the blind and decision-directed error units to the selected symbols, the
 false-lock search through the format of pair 0, the frequency estimator to
-every symbol, the demapper to every symbol and the SNR monitor to the four
-symbols it reads. The pipeline depth of every unit is the same as with one
+every symbol, the pilot unit to the window of its frame check, the demapper
+to every symbol and the SNR monitor to the four symbols it reads. The pipeline depth of every unit is the same as with one
 format per block.
 
 Because the latency is fixed and blocks keep their order, the lane of the
@@ -1700,6 +1778,29 @@ updated candidate shifts in the quadrant of symbol ``k = c mod S`` of lane
 2i`` is compared with both sync words. A lane hit ``m_w[l][c]`` is
 ``W == SW_w`` for word ``w`` of X or Y. Histories reset to zero.
 
+Raw lane ``l`` is the output of butterfly row ``l`` in every state, because
+the lane exchange of section 13.3 follows the hunt, so the shift of row
+``l`` applies to lane ``l`` whatever the swap. Every position, index and
+history of the hunt belongs to a raw lane. In step P a valid block whose
+delay report (section 5.4) has ``op`` set moves the histories before it
+shifts in its own quadrants:
+
+* with ``unknown`` set, every history of both lanes becomes zero;
+* otherwise, for each lane ``l`` whose shift ``k = shift_l`` is not zero,
+  the history of position ``c`` moves to position ``(c + k) mod 32``, and
+  when ``k > 0`` the histories that arrive at the ``k`` positions ``(r + i)
+  mod 32``, ``i = 0 .. k-1``, then drop their newest entry (``h[i] =
+  h[i-1]`` for ``i = 8..1`` and ``h[0] = 0``), with ``r`` the received symbol
+  index of the block.
+
+A delay of ``k > 0`` symbols delivers the last ``k`` symbols before the
+block a second time, at exactly those positions, so the dropped entry is
+shifted in again and each history stays one candidate per pilot period. A
+shift by ``k < 0`` never delivers the ``-k`` symbols that follow the
+previous block. A pilot among them is lost, and so is the match of a sync
+word that holds it, in that frame only. Every other sync word that
+straddles the shift is matched as if no shift had been made.
+
 In H3 a candidate that the block updated has a pair hit when lane 0 matches
 ``SW_X`` and lane 1 matches ``SW_Y`` (kind normal) or lane 0 matches
 ``SW_Y`` and lane 1 matches ``SW_X`` (kind swapped). A pair hit marks the
@@ -1779,13 +1880,27 @@ holds the expected sync of lane ``l`` when ``r[10:5] == A[l][10:5]`` and it
 updates position ``A[l][4:0]``. In H3 a valid block is worked in this
 order.
 
-1. Move. When the block's epoch differs from that of the previous valid
-   block worked in H3 (0 before the first), ``v[l]`` clears and each
-   tracker with ``n[l] > 0`` takes ``A[l] = (A[l] + sh[l]) mod 2048``, with
-   the row shifts ``sh`` of the block's tag. If then the lock flag is clear, ``n[0]`` and ``n[1]``
-   are both above 0, ``w[0] != w[1]``, ``A[0] == A[1]`` and either shift is
-   not zero, the hunt state adopts the pair: ``P7 = A[0]``, the tracked
-   kind is ``w[0]`` and ``n = min(n[0], n[1])``.
+1. Move. When the block's delay report has ``op`` set, ``v[0]`` and
+   ``v[1]`` clear. With ``unknown`` set the hunt is cleared: the lock flag
+   (with an ``unlock`` event when it was set), the swap flag, the tracked
+   kind, ``P7``, ``n``, ``b``, every lane tracker, the lane indices ``e``
+   with their flags, the ages ``g`` and ``a``, the duplicate count and the
+   skew report return to their reset values. Otherwise, with ``k_l`` the
+   shift of lane ``l`` read as a signed number:
+
+   * each tracker with ``n[l] > 0`` takes ``A[l] = (A[l] + k_l) mod 2048``,
+     and each set lane index takes ``e_w[l] = (e_w[l] + k_l) mod 2048``;
+   * when the lock flag is set or ``n > 0``, ``P7 = (P7 + k_0) mod 2048``
+     if ``k_0 == k_1``; otherwise the outputs no longer share a pilot
+     symbol, and the lock flag (with an ``unlock`` event when it was set),
+     the swap flag, ``n`` and ``b`` clear;
+   * if the lock flag held before the block is clear, ``n[0]`` and ``n[1]``
+     are both above 0, ``w[0] != w[1]``, ``A[0] == A[1]`` and either shift
+     is not zero, the hunt state adopts the pair: ``P7 = A[0]``, the
+     tracked kind is ``w[0]`` and ``n = min(n[0], n[1])``.
+
+   After the move the block is worked as any other, and its duplicate
+   detection uses the lane indices and ages as moved or cleared.
 2. The hunt state steps as above, without lock by rules 1 to 3 and with
    lock by the good and bad blocks.
 3. Lane trackers. For each lane, when ``n[l] > 0`` and the block holds the
@@ -1802,23 +1917,38 @@ order.
    not zero and ``-16 <= d <= 15``. SKEW is ``d`` while SKEW_VALID is set
    and 0 otherwise, and SKEW_EPOCH is the epoch of the block.
 
+At the end of every clock in which the gradient engine applies an
+operation, SKEW_VALID and SKEW clear, and SKEW_EPOCH keeps its value. This
+takes precedence over the report of a block worked in H3 in that clock. A
+report can thus be set only by blocks worked after the last operation, and
+its epoch stays within the range of section 5.4 however long no block
+passes.
+
 Without lock no exchange is made, so lane ``l`` is output ``l`` and row
 ``l`` of the butterfly. SKEW is the number of symbols by which the pilots
-of output 1 come later than those of output 0. A shift applied to the rows
-reaches the trackers with the first block filtered by the shifted set, so
-their positions follow it in that block and no report from before the
-shift is repeated under the new epoch. A load or a re-initialization can
-move an output without a shift, so every new epoch clears the report until
-both trackers have seen their sync again, which takes at most a frame. The move does not touch the
-candidate histories, so a sync word whose pilots straddle the shift is not
-matched, and the trackers and the hunt state then confirm at the next
-frame.
+of output 1 come later than those of output 0. The delay report of a
+shift reaches the hunt with the first block filtered by the shifted set,
+also when further operations followed it before any block passed, so the
+histories, trackers and alignment follow the shift in that block and no
+report from before the shift is repeated under the new epoch. The report
+waits for both trackers to see their sync again under the new epoch, which
+takes at most a frame, and a rotation between the shift and that block
+changes none of it. A load or a re-initialization can move an output by
+any number of symbols, so the hunt starts again from nothing.
 
 13.3 Pilot step
 ---------------
 
 Step P of clock ``t`` uses ``lock_p``, ``P7_p`` and ``swap_p``, the hunt's
-lock, ``P7`` and swap held in clock ``t - 1``. The block is exchanged first:
+lock, ``P7`` and swap held in clock ``t - 1``. That hunt state holds the
+H3 steps of the blocks worked in P up to clock ``t - 4``, so it does not
+yet hold the move of a delay change in a block worked in P in clocks
+``t - 3`` to ``t``. A delay change is a delay report with ``op`` set and
+either ``unknown`` set or a shift that is not zero. When the block of clock
+``t``, or a valid block worked in P in clock ``t - 1``, ``t - 2`` or ``t -
+3``, carries a delay change, ``lock_p`` and ``swap_p`` count as 0 in clock
+``t``, and every rule below that reads them sees 0. The block is exchanged
+first:
 output polarization ``o`` takes raw lane ``o xor swap_p``. With lock, the
 block holds a pilot when ``P7_p[4:log2 S] == r[4:log2 S]``, at symbol
 ``k = P7_p[log2 S - 1:0]`` of both polarizations, with pilot index
@@ -1838,9 +1968,9 @@ passes the block unchanged, without pilot flags or pilot work. The swap
 flag is only set with lock, so no exchange happens without it.
 
 A valid block with lock first checks for a restart. It restarts when its
-coefficient epoch differs from that of the previous valid block, or when
-``lock_p`` or ``swap_p`` differs from its value at the previous valid block
-(lock, swap and epoch count as 0 before the first block). A restart clears
+delay report has ``op`` set, or when ``lock_p`` or ``swap_p`` differs from
+its value at the previous valid block (lock and swap count as 0 before the
+first block). A restart clears
 ``R``, ``rl`` and ``sl``. When ``swap_p`` changed, it also exchanges
 ``C[0]`` and ``C[1]`` and clears the number state (``dec_ok``, ``D``,
 ``pq``, ``D_prev`` and ``prev_ok``, not ``FN`` or ``NUMBER_VALID``), so the
@@ -1919,14 +2049,32 @@ start block up to the next one, and holds per output the sums ``DS[o]`` and
 ``AS[o]`` of ``d`` and ``s`` (19 bits) and the pilot error count ``E`` of
 both outputs (7 bits, which hold the at most 112 errors of a window).
 
-In J2 a block is processed in this order. A restart block, or a block
-processed without lock, marks the window incomplete and clears its sums and
-count. A frame start block then evaluates the window when it is complete,
-starts a new window with zero sums, and marks it complete only when ``R[0]``
-and ``R[1]`` were both set before the block's pilot, after any restart of
-the block, so a frame start block that restarts starts an incomplete window.
-Last the block's own pilot, if any, is added. The frame start block's pilot
-is pilot 0 of the new window.
+The window also holds its format ``F``, the format of its symbols (2 bits,
+reset value 0). A window never mixes formats: it restarts at the first
+symbol of a new format, and a restarted window is incomplete, so it is
+never judged. With ``f(i)`` the format of symbol ``i`` of the block (section
+8.4), in J2 a valid block is processed in this order.
+
+1. A restart block, or a block processed without lock, marks the window
+   incomplete and clears its sums and count.
+2. A block without a received frame start marks the window incomplete when
+   ``f(0) != F`` or ``f(S-1) != F``.
+3. A frame start block with its pilot at symbol ``k`` evaluates the window
+   when it is complete and, for ``k > 0``, ``f(0)`` and ``f(k-1)`` both
+   equal ``F``. It then starts a new window with zero sums and ``F =
+   f(k)``, and marks it complete only when ``R[0]`` and ``R[1]`` were both
+   set before the block's pilot, after any restart of the block, and
+   ``f(S-1) == f(k)``. A frame start block that restarts therefore starts an
+   incomplete window.
+4. The block's own pilot, if any, is added. The frame start block's pilot
+   is pilot 0 of the new window.
+5. ``F`` takes ``f(S-1)``.
+
+A block holds at most two formats, ``f(0)`` below its format lane and
+``f(S-1)`` from it on, so these compares see every symbol. In normal
+operation a commit starts the new format at the received frame start, and
+the window that ends there is judged in the old format. The sums of an
+incomplete window are never read, so rules 2 and 3 clear nothing.
 
 The check judges the differential phase between the two outputs. A DPC
 false lock turns one output against the other, and the common carrier
@@ -1948,8 +2096,9 @@ J3     ``t+3``   operands ``ds[o] = DS[o] >>> 3`` and ``as[o] = AS[o] >>> 3``
                  ``as[0]*as[1]`` and ``ds[0]*ds[1]`` (32 bits)
 J4     ``t+4``   ``v = ds[0]*as[1] - ds[1]*as[0]``, its magnitude ``|v|``, and
                  ``u = as[0]*as[1] + ds[0]*ds[1]`` (33 bits); the limit factor
-                 ``L = PHASE_THRESH`` in 16-QAM and 64-QAM and
-                 ``L = 2 * PHASE_THRESH`` in QPSK; ``err_bad = E > ERR_THRESH``
+                 ``L = PHASE_THRESH`` for a window of 16-QAM or 64-QAM and
+                 ``L = 2 * PHASE_THRESH`` for a window of QPSK, by the format
+                 ``F`` of the evaluated window; ``err_bad = E > ERR_THRESH``
 J5     ``t+5``   ``excess = |v| * 128`` and ``limit = L * u``
 J6     ``t+6``   ``phase_bad = excess > limit``; window result held from ``t+7``
 =====  ========  ===================================================================
@@ -1960,8 +2109,7 @@ low byte of their second operand and added in J4, and ``limit`` is split at
 the low five bits of ``L`` and added in the compare of J6. The values are
 exactly those of the table.
 
-``ERR_THRESH``, ``PHASE_THRESH`` and FORMAT.FORMAT are the values held in
-clock ``t + 4``. A sum is at most ``56 * 2 * 2047`` in magnitude, so the
+``ERR_THRESH`` and ``PHASE_THRESH`` are the values held in clock ``t + 4``. A sum is at most ``56 * 2 * 2047`` in magnitude, so the
 shift by 3 keeps every product within 16 by 16 bits. At the nominal level
 (``AS`` near 10,000 for a QPSK pilot) its error in the tangent is about
 2^-9, a quarter of a step of the threshold. A negative ``u``, a difference
@@ -2044,17 +2192,22 @@ quadrants resolved under the current swap.
 
 Reset and soft reset return every register of the unit to its reset
 value: the valid bits of its steps, ``r``, the histories, the hunt state,
-``P7``, the lane trackers, the skew report and the epoch of the last block
-worked in H3, the lane indices, the ages ``g`` and ``a`` (to ``NB`` and
-``NB + 2``), the duplicate count, the pilot-step state, the number state,
-``FN``, the window and its sums, the status and the events, all zero
-unless stated. While the soft reset is held, no
-block enters step P, so the unit starts again from an empty hunt at the
-first block after it. A new coefficient epoch keeps frame lock, ``P7``,
-the swap, ``C`` and the number state, and restarts quadrant resolution,
-the slip run and the window from the first block of the new epoch, so no
-block filtered by the old coefficients is judged. It also moves the lane
-trackers by the row shifts of its tag (section 13.2).
+``P7``, the lane trackers, the skew report, the lane indices, the ages
+``g`` and ``a`` (to ``NB`` and ``NB + 2``), the duplicate count, the
+pilot-step state with the delay changes of its last three clocks, the
+number state, ``FN``, the window with its sums and format, the status and
+the events, all zero unless stated. While the soft reset is held, no block
+enters step P, so the unit starts again from an empty hunt at the first
+block after it.
+
+The first block of a new coefficient epoch is the block whose delay report
+has ``op`` set. The unit then restarts quadrant resolution, the slip run
+and the window from that block, so no block filtered by the old
+coefficients is judged, and it follows the delay report. A rotation moves
+no output, so frame lock, ``P7``, the swap, ``C`` and the number state are
+kept. A shift moves the histories, the lane trackers, the lane indices and
+``P7`` with the outputs (section 13.2). A load or a re-initialization
+drops frame lock and clears the hunt, which then runs again.
 
 14 Singularity check and monitors
 =================================
