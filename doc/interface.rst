@@ -247,6 +247,7 @@ STATUS          20       DPC_EN        0                         DPC row term en
 STATUS          21       ROTATE_PEND   0                         a false-lock rotation is pending
 STATUS          22       FREQ_FINE     0                         frequency loop in fine tracking
 STATUS          23       SHIFT_PEND    0                         a skew shift is pending
+STATUS          24       FRAME_HOLD    0                         commits wait for the pilots to confirm the frame
 COMMIT          0        REQUEST       0                         write 1: request a commit; read: pending
 COMMIT          1        AT_FRAME      0                         0: next frame boundary, 1: target frame
 COMMIT          2        CANCEL        0                         write 1: cancel the pending commit; reads 0
@@ -393,6 +394,17 @@ of signal is declared while the counter is aligned, the received frame
 number is stale (STATUS.FRAME_STALE) until the next realignment. Reset and
 soft reset clear both conditions.
 
+From frame lock on, a commit lands only on a boundary that the pilots have
+confirmed, never on one of the free-running counter while the pilots give
+another. The frame is held (STATUS.FRAME_HOLD) from frame lock (a LOCK
+event) until the next realignment, and from a declaration of loss of signal
+while the counter is aligned or frame lock is held until the sequencer next
+enters SEQ_TRACK, which after a loss is the confirmation of lock by the
+pilots (section 8.1 of the microarchitecture). When a declaration or a LOCK
+event falls in the same clock as the end of a hold, the hold is kept.
+Reset and soft reset clear it. A loss of signal before frame lock, with the
+counter not aligned, holds nothing.
+
 6.2 Commit
 ----------
 
@@ -400,7 +412,12 @@ Writing COMMIT with REQUEST set makes a commit pending. With AT_FRAME clear
 it applies at the next frame boundary. With AT_FRAME set it applies at the
 first boundary whose frame number ``F`` satisfies
 ``(F - TARGET) mod 2^16 < 2^15``, so a target that has already passed
-applies at the next boundary. A commit copies every shadowed register into
+applies at the next boundary. While the frame is held, no commit of either
+kind applies, and a commit waits for the first boundary after the clock in
+which the hold ends, so a next-boundary commit requested during a loss of
+signal applies at the first boundary after the sequencer has confirmed
+lock, and one requested between frame lock and the realignment applies at
+the first received frame start. A commit copies every shadowed register into
 its active copy at the end of the clock in which the boundary block is on
 the input port. A commit is never applied by a gap or by loss of signal
 alone: it waits for its boundary, however long the input is idle.
@@ -428,9 +445,10 @@ Every realignment reports the lane, and the lane it reports applies to the
 boundary blocks that enter from the next clock on. A realignment that moves
 the received frame start to another lane, after a loss of lock or of signal,
 therefore moves the start symbol of later commits with it. While the frame
-number is stale, the counter keeps the number, position and lane of the last
-alignment, so a commit with AT_FRAME clear applies at a boundary of the old
-received frame until the next realignment. The other active fields change
+number is stale after a loss of frame lock without a loss of signal, the
+counter keeps the number, position and lane of the last alignment, so a
+commit with AT_FRAME clear applies at a boundary of the old received frame
+until the next realignment or the next frame lock, which holds the frame. The other active fields change
 for every unit at the end of the commit clock, so blocks already in flight
 see them in the units they have still to pass, and only the format is
 carried with each symbol.
@@ -535,7 +553,11 @@ microarchitecture. Each has a VALID bit, which is clear from reset and soft
 reset until the first result. PDL and DGD give the epoch of the
 coefficient set they were computed from. With MON.LLR_AUTO set and SNR
 valid, the demapper takes its LLR scale from the SNR monitor instead of
-LLR_SCALE. The active copy of LLR_SCALE still reads the register value.
+LLR_SCALE, for the format of each block from the last SNR result. The SNR
+window restarts at the first symbol of a new format, so until the first
+full window of the new format ends, the blocks of the new format are scaled
+with the table of their own format at the last SNR, and SNR keeps its value
+with VALID set. The active copy of LLR_SCALE still reads the register value.
 
 8 Resets
 ========
@@ -688,4 +710,17 @@ commit due in the clock of a realignment            the commit is due by the cou
                                                     realignment
 commit pending across a loss of lock or signal      a target commit waits for the realignment, and its
                                                     format starts at the lane that the realignment reports
+commit pending at frame lock, or requested between  the commit waits for the realignment and applies at the
+lock and the realignment                            first boundary of the realigned counter
+realignment in the clock of a boundary block while  the commit is not due at that block, and it applies at
+the frame is held after lock                        the first boundary of the realigned counter
+commit pending at a loss of signal, or requested    the commit waits until the sequencer enters SEQ_TRACK,
+during it                                           and applies at the first boundary after that clock
+COMMIT with CANCEL set while the frame is held      the pending commit is dropped, and the hold stays
+LOCK or LOS_SET in the clock a hold ends            the hold stays set
+format commit during a false-lock search            the W_f sums restart at the first pair of the new format
+                                                    and the search goes on in that format (section 10.2 of
+                                                    the microarchitecture)
+format commit within an SNR window                  the window restarts at the first block of the new format
+                                                    and its old-format symbols are left out
 ==================================================  ===========================================================

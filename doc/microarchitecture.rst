@@ -873,21 +873,50 @@ and ``pslverr_o`` are combinational in the APB access phase, and every
 write, command and event acts at the end of its clock. ``pready_o`` follows
 ``rst_ni``. Each shadowed register has a shadow copy and an active copy, and
 the active copies form ``cfg``, except that the LLR scale of ``cfg`` is
-that of the SNR monitor while MON.LLR_AUTO is set and SNR is valid. The
+the automatic scale of the SNR monitor for the block in the pilot output
+register (section 14.2) while MON.LLR_AUTO is set and SNR is valid. The
 pending coefficient operations and their cancellation follow section 7.1 of
 the interface document.
 
 The frame counter holds the number and position of the next block. An
 accepted block with position 0 is a boundary and carries the frame start
-in ``in_tag``. A pending commit is due at a boundary when AT_FRAME is clear,
-or when the frame number is not stale and the boundary's frame number ``F``
-and TARGET satisfy ``(F - TARGET) mod 2^16 < 2^15``. The comparison uses
-registered values and the input valid only. A realignment from
+in ``in_tag``. A pending commit is due at a boundary when neither hold flag
+(below) is set and either AT_FRAME is clear, or the frame number is not
+stale and the boundary's frame number ``F`` and TARGET satisfy
+``(F - TARGET) mod 2^16 < 2^15``. The comparison uses registered values and
+the input valid only. A realignment from
 ``frame_align`` at clock ``c`` (interface document, section 6.1) sets the
 counter and the lane register ``LANE`` held from ``c + 1``, ``LANE`` taking
 ``frame_align.lane``. Reset and soft reset clear ``LANE``. The stale flag is set at the end of a clock
 with an UNLOCK or LOS_SET event while the counter is aligned, and cleared
 at the end of a clock with a realignment, which also sets the aligned flag.
+
+Two hold flags keep every commit, of either kind, from landing on a
+boundary that the pilots have not confirmed. Both are registers of the
+commit unit that reset and soft reset clear, and STATUS.FRAME_HOLD reads
+their OR. They are given in the following table, where a rule in the set
+column wins over one in the clear column in the same clock.
+
+==========  ==============================================  ===============================================
+Flag        Set at the end of a clock with                  Cleared at the end of a clock with
+==========  ==============================================  ===============================================
+lock hold   a LOCK event of the pilot unit                  a realignment (``frame_align`` valid)
+loss hold   a LOS_SET event while the counter is aligned    the sequencer entering SEQ_TRACK, by rule 12 or
+            or ``pilot_status.lock`` is set                 rule 18 of section 8.1
+==========  ==============================================  ===============================================
+
+A commit requested between frame lock and the first realignment after it
+therefore waits, and it is due at the first boundary of the realigned
+counter, with its format starting at the lane that the realignment reports.
+After a loss of signal the held frame lock goes on giving boundaries, but
+no commit is due at them until the pilots have judged a frame after the
+loss and the sequencer has confirmed lock. The boundary block of the clock
+in which the sequencer enters SEQ_TRACK is not yet used, so the commit is
+due at the next boundary. A loss of signal before frame lock, with the
+counter not aligned, holds nothing, because the free-running counter then
+gives the boundary. While a hold flag is set, a pending commit stays
+pending and readable, a new request replaces it as usual, and a cancel
+drops it. Neither flag changes with a request or a cancel.
 
 The timing of the control actions is listed in the following table, where
 clock ``c`` is the clock of the write, block or event.
@@ -1215,6 +1244,21 @@ search is collecting or picking. At the end of that clock the sums and
 was picking returns to collecting. Pairs of blocks filtered with the old
 coefficients still arrive after a restart and are not counted, because
 their epoch differs, so the sums never mix two coefficient sets.
+
+The sums also restart at the first pair of a new format. In a clock in
+which the search is collecting or picking, no start happens, and the pair
+whose squares are held (clock ``p + 5``) is valid with a format other than
+the search format, the search restarts as above, whatever the epoch of the
+pair and ``hold_i``. At the end of that clock the search format also takes
+the format of the pair, and with it ``F``, the offsets that enter the pick
+and the angle of a rotation. The pair that restarts the search is not
+counted, ``K`` and the margin keep the values latched at the start, and an
+epoch restart in the same clock is the same restart. Pairs of the old
+format still in flight after a start that latched a new FORMAT restart the
+search in their own format, and the first pair of the new format restarts
+it again, so the sums never mix two formats. A format commit therefore
+never abandons a search, and the search completes ``K`` counted pairs
+after the last restart.
 
 10.3 Best offset and rotation
 -----------------------------
@@ -2153,7 +2197,20 @@ the input register at clock ``c`` is added at the end of clock ``c + 3``.
 When the count with that block reaches ``2^SNR_WINDOW`` (SNR_WINDOW held at
 ``c + 3``), the window ends: its sums go to the result stage, and the sums
 and count restart from zero. The result of that window is written to SNR at
-the end of clock ``c + 7``, and VALID is set. The four clocks after the
+the end of clock ``c + 7``, and VALID is set.
+
+A window never mixes two formats. The symbols of a block that lie in
+``format_prev`` (``k < format_lane``) add zero to both powers. A valid
+block whose ``format`` differs from that of the last valid block before it
+starts a new format, and when it is added at the end of clock ``c + 3`` the
+window restarts with it: the sums become the block's powers and the count
+becomes 1, exactly as if the window had been empty, so the window ends with
+this block when ``2^SNR_WINDOW`` is 1. The blocks of the old format already
+summed give no result. The first full window of the new format is the
+``2^SNR_WINDOW`` blocks from the start block on. The format of the last
+block is held from the same stage, and reset and soft reset set it to
+16-QAM. A restart of an empty window changes nothing, so that value never
+shows. The four clocks after the
 window are the leading-one search, the table of ``L`` and the difference,
 the scaling and rounding, and the clamp with the scale table. For each polarization
 
@@ -2164,18 +2221,23 @@ or 255 when ``E_p`` is 0. The factor 385/2048 converts 1/64 of an octave to
 an error within 0.07 dB from ``L`` and 0.125 dB from the rounding, over 0
 to 63.75 dB.
 
-With the same write, the monitor sets the automatic LLR scale of each
-polarization from its SNR code ``x`` and the format ``f`` of the last block
-of the window (the ``format`` field of its tag, which is that of its last
-symbol):
+With the same write, the monitor sets the automatic LLR scales of each
+polarization from its SNR code ``x``, one for each format ``f``:
 
 ``SCALE_p = min(255, round(K_f * 10^(x/40)))`` with ``K_f = 1536/(A_f*(M_f - 1))``,
 
 which is 1536/273, 1536/600 and 1536/1260 for QPSK, 16-QAM and 64-QAM. With
 this scale the LLR is the max-log LLR of a Gaussian channel of that SNR in
 units of one nat, before the 5-bit saturation. The scale is a constant table
-of 256 entries per format. Hard and soft reset clear the sums, the count,
-the pipeline, SNR, VALID and the automatic scale.
+of 256 entries per format. A block held in the input register at clock
+``c``, which is also the clock in which the demapper takes its scale, is
+scaled with the scale of its ``format`` field (that of its last symbol) as
+held at ``c``. A block of a new format is therefore scaled from the last
+SNR code, measured in the old format, with the table of its own format,
+until the first full window of the new format is written, and from that
+window's code on. SNR keeps the last result, with VALID set, meanwhile.
+Hard and soft reset clear the sums, the count, the pipeline, SNR, VALID and
+the automatic scales.
 
 14.3 PDL and DGD monitor
 ------------------------
