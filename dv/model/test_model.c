@@ -623,6 +623,72 @@ static void test_rotation_timing(void)
  * Butterfly
  * ============================================================================= */
 
+static wsc_delay_t delay_of(int op, int unknown, int s0, int s1)
+{
+  wsc_delay_t d;
+
+  d.op       = op;
+  d.unknown  = unknown;
+  d.shift[0] = s0;
+  d.shift[1] = s1;
+  return d;
+}
+
+static void test_delay_reports(void)
+{
+  wsc_butterfly_t *unit = wsc_butterfly_new(4, 7);
+  wsc_butterfly_in_t in;
+  wsc_butterfly_out_t out;
+  wsc_delay_t m;
+  int clock;
+
+  m = wsc_delay_merge(delay_of(1, 0, 1, -1), delay_of(1, 0, 0, 0));
+  CHECK_EQ("shift then rotation keeps the shift", m.shift[0] * 100 + m.shift[1], 99);
+  CHECK_EQ("shift then rotation is known", m.unknown, 0);
+  m = wsc_delay_merge(delay_of(1, 0, 15, 0), delay_of(1, 0, 1, 0));
+  CHECK_EQ("sum past 15 is unknown", m.unknown, 1);
+  CHECK_EQ("unknown carries no shift", m.shift[0], 0);
+  m = wsc_delay_merge(delay_of(1, 0, -15, 0), delay_of(1, 0, -1, 0));
+  CHECK_EQ("sum of -16 is known", m.unknown * 100 + m.shift[0], -16);
+  m = wsc_delay_merge(delay_of(0, 0, 0, 0), delay_of(0, 0, 0, 0));
+  CHECK_EQ("empty merge", m.op, 0);
+
+  /* Two sets taken in a gap reach the next valid block merged, and the
+   * block after it carries nothing */
+  if (unit == NULL) {
+    CHECK_EQ("butterfly unit", 0, 1);
+    return;
+  }
+  for (clock = 0; clock < 20; clock++) {
+    memset(&in, 0, sizeof(in));
+    in.rst_n = 1;
+    in.coef[0][0][3].re = 1024;
+    in.coef[1][1][3].re = 1024;
+    if (clock == 2) {
+      in.coef_load  = 1;
+      in.coef_epoch = 1;
+      in.coef_delay = delay_of(1, 0, 1, 0);
+    }
+    if (clock == 4) {
+      in.coef_load  = 1;
+      in.coef_epoch = 2;
+      in.coef_delay = delay_of(1, 0, 0, 0);
+    }
+    in.r_valid = clock == 6 || clock == 7;
+    wsc_butterfly_step(unit, &in, &out);
+    if (clock == 12) {
+      CHECK_EQ("block after the gap valid", out.x_valid, 1);
+      CHECK_EQ("block after the gap carries the shift", out.x_tag.delay.shift[0], 1);
+      CHECK_EQ("block after the gap has op", out.x_tag.delay.op, 1);
+      CHECK_EQ("block after the gap has epoch 2", out.x_tag.epoch, 2);
+    }
+    if (clock == 13) {
+      CHECK_EQ("next block carries no op", out.x_tag.delay.op, 0);
+    }
+  }
+  wsc_butterfly_free(unit);
+}
+
 static void test_butterfly(void)
 {
   wsc_butterfly_t *unit = wsc_butterfly_new(16, 11);
@@ -2230,7 +2296,40 @@ static void test_fls(void)
   CHECK_EQ("restart clears the count", wsc_fls_count(stage), 0);
   CHECK_EQ("restart keeps the result", out.fls_best, 14);
 
-  /* K = 0 picks at once with no rotation */
+  /* The first pair of a new format restarts the sums in that format: four
+   * QPSK pairs from clock 2 are counted, the 16-QAM pair held at clock 6
+   * restarts at its squares (clock 11) and is not counted, and eight more
+   * 16-QAM pairs end the search in 16-QAM */
+  done_at = -1;
+  for (clock = 0; clock < 40; clock++) {
+    fls_inputs(&in, WSC_FMT_QPSK, 8, 1);
+    in.acc_epoch = 5;
+    in.fls_start = clock == 0;
+    if (clock >= 2 && clock < 15) {
+      in.pair_valid  = 1;
+      in.pair_angle  = 100;
+      in.pair_format = clock < 6 ? WSC_FMT_QPSK : WSC_FMT_QAM16;
+      in.pair_epoch  = 5;
+    }
+    wsc_fls_step(stage, &in, &out);
+    if (clock == 10) {
+      CHECK_EQ("QPSK pairs counted before the new format", wsc_fls_count(stage), 4);
+    }
+    if (clock == 11) {
+      CHECK_EQ("new format restarts the count", wsc_fls_count(stage), 0);
+    }
+    if (out.fls_done) {
+      done_at = clock;
+      CHECK_EQ("search ends in the new format", out.rot_req_angle, out.fls_best * 4);
+    }
+  }
+  CHECK_EQ("done K pairs after the restart", done_at, 28);
+
+  /* K = 0 picks at once with no rotation, with no pair in flight */
+  for (clock = 0; clock < 8; clock++) {
+    fls_inputs(&in, WSC_FMT_QAM16, 0, 0);
+    wsc_fls_step(stage, &in, &out);
+  }
   for (clock = 0; clock < 10; clock++) {
     fls_inputs(&in, WSC_FMT_QAM16, 0, 0);
     in.fls_start = clock == 0;
@@ -2474,6 +2573,7 @@ int main(void)
   test_dd();
   test_grad_dpc_and_source();
   test_butterfly();
+  test_delay_reports();
   test_carrier();
   test_latency_and_zero_block(16, 11, 34);
   test_latency_and_zero_block(4, 7, 37);

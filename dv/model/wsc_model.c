@@ -288,8 +288,7 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
   bf_in.r_frame_start = h.ing.r_frame_start;
   memcpy(bf_in.coef, h.gr.coef, sizeof(bf_in.coef));
   bf_in.coef_epoch    = h.gr.coef_epoch;
-  bf_in.coef_shift[0] = h.gr.coef_shift[0];
-  bf_in.coef_shift[1] = h.gr.coef_shift[1];
+  bf_in.coef_delay    = h.gr.coef_delay;
   bf_in.coef_load     = h.gr.coef_load;
   wsc_butterfly_step(m->butterfly, &bf_in, &bf_o);
 
@@ -421,6 +420,7 @@ void wsc_model_step(wsc_model_t *model, const wsc_pins_in_t *in, wsc_pins_out_t 
     m->tag_num[tail] = drive.in_frame_num;
     m->tag_count++;
   }
+  pi_in.op_applied = gr_o.op_ack != WSC_OP_NONE;
   wsc_pilot_step(m->pilot, &pi_in, &pi_o);
 
   /* Demapper */

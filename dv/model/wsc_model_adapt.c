@@ -58,7 +58,8 @@ struct wsc_grad {
   /* Accumulators and epoch */
   wsc_cplx_t      acc[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int             acc_epoch;
-  int             epoch_shift[WSC_NUM_POL];
+  /* Delay report of the operations since the last registered set */
+  wsc_delay_t     delay_pending;
   uint32_t        updates;
   uint32_t        sat_updates;
 
@@ -101,7 +102,7 @@ struct wsc_grad {
   int             acc_sat_q;
   int             coef_load_q;
   int             coef_epoch_q;
-  int             coef_shift_q[WSC_NUM_POL];
+  wsc_delay_t     coef_delay_q;
   wsc_cplx_t      coef_q[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
 };
 
@@ -186,8 +187,7 @@ static void reset_accumulators(wsc_grad_t *s)
   s->acc[0][0][centre].re = 1 << 24;
   s->acc[1][1][centre].re = 1 << 24;
   s->acc_epoch = 0;
-  s->epoch_shift[0] = 0;
-  s->epoch_shift[1] = 0;
+  memset(&s->delay_pending, 0, sizeof(s->delay_pending));
   s->rot_clock = 0;
   memset(s->rot_set, 0, sizeof(s->rot_set));
 }
@@ -202,8 +202,7 @@ static void reset_coef_register(wsc_grad_t *s)
   s->acc_sat_q    = 0;
   s->coef_load_q  = 0;
   s->coef_epoch_q = 0;
-  s->coef_shift_q[0] = 0;
-  s->coef_shift_q[1] = 0;
+  memset(&s->coef_delay_q, 0, sizeof(s->coef_delay_q));
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (q = 0; q < WSC_NUM_POL; q++) {
       for (t = 0; t < WSC_MAX_TAPS; t++) {
@@ -593,8 +592,7 @@ void wsc_grad_held(const wsc_grad_t *s, wsc_grad_out_t *out)
   }
   memcpy(out->coef, s->coef_q, sizeof(out->coef));
   out->coef_epoch = s->coef_epoch_q;
-  out->coef_shift[0] = s->coef_shift_q[0];
-  out->coef_shift[1] = s->coef_shift_q[1];
+  out->coef_delay = s->coef_delay_q;
   out->coef_load  = s->coef_load_q;
   out->acc_sat    = s->acc_sat_q;
   out->acc_epoch  = s->acc_epoch;
@@ -682,8 +680,6 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   } else {
     s->coef_load_q  = s->written_q;
     s->coef_epoch_q = s->acc_epoch;
-    s->coef_shift_q[0] = s->epoch_shift[0];
-    s->coef_shift_q[1] = s->epoch_shift[1];
     for (p = 0; p < WSC_NUM_POL; p++) {
       for (q = 0; q < WSC_NUM_POL; q++) {
         for (t = 0; t < WSC_MAX_TAPS; t++) {
@@ -711,8 +707,26 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   }
   if (op != WSC_OP_NONE) {
     s->acc_epoch = (s->acc_epoch + 1) & (WSC_EPOCH_MODULO - 1);
-    s->epoch_shift[0] = op == WSC_OP_SHIFT ? in->shift[0] : op == WSC_OP_REINIT ? in->centre_shift : 0;
-    s->epoch_shift[1] = op == WSC_OP_SHIFT ? in->shift[1] : 0;
+  }
+
+  /* Delay report: handed over with a registered set, merged otherwise */
+  {
+    wsc_delay_t applied;
+    memset(&applied, 0, sizeof(applied));
+    if (op != WSC_OP_NONE) {
+      applied.op      = 1;
+      applied.unknown = op == WSC_OP_LOAD || op == WSC_OP_REINIT;
+      if (op == WSC_OP_SHIFT) {
+        applied.shift[0] = in->shift[0];
+        applied.shift[1] = in->shift[1];
+      }
+    }
+    if (!rotating && s->written_q) {
+      s->coef_delay_q  = s->delay_pending;
+      s->delay_pending = applied;
+    } else if (op != WSC_OP_NONE) {
+      s->delay_pending = wsc_delay_merge(s->delay_pending, applied);
+    }
   }
   s->written_q = op == WSC_OP_LOAD || op == WSC_OP_REINIT || op == WSC_OP_SHIFT || rotated ||
                  updated;

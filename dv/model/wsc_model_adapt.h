@@ -81,7 +81,7 @@ typedef struct {
   int        acc_sat;
   wsc_cplx_t coef[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        coef_epoch;
-  int        coef_shift[WSC_NUM_POL];
+  wsc_delay_t coef_delay;
   int        coef_load;
   int        acc_epoch;
 } wsc_grad_out_t;

@@ -25,7 +25,8 @@ struct wsc_butterfly {
   /* Active bank */
   wsc_cplx_t bank[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        bank_epoch;
-  int        bank_shift[WSC_NUM_POL];
+  /* Operations taken since the last valid block */
+  wsc_delay_t running;
 
   /* Last accepted samples, oldest first */
   wsc_cplx_t tail[WSC_NUM_POL][HIST_OFFSET];
@@ -45,8 +46,7 @@ static void butterfly_reset(wsc_butterfly_t *s)
   s->bank[0][0][centre].re = 1024;
   s->bank[1][1][centre].re = 1024;
   s->bank_epoch = 0;
-  s->bank_shift[0] = 0;
-  s->bank_shift[1] = 0;
+  memset(&s->running, 0, sizeof(s->running));
   memset(s->tail, 0, sizeof(s->tail));
   memset(s->x_line, 0, sizeof(s->x_line));
 }
@@ -161,19 +161,20 @@ void wsc_butterfly_step(wsc_butterfly_t *unit, const wsc_butterfly_in_t *in,
     fresh.tag.format_lane = in->r_format_lane;
     fresh.tag.frame_start = in->r_frame_start;
     fresh.tag.epoch       = s->bank_epoch;
-    fresh.tag.shift[0]    = s->bank_shift[0];
-    fresh.tag.shift[1]    = s->bank_shift[1];
+    fresh.tag.delay       = s->running;
     filter(s, in, &fresh);
   }
   memmove(&s->x_line[1], &s->x_line[0], sizeof(x_record_t) * (X_DEPTH - 1));
   s->x_line[0] = fresh;
 
-  /* Bank load */
+  /* Bank load and running delay report */
+  if (in->r_valid) {
+    memset(&s->running, 0, sizeof(s->running));
+  }
   if (in->coef_load) {
     memcpy(s->bank, in->coef, sizeof(s->bank));
     s->bank_epoch = in->coef_epoch & (WSC_EPOCH_MODULO - 1);
-    s->bank_shift[0] = in->coef_shift[0];
-    s->bank_shift[1] = in->coef_shift[1];
+    s->running    = wsc_delay_merge(s->running, in->coef_delay);
   }
 
   if (in->clear) {

@@ -370,6 +370,8 @@ static void datapath_reset(wsc_ctrl_t *c)
   c->frame_aligned   = 0;
   c->frame_stale     = 0;
   c->frame_lane      = 0;
+  c->lock_hold       = 0;
+  c->loss_hold       = 0;
   c->sing_busy       = 0;
   c->sing_age        = 0;
   c->sing_epoch      = 0;
@@ -384,9 +386,9 @@ static void datapath_reset(wsc_ctrl_t *c)
     c->snr_err[i]   = 0;
     c->snr_pow[i]   = 0;
     c->snr_value[i] = 0;
-    c->snr_scale[i] = 0;
   }
   c->snr_count        = 0u;
+  c->snr_last_format  = WSC_FMT_QAM16;
   for (i = 0; i < WSC_SNR_RESULT_DELAY; i++) {
     c->snr_result_valid[i] = 0;
   }
@@ -482,7 +484,8 @@ static uint32_t status_word(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view)
          ((uint32_t)(view->bank_epoch & 15) << 8) | ((uint32_t)(c->seq_state & 15) << 12) |
          ((c->active[0] & 3u) << 16) | ((uint32_t)seq_err_mode(c->seq_state) << 18) |
          ((uint32_t)seq_dpc(c->seq_state) << 20) | ((uint32_t)c->rotate_pending << 21) |
-         ((uint32_t)seq_fine(c->seq_state) << 22) | ((uint32_t)c->shift_pending << 23);
+         ((uint32_t)seq_fine(c->seq_state) << 22) | ((uint32_t)c->shift_pending << 23) |
+         ((uint32_t)(c->lock_hold || c->loss_hold) << 24);
 }
 
 static uint32_t pilot_word(const wsc_pilot_status_t *p)
@@ -725,6 +728,7 @@ void wsc_ctrl_drive(const wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins,
   drive->in_frame_num   = (int)c->frame_number;
   stale_block           = c->commit_at_frame && c->frame_stale;
   drive->commit_now     = drive->in_frame_start && c->commit_pending && !stale_block &&
+                      !c->lock_hold && !c->loss_hold &&
                       (!c->commit_at_frame ||
                        ((c->frame_number - c->commit_target) & 0xFFFFu) < 0x8000u);
   drive->in_format      = (int)((drive->commit_now ? c->shadow[0] : c->active[0]) & 3u);
@@ -735,11 +739,13 @@ void wsc_ctrl_drive(const wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins,
     drive->in_format_lane = c->frame_lane;
   }
 
-  /* Configuration; the SNR monitor may set the LLR scale */
+  /* Configuration; the SNR monitor may set the LLR scale, by the format of
+   * the block in the pilot output register */
   wsc_ctrl_decode(c->active, &drive->cfg);
   if (drive->cfg.llr_auto && c->snr_valid) {
+    int f = view->zp_tag.format < 0 || view->zp_tag.format > 2 ? 0 : view->zp_tag.format;
     for (p = 0; p < WSC_NUM_POL; p++) {
-      drive->cfg.llr_scale[p] = c->snr_scale[p];
+      drive->cfg.llr_scale[p] = wsc_mon_llr_scale(f, c->snr_value[p]);
     }
   }
   drive->cfg_commit = c->cfg_commit;
@@ -796,7 +802,7 @@ static int shift_max(const wsc_ctrl_t *c)
 static int skew_current(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view)
 {
   (void)c;
-  return view->pilot.skew_valid && (view->pilot.skew_epoch & 15) == (view->acc_epoch & 15);
+  return view->pilot.skew_valid && (view->pilot.skew_epoch & (WSC_EPOCH_MODULO - 1)) == (view->acc_epoch & (WSC_EPOCH_MODULO - 1));
 }
 
 static int skew_magnitude(const wsc_ctrl_view_t *view)
@@ -921,7 +927,7 @@ static void skew_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl
     }
     return;
   }
-  if (!drive->clear && !applied && (view->bank_epoch & 15) == (view->acc_epoch & 15) &&
+  if (!drive->clear && !applied && (view->bank_epoch & (WSC_EPOCH_MODULO - 1)) == (view->acc_epoch & (WSC_EPOCH_MODULO - 1)) &&
       ((c->reinit_pending && !c->centred) || skew_act(c, view))) {
     c->skew_split = !(c->reinit_pending && !c->centred);
     c->skew_k     = wsc_sign_extend((uint32_t)view->pilot.skew & 0x3Fu, 6);
@@ -1006,7 +1012,7 @@ static int seq_next(const wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_
 static int sing_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_drive_t *drive)
 {
   int sing_en  = drive->adapt && !view->fast_loss && !view->los && !drive->clear;
-  int epoch    = view->acc_epoch & 15;
+  int epoch    = view->acc_epoch & (WSC_EPOCH_MODULO - 1);
   int decided  = 0;
   int low      = 0;
   int declared = 0;
@@ -1020,7 +1026,7 @@ static int sing_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
       low          = c->sing_power <= (int64_t)drive->cfg.sing_fraction * c->sing_ref * 512;
       c->sing_busy = 0;
     }
-  } else if (sing_en && (view->bank_epoch & 15) == epoch) {
+  } else if (sing_en && (view->bank_epoch & (WSC_EPOCH_MODULO - 1)) == epoch) {
     wsc_cplx_t m[WSC_NUM_POL][WSC_NUM_POL];
     int centre = (c->taps - 1) / 2;
     int p;
@@ -1043,7 +1049,7 @@ static int sing_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
     wsc_sing_terms(m, &c->sing_power, &c->sing_ref);
     c->sing_busy  = 1;
     c->sing_age   = 0;
-    c->sing_epoch = view->bank_epoch & 15;
+    c->sing_epoch = view->bank_epoch & (WSC_EPOCH_MODULO - 1);
   }
 
   /* Low count */
@@ -1083,9 +1089,9 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
       c->snr_err[p]   = 0;
       c->snr_pow[p]   = 0;
       c->snr_value[p] = 0;
-      c->snr_scale[p] = 0;
     }
     c->snr_count      = 0u;
+    c->snr_last_format = WSC_FMT_QAM16;
     for (i = 0; i < WSC_SNR_RESULT_DELAY; i++) {
       c->snr_result_valid[i] = 0;
     }
@@ -1100,13 +1106,11 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
     if (c->snr_result_valid[last]) {
       for (p = 0; p < WSC_NUM_POL; p++) {
         c->snr_value[p] = wsc_mon_snr_code(c->snr_result_pow[last][p], c->snr_result_err[last][p]);
-        c->snr_scale[p] = wsc_mon_llr_scale(c->snr_result_format[last], c->snr_value[p]);
       }
       c->snr_valid = 1;
     }
     for (i = last; i > 0; i--) {
       c->snr_result_valid[i]  = c->snr_result_valid[i - 1];
-      c->snr_result_format[i] = c->snr_result_format[i - 1];
       for (p = 0; p < WSC_NUM_POL; p++) {
         c->snr_result_err[i][p] = c->snr_result_err[i - 1][p];
         c->snr_result_pow[i][p] = c->snr_result_pow[i - 1][p];
@@ -1115,8 +1119,17 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
     c->snr_result_valid[0] = 0;
   }
 
-  /* The record of the block held three clocks ago is added now */
+  /* The record of the block held three clocks ago is added now; the first
+   * block of a new format restarts the window */
   if (c->snr_rec_valid[2]) {
+    if (c->snr_rec_format[2] != c->snr_last_format) {
+      for (p = 0; p < WSC_NUM_POL; p++) {
+        c->snr_err[p] = 0;
+        c->snr_pow[p] = 0;
+      }
+      c->snr_count = 0u;
+    }
+    c->snr_last_format = c->snr_rec_format[2];
     for (p = 0; p < WSC_NUM_POL; p++) {
       c->snr_err[p] += c->snr_rec_err[2][p];
       c->snr_pow[p] += c->snr_rec_pow[2][p];
@@ -1129,7 +1142,6 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
         c->snr_err[p]           = 0;
         c->snr_pow[p]           = 0;
       }
-      c->snr_result_format[0] = c->snr_rec_format[2];
       c->snr_result_valid[0]  = 1;
       c->snr_count         = 0u;
     }
@@ -1156,6 +1168,10 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
         int fk = wsc_symbol_format(&view->zp_tag, k * c->symbols / 4);
         int y[2];
         int d;
+        /* Symbols of the previous format add nothing */
+        if (k * c->symbols / 4 < view->zp_tag.format_lane) {
+          continue;
+        }
         fk = fk < 0 || fk > 2 ? 0 : fk;
         y[0] = z.re;
         y[1] = z.im;
@@ -1202,7 +1218,7 @@ static void tap_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
   }
   c->tap_valid_next =
       wsc_mon_taps(view->bank, c->taps, view->agc_gain, &c->tap_pdl_next, &c->tap_dgd_next);
-  c->tap_epoch      = view->bank_epoch & 15;
+  c->tap_epoch      = view->bank_epoch & (WSC_EPOCH_MODULO - 1);
   c->tap_busy       = 1;
   c->tap_age        = 0;
 }
@@ -1405,7 +1421,7 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
       int t = i % c->taps;
       c->snap[i] = coef_word(view->bank[p][q][t]);
     }
-    c->snap_epoch = view->bank_epoch & 15;
+    c->snap_epoch = view->bank_epoch & (WSC_EPOCH_MODULO - 1);
   }
 
   /* Re-initialization, shift and rotation requests. The centring shift is
@@ -1441,7 +1457,7 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
   }
   /* A rotation computed on another coefficient epoch is dropped */
   rot_raise = events->rot_req && !drive->clear;
-  if (rot_raise && (events->rot_epoch & 15) != (view->acc_epoch & 15)) {
+  if (rot_raise && (events->rot_epoch & (WSC_EPOCH_MODULO - 1)) != (view->acc_epoch & (WSC_EPOCH_MODULO - 1))) {
     rot_raise        = 0;
     cancelled        = 1;
     c->fls_cancelled = 1;
@@ -1495,6 +1511,25 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
       c->counters[n] = (event >> i) & 1u;
     } else if (((event >> i) & 1u) && c->counters[n] != 0xFFFFFFFFu) {
       c->counters[n]++;
+    }
+  }
+
+  /* Hold flags of the commit, from the state held in this clock */
+  if (drive->clear) {
+    c->lock_hold = 0;
+    c->loss_hold = 0;
+  } else {
+    int loss_set  = events->ev_los_set && (c->frame_aligned || view->pilot.lock);
+    int confirmed = next_seq == WSC_SEQ_TRACK && c->seq_state != WSC_SEQ_TRACK;
+    if (events->pilot.lock) {
+      c->lock_hold = 1;
+    } else if (events->align.valid) {
+      c->lock_hold = 0;
+    }
+    if (loss_set) {
+      c->loss_hold = 1;
+    } else if (confirmed) {
+      c->loss_hold = 0;
     }
   }
 

@@ -312,6 +312,10 @@ typedef struct {
   int      frame_aligned;
   int      frame_stale;
   int      frame_lane;
+  /* Commits wait from frame lock to the realignment, and from a loss of
+   * signal to the confirmation of lock */
+  int      lock_hold;
+  int      loss_hold;
 
   /* Sequencer */
   int      seq_state;
@@ -333,6 +337,7 @@ typedef struct {
    * stage */
   int      snr_rec_valid[4];
   int      snr_rec_format[4];
+  int      snr_last_format;
   int64_t  snr_rec_err[4][WSC_NUM_POL];
   int64_t  snr_rec_pow[4][WSC_NUM_POL];
   int64_t  snr_err[WSC_NUM_POL];
@@ -342,10 +347,8 @@ typedef struct {
   int      snr_result_valid[WSC_SNR_RESULT_DELAY];
   int64_t  snr_result_err[WSC_SNR_RESULT_DELAY][WSC_NUM_POL];
   int64_t  snr_result_pow[WSC_SNR_RESULT_DELAY][WSC_NUM_POL];
-  int      snr_result_format[WSC_SNR_RESULT_DELAY];
   int      snr_value[WSC_NUM_POL];
   int      snr_valid;
-  int      snr_scale[WSC_NUM_POL];
 
   /* PDL and DGD monitor */
   int      tap_busy;

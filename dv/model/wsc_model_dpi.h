@@ -96,7 +96,7 @@ void  wsc_dpi_grad_step(void *stage,
                         int op_reinit, int centre_shift, int op_shift, int shift_0,
                         int shift_1, int op_rotate, int rot_angle,
                         int *sel_slot, int *op_ack, int *op_cancel, int *acc_sat,
-                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_shift, int *coef_load,
+                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_delay, int *coef_load,
                         int *acc_epoch);
 int   wsc_dpi_grad_acc_re(void *stage, int idx);
 int   wsc_dpi_grad_acc_im(void *stage, int idx);

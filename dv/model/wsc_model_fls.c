@@ -140,6 +140,7 @@ void wsc_fls_step(wsc_fls_t *stage, const wsc_fls_in_t *in, wsc_fls_out_t *out)
   const pair_record_t *due = &s->line[WSC_FLS_PAIR_CLK - 1];
   pair_record_t fresh;
   int restart;
+  int format_restart;
   int start;
   int count_held = stage->count;
   int collecting;
@@ -159,7 +160,11 @@ void wsc_fls_step(wsc_fls_t *stage, const wsc_fls_in_t *in, wsc_fls_out_t *out)
   s->out_q.rot_req_epoch = 0;
 
   start      = in->fls_start;
-  restart    = !start && s->state != FLS_IDLE && (in->acc_epoch & 15) != s->epoch;
+  restart    = !start && s->state != FLS_IDLE && (in->acc_epoch & (WSC_EPOCH_MODULO - 1)) != s->epoch;
+
+  /* The first pair of a new format restarts the sums in that format */
+  format_restart = !start && s->state != FLS_IDLE && due->valid && due->format != s->format;
+  restart        = restart || format_restart;
   collecting = s->state == FLS_COLLECTING;
 
   /* Pair of this clock, squares held now */
@@ -176,14 +181,17 @@ void wsc_fls_step(wsc_fls_t *stage, const wsc_fls_in_t *in, wsc_fls_out_t *out)
   if (start) {
     clear_sums(s);
     s->state  = FLS_COLLECTING;
-    s->epoch  = in->acc_epoch & 15;
+    s->epoch  = in->acc_epoch & (WSC_EPOCH_MODULO - 1);
     s->format = in->cfg.format & 3;
     s->pairs  = in->cfg.fls_pairs & 0xFFFF;
     s->margin = in->cfg.fls_margin & 0xFFFF;
   } else if (restart) {
     clear_sums(s);
     s->state = FLS_COLLECTING;
-    s->epoch = in->acc_epoch & 15;
+    s->epoch = in->acc_epoch & (WSC_EPOCH_MODULO - 1);
+    if (format_restart) {
+      s->format = due->format;
+    }
   } else if (collecting && count_held >= s->pairs) {
     s->state      = FLS_PICKING;
     s->pick_clock = 1;
@@ -211,7 +219,7 @@ void wsc_fls_step(wsc_fls_t *stage, const wsc_fls_in_t *in, wsc_fls_out_t *out)
   if (in->pair_valid) {
     fresh.valid  = 1;
     fresh.format = in->pair_format & 3;
-    fresh.epoch  = in->pair_epoch & 15;
+    fresh.epoch  = in->pair_epoch & (WSC_EPOCH_MODULO - 1);
     for (g = 0; g < WSC_FLS_GRID; g++) {
       fresh.q[g] = wsc_fls_square(fresh.format, in->pair_ring[0], in->pair_ring[1],
                                   in->pair_angle & 4095, g);

@@ -75,7 +75,14 @@ typedef struct {
   int valid;
   int r;
   int epoch;
-  int shift[WSC_NUM_POL];
+  wsc_delay_t delay;
+  /* Formats of symbol 0, of the symbol before the pilot, of the pilot and
+   * of symbol S - 1 */
+  int format_first;
+  int format_before;
+  int format_pilot;
+  int format_last;
+  int pilot_k;
   /* Sync-word matches of the updated candidates, [word][lane][k] */
   int match[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_SYMBOLS];
   /* Frame check */
@@ -106,6 +113,7 @@ typedef struct {
   long long excess;
   long long limit;
   int       err_bad;
+  int       format;
 } jrec_t;
 
 typedef struct {
@@ -129,7 +137,8 @@ struct wsc_pilot {
   hunt_t          hunt_p;
   int             prev_lock;
   int             prev_swap;
-  int             prev_epoch;
+  /* Delay changes of the valid blocks worked in P in the last three clocks */
+  int             change_line[3];
   int             corr[WSC_NUM_POL];
   int             resolved[WSC_NUM_POL];
   int             run_value[WSC_NUM_POL];
@@ -154,7 +163,6 @@ struct wsc_pilot {
   int             dup_age;
 
   /* Lane trackers and skew report */
-  int             last_epoch;
   int             lane_pos[WSC_NUM_POL];
   int             lane_word[WSC_NUM_POL];
   int             lane_count[WSC_NUM_POL];
@@ -165,6 +173,7 @@ struct wsc_pilot {
 
   /* Frame check */
   int             win_complete;
+  int             win_format;
   int             win_ds[WSC_NUM_POL];
   int             win_as[WSC_NUM_POL];
   int             win_e;
@@ -289,21 +298,60 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
   int w;
   int l;
 
-  /* A new epoch moves each tracked lane by the shift of its row, and lanes
-   * that meet on different words become the tracked pair */
-  if (rec->epoch != u->last_epoch) {
-    for (l = 0; l < WSC_NUM_POL; l++) {
-      u->lane_seen[l] = 0;
-      if (u->lane_count[l] > 0) {
-        u->lane_pos[l] = (u->lane_pos[l] + rec->shift[l]) & 2047;
+  /* Move by the delay report: an unknown change clears the hunt, a shift
+   * moves every position of its lane */
+  if (rec->delay.op) {
+    u->lane_seen[0] = 0;
+    u->lane_seen[1] = 0;
+    if (rec->delay.unknown) {
+      if (h->lock) {
+        events->unlock = 1;
       }
-    }
-    if (!h->lock && u->lane_count[0] > 0 && u->lane_count[1] > 0 &&
-        u->lane_word[0] != u->lane_word[1] && u->lane_pos[0] == u->lane_pos[1] &&
-        (rec->shift[0] != 0 || rec->shift[1] != 0)) {
-      h->p7   = u->lane_pos[0];
-      h->kind = u->lane_word[0];
-      h->n    = u->lane_count[0] < u->lane_count[1] ? u->lane_count[0] : u->lane_count[1];
+      memset(h, 0, sizeof(*h));
+      memset(u->lane_pos, 0, sizeof(u->lane_pos));
+      memset(u->lane_word, 0, sizeof(u->lane_word));
+      memset(u->lane_count, 0, sizeof(u->lane_count));
+      memset(u->last_index, 0, sizeof(u->last_index));
+      memset(u->last_set, 0, sizeof(u->last_set));
+      u->dup_count  = 0;
+      u->skew_valid = 0;
+      u->skew       = 0;
+      u->skew_epoch = 0;
+      ages_reset(u);
+    } else {
+      int lock_before = h->lock;
+      int k0          = rec->delay.shift[0];
+      int k1          = rec->delay.shift[1];
+      for (l = 0; l < WSC_NUM_POL; l++) {
+        if (u->lane_count[l] > 0) {
+          u->lane_pos[l] = (u->lane_pos[l] + rec->delay.shift[l]) & 2047;
+        }
+        for (w = 0; w < WSC_NUM_POL; w++) {
+          if (u->last_set[w][l]) {
+            u->last_index[w][l] = (u->last_index[w][l] + rec->delay.shift[l]) & 2047;
+          }
+        }
+      }
+      if (h->lock || h->n > 0) {
+        if (k0 == k1) {
+          h->p7 = (h->p7 + k0) & 2047;
+        } else {
+          if (h->lock) {
+            events->unlock = 1;
+          }
+          h->lock = 0;
+          h->swap = 0;
+          h->n    = 0;
+          h->b    = 0;
+        }
+      }
+      if (!lock_before && u->lane_count[0] > 0 && u->lane_count[1] > 0 &&
+          u->lane_word[0] != u->lane_word[1] && u->lane_pos[0] == u->lane_pos[1] &&
+          (k0 != 0 || k1 != 0)) {
+        h->p7   = u->lane_pos[0];
+        h->kind = u->lane_word[0];
+        h->n    = u->lane_count[0] < u->lane_count[1] ? u->lane_count[0] : u->lane_count[1];
+      }
     }
   }
   expected = period == ((h->p7 >> 5) & 63) && ((h->p7 & 31) & ~(S - 1)) == base;
@@ -390,7 +438,6 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
                     u->lane_word[0] != u->lane_word[1] && d != 0 && d >= -16 && d <= 15;
     u->skew       = u->skew_valid ? d : 0;
     u->skew_epoch = rec->epoch;
-    u->last_epoch = rec->epoch;
   }
 
   /* Duplicate sync word: a lane hit repeats the lane's last match index */
@@ -453,36 +500,55 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
  * Frame check J2 of a block worked in step P two clocks ago
  * ============================================================================= */
 
+static void window_clear(wsc_pilot_t *u)
+{
+  int o;
+
+  u->win_e = 0;
+  for (o = 0; o < WSC_NUM_POL; o++) {
+    u->win_ds[o] = 0;
+    u->win_as[o] = 0;
+  }
+}
+
 static void window_step(wsc_pilot_t *u, const prec_t *rec, jrec_t *j3)
 {
   int o;
 
   memset(j3, 0, sizeof(*j3));
+
+  /* Restart, or a block without lock */
   if (rec->restart || !rec->locked) {
     u->win_complete = 0;
-    u->win_e        = 0;
-    for (o = 0; o < WSC_NUM_POL; o++) {
-      u->win_ds[o] = 0;
-      u->win_as[o] = 0;
-    }
+    window_clear(u);
     j3->clear = 1;
   }
+
+  /* A symbol of another format */
+  if (!rec->frame_start &&
+      (rec->format_first != u->win_format || rec->format_last != u->win_format)) {
+    u->win_complete = 0;
+  }
+
+  /* Frame start: judge the window, start the next one */
   if (rec->locked && rec->frame_start) {
-    if (u->win_complete) {
-      j3->valid = 1;
-      j3->e     = u->win_e;
+    int before_same = rec->pilot_k == 0 ||
+                      (rec->format_first == u->win_format && rec->format_before == u->win_format);
+    if (u->win_complete && before_same) {
+      j3->valid  = 1;
+      j3->e      = u->win_e;
+      j3->format = u->win_format;
       for (o = 0; o < WSC_NUM_POL; o++) {
         j3->ds[o] = u->win_ds[o];
         j3->as[o] = u->win_as[o];
       }
     }
-    u->win_e = 0;
-    for (o = 0; o < WSC_NUM_POL; o++) {
-      u->win_ds[o] = 0;
-      u->win_as[o] = 0;
-    }
-    u->win_complete = rec->resolved;
+    window_clear(u);
+    u->win_format   = rec->format_pilot;
+    u->win_complete = rec->resolved && rec->format_last == rec->format_pilot;
   }
+
+  /* The block's own pilot */
   if (rec->locked && rec->known) {
     for (o = 0; o < WSC_NUM_POL; o++) {
       u->win_ds[o] += rec->d[o];
@@ -493,11 +559,42 @@ static void window_step(wsc_pilot_t *u, const prec_t *rec, jrec_t *j3)
       u->win_e = 127;
     }
   }
+  u->win_format = rec->format_last;
 }
 
 /* =============================================================================
  * Step P
  * ============================================================================= */
+
+/* Histories of a lane moved by k symbols; a delay of k > 0 repeats the last
+ * k symbols, so their histories drop the entry that comes again */
+static void histories_move(wsc_pilot_t *u, const wsc_delay_t *delay)
+{
+  int moved[POSITIONS][HISTORY];
+  int l;
+  int c;
+  int i;
+
+  if (delay->unknown) {
+    memset(u->hist, 0, sizeof(u->hist));
+    return;
+  }
+  for (l = 0; l < WSC_NUM_POL; l++) {
+    int k = delay->shift[l];
+    if (k == 0) {
+      continue;
+    }
+    for (c = 0; c < POSITIONS; c++) {
+      memcpy(moved[(c + k) & (POSITIONS - 1)], u->hist[l][c], sizeof(moved[0]));
+    }
+    memcpy(u->hist[l], moved, sizeof(moved));
+    for (i = 0; i < k; i++) {
+      int *h = u->hist[l][(u->r + i) & (POSITIONS - 1)];
+      memmove(h + 1, h, sizeof(int) * (HISTORY - 1));
+      h[0] = 0;
+    }
+  }
+}
 
 static int known_pilot(int j)
 {
@@ -525,9 +622,18 @@ static void pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t
   memset(rec, 0, sizeof(*rec));
   rec->valid    = 1;
   rec->r        = u->r;
-  rec->epoch    = in->z_tag.epoch & 15;
-  rec->shift[0] = in->z_tag.shift[0];
-  rec->shift[1] = in->z_tag.shift[1];
+  rec->epoch    = in->z_tag.epoch & (WSC_EPOCH_MODULO - 1);
+  rec->delay    = in->z_tag.delay;
+  rec->format_first  = wsc_symbol_format(&in->z_tag, 0);
+  rec->format_last   = wsc_symbol_format(&in->z_tag, S - 1);
+  rec->format_pilot  = wsc_symbol_format(&in->z_tag, kp);
+  rec->format_before = wsc_symbol_format(&in->z_tag, kp > 0 ? kp - 1 : 0);
+  rec->pilot_k       = kp;
+
+  /* Histories follow the delay report before the block shifts in */
+  if (in->z_tag.delay.op) {
+    histories_move(u, &in->z_tag.delay);
+  }
 
   /* Hunt histories and sync-word matches of the updated candidates */
   for (k = 0; k < S; k++) {
@@ -559,7 +665,7 @@ static void pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t
   if (hp->lock) {
     /* Restart at a new epoch, lock or swap */
     int swap_changed = hp->swap != u->prev_swap;
-    if ((in->z_tag.epoch & 15) != u->prev_epoch || hp->lock != u->prev_lock || swap_changed) {
+    if (in->z_tag.delay.op || hp->lock != u->prev_lock || swap_changed) {
       rec->restart = 1;
       for (o = 0; o < WSC_NUM_POL; o++) {
         u->resolved[o]   = 0;
@@ -581,7 +687,6 @@ static void pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t
   }
   u->prev_lock  = hp->lock;
   u->prev_swap  = hp->lock ? hp->swap : 0;
-  u->prev_epoch = in->z_tag.epoch & 15;
 
   for (o = 0; o < WSC_NUM_POL; o++) {
     corr_before[o] = u->corr[o];
@@ -734,6 +839,7 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
   prec_t rec;
   hunt_t hunt_now;
   jrec_t j3_next;
+  int block_change;
   int o;
 
   if (!in->rst_n) {
@@ -781,7 +887,7 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
     u->j5.cross   = cross < 0 ? -cross : cross;
     u->j5.dot     = u->j5.dot_span + u->j5.dot_diff;
     u->j5.scale   = in->cfg.pilot_phase_thresh;
-    if (in->cfg.format == WSC_FMT_QPSK) {
+    if (u->j5.format == WSC_FMT_QPSK) {
       u->j5.scale *= 2;
     }
     u->j5.err_bad = u->j5.e > in->cfg.pilot_err_thresh;
@@ -811,7 +917,13 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
   }
   u->j3 = j3_next;
 
-  /* Step P with the hunt state of the previous clock */
+  /* Step P with the hunt state of the previous clock, without lock while
+   * the move of a recent delay change has not reached it */
+  block_change = in->z_valid && wsc_delay_change(in->z_tag.delay);
+  if (block_change || u->change_line[0] || u->change_line[1] || u->change_line[2]) {
+    u->hunt_p.lock = 0;
+    u->hunt_p.swap = 0;
+  }
   if (!u->hunt_p.lock) {
     for (o = 0; o < WSC_NUM_POL; o++) {
       u->corr[o]       = 0;
@@ -834,6 +946,15 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
   u->rec[1] = u->rec[0];
   u->rec[0] = rec;
   u->hunt_p = hunt_now;
+  u->change_line[2] = u->change_line[1];
+  u->change_line[1] = u->change_line[0];
+  u->change_line[0] = block_change;
+
+  /* An applied operation clears the skew report */
+  if (in->op_applied) {
+    u->skew_valid = 0;
+    u->skew       = 0;
+  }
 
   /* Status and events held from the next clock */
   next.status.lock         = u->hunt.lock;

@@ -21,6 +21,8 @@ typedef struct {
   int        z_valid;
   wsc_cplx_t z[WSC_NUM_POL][WSC_MAX_SYMBOLS];
   wsc_xtag_t z_tag;
+  /* The gradient engine applies a coefficient operation in the clock */
+  int        op_applied;
 } wsc_pilot_in_t;
 
 /* Outputs seen during the clock. zp is the corrected block in the pilot

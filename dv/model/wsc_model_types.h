@@ -27,7 +27,8 @@ extern "C" {
 #define WSC_BPS_PHASES       32
 #define WSC_BPS_GROUP        4
 #define WSC_BPS_HALF_MAX     4
-#define WSC_EPOCH_MODULO     16
+#define WSC_EPOCH_MODULO     64
+#define WSC_EPOCH_SHOWN      15
 #define WSC_FRAME_SYMBOLS    2048
 #define WSC_COEF_WORDS_MAX   (4 * WSC_MAX_TAPS)
 
@@ -94,6 +95,43 @@ typedef struct {
   int im;
 } wsc_cplx_t;
 
+/* Delay report of coefficient operations (delay_report_t): the operations
+ * taken together delay the output of row p by shift[p] symbols, or by an
+ * unknown amount */
+typedef struct {
+  int op;
+  int unknown;
+  int shift[WSC_NUM_POL];
+} wsc_delay_t;
+
+/* Merge of an older report a and a newer report b (delay_merge) */
+static inline wsc_delay_t wsc_delay_merge(wsc_delay_t a, wsc_delay_t b)
+{
+  wsc_delay_t m;
+  int p;
+
+  m.op      = a.op || b.op;
+  m.unknown = a.unknown || b.unknown;
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    int v = a.shift[p] + b.shift[p];
+    if (v < -16 || v > 15) {
+      m.unknown = 1;
+    }
+    m.shift[p] = v;
+  }
+  if (m.unknown) {
+    m.shift[0] = 0;
+    m.shift[1] = 0;
+  }
+  return m;
+}
+
+/* A report that moves an output */
+static inline int wsc_delay_change(wsc_delay_t d)
+{
+  return d.op && (d.unknown || d.shift[0] != 0 || d.shift[1] != 0);
+}
+
 /* Tag of a block behind the butterfly (xtag_t). Symbol k is in format_prev
  * when k < format_lane and in format otherwise. */
 typedef struct {
@@ -104,8 +142,8 @@ typedef struct {
   int epoch;
   int frame_pos;
   int frame_num;
-  /* Row shifts in symbols of the operation that began the epoch */
-  int shift[WSC_NUM_POL];
+  /* Operations on the bank since the previous valid block */
+  wsc_delay_t delay;
 } wsc_xtag_t;
 
 /* Format of symbol k of a block */

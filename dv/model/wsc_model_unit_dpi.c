@@ -14,6 +14,24 @@
 #include "wsc_model_pilot.h"
 #include "wsc_model_dpi.h"
 
+/* Delay report as one word: shift of row 0 in bits 5:0, of row 1 in bits
+ * 13:8, op in bit 16 and unknown in bit 17 */
+static int wsc_delay_pack(const wsc_delay_t *d)
+{
+  return (d->shift[0] & 63) | ((d->shift[1] & 63) << 8) | (d->op << 16) | (d->unknown << 17);
+}
+
+static wsc_delay_t wsc_delay_unpack(int word)
+{
+  wsc_delay_t d;
+
+  d.shift[0] = wsc_sign_extend((uint32_t)word & 63u, 6);
+  d.shift[1] = wsc_sign_extend((uint32_t)(word >> 8) & 63u, 6);
+  d.op       = (word >> 16) & 1;
+  d.unknown  = (word >> 17) & 1;
+  return d;
+}
+
 /* =============================================================================
  * Blind error and gradient engine
  * ============================================================================= */
@@ -246,7 +264,7 @@ void wsc_dpi_grad_step(void *stage,
                        int op_reinit, int centre_shift, int op_shift, int shift_0,
                        int shift_1, int op_rotate, int rot_angle,
                        int *sel_slot, int *op_ack, int *op_cancel, int *acc_sat,
-                       int *coef_re, int *coef_im, int *coef_epoch, int *coef_shift, int *coef_load,
+                       int *coef_re, int *coef_im, int *coef_epoch, int *coef_delay, int *coef_load,
                        int *acc_epoch)
 {
   grad_handle_t *h = (grad_handle_t *)stage;
@@ -312,7 +330,7 @@ void wsc_dpi_grad_step(void *stage,
     coef_im[i] = c->im;
   }
   *coef_epoch = out.coef_epoch;
-  *coef_shift = (out.coef_shift[0] & 7) | ((out.coef_shift[1] & 7) << 4);
+  *coef_delay = wsc_delay_pack(&out.coef_delay);
   *coef_load  = out.coef_load;
   *acc_epoch  = out.acc_epoch;
 }
@@ -742,8 +760,8 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   in.z_tag.epoch       = z_tag[2] & (WSC_EPOCH_MODULO - 1);
   in.z_tag.frame_pos   = z_tag[3] & 0x1FF;
   in.z_tag.frame_num   = z_tag[4] & 0xFFFF;
-  in.z_tag.shift[0]    = wsc_sign_extend((uint32_t)z_tag[5] & 7u, 3);
-  in.z_tag.shift[1]    = wsc_sign_extend((uint32_t)z_tag[6] & 7u, 3);
+  in.z_tag.delay       = wsc_delay_unpack(z_tag[5]);
+  in.op_applied        = z_tag[6] != 0;
 
   wsc_pilot_step(h->stage, &in, &out);
 
@@ -760,8 +778,8 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   zp_tag[2] = out.zp_tag.epoch;
   zp_tag[3] = out.zp_tag.frame_pos;
   zp_tag[4] = out.zp_tag.frame_num;
-  zp_tag[5] = out.zp_tag.shift[0];
-  zp_tag[6] = out.zp_tag.shift[1];
+  zp_tag[5] = wsc_delay_pack(&out.zp_tag.delay);
+  zp_tag[6] = 0;
   status[0] = out.status.lock;
   status[1] = out.status.number_valid;
   status[2] = out.status.swap;

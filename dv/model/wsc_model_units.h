@@ -67,7 +67,7 @@ typedef struct {
   int        r_frame_start;
   wsc_cplx_t coef[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int        coef_epoch;
-  int        coef_shift[WSC_NUM_POL];
+  wsc_delay_t coef_delay;
   int        coef_load;
 } wsc_butterfly_in_t;
 
