@@ -624,6 +624,16 @@ uint32_t wsc_model_read(const wsc_model_t *model, uint32_t paddr, int *err)
   return data;
 }
 
+uint32_t wsc_model_snr_writes(const wsc_model_t *model)
+{
+  return model->ctrl.snr_writes;
+}
+
+int wsc_model_pilot_probe(const wsc_model_t *model, int item)
+{
+  return wsc_pilot_probe(model->pilot, item);
+}
+
 int wsc_model_latency(const wsc_model_t *model)
 {
   return WSC_INGRESS_LAT + WSC_BUTTERFLY_LAT + wsc_carrier_latency(model->symbols) +

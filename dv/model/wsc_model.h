@@ -73,6 +73,10 @@ int      wsc_model_agc_gain(const wsc_model_t *model, int pol);
 /* Register value at a byte address as a read returns it; err is set for an
  * access that fails */
 uint32_t wsc_model_read(const wsc_model_t *model, uint32_t paddr, int *err);
+/* SNR results written since reset, counted for test timing */
+uint32_t wsc_model_snr_writes(const wsc_model_t *model);
+/* Pilot unit hunt state (WSC_PILOT_PROBE_* of the pilot stage model) */
+int      wsc_model_pilot_probe(const wsc_model_t *model, int item);
 /* Latency L in clocks */
 int      wsc_model_latency(const wsc_model_t *model);
 

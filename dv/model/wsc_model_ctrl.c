@@ -1108,6 +1108,7 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
         c->snr_value[p] = wsc_mon_snr_code(c->snr_result_pow[last][p], c->snr_result_err[last][p]);
       }
       c->snr_valid = 1;
+      c->snr_writes++;
     }
     for (i = last; i > 0; i--) {
       c->snr_result_valid[i]  = c->snr_result_valid[i - 1];

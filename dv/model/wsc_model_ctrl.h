@@ -349,6 +349,7 @@ typedef struct {
   int64_t  snr_result_pow[WSC_SNR_RESULT_DELAY][WSC_NUM_POL];
   int      snr_value[WSC_NUM_POL];
   int      snr_valid;
+  uint32_t snr_writes;
 
   /* PDL and DGD monitor */
   int      tap_busy;

@@ -141,3 +141,13 @@ int wsc_dpi_reg(void *model, int paddr)
 {
   return (int)wsc_model_read((const wsc_model_t *)model, (uint32_t)paddr, NULL);
 }
+
+int wsc_dpi_snr_writes(void *model)
+{
+  return (int)wsc_model_snr_writes((const wsc_model_t *)model);
+}
+
+int wsc_dpi_pilot_probe(void *model, int item)
+{
+  return wsc_model_pilot_probe((const wsc_model_t *)model, item);
+}

@@ -53,6 +53,8 @@ int wsc_dpi_agc_gain(void *model, int pol);
 int wsc_dpi_skew_engine(void *model);
 /* Register read at a byte address, as an APB read would return it */
 int wsc_dpi_reg(void *model, int paddr);
+int wsc_dpi_pilot_probe(void *model, int item);
+int wsc_dpi_snr_writes(void *model);
 
 /* =============================================================================
  * Blind error and gradient engine stage

@@ -139,6 +139,7 @@ struct wsc_pilot {
   int             prev_swap;
   /* Delay changes of the valid blocks worked in P in the last three clocks */
   int             change_line[3];
+  int             moved_r;
   int             corr[WSC_NUM_POL];
   int             resolved[WSC_NUM_POL];
   int             run_value[WSC_NUM_POL];
@@ -251,6 +252,7 @@ static void pilot_clear(wsc_pilot_t *u)
 
   memset(u, 0, sizeof(*u));
   u->symbols = symbols;
+  u->moved_r = -1;
   ages_reset(u);
 }
 
@@ -263,6 +265,7 @@ wsc_pilot_t *wsc_pilot_new(int symbols)
   }
   if (u != NULL) {
     u->symbols = symbols;
+    u->moved_r = -1;
     ages_reset(u);
   }
   return u;
@@ -276,6 +279,19 @@ void wsc_pilot_free(wsc_pilot_t *stage)
 void wsc_pilot_held(const wsc_pilot_t *stage, wsc_pilot_out_t *out)
 {
   *out = stage->held;
+}
+
+int wsc_pilot_probe(const wsc_pilot_t *stage, int item)
+{
+  switch (item) {
+    case WSC_PILOT_PROBE_R:       return stage->r;
+    case WSC_PILOT_PROBE_TRACK_0: return stage->lane_pos[0];
+    case WSC_PILOT_PROBE_TRACK_1: return stage->lane_pos[1];
+    case WSC_PILOT_PROBE_COUNT_0: return stage->lane_count[0];
+    case WSC_PILOT_PROBE_COUNT_1: return stage->lane_count[1];
+    case WSC_PILOT_PROBE_MOVED:   return stage->moved_r;
+    default:                      return 0;
+  }
 }
 
 /* =============================================================================
@@ -633,6 +649,9 @@ static void pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t
   /* Histories follow the delay report before the block shifts in */
   if (in->z_tag.delay.op) {
     histories_move(u, &in->z_tag.delay);
+  }
+  if (wsc_delay_change(in->z_tag.delay)) {
+    u->moved_r = u->r;
   }
 
   /* Hunt histories and sync-word matches of the updated candidates */

@@ -46,6 +46,20 @@ void         wsc_pilot_step(wsc_pilot_t *stage, const wsc_pilot_in_t *in, wsc_pi
 
 /* Known pilot quadrant PQ_p[j] and sync word SW_p */
 int          wsc_pilot_quadrant_of(int pol, int pilot);
+
+/* Hunt state for test stimulus: the received symbol index of the next block,
+ * the tracked pilot 7 index and frame count of each raw lane, and the
+ * received symbol index of the last block worked in P whose delay report
+ * moved an output (-1 before the first) */
+enum {
+  WSC_PILOT_PROBE_R       = 0,
+  WSC_PILOT_PROBE_TRACK_0 = 1,
+  WSC_PILOT_PROBE_TRACK_1 = 2,
+  WSC_PILOT_PROBE_COUNT_0 = 3,
+  WSC_PILOT_PROBE_COUNT_1 = 4,
+  WSC_PILOT_PROBE_MOVED   = 5
+};
+int          wsc_pilot_probe(const wsc_pilot_t *stage, int item);
 int          wsc_pilot_sync_word(int pol);
 
 #ifdef __cplusplus

@@ -372,6 +372,7 @@ module tb_top
   `include "wsc_tb_tests_dpc.svh"
   `include "wsc_tb_tests_cover.svh"
   `include "wsc_tb_tests_skew.svh"
+  `include "wsc_tb_tests_ops.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -448,6 +449,16 @@ module tb_top
       "skew_reinit":      test_skew_reinit();
       "skew_los":         test_skew_los();
       "skew_restart":     test_skew_restart();
+      "fmt_pairs":        test_fmt_pairs();
+      "fmt_run":          test_fmt_run();
+      "fmt_search":       test_fmt_search();
+      "commit_lock":      test_commit_lock();
+      "commit_los":       test_commit_los();
+      "load_offcentre":   test_load_offcentre();
+      "reinit_dgd":       test_reinit_dgd();
+      "los_loads":        test_los_loads();
+      "sync_straddle":    test_sync_straddle();
+      "skew_rotate":      test_skew_rotate();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();

@@ -53,6 +53,13 @@ package wsc_tb_pkg;
     input chandle model,
     input int     paddr
   );
+  // Hunt state of the pilot unit, WSC_PILOT_PROBE_* of the model
+  import "DPI-C" function int wsc_dpi_pilot_probe(
+    input chandle model,
+    input int     item
+  );
+  // SNR results written since reset
+  import "DPI-C" function int wsc_dpi_snr_writes(input chandle model);
 
   // ===========================================================================
   // Channel emulator and downstream model

@@ -27,6 +27,8 @@
     int unsigned switch_format;
     int unsigned switch_every;
     int          switch_later[3];
+    int          switch_last[2];
+    bit          switch_repeat;
     int unsigned delay;
     bit          swap;
     int unsigned turns_x;
@@ -50,6 +52,8 @@
     link.switch_format = 0;
     link.switch_every  = 1;
     link.switch_later  = '{-1, -1, -1};
+    link.switch_last   = '{-1, -1};
+    link.switch_repeat = 1'b0;
     link.delay         = 0;
     link.swap          = 1'b0;
     link.turns_x       = 0;
@@ -81,6 +85,9 @@
       wsc_chan_config(ch, "switch_format_2", real'(link.switch_later[0]));
       wsc_chan_config(ch, "switch_format_3", real'(link.switch_later[1]));
       wsc_chan_config(ch, "switch_format_4", real'(link.switch_later[2]));
+      wsc_chan_config(ch, "switch_format_5", real'(link.switch_last[0]));
+      wsc_chan_config(ch, "switch_format_6", real'(link.switch_last[1]));
+      wsc_chan_config(ch, "switch_repeat", real'(link.switch_repeat));
     end
     wsc_chan_config(ch, "jones", real'(link.jones));
     wsc_chan_config(ch, "pdl_db", link.pdl_db);
