@@ -755,7 +755,8 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
     }
   }
   in.z_tag.format      = z_tag[0] & 3;
-  in.z_tag.format_prev = z_tag[0] & 3;
+  in.z_tag.format_prev = z_tag[7] & 3;
+  in.z_tag.format_lane = z_tag[8] & (WSC_MAX_SYMBOLS - 1);
   in.z_tag.frame_start = z_tag[1] != 0;
   in.z_tag.epoch       = z_tag[2] & (WSC_EPOCH_MODULO - 1);
   in.z_tag.frame_pos   = z_tag[3] & 0x1FF;
@@ -780,6 +781,8 @@ void wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int 
   zp_tag[4] = out.zp_tag.frame_num;
   zp_tag[5] = wsc_delay_pack(&out.zp_tag.delay);
   zp_tag[6] = 0;
+  zp_tag[7] = out.zp_tag.format_prev;
+  zp_tag[8] = out.zp_tag.format_lane;
   status[0] = out.status.lock;
   status[1] = out.status.number_valid;
   status[2] = out.status.swap;
