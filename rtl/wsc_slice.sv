@@ -90,7 +90,8 @@ module wsc_slice
   logic      [     EPOCH_W-1:0]                   acc_epoch;
   coef_set_t                                      coef;
   logic      [     EPOCH_W-1:0]                   coef_epoch;
-  logic signed [     NUM_POL-1:0][SHIFT_W-1:0]    coef_shift;
+  delay_report_t                                  coef_delay;
+  logic                                           op_applied;
   logic                                           coef_load;
 
   logic                                           z_valid;
@@ -253,7 +254,7 @@ module wsc_slice
       .r_tag_i       (r_tag),
       .coef_i        (coef),
       .coef_epoch_i  (coef_epoch),
-      .coef_shift_i  (coef_shift),
+      .coef_delay_i  (coef_delay),
       .coef_load_i   (coef_load),
       .x_valid_o     (x_valid),
       .x_sym_o       (x_sym),
@@ -284,6 +285,8 @@ module wsc_slice
       .short_dec_o  (short_dec)
   );
 
+  assign op_applied = (op_ack != OP_NONE);
+
   wsc_pilot #(
       .S(S)
   ) u_pilot (
@@ -294,6 +297,7 @@ module wsc_slice
       .z_valid_i     (z_valid),
       .z_sym_i       (z_sym),
       .z_tag_i       (z_tag),
+      .op_applied_i  (op_applied),
       .zp_valid_o    (zp_valid),
       .zp_sym_o      (zp_sym),
       .zp_tag_o      (zp_tag),
@@ -413,7 +417,7 @@ module wsc_slice
       .acc_epoch_o (acc_epoch),
       .coef_o      (coef),
       .coef_epoch_o(coef_epoch),
-      .coef_shift_o(coef_shift),
+      .coef_delay_o(coef_delay),
       .coef_load_o (coef_load)
   );
 

@@ -35,7 +35,7 @@ module wsc_grad_accum
     output logic                                           epoch_step_o,
     output coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
     output logic     [    EPOCH_W-1:0]                     coef_epoch_o,
-    output logic signed [NUM_POL-1:0][SHIFT_W-1:0]         coef_shift_o,
+    output delay_report_t                                  coef_delay_o,
     output logic                                           coef_load_o
 );
 
@@ -46,7 +46,6 @@ module wsc_grad_accum
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef acc_t [NUM_POL-1:0][T-1:0] acc_row_t;
   typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
-  typedef logic signed [NUM_POL-1:0][SHIFT_W-1:0] row_shift_t;
 
   function automatic logic in_range(logic [SHIFT_W-1:0] shift);
     return int'($signed(shift)) >= -SHIFT_MAX && int'($signed(shift)) <= SHIFT_MAX;
@@ -114,7 +113,8 @@ module wsc_grad_accum
   (* keep *) dpc_acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_top_q;
   acc_set_t updated;
   logic [EPOCH_W-1:0] epoch_d, epoch_q;
-  row_shift_t epoch_shift_d, epoch_shift_q;
+  delay_report_t op_delay;
+  delay_report_t pending_delay_d, pending_delay_q;
   acc_row_t centred;
   acc_row_t negated;
   acc_row_t centred_negated;
@@ -132,7 +132,7 @@ module wsc_grad_accum
   logic coef_take;
   coef_set_t coef_q;
   logic [EPOCH_W-1:0] coef_epoch_q;
-  row_shift_t coef_shift_q;
+  delay_report_t coef_delay_q;
   logic coef_load_q;
   logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_sat_q;
 
@@ -311,16 +311,27 @@ module wsc_grad_accum
 
   assign epoch_d = (op_apply != OP_NONE) ? epoch_q + 1'b1 : epoch_q;
 
+  // Delay report of the operation, merged until a set carries it
   always_comb begin
-    epoch_shift_d = epoch_shift_q;
-    if (op_apply == OP_SHIFT) begin
-      epoch_shift_d = shift_i;
-    end else if (op_apply == OP_REINIT) begin
-      epoch_shift_d    = '0;
-      epoch_shift_d[0] = centre_shift_i;
-    end else if (op_apply != OP_NONE) begin
-      epoch_shift_d = '0;
-    end
+    op_delay = DELAY_EMPTY;
+    unique case (op_apply)
+      OP_LOAD, OP_REINIT: begin
+        op_delay.op      = 1'b1;
+        op_delay.unknown = 1'b1;
+      end
+      OP_SHIFT: begin
+        op_delay.op = 1'b1;
+        for (int p = 0; p < NUM_POL; p++) begin
+          op_delay.shift[p] = DELAY_W'($signed(shift_i[p]));
+        end
+      end
+      OP_ROTATE: begin
+        op_delay.op = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+    pending_delay_d = delay_merge(coef_take ? DELAY_EMPTY : pending_delay_q, op_delay);
   end
 
   // Terms are checked against the epoch of the clock that writes them
@@ -331,20 +342,20 @@ module wsc_grad_accum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q         <= ACC_IDENTITY;
-      acc_top_q     <= top_of(ACC_IDENTITY);
-      epoch_q       <= '0;
-      epoch_shift_q <= '0;
+      acc_q           <= ACC_IDENTITY;
+      acc_top_q       <= top_of(ACC_IDENTITY);
+      epoch_q         <= '0;
+      pending_delay_q <= DELAY_EMPTY;
     end else if (clear_i) begin
-      acc_q         <= ACC_IDENTITY;
-      acc_top_q     <= top_of(ACC_IDENTITY);
-      epoch_q       <= '0;
-      epoch_shift_q <= '0;
+      acc_q           <= ACC_IDENTITY;
+      acc_top_q       <= top_of(ACC_IDENTITY);
+      epoch_q         <= '0;
+      pending_delay_q <= DELAY_EMPTY;
     end else begin
-      acc_q         <= acc_d;
-      acc_top_q     <= top_of(acc_d);
-      epoch_q       <= epoch_d;
-      epoch_shift_q <= epoch_shift_d;
+      acc_q           <= acc_d;
+      acc_top_q       <= top_of(acc_d);
+      epoch_q         <= epoch_d;
+      pending_delay_q <= pending_delay_d;
     end
   end
 
@@ -363,14 +374,14 @@ module wsc_grad_accum
       change_q     <= 1'b0;
       coef_q       <= COEF_IDENTITY;
       coef_epoch_q <= '0;
-      coef_shift_q <= '0;
+      coef_delay_q <= DELAY_EMPTY;
       coef_load_q  <= 1'b0;
       acc_sat_q    <= '0;
     end else if (clear_i) begin
       change_q     <= 1'b0;
       coef_q       <= COEF_IDENTITY;
       coef_epoch_q <= '0;
-      coef_shift_q <= '0;
+      coef_delay_q <= DELAY_EMPTY;
       coef_load_q  <= 1'b0;
       acc_sat_q    <= '0;
     end else begin
@@ -380,14 +391,14 @@ module wsc_grad_accum
       if (coef_take) begin
         coef_q       <= coef_of(acc_q);
         coef_epoch_q <= epoch_q;
-        coef_shift_q <= epoch_shift_q;
+        coef_delay_q <= pending_delay_q;
       end
     end
   end
 
   assign coef_o       = coef_q;
   assign coef_epoch_o = coef_epoch_q;
-  assign coef_shift_o = coef_shift_q;
+  assign coef_delay_o = coef_delay_q;
   assign coef_load_o  = coef_load_q;
   // The event is kept per accumulator component and joined after the
   // register, to keep the wide OR out of the clock of the update
@@ -414,6 +425,16 @@ module wsc_grad_accum
   `WSC_ASSERT(a_epoch_on_op, !$past(clear_i) |-> (epoch_q == EPOCH_W'($past(epoch_q) + ($past
                              (op_ack_o) != OP_NONE))), clk_i, rst_ni)
   `WSC_ASSERT(a_coef_load_after_change, coef_load_o |-> $past(change_q), clk_i, rst_ni)
+
+  // Every operation reaches the bank in the report of the first set that
+  // holds it, and a set carries a report exactly when its epoch is new
+  `WSC_ASSERT(a_op_reported, (op_apply != OP_NONE) |=> pending_delay_q.op || $past(clear_i),
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_report_with_epoch,
+              coef_take && !clear_i |=> coef_delay_q.op == (coef_epoch_q != $past(coef_epoch_q)),
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_unknown_reported, (op_apply == OP_LOAD || op_apply == OP_REINIT) && !coef_take
+              |=> pending_delay_q.unknown || $past(clear_i), clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_op_ack_known, op_ack_o, clk_i, rst_ni)
 
   // No accumulator or coefficient wraps

@@ -51,7 +51,7 @@ module wsc_gradient
     output logic     [     EPOCH_W-1:0]                          acc_epoch_o,
     output coef_t    [     NUM_POL-1:0][     NUM_POL-1:0][T-1:0] coef_o,
     output logic     [     EPOCH_W-1:0]                          coef_epoch_o,
-    output logic signed [     NUM_POL-1:0][     SHIFT_W-1:0]     coef_shift_o,
+    output delay_report_t                                        coef_delay_o,
     output logic                                                 coef_load_o
 );
 
@@ -293,7 +293,7 @@ module wsc_gradient
       .epoch_step_o(epoch_step),
       .coef_o      (coef_o),
       .coef_epoch_o(coef_epoch_o),
-      .coef_shift_o(coef_shift_o),
+      .coef_delay_o(coef_delay_o),
       .coef_load_o (coef_load_o)
   );
 

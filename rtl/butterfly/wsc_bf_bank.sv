@@ -16,11 +16,12 @@ module wsc_bf_bank
     input  logic                                    load_i,
     input  coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_i,
     input  logic  [EPOCH_W-1:0]                     epoch_i,
-    input  logic signed [NUM_POL-1:0][SHIFT_W-1:0]  shift_i,
+    input  delay_report_t                           delay_i,
+    input  logic                                    block_i,
     output coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_o,
     output coef_t [COPIES-1:0][NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_copy_o,
     output logic  [EPOCH_W-1:0]                     epoch_o,
-    output logic signed [NUM_POL-1:0][SHIFT_W-1:0]  shift_o
+    output delay_report_t                           delay_o
 );
 
   typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
@@ -59,7 +60,8 @@ module wsc_bf_bank
   coef_set_t coef_d, coef_q;
   (* keep *) coef_set_t [COPIES-1:0] coef_copy_q;
   logic [EPOCH_W-1:0] epoch_d, epoch_q;
-  logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_d, shift_q;
+  delay_report_t taken_delay;
+  delay_report_t delay_d, delay_q;
 
   // ===========================================================================
   // Bank register
@@ -69,15 +71,22 @@ module wsc_bf_bank
   always_comb begin
     coef_d  = coef_q;
     epoch_d = epoch_q;
-    shift_d = shift_q;
     if (clear_i) begin
       coef_d  = IDENTITY;
       epoch_d = '0;
-      shift_d = '0;
     end else if (load_i) begin
       coef_d  = coef_i;
       epoch_d = epoch_i;
-      shift_d = shift_i;
+    end
+  end
+
+  // Running delay report: a block in the ingress output register takes it,
+  // and the reports of sets taken while no block passes are merged
+  always_comb begin
+    taken_delay = load_i ? delay_i : DELAY_EMPTY;
+    delay_d     = delay_merge(block_i ? DELAY_EMPTY : delay_q, taken_delay);
+    if (clear_i) begin
+      delay_d = DELAY_EMPTY;
     end
   end
 
@@ -85,11 +94,11 @@ module wsc_bf_bank
     if (!rst_ni) begin
       coef_q  <= IDENTITY;
       epoch_q <= '0;
-      shift_q <= '0;
+      delay_q <= DELAY_EMPTY;
     end else begin
       coef_q  <= coef_d;
       epoch_q <= epoch_d;
-      shift_q <= shift_d;
+      delay_q <= delay_d;
     end
   end
 
@@ -106,7 +115,7 @@ module wsc_bf_bank
   assign coef_o  = coef_q;
   assign coef_copy_o = coef_copy_q;
   assign epoch_o = epoch_q;
-  assign shift_o = shift_q;
+  assign delay_o = delay_q;
 
   // ===========================================================================
   // Assertions
@@ -116,7 +125,17 @@ module wsc_bf_bank
 
   `WSC_ASSERT_KNOWN(a_clear_known, clear_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_load_known, load_i, clk_i, rst_ni)
-  `WSC_ASSERT(a_load_set_known, load_i |-> !$isunknown({coef_i, epoch_i, shift_i}), clk_i, rst_ni)
+  `WSC_ASSERT(a_load_set_known, load_i |-> !$isunknown({coef_i, epoch_i, delay_i}), clk_i, rst_ni)
+
+  // A new epoch reaches the blocks with its operation in the report
+  `WSC_ASSERT(a_epoch_reported, !$past(clear_i) && $past(load_i) && epoch_q != $past(epoch_q)
+              |-> delay_q.op, clk_i, rst_ni)
+  `WSC_ASSERT(a_report_in_range, $signed(delay_q.shift[0]) >= DELAY_W'(DELAY_MIN) &&
+              $signed(delay_q.shift[1]) >= DELAY_W'(DELAY_MIN) &&
+              $signed(delay_q.shift[0]) <= DELAY_W'(DELAY_MAX) &&
+              $signed(delay_q.shift[1]) <= DELAY_W'(DELAY_MAX), clk_i, rst_ni)
+  `WSC_ASSERT(a_unknown_without_shift, delay_q.unknown |-> delay_q.op && delay_q.shift == '0,
+              clk_i, rst_ni)
 
   // Products are one bit narrower than a full 12 x 8 product, which holds
   // only while no coefficient is -2048.

@@ -18,7 +18,7 @@ module wsc_butterfly
     input  blk_tag_t                                         r_tag_i,
     input  coef_t       [ NUM_POL-1:0][NUM_POL-1:0][  T-1:0] coef_i,
     input  logic        [ EPOCH_W-1:0]                       coef_epoch_i,
-    input  logic signed [ NUM_POL-1:0][SHIFT_W-1:0]          coef_shift_i,
+    input  delay_report_t                                    coef_delay_i,
     input  logic                                             coef_load_i,
     output logic                                             x_valid_o,
     output xsym_t       [ NUM_POL-1:0][      S-1:0]          x_sym_o,
@@ -59,7 +59,7 @@ module wsc_butterfly
   coef_set_t active_coef;
   coef_set_t [COEF_COPIES-1:0] coef_copy;
   logic [EPOCH_W-1:0] active_epoch;
-  logic signed [NUM_POL-1:0][SHIFT_W-1:0] active_shift;
+  delay_report_t active_delay;
 
   sample_t [R_COPIES-1:0][NUM_POL-1:0][HISTORY-1:0] history_d;
   (* keep *) sample_t [HISTORY_COPIES-1:0][R_COPIES-1:0][NUM_POL-1:0][HISTORY-1:0] history_q;
@@ -89,11 +89,12 @@ module wsc_butterfly
       .load_i     (coef_load_i),
       .coef_i     (coef_i),
       .epoch_i    (coef_epoch_i),
-      .shift_i    (coef_shift_i),
+      .delay_i    (coef_delay_i),
+      .block_i    (r_valid_i),
       .coef_o     (active_coef),
       .coef_copy_o(coef_copy),
       .epoch_o    (active_epoch),
-      .shift_o    (active_shift)
+      .delay_o    (active_delay)
   );
 
   assign active_coef_o  = active_coef;
@@ -150,7 +151,7 @@ module wsc_butterfly
 
   always_comb begin
     valid_d = {valid_q[BUTTERFLY_LAT-2:0], r_valid_i};
-    tag_d   = {tag_q[BUTTERFLY_LAT-2:0], xtag_t'{tag: r_tag_i, epoch: active_epoch, shift: active_shift}};
+    tag_d   = {tag_q[BUTTERFLY_LAT-2:0], xtag_t'{tag: r_tag_i, epoch: active_epoch, delay: active_delay}};
     if (clear_i) begin
       valid_d = '0;
     end
@@ -310,6 +311,24 @@ module wsc_butterfly
               clk_i, rst_ni)
   `WSC_ASSERT(a_clear_empties, clear_i |=> valid_q == '0 && !xsat_o && history_q == '0, clk_i,
               rst_ni)
+
+`ifndef SYNTHESIS
+  // A block of a new epoch always carries an operation in its report
+  logic [EPOCH_W-1:0] x_epoch_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_epoch_last_q <= '0;
+    end else if (clear_i) begin
+      x_epoch_last_q <= '0;
+    end else if (x_valid_o) begin
+      x_epoch_last_q <= x_tag_o.epoch;
+    end
+  end
+
+  `WSC_ASSERT(a_new_epoch_reported, x_valid_o && x_tag_o.epoch != x_epoch_last_q |->
+              x_tag_o.delay.op, clk_i, rst_ni)
+`endif
 
   `WSC_COVER(c_xsat, xsat_o, clk_i, rst_ni)
   `WSC_COVER(c_load_with_block, coef_load_i && r_valid_i, clk_i, rst_ni)

@@ -574,7 +574,7 @@ module wsc_apb_regs
     single_word[I_STATUS][STATUS_ROTATE_PEND] = rotate_pending_i;
     single_word[I_STATUS][STATUS_FREQ_FINE] = freq_fine_i;
     single_word[I_STATUS][STATUS_SHIFT_PEND] = shift_pending_i;
-    single_word[I_STATUS][STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
+    single_word[I_STATUS][STATUS_EPOCH+:REG_EPOCH_W] = active_epoch_i[REG_EPOCH_W-1:0];
     single_word[I_STATUS][STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
     single_word[I_STATUS][STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
 
@@ -586,7 +586,7 @@ module wsc_apb_regs
     single_word[I_FRAME][FRAME_POSITION+:FRAME_POS_W] = frame_position_i;
 
     single_word[I_COEF_CMD][COEF_CMD_LOAD] = load_pending_i;
-    single_word[I_COEF_CMD][COEF_CMD_SNAP_EPOCH+:EPOCH_W] = snap_epoch_i;
+    single_word[I_COEF_CMD][COEF_CMD_SNAP_EPOCH+:REG_EPOCH_W] = snap_epoch_i[REG_EPOCH_W-1:0];
 
     single_word[I_EVENT][EVENT_W-1:0] = event_flags_i;
     single_word[I_EVENT_MASK][EVENT_W-1:0] = event_mask_i;
@@ -618,7 +618,7 @@ module wsc_apb_regs
 
     single_word[I_SKEW][SKEW_SKEW+:SKEW_W] = pilot_status_i.skew;
     single_word[I_SKEW][SKEW_VALID] = pilot_status_i.skew_valid;
-    single_word[I_SKEW][SKEW_EPOCH+:EPOCH_W] = pilot_status_i.skew_epoch;
+    single_word[I_SKEW][SKEW_EPOCH+:REG_EPOCH_W] = pilot_status_i.skew_epoch[REG_EPOCH_W-1:0];
     single_word[I_SKEW][SKEW_SHIFT_X+:SHIFT_W] = last_shift_i[0];
     single_word[I_SKEW][SKEW_SHIFT_Y+:SHIFT_W] = last_shift_i[1];
 

@@ -542,10 +542,10 @@ module wsc_mon_taps
       pdl_word_o        <= '0;
       dgd_word_o        <= '0;
       pdl_word_o[7:0]   <= pdl_code_q;
-      pdl_word_o[11:8]  <= epoch_q;
+      pdl_word_o[11:8]  <= epoch_q[REG_EPOCH_W-1:0];
       pdl_word_o[31]    <= !sum_zero_q;
       dgd_word_o[11:0]  <= dgd_code_q;
-      dgd_word_o[19:16] <= epoch_q;
+      dgd_word_o[19:16] <= epoch_q[REG_EPOCH_W-1:0];
       dgd_word_o[31]    <= !sum_zero_q;
     end
   end

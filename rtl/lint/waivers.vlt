@@ -21,6 +21,10 @@ lint_off -rule VARHIDDEN -file "*wsc_agc.sv" -match "*SHIFT_W*"
 lint_off -rule VARHIDDEN -file "*wsc_freq_est.sv" -match "*SHIFT_W*"
 lint_off -rule VARHIDDEN -file "*wsc_freq_angle.sv" -match "*SHIFT_W*"
 
-// The blind error unit reads the format and epoch of the tag, not the row
-// shifts that the pilot unit uses
+// The blind error unit reads the format and epoch of the tag, not the delay
+// report that the pilot unit uses
 lint_off -rule UNUSEDSIGNAL -file "*wsc_blind_error.sv" -match "*x_tag_i*"
+
+// The registers show the low four bits of the 6-bit coefficient epoch
+lint_off -rule UNUSEDSIGNAL -file "*wsc_apb_regs.sv" -match "*epoch_i*"
+lint_off -rule UNUSEDSIGNAL -file "*wsc_mon_taps.sv" -match "*epoch_q*"

@@ -17,6 +17,7 @@ module wsc_pilot
     input  logic                               z_valid_i,
     input  xsym_t         [NUM_POL-1:0][S-1:0] z_sym_i,
     input  xtag_t                              z_tag_i,
+    input  logic                               op_applied_i,
     output logic                               zp_valid_o,
     output xsym_t         [NUM_POL-1:0][S-1:0] zp_sym_o,
     output xtag_t                              zp_tag_o,
@@ -56,6 +57,11 @@ module wsc_pilot
   xsym_t [NUM_POL-1:0] check_sym;
   quadrant_t [NUM_POL-1:0] check_rot;
   logic [1:0] check_errors;
+  logic check_first;
+  format_e check_format_first;
+  format_e check_format_before;
+  format_e check_format_pilot;
+  format_e check_format_last;
 
   // ===========================================================================
   // Received symbol index
@@ -97,7 +103,8 @@ module wsc_pilot
       .index_i       (index_q),
       .quadrant_i    (quadrant),
       .epoch_i       (z_tag_i.epoch),
-      .shift_i       (z_tag_i.shift),
+      .delay_i       (z_tag_i.delay),
+      .op_applied_i  (op_applied_i && !clear_i),
       .lock_o        (hunt_lock),
       .swap_o        (hunt_swap),
       .align_o       (hunt_align),
@@ -139,7 +146,12 @@ module wsc_pilot
       .check_pilot_o   (check_pilot),
       .check_sym_o     (check_sym),
       .check_rot_o     (check_rot),
-      .check_errors_o  (check_errors)
+      .check_errors_o  (check_errors),
+      .check_first_o        (check_first),
+      .check_format_first_o (check_format_first),
+      .check_format_before_o(check_format_before),
+      .check_format_pilot_o (check_format_pilot),
+      .check_format_last_o  (check_format_last)
   );
 
   wsc_pilot_check u_check (
@@ -155,6 +167,11 @@ module wsc_pilot
       .sym_i       (check_sym),
       .rot_i       (check_rot),
       .errors_i    (check_errors),
+      .first_i     (check_first),
+      .format_first_i (check_format_first),
+      .format_before_i(check_format_before),
+      .format_pilot_i (check_format_pilot),
+      .format_last_i  (check_format_last),
       .wrong_data_o(wrong_data),
       .phase_ok_o  (phase_ok),
       .ev_wrong_o  (ev_wrong)

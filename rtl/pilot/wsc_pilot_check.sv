@@ -11,7 +11,7 @@ module wsc_pilot_check
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    clear_i,
-    // Only the format and the error and phase thresholds are read here
+    // Only the error and phase thresholds are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,6 +23,11 @@ module wsc_pilot_check
     input  xsym_t     [NUM_POL-1:0] sym_i,
     input  quadrant_t [NUM_POL-1:0] rot_i,
     input  logic      [        1:0] errors_i,
+    input  logic                    first_i,
+    input  format_e                 format_first_i,
+    input  format_e                 format_before_i,
+    input  format_e                 format_pilot_i,
+    input  format_e                 format_last_i,
     output logic                    wrong_data_o,
     output logic                    phase_ok_o,
     output logic                    ev_wrong_o
@@ -64,6 +69,11 @@ module wsc_pilot_check
   logic term_resolved_q;
   logic term_pilot_q;
   logic [1:0] term_errors_q;
+  logic term_first_q;
+  format_e term_format_first_q;
+  format_e term_format_before_q;
+  format_e term_format_pilot_q;
+  format_e term_format_last_q;
   term_t [NUM_POL-1:0] diff_d, diff_q;
   term_t [NUM_POL-1:0] span_d, span_q;
 
@@ -104,6 +114,11 @@ module wsc_pilot_check
   always_ff @(posedge clk_i) begin
     diff_q <= diff_d;
     span_q <= span_d;
+    term_first_q         <= first_i;
+    term_format_first_q  <= format_first_i;
+    term_format_before_q <= format_before_i;
+    term_format_pilot_q  <= format_pilot_i;
+    term_format_last_q   <= format_last_i;
   end
 
   // ===========================================================================
@@ -111,12 +126,15 @@ module wsc_pilot_check
   // ===========================================================================
 
   logic complete_d, complete_q;
+  format_e format_d, format_q;
+  logic old_mixed;
   sum_t [NUM_POL-1:0] diff_sum_d, diff_sum_q;
   sum_t [NUM_POL-1:0] span_sum_d, span_sum_q;
   logic [ERRORS_W-1:0] errors_d, errors_q;
 
   logic judge_d, judge_q;
   logic wipe_d, wipe_q;
+  format_e judge_format_q;
   sum_t [NUM_POL-1:0] judge_diff_d, judge_diff_q;
   sum_t [NUM_POL-1:0] judge_span_d, judge_span_q;
   logic [ERRORS_W-1:0] judge_errors_d, judge_errors_q;
@@ -131,7 +149,11 @@ module wsc_pilot_check
     judge_diff_d   = diff_sum_q;
     judge_span_d   = span_sum_q;
     judge_errors_d = errors_q;
+    format_d       = format_q;
+    old_mixed      = 1'b0;
 
+    // A window restarts at the first symbol of a new format, and a
+    // restarted window is incomplete, so none that mixes formats is judged
     if (term_valid_q) begin
       if (term_restart_q) begin
         complete_d = 1'b0;
@@ -141,14 +163,18 @@ module wsc_pilot_check
       end
 
       if (term_start_q) begin
-        judge_d        = complete_d;
+        old_mixed = !term_first_q &&
+            (term_format_first_q != format_q || term_format_before_q != format_q);
+        judge_d        = complete_d && !old_mixed;
         judge_diff_d   = diff_sum_d;
         judge_span_d   = span_sum_d;
         judge_errors_d = errors_d;
-        complete_d     = term_resolved_q;
+        complete_d     = term_resolved_q && term_format_last_q == term_format_pilot_q;
         diff_sum_d     = '0;
         span_sum_d     = '0;
         errors_d       = '0;
+      end else if (term_format_first_q != format_q || term_format_last_q != format_q) begin
+        complete_d = 1'b0;
       end
 
       if (term_pilot_q) begin
@@ -158,37 +184,45 @@ module wsc_pilot_check
         end
         errors_d = errors_d + ERRORS_W'(term_errors_q);
       end
+
+      format_d = term_format_last_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       complete_q     <= 1'b0;
+      format_q       <= FMT_QPSK;
       diff_sum_q     <= '0;
       span_sum_q     <= '0;
       errors_q       <= '0;
       judge_q        <= 1'b0;
       wipe_q         <= 1'b0;
+      judge_format_q <= FMT_QPSK;
       judge_diff_q   <= '0;
       judge_span_q   <= '0;
       judge_errors_q <= '0;
     end else if (clear_i) begin
       complete_q     <= 1'b0;
+      format_q       <= FMT_QPSK;
       diff_sum_q     <= '0;
       span_sum_q     <= '0;
       errors_q       <= '0;
       judge_q        <= 1'b0;
       wipe_q         <= 1'b0;
+      judge_format_q <= FMT_QPSK;
       judge_diff_q   <= '0;
       judge_span_q   <= '0;
       judge_errors_q <= '0;
     end else begin
       complete_q     <= complete_d;
+      format_q       <= format_d;
       diff_sum_q     <= diff_sum_d;
       span_sum_q     <= span_sum_d;
       errors_q       <= errors_d;
       judge_q        <= judge_d;
       wipe_q         <= wipe_d;
+      judge_format_q <= format_q;
       judge_diff_q   <= judge_diff_d;
       judge_span_q   <= judge_span_d;
       judge_errors_q <= judge_errors_d;
@@ -201,6 +235,7 @@ module wsc_pilot_check
 
   logic product_judge_q;
   logic product_wipe_q;
+  format_e product_format_q;
   logic [ERRORS_W-1:0] product_errors_q;
 
   // Each product is formed as two parts, split at the low byte of its second
@@ -244,14 +279,17 @@ module wsc_pilot_check
     if (!rst_ni) begin
       product_judge_q  <= 1'b0;
       product_wipe_q   <= 1'b0;
+      product_format_q <= FMT_QPSK;
       product_errors_q <= '0;
     end else if (clear_i) begin
       product_judge_q  <= 1'b0;
       product_wipe_q   <= 1'b0;
+      product_format_q <= FMT_QPSK;
       product_errors_q <= '0;
     end else begin
       product_judge_q  <= judge_q;
       product_wipe_q   <= wipe_q;
+      product_format_q <= judge_format_q;
       product_errors_q <= judge_errors_q;
     end
   end
@@ -284,10 +322,11 @@ module wsc_pilot_check
   end
 
   // QPSK pilots are the noisiest and QPSK has no DPC false lock short of a
-  // quarter turn, so its limit is twice the threshold
+  // quarter turn, so its limit is twice the threshold. The format is that
+  // of the judged window.
   always_comb begin
-    scale_d = (cfg_i.format == FMT_QPSK) ? {cfg_i.pilot_phase_thresh, 1'b0}
-                                         : {1'b0, cfg_i.pilot_phase_thresh};
+    scale_d = (product_format_q == FMT_QPSK) ? {cfg_i.pilot_phase_thresh, 1'b0}
+                                             : {1'b0, cfg_i.pilot_phase_thresh};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -416,6 +455,9 @@ module wsc_pilot_check
                 rst_ni)
   end
   `WSC_ASSERT(a_judge_or_wipe, !(judge_q && wipe_q), clk_i, rst_ni)
+  `WSC_ASSERT(a_judged_one_format, judge_d |-> !old_mixed && complete_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_mixed_incomplete, term_valid_q && !term_start_q && term_format_last_q != format_q
+              |=> !complete_q, clk_i, rst_ni)
   `WSC_ASSERT(a_wrong_event, ev_wrong_q |-> wrong_data_q, clk_i, rst_ni)
   `WSC_ASSERT(a_cross_positive, cross_judge_q |-> cross_q >= 0, clk_i, rst_ni)
 

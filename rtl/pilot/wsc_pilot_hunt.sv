@@ -22,7 +22,8 @@ module wsc_pilot_hunt
     input  logic [FRAME_SYM_W-1:0]             index_i,
     input  logic [    NUM_POL-1:0][S-1:0][1:0] quadrant_i,
     input  logic [    EPOCH_W-1:0]             epoch_i,
-    input  logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_i,
+    input  delay_report_t                      delay_i,
+    input  logic                               op_applied_i,
     output logic                               lock_o,
     output logic                               swap_o,
     output logic [FRAME_SYM_W-1:0]             align_o,
@@ -50,12 +51,11 @@ module wsc_pilot_hunt
   localparam logic signed [INDEX_W-1:0] SKEW_LOW = -INDEX_W'(1 << (SKEW_W - 2));
   localparam logic signed [INDEX_W-1:0] SKEW_HIGH = INDEX_W'((1 << (SKEW_W - 2)) - 1);
 
-  typedef logic signed [NUM_POL-1:0][SHIFT_W-1:0] row_shift_t;
-
   typedef logic [PILOT_SPACING-1:0] position_set_t;
 
   // Candidate histories, oldest quadrant in bits 1:0
   logic [HISTORY_W-1:0] history_q[NUM_POL][PILOT_SPACING];
+  logic [HISTORY_W-1:0] history_moved[NUM_POL][PILOT_SPACING];
   position_set_t update;
 
   // Match step
@@ -63,14 +63,14 @@ module wsc_pilot_hunt
   logic [PERIOD_W-1:0] match_period_q;
   position_set_t match_update_q;
   logic [EPOCH_W-1:0] match_epoch_q;
-  row_shift_t match_shift_q;
+  delay_report_t match_delay_q;
 
   // Decision step
   logic decide_valid_q;
   logic [PERIOD_W-1:0] decide_period_q;
   position_set_t decide_update_q;
   logic [EPOCH_W-1:0] decide_epoch_q;
-  row_shift_t decide_shift_q;
+  delay_report_t decide_delay_q;
   position_set_t hit_q[2][NUM_POL];
 
   // Hunt state
@@ -95,7 +95,6 @@ module wsc_pilot_hunt
   logic ev_duplicate_d, ev_duplicate_q;
 
   // Lane trackers and skew report
-  logic [EPOCH_W-1:0] last_epoch_q;
   logic [NUM_POL-1:0][INDEX_W-1:0] lane_pos_d, lane_pos_q;
   logic [NUM_POL-1:0] lane_word_d, lane_word_q;
   pilot_count_t [NUM_POL-1:0] lane_count_d, lane_count_q;
@@ -123,6 +122,39 @@ module wsc_pilot_hunt
     end
   end
 
+  // Move with the delay report of the block, ahead of its own candidates.
+  // A later output repeats its last symbols at the positions that follow
+  // the block start, so those histories give back their newest entry.
+  always_comb begin
+    for (int l = 0; l < NUM_POL; l++) begin
+      logic [PILOT_POS_W-1:0] step;
+      logic [HISTORY_W-1:0] stage[PILOT_POS_W+1][PILOT_SPACING];
+      step = delay_i.shift[l][PILOT_POS_W-1:0];
+      for (int c = 0; c < PILOT_SPACING; c++) begin
+        stage[0][c] = history_q[l][c];
+      end
+      for (int b = 0; b < PILOT_POS_W; b++) begin
+        for (int c = 0; c < PILOT_SPACING; c++) begin
+          stage[b+1][c] = step[b] ? stage[b][(c-(1<<b))&(PILOT_SPACING-1)] : stage[b][c];
+        end
+      end
+      for (int c = 0; c < PILOT_SPACING; c++) begin
+        logic [PILOT_POS_W-1:0] after_start;
+        after_start = PILOT_POS_W'(c) - index_i[PILOT_POS_W-1:0];
+        history_moved[l][c] = history_q[l][c];
+        if (valid_i && delay_i.op) begin
+          if (delay_i.unknown) begin
+            history_moved[l][c] = '0;
+          end else if (!delay_i.shift[l][DELAY_W-1] && DELAY_W'(after_start) < delay_i.shift[l]) begin
+            history_moved[l][c] = stage[PILOT_POS_W][c] << 2;
+          end else begin
+            history_moved[l][c] = stage[PILOT_POS_W][c];
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int l = 0; l < NUM_POL; l++) begin
@@ -140,7 +172,9 @@ module wsc_pilot_hunt
       for (int l = 0; l < NUM_POL; l++) begin
         for (int c = 0; c < PILOT_SPACING; c++) begin
           if (update[c]) begin
-            history_q[l][c] <= {quadrant_i[l][c%S], history_q[l][c][HISTORY_W-1:2]};
+            history_q[l][c] <= {quadrant_i[l][c%S], history_moved[l][c][HISTORY_W-1:2]};
+          end else begin
+            history_q[l][c] <= history_moved[l][c];
           end
         end
       end
@@ -153,19 +187,19 @@ module wsc_pilot_hunt
       match_period_q <= '0;
       match_update_q <= '0;
       match_epoch_q  <= '0;
-      match_shift_q  <= '0;
+      match_delay_q  <= DELAY_EMPTY;
     end else if (clear_i) begin
       match_valid_q  <= 1'b0;
       match_period_q <= '0;
       match_update_q <= '0;
       match_epoch_q  <= '0;
-      match_shift_q  <= '0;
+      match_delay_q  <= DELAY_EMPTY;
     end else begin
       match_valid_q  <= valid_i;
       match_period_q <= index_i[INDEX_W-1:PILOT_POS_W];
       match_update_q <= update;
       match_epoch_q  <= epoch_i;
-      match_shift_q  <= shift_i;
+      match_delay_q  <= delay_i;
     end
   end
 
@@ -179,21 +213,21 @@ module wsc_pilot_hunt
       decide_period_q <= '0;
       decide_update_q <= '0;
       decide_epoch_q  <= '0;
-      decide_shift_q  <= '0;
+      decide_delay_q  <= DELAY_EMPTY;
       hit_q           <= '{default: '0};
     end else if (clear_i) begin
       decide_valid_q  <= 1'b0;
       decide_period_q <= '0;
       decide_update_q <= '0;
       decide_epoch_q  <= '0;
-      decide_shift_q  <= '0;
+      decide_delay_q  <= DELAY_EMPTY;
       hit_q           <= '{default: '0};
     end else begin
       decide_valid_q  <= match_valid_q;
       decide_period_q <= match_period_q;
       decide_update_q <= match_update_q;
       decide_epoch_q  <= match_epoch_q;
-      decide_shift_q  <= match_shift_q;
+      decide_delay_q  <= match_delay_q;
       for (int l = 0; l < NUM_POL; l++) begin
         for (int c = 0; c < PILOT_SPACING; c++) begin
           hit_q[WORD_X][l][c] <= match_update_q[c] && diff_word(history_q[l][c]) == SYNC_WORD_X;
@@ -213,31 +247,99 @@ module wsc_pilot_hunt
   logic any_pair;
   logic [PILOT_POS_W-1:0] first_pair;
 
-  logic epoch_change;
-  logic [NUM_POL-1:0][INDEX_W-1:0] lane_moved;
-  logic adopt;
+  // State after the move of the block's delay report
+  logic report_op;
+  logic report_unknown;
+  logic signed [NUM_POL-1:0][INDEX_W-1:0] lane_step;
+  logic lock_now;
+  logic swap_now;
   logic kind_now;
   logic [INDEX_W-1:0] align_now;
   pilot_count_t frames_now;
+  pilot_count_t bad_now;
+  logic dropped;
+  logic adopt;
+  logic [NUM_POL-1:0][INDEX_W-1:0] lane_moved;
+  logic [NUM_POL-1:0] lane_word_now;
+  pilot_count_t [NUM_POL-1:0] lane_count_now;
+  seen_t [1:0][NUM_POL-1:0] seen_now;
+  logic [1:0][NUM_POL-1:0][SINCE_W-1:0] since_now;
+  pilot_count_t duplicates_now;
+  logic [AGE_W-1:0] age_now;
 
-  // A new epoch moves each tracked lane by the shift of its row. Lanes that
-  // meet on different words become the tracked pair without a new hunt.
+  // An unknown change clears the hunt. A shift moves every recorded index
+  // of a lane by the shift of its row, and lanes that meet on different
+  // words become the tracked pair without a new hunt.
   always_comb begin
-    epoch_change = decide_valid_q && decide_epoch_q != last_epoch_q;
+    report_op      = decide_valid_q && decide_delay_q.op;
+    report_unknown = report_op && decide_delay_q.unknown;
     for (int l = 0; l < NUM_POL; l++) begin
-      lane_moved[l] = lane_pos_q[l];
-      if (epoch_change && lane_count_q[l] != '0) begin
-        lane_moved[l] = lane_pos_q[l] + INDEX_W'($signed(decide_shift_q[l]));
-      end
+      lane_step[l] = INDEX_W'($signed(decide_delay_q.shift[l]));
     end
-    adopt = epoch_change && !lock_q && lane_count_q[0] != '0 && lane_count_q[1] != '0 &&
-        lane_word_q[0] != lane_word_q[1] && lane_moved[0] == lane_moved[1] &&
-        decide_shift_q != '0;
-    align_now  = adopt ? lane_moved[0] : align_q;
-    kind_now   = adopt ? lane_word_q[0] : kind_q;
-    frames_now = frames_q;
-    if (adopt) begin
-      frames_now = (lane_count_q[0] < lane_count_q[1]) ? lane_count_q[0] : lane_count_q[1];
+
+    lock_now       = lock_q;
+    swap_now       = swap_q;
+    kind_now       = kind_q;
+    align_now      = align_q;
+    frames_now     = frames_q;
+    bad_now        = bad_q;
+    dropped        = 1'b0;
+    adopt          = 1'b0;
+    lane_moved     = lane_pos_q;
+    lane_word_now  = lane_word_q;
+    lane_count_now = lane_count_q;
+    seen_now       = seen_q;
+    since_now      = since_q;
+    duplicates_now = duplicates_q;
+    age_now        = age_q;
+
+    if (report_unknown) begin
+      lock_now       = 1'b0;
+      swap_now       = 1'b0;
+      kind_now       = 1'b0;
+      align_now      = '0;
+      frames_now     = '0;
+      bad_now        = '0;
+      dropped        = lock_q;
+      lane_moved     = '0;
+      lane_word_now  = '0;
+      lane_count_now = '0;
+      seen_now       = '0;
+      since_now      = {2 * NUM_POL{SINCE_NONE}};
+      duplicates_now = '0;
+      age_now        = AGE_W'(AGE_LIMIT);
+    end else if (report_op) begin
+      for (int l = 0; l < NUM_POL; l++) begin
+        if (lane_count_q[l] != '0) begin
+          lane_moved[l] = lane_pos_q[l] + lane_step[l];
+        end
+        for (int w = 0; w < 2; w++) begin
+          if (seen_q[w][l].valid) begin
+            seen_now[w][l].index = seen_q[w][l].index + lane_step[l];
+          end
+        end
+      end
+
+      if (lock_q || frames_q != '0) begin
+        if (decide_delay_q.shift[0] == decide_delay_q.shift[1]) begin
+          align_now = align_q + lane_step[0];
+        end else begin
+          lock_now   = 1'b0;
+          swap_now   = 1'b0;
+          frames_now = '0;
+          bad_now    = '0;
+          dropped    = lock_q;
+        end
+      end
+
+      adopt = !lock_q && lane_count_q[0] != '0 && lane_count_q[1] != '0 &&
+          lane_word_q[0] != lane_word_q[1] && lane_moved[0] == lane_moved[1] &&
+          decide_delay_q.shift != '0;
+      if (adopt) begin
+        align_now  = lane_moved[0];
+        kind_now   = lane_word_q[0];
+        frames_now = (lane_count_q[0] < lane_count_q[1]) ? lane_count_q[0] : lane_count_q[1];
+      end
     end
   end
 
@@ -259,17 +361,20 @@ module wsc_pilot_hunt
     end
   end
 
+  // A block whose move dropped lock does not step, so that it never both
+  // loses and gains lock
   always_comb begin
-    lock_d      = lock_q;
-    swap_d      = swap_q;
+    lock_d      = lock_now;
+    swap_d      = swap_now;
     kind_d      = kind_now;
     align_d     = align_now;
     frames_d    = frames_now;
-    bad_d       = bad_q;
+    bad_d       = bad_now;
     ev_lock_d   = 1'b0;
-    ev_unlock_d = 1'b0;
+    ev_unlock_d = dropped;
 
-    if (decide_valid_q && !lock_q) begin
+    if (dropped) begin
+    end else if (decide_valid_q && !lock_now) begin
       if (frames_now != '0 && expected) begin
         if (pair[align_now[PILOT_POS_W-1:0]] &&
             swapped[align_now[PILOT_POS_W-1:0]] == kind_now) begin
@@ -292,17 +397,17 @@ module wsc_pilot_hunt
         ev_lock_d = 1'b1;
       end
     end else if (decide_valid_q && expected) begin
-      if (pair[align_q[PILOT_POS_W-1:0]]) begin
+      if (pair[align_now[PILOT_POS_W-1:0]]) begin
         bad_d  = '0;
-        swap_d = swapped[align_q[PILOT_POS_W-1:0]];
-      end else if (count_up(bad_q) >= at_least_one(cfg_i.pilot_unlock_frames)) begin
+        swap_d = swapped[align_now[PILOT_POS_W-1:0]];
+      end else if (count_up(bad_now) >= at_least_one(cfg_i.pilot_unlock_frames)) begin
         lock_d      = 1'b0;
         swap_d      = 1'b0;
         frames_d    = '0;
         bad_d       = '0;
         ev_unlock_d = 1'b1;
       end else begin
-        bad_d = count_up(bad_q);
+        bad_d = count_up(bad_now);
       end
     end
   end
@@ -319,14 +424,14 @@ module wsc_pilot_hunt
       logic [PILOT_POS_W-1:0] first;
       logic first_word;
       lane_pos_d[l]   = lane_moved[l];
-      lane_word_d[l]  = lane_word_q[l];
-      lane_count_d[l] = lane_count_q[l];
-      lane_seen_d[l]  = lane_seen_q[l] && !epoch_change;
+      lane_word_d[l]  = lane_word_now[l];
+      lane_count_d[l] = lane_count_now[l];
+      lane_seen_d[l]  = lane_seen_q[l] && !report_op;
       lane_expected = decide_update_q[lane_moved[l][PILOT_POS_W-1:0]] &&
           decide_period_q == lane_moved[l][INDEX_W-1:PILOT_POS_W];
-      if (lane_count_q[l] != '0 && lane_expected) begin
-        if (hit_q[lane_word_q[l]][l][lane_moved[l][PILOT_POS_W-1:0]]) begin
-          lane_count_d[l] = count_up(lane_count_q[l]);
+      if (lane_count_now[l] != '0 && lane_expected) begin
+        if (hit_q[lane_word_now[l]][l][lane_moved[l][PILOT_POS_W-1:0]]) begin
+          lane_count_d[l] = count_up(lane_count_now[l]);
           lane_seen_d[l]  = 1'b1;
         end else begin
           lane_count_d[l] = '0;
@@ -349,8 +454,7 @@ module wsc_pilot_hunt
     end
 
     lane_distance = $signed(lane_pos_d[1] - lane_pos_d[0]);
-    // A report needs both syncs seen again under the current epoch, since a
-    // load or re-initialization can move an output without a shift
+    // A report needs both syncs seen again under the current epoch
     skew_valid_d = !lock_d && (&lane_seen_d) &&
         lane_count_d[0] >= at_least_one(cfg_i.pilot_lock_frames) &&
         lane_count_d[1] >= at_least_one(cfg_i.pilot_lock_frames) &&
@@ -370,7 +474,7 @@ module wsc_pilot_hunt
   // same received symbol index one or more frames before. A repeating hit
   // holds its index against stray matches for a frame.
   always_comb begin
-    seen_d = seen_q;
+    seen_d = seen_now;
     for (int w = 0; w < 2; w++) begin
       for (int l = 0; l < NUM_POL; l++) begin
         logic [PILOT_POS_W-1:0] first;
@@ -380,9 +484,9 @@ module wsc_pilot_hunt
             first = PILOT_POS_W'(c);
           end
         end
-        lane_hit[w][l] = |hit_q[w][l] && seen_q[w][l].valid &&
-            seen_q[w][l].index == {decide_period_q, first};
-        if (|hit_q[w][l] && since_q[w][l] == SINCE_NONE) begin
+        lane_hit[w][l] = |hit_q[w][l] && seen_now[w][l].valid &&
+            seen_now[w][l].index == {decide_period_q, first};
+        if (|hit_q[w][l] && since_now[w][l] == SINCE_NONE) begin
           seen_d[w][l].valid = 1'b1;
           seen_d[w][l].index = {decide_period_q, first};
         end
@@ -393,32 +497,32 @@ module wsc_pilot_hunt
     // 0 hit up to half a frame back, a lane 0 hit with a lane 1 hit less
     // than half a frame back
     duplicate = 1'b0;
-    since_d   = since_q;
+    since_d   = since_now;
     for (int w = 0; w < 2; w++) begin
       if ((lane_hit[w][0] && lane_hit[w][1]) ||
-          (lane_hit[w][1] && since_q[w][0] < SINCE_HALF) ||
-          (lane_hit[w][0] && since_q[w][1] < SINCE_HALF - SINCE_W'(1))) begin
+          (lane_hit[w][1] && since_now[w][0] < SINCE_HALF) ||
+          (lane_hit[w][0] && since_now[w][1] < SINCE_HALF - SINCE_W'(1))) begin
         duplicate = 1'b1;
       end
       for (int l = 0; l < NUM_POL; l++) begin
         if (lane_hit[w][l]) begin
           since_d[w][l] = '0;
-        end else if (since_q[w][l] != SINCE_NONE) begin
-          since_d[w][l] = since_q[w][l] + SINCE_W'(1);
+        end else if (since_now[w][l] != SINCE_NONE) begin
+          since_d[w][l] = since_now[w][l] + SINCE_W'(1);
         end
       end
     end
 
     // A duplicate one frame after the last one, give or take a block,
     // continues the run, so stray single-lane matches do not chain
-    duplicates_d   = duplicates_q;
-    age_d          = age_q;
+    duplicates_d   = duplicates_now;
+    age_d          = age_now;
     ev_duplicate_d = 1'b0;
     if (decide_valid_q) begin
       if (duplicate) begin
         age_d = '0;
-        if (age_q >= AGE_W'(FRAME_BLOCKS - 2) && age_q <= AGE_W'(FRAME_BLOCKS)) begin
-          duplicates_d = count_up(duplicates_q);
+        if (age_now >= AGE_W'(FRAME_BLOCKS - 2) && age_now <= AGE_W'(FRAME_BLOCKS)) begin
+          duplicates_d = count_up(duplicates_now);
         end else begin
           duplicates_d = pilot_count_t'(1);
         end
@@ -426,8 +530,8 @@ module wsc_pilot_hunt
           duplicates_d   = '0;
           ev_duplicate_d = 1'b1;
         end
-      end else if (age_q != AGE_W'(AGE_LIMIT)) begin
-        age_d = age_q + AGE_W'(1);
+      end else if (age_now != AGE_W'(AGE_LIMIT)) begin
+        age_d = age_now + AGE_W'(1);
       end
     end
   end
@@ -451,7 +555,6 @@ module wsc_pilot_hunt
       ev_lock_q      <= 1'b0;
       ev_unlock_q    <= 1'b0;
       ev_duplicate_q <= 1'b0;
-      last_epoch_q   <= '0;
       lane_pos_q     <= '0;
       lane_word_q    <= '0;
       lane_count_q   <= '0;
@@ -473,7 +576,6 @@ module wsc_pilot_hunt
       ev_lock_q      <= 1'b0;
       ev_unlock_q    <= 1'b0;
       ev_duplicate_q <= 1'b0;
-      last_epoch_q   <= '0;
       lane_pos_q     <= '0;
       lane_word_q    <= '0;
       lane_count_q   <= '0;
@@ -496,7 +598,6 @@ module wsc_pilot_hunt
       if (decide_valid_q) begin
         since_q      <= since_d;
         seen_q       <= seen_d;
-        last_epoch_q <= decide_epoch_q;
         lane_pos_q   <= lane_pos_d;
         lane_word_q  <= lane_word_d;
         lane_count_q <= lane_count_d;
@@ -504,6 +605,12 @@ module wsc_pilot_hunt
         skew_valid_q <= skew_valid_d;
         skew_q       <= skew_d;
         skew_epoch_q <= decide_epoch_q;
+      end
+      // A stored report never outlives an operation, so its epoch stays
+      // within reach of the accumulator epoch however long no block comes
+      if (op_applied_i) begin
+        skew_valid_q <= 1'b0;
+        skew_q       <= '0;
       end
     end
   end
@@ -521,6 +628,21 @@ module wsc_pilot_hunt
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  // Only the newest entry of the candidates of the last block is left
+  logic histories_fresh;
+
+  always_comb begin
+    histories_fresh = 1'b1;
+    for (int l = 0; l < NUM_POL; l++) begin
+      for (int c = 0; c < PILOT_SPACING; c++) begin
+        if (history_q[l][c][HISTORY_W-3:0] != '0 ||
+            (!match_update_q[c] && history_q[l][c] != '0)) begin
+          histories_fresh = 1'b0;
+        end
+      end
+    end
+  end
 
   `WSC_ASSERT_STATIC(s_symbols, S <= PILOT_SPACING && (PILOT_SPACING % S) == 0)
   `WSC_ASSERT_STATIC(s_sync_words_differ, SYNC_WORD_X != SYNC_WORD_Y)
@@ -543,5 +665,16 @@ module wsc_pilot_hunt
   `WSC_ASSERT(a_age_range, age_q <= AGE_W'(AGE_LIMIT), clk_i, rst_ni)
   `WSC_ASSERT(a_skew_without_lock, skew_valid_q |-> !lock_q && skew_q != '0, clk_i, rst_ni)
   `WSC_ASSERT(a_adopt_unlocked, adopt |-> !lock_q && decide_valid_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_skew_cleared_by_op, op_applied_i && !clear_i |=> !skew_valid_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_unknown_clears_hunt, report_unknown && !clear_i |=>
+              !lock_q && !swap_q && lane_seen_q == '0, clk_i, rst_ni)
+  `WSC_ASSERT(a_unknown_clears_histories, valid_i && delay_i.op && delay_i.unknown && !clear_i |=>
+              histories_fresh, clk_i, rst_ni)
+  `WSC_ASSERT(a_drop_unlocks, dropped |-> lock_q && !lock_d && ev_unlock_d && !ev_lock_d, clk_i,
+              rst_ni)
+  `WSC_ASSERT(a_lock_follows_shift,
+              report_op && !report_unknown && lock_q &&
+              decide_delay_q.shift[0] == decide_delay_q.shift[1]
+              |-> align_now == align_q + lane_step[0], clk_i, rst_ni)
 
 endmodule

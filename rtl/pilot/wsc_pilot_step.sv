@@ -41,7 +41,12 @@ module wsc_pilot_step
     output logic                                  check_pilot_o,
     output xsym_t        [    NUM_POL-1:0]        check_sym_o,
     output logic         [    NUM_POL-1:0][  1:0] check_rot_o,
-    output logic         [            1:0]        check_errors_o
+    output logic         [            1:0]        check_errors_o,
+    output logic                                  check_first_o,
+    output format_e                               check_format_first_o,
+    output format_e                               check_format_before_o,
+    output format_e                               check_format_pilot_o,
+    output format_e                               check_format_last_o
 );
 
   localparam int unsigned SLOT_W = (S > 1) ? $clog2(S) : 1;
@@ -113,6 +118,35 @@ module wsc_pilot_step
   end
 
   // ===========================================================================
+  // Lock held back behind a delay change
+  // ===========================================================================
+
+  // The hunt state of the last clock does not yet hold the move of a delay
+  // change worked here in the last three clocks, so those blocks and this
+  // one are worked without lock rather than at stale pilot positions.
+  localparam int unsigned HUNT_LAG = 3;
+
+  logic [HUNT_LAG-1:0] changed_d, changed_q;
+  logic changed;
+  logic lock_now;
+  logic swap_now;
+
+  assign changed  = valid_i && delay_change(tag_i.delay);
+  assign lock_now = lock_q && !changed && changed_q == '0;
+  assign swap_now = swap_q && lock_now;
+  assign changed_d = {changed_q[HUNT_LAG-2:0], changed};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      changed_q <= '0;
+    end else if (clear_i) begin
+      changed_q <= '0;
+    end else begin
+      changed_q <= changed_d;
+    end
+  end
+
+  // ===========================================================================
   // Lane exchange and pilot symbols
   // ===========================================================================
 
@@ -122,7 +156,7 @@ module wsc_pilot_step
 
   always_comb begin
     for (int o = 0; o < NUM_POL; o++) begin
-      lane[o]           = sym_i[o^int'(swap_q)];
+      lane[o]           = sym_i[o^int'(swap_now)];
       pilot_sym[o]      = lane[o][slot_q];
       pilot_quadrant[o] = quadrant_of(pilot_sym[o]);
     end
@@ -138,7 +172,6 @@ module wsc_pilot_step
   pilot_count_t [NUM_POL-1:0] run_length_d, run_length_q;
   quadrant_t slip_value_d, slip_value_q;
   pilot_count_t slip_length_d, slip_length_q;
-  logic [EPOCH_W-1:0] last_epoch_d, last_epoch_q;
   logic last_lock_d, last_lock_q;
   logic last_swap_d, last_swap_q;
   logic decoding_d, decoding_q;
@@ -167,7 +200,6 @@ module wsc_pilot_step
     run_length_d   = run_length_q;
     slip_value_d   = slip_value_q;
     slip_length_d  = slip_length_q;
-    last_epoch_d   = last_epoch_q;
     last_lock_d    = last_lock_q;
     last_swap_d    = last_swap_q;
     decoding_d     = decoding_q;
@@ -187,7 +219,7 @@ module wsc_pilot_step
     delta          = '0;
     number_step    = '0;
 
-    if (!lock_q) begin
+    if (!lock_now) begin
       correction_d   = '0;
       resolved_d     = '0;
       run_length_d   = '0;
@@ -200,8 +232,8 @@ module wsc_pilot_step
       number_valid_d = 1'b0;
     end else if (valid_i) begin
       // Restart before the block's own pilot
-      swap_change = swap_q != last_swap_q;
-      restart     = tag_i.epoch != last_epoch_q || !last_lock_q || swap_change;
+      swap_change = swap_now != last_swap_q;
+      restart     = tag_i.delay.op || !last_lock_q || swap_change;
       if (swap_change) begin
         correction_d = {correction_q[0], correction_q[1]};
         decoding_d   = 1'b0;
@@ -235,7 +267,7 @@ module wsc_pilot_step
     correction_before = correction_d;
     resolved_before   = resolved_d;
 
-    if (lock_q && valid_i && here_q && known_q) begin
+    if (lock_now && valid_i && here_q && known_q) begin
       // Common cycle slip
       if (resolved_before == '1) begin
         if (delta[0] == delta[1] && delta[0] != '0) begin
@@ -273,7 +305,7 @@ module wsc_pilot_step
       end
     end
 
-    if (lock_q && valid_i && here_q) begin
+    if (lock_now && valid_i && here_q) begin
       // Frame number, differentially on pilots 8 to 15
       if (pilot_q == PILOT_SYNC_LAST) begin
         last_quad_d = pilot_quadrant;
@@ -309,9 +341,8 @@ module wsc_pilot_step
     end
 
     if (valid_i) begin
-      last_epoch_d = tag_i.epoch;
-      last_lock_d  = lock_q;
-      last_swap_d  = swap_q;
+      last_lock_d = lock_now;
+      last_swap_d = swap_now;
     end
   end
 
@@ -323,7 +354,6 @@ module wsc_pilot_step
       run_length_q   <= '0;
       slip_value_q   <= '0;
       slip_length_q  <= '0;
-      last_epoch_q   <= '0;
       last_lock_q    <= 1'b0;
       last_swap_q    <= 1'b0;
       decoding_q     <= 1'b0;
@@ -340,7 +370,6 @@ module wsc_pilot_step
       run_length_q   <= '0;
       slip_value_q   <= '0;
       slip_length_q  <= '0;
-      last_epoch_q   <= '0;
       last_lock_q    <= 1'b0;
       last_swap_q    <= 1'b0;
       decoding_q     <= 1'b0;
@@ -357,7 +386,6 @@ module wsc_pilot_step
       run_length_q   <= run_length_d;
       slip_value_q   <= slip_value_d;
       slip_length_q  <= slip_length_d;
-      last_epoch_q   <= last_epoch_d;
       last_lock_q    <= last_lock_d;
       last_swap_q    <= last_swap_d;
       decoding_q     <= decoding_d;
@@ -413,7 +441,7 @@ module wsc_pilot_step
     frame_align_d = '0;
     if (valid_i) begin
       zp_tag_d = tag_i;
-      if (lock_q) begin
+      if (lock_now) begin
         zp_tag_d.tag.frame_start = start;
         for (int o = 0; o < NUM_POL; o++) begin
           for (int i = 0; i < S; i++) begin
@@ -489,6 +517,11 @@ module wsc_pilot_step
   xsym_t [NUM_POL-1:0] check_sym_q;
   logic [NUM_POL-1:0][1:0] check_rot_q;
   logic [1:0] check_errors_q;
+  logic check_first_q;
+  format_e check_format_first_q;
+  format_e check_format_before_q;
+  format_e check_format_pilot_q;
+  format_e check_format_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -509,15 +542,24 @@ module wsc_pilot_step
       check_errors_q   <= '0;
     end else begin
       check_valid_q    <= valid_i;
-      check_clear_q    <= valid_i && (!lock_q || restart);
+      check_clear_q    <= valid_i && (!lock_now || restart);
       check_start_q    <= start;
       check_resolved_q <= resolved_before == '1;
-      check_pilot_q    <= valid_i && lock_q && here_q && known_q;
+      check_pilot_q    <= valid_i && lock_now && here_q && known_q;
       for (int o = 0; o < NUM_POL; o++) begin
         check_rot_q[o] <= correction_before[o] - expect_q[o];
       end
       check_errors_q <= errors;
     end
+  end
+
+  // Formats of the symbols around the pilot, for the window of the check
+  always_ff @(posedge clk_i) begin
+    check_first_q          <= slot_q == '0;
+    check_format_first_q   <= symbol_format(tag_i.tag, 0);
+    check_format_before_q  <= symbol_format(tag_i.tag, (int'(slot_q) + S - 1) % S);
+    check_format_pilot_q   <= symbol_format(tag_i.tag, int'(slot_q));
+    check_format_last_q    <= symbol_format(tag_i.tag, S - 1);
   end
 
   always_ff @(posedge clk_i) begin
@@ -532,6 +574,11 @@ module wsc_pilot_step
   assign check_sym_o      = check_sym_q;
   assign check_rot_o      = check_rot_q;
   assign check_errors_o   = check_errors_q;
+  assign check_first_o    = check_first_q;
+  assign check_format_first_o  = check_format_first_q;
+  assign check_format_before_o = check_format_before_q;
+  assign check_format_pilot_o  = check_format_pilot_q;
+  assign check_format_last_o   = check_format_last_q;
 
   // ===========================================================================
   // Assertions
@@ -564,8 +611,12 @@ module wsc_pilot_step
   `WSC_ASSERT(a_align_at_start, frame_align_q.valid |-> zp_tag_q.tag.frame_start, clk_i, rst_ni)
   `WSC_ASSERT(a_align_range, {1'b0, frame_align_q.pos_delta} < (FRAME_POS_W + 1)'(FRAME_BLOCKS),
               clk_i, rst_ni)
-  `WSC_ASSERT(a_start_on_pilot, start |-> lock_q && here_q && pilot_q == '0, clk_i, rst_ni)
+  `WSC_ASSERT(a_start_on_pilot, start |-> lock_now && here_q && pilot_q == '0, clk_i, rst_ni)
   `WSC_ASSERT_STATIC(s_frame_blocks_power_of_two, (FRAME_BLOCKS & (FRAME_BLOCKS - 1)) == 0)
-  `WSC_ASSERT(a_resolved_when_locked, !lock_q |=> resolved_q == '0, clk_i, rst_ni)
+  `WSC_ASSERT(a_resolved_when_locked, !lock_now |=> resolved_q == '0, clk_i, rst_ni)
+  `WSC_ASSERT(a_no_lock_behind_change, (changed || changed_q != '0) |-> !lock_now && !swap_now,
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_restart_on_report, valid_i && lock_now && tag_i.delay.op |-> restart, clk_i,
+              rst_ni)
 
 endmodule

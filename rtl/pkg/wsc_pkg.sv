@@ -61,9 +61,16 @@ package wsc_pkg;
   localparam int unsigned LEAK_W          = 5;
   localparam int unsigned ROT_ANGLE_W     = 10;
   localparam int unsigned ROT_PHASOR_W    = 16;
-  localparam int unsigned EPOCH_W         = 4;
+  // The epoch covers every operation that can be applied while an older
+  // epoch is still compared; the registers show its low bits
+  localparam int unsigned EPOCH_W         = 6;
+  localparam int unsigned REG_EPOCH_W     = 4;
   // Signed shift of one butterfly row in symbols (2*shift T/2 positions)
   localparam int unsigned SHIFT_W         = 3;
+  // Summed output delay of a delay report, in symbols
+  localparam int unsigned DELAY_W         = 6;
+  localparam int          DELAY_MIN       = -16;
+  localparam int          DELAY_MAX       = 15;
 
   // Smallest CMA gain shift of the stable range: a committed
   // gain 2^-m with m below this value raises the gain-range status.
@@ -321,12 +328,46 @@ package wsc_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Block tag behind the butterfly, with the coefficient epoch and the row
-  // shifts of the operation that began it
+  // What coefficient operations did to the delay of each output
+  typedef struct packed {
+    logic                                   op;
+    logic                                   unknown;
+    logic signed [NUM_POL-1:0][DELAY_W-1:0] shift;
+  } delay_report_t;
+
+  localparam delay_report_t DELAY_EMPTY = '0;
+
+  // Older report first. A sum past the range becomes an unknown change.
+  function automatic delay_report_t delay_merge(delay_report_t older, delay_report_t newer);
+    delay_report_t merged;
+    logic [NUM_POL-1:0][DELAY_W-1:0] sum;
+    logic outside;
+    outside = 1'b0;
+    for (int p = 0; p < NUM_POL; p++) begin
+      logic signed [DELAY_W:0] total;
+      total = (DELAY_W + 1)'($signed(older.shift[p])) + (DELAY_W + 1)'($signed(newer.shift[p]));
+      if (total < (DELAY_W + 1)'(DELAY_MIN) || total > (DELAY_W + 1)'(DELAY_MAX)) begin
+        outside = 1'b1;
+      end
+      sum[p] = total[DELAY_W-1:0];
+    end
+    merged.op      = older.op | newer.op;
+    merged.unknown = older.unknown | newer.unknown | outside;
+    merged.shift   = merged.unknown ? '0 : sum;
+    return merged;
+  endfunction
+
+  // A delay change moves an output: unknown, or a shift of either row
+  function automatic logic delay_change(delay_report_t report);
+    return report.op && (report.unknown || report.shift != '0);
+  endfunction
+
+  // Block tag behind the butterfly, with the coefficient epoch and the delay
+  // report of the operations since the previous valid block
   typedef struct packed {
     blk_tag_t                tag;
     logic [EPOCH_W-1:0]      epoch;
-    logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift;
+    delay_report_t           delay;
   } xtag_t;
 
   // Committed (active) configuration, copied from the shadows at a commit
