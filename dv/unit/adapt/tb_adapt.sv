@@ -133,7 +133,7 @@ module tb_adapt
   logic                               acc_sat;
   coef_set_t                          coef;
   logic [EPOCH_W-1:0]                 coef_epoch;
-  logic signed [NUM_POL-1:0][SHIFT_W-1:0] coef_shift;
+  delay_report_t                      coef_delay;
   logic                               coef_load;
 
   wsc_blind_error #(
@@ -239,7 +239,7 @@ module tb_adapt
     .acc_sat_o   (acc_sat),
     .coef_o      (coef),
     .coef_epoch_o(coef_epoch),
-    .coef_shift_o(coef_shift),
+    .coef_delay_o(coef_delay),
     .coef_load_o (coef_load),
     .acc_epoch_o (fls_acc_epoch)
   );
@@ -377,7 +377,7 @@ module tb_adapt
   bit          pend_shift;
   int          pend_shifts[NUM_POL];
   int          pend_centre;
-  logic signed [NUM_POL-1:0][SHIFT_W-1:0] bank_shift;
+  delay_report_t bank_delay;
   coef_set_t   stage_q;
   cfg_t        cfg_q;
   bit          commit_q;
@@ -557,7 +557,8 @@ module tb_adapt
       x_new.tag.tag.format_lane = '0;
       x_new.tag.tag.frame_start = r_rec.frame_start;
       x_new.tag.epoch = bank_epoch;
-      x_new.tag.shift = bank_shift;
+      x_new.tag.delay = bank_delay;
+      bank_delay = DELAY_EMPTY;
     end else begin
       for (int q = 0; q < pols; q++) begin
         for (int n = 0; n < samples; n++) begin
@@ -631,7 +632,7 @@ module tb_adapt
   int m_coef_re[COEF_WORDS];
   int m_coef_im[COEF_WORDS];
   int m_coef_epoch;
-  int m_coef_shift;
+  int m_coef_delay;
   int m_coef_load;
   int m_acc_epoch;
 
@@ -756,7 +757,7 @@ module tb_adapt
                       int'(dpc_epoch), int'(op_load), m_stage_re, m_stage_im, int'(op_reinit),
                       int'(centre_shift), int'(op_shift), int'(row_shift[0]), int'(row_shift[1]),
                       int'(op_rotate), int'(rot_angle), m_sel_slot, m_op_ack, m_op_cancel,
-                      m_acc_sat, m_coef_re, m_coef_im, m_coef_epoch, m_coef_shift, m_coef_load,
+                      m_acc_sat, m_coef_re, m_coef_im, m_coef_epoch, m_coef_delay, m_coef_load,
                       m_acc_epoch);
   endfunction
 
@@ -806,8 +807,12 @@ module tb_adapt
     if (acc_sat !== 1'(m_acc_sat)) mismatch("acc_sat", 0, m_acc_sat, acc_sat);
     if (coef_load !== 1'(m_coef_load)) mismatch("coef_load", 0, m_coef_load, coef_load);
     if (coef_epoch !== EPOCH_W'(m_coef_epoch)) mismatch("coef_epoch", 0, m_coef_epoch, coef_epoch);
-    if ({coef_shift[1], coef_shift[0]} !== {SHIFT_W'(m_coef_shift >> 4), SHIFT_W'(m_coef_shift)}) begin
-      mismatch("coef_shift", 0, m_coef_shift, {coef_shift[1], coef_shift[0]});
+    // Delay report as one word of the model: shift of row 0 in bits 5:0, of
+    // row 1 in bits 13:8, op in bit 16 and unknown in bit 17
+    if (int'({coef_delay.unknown, coef_delay.op, 2'b00, coef_delay.shift[1], 2'b00,
+              coef_delay.shift[0]}) != m_coef_delay) begin
+      mismatch("coef_delay", 0, m_coef_delay, {coef_delay.unknown, coef_delay.op, 2'b00,
+                                               coef_delay.shift[1], 2'b00, coef_delay.shift[0]});
     end
     if (fls_acc_epoch !== EPOCH_W'(m_acc_epoch)) mismatch("acc_epoch", 0, m_acc_epoch, fls_acc_epoch);
     // The registered set always matches the bank, so it is compared in
@@ -919,7 +924,7 @@ module tb_adapt
     r_prev = '0;
     bank = identity_set();
     bank_epoch = '0;
-    bank_shift = '0;
+    bank_delay = DELAY_EMPTY;
   endfunction
 
   // Shifts and centring shifts within the range of the taps
@@ -1057,7 +1062,7 @@ module tb_adapt
     if (coef_load === 1'b1) begin
       bank = coef;
       bank_epoch = coef_epoch;
-      bank_shift = coef_shift;
+      bank_delay = delay_merge(bank_delay, coef_delay);
     end
     for (int i = x_depth - 1; i > 0; i--) x_line[i] = x_line[i-1];
     x_line[0] = x_new;
@@ -1243,7 +1248,7 @@ module tb_adapt
     pend_shift = 1'b0;
     pend_shifts = '{0, 0};
     pend_centre = 0;
-    bank_shift = '0;
+    bank_delay = DELAY_EMPTY;
     $display("tb_adapt test %s seed %0d S=%0d T=%0d", test_name, seed, S, T);
 
     case (test_name)

@@ -68,7 +68,7 @@ package wsc_tb_adapt_pkg;
     output int     coef_re    [COEF_WORDS],
     output int     coef_im    [COEF_WORDS],
     output int     coef_epoch,
-    output int     coef_shift,
+    output int     coef_delay,
     output int     coef_load,
     output int     acc_epoch
   );

@@ -51,6 +51,7 @@ module tb_pilot
   logic          z_valid;
   z_block_t      z_sym;
   xtag_t         z_tag;
+  logic          op_applied;
   logic          zp_valid;
   z_block_t      zp_sym;
   xtag_t         zp_tag;
@@ -69,6 +70,7 @@ module tb_pilot
     .z_valid_i     (z_valid),
     .z_sym_i       (z_sym),
     .z_tag_i       (z_tag),
+    .op_applied_i  (op_applied),
     .zp_valid_o    (zp_valid),
     .zp_sym_o      (zp_sym),
     .zp_tag_o      (zp_tag),
@@ -106,10 +108,16 @@ module tb_pilot
   real         angle[NUM_POL] = '{0.0, 0.0};
   real         noise = 2.0;
 
-  // Tag: coefficient epoch and the offset of the control unit's counter
-  int unsigned epoch = 0;
-  int          tag_shift[NUM_POL] = '{0, 0};
-  int unsigned counter_offset = 0;
+  // Tag: coefficient epoch, the delay report that the next block carries,
+  // the operation strobe and the offset of the control unit's counter
+  int unsigned   epoch = 0;
+  delay_report_t delay_pending = DELAY_EMPTY;
+  bit            op_pulse = 1'b0;
+  int unsigned   counter_offset = 0;
+
+  // Format switch of the transmitter and the tags at a transmit index
+  int            switch_format = -1;
+  longint        switch_at = -1;
 
   // Configuration fields of the pilot unit
   int unsigned lock_frames = 3;
@@ -190,8 +198,9 @@ module tb_pilot
   function automatic void transmit(longint unsigned m);
     int          position = int'(m % FRAME_SYMBOLS);
     int unsigned number = (first_number + int'(m / FRAME_SYMBOLS)) & 16'hFFFF;
-    int          step = level_step(format);
-    int          corner = step * (levels(format) - 1);
+    int          sent_format = (switch_at >= 0 && longint'(m) >= switch_at) ? switch_format : format;
+    int          step = level_step(sent_format);
+    int          corner = step * (levels(sent_format) - 1);
     int          slot = int'(m % TX_DEPTH);
     for (int p = 0; p < pols; p++) begin
       tx_pilot[p][slot] = pilots_on && (position % PILOT_SPACING) == 0;
@@ -200,8 +209,8 @@ module tb_pilot
         tx_re[p][slot] = (q == 0 || q == 3) ? corner : -corner;
         tx_im[p][slot] = (q == 0 || q == 1) ? corner : -corner;
       end else begin
-        tx_re[p][slot] = step * (2 * rng.range(0, levels(format) - 1) - levels(format) + 1);
-        tx_im[p][slot] = step * (2 * rng.range(0, levels(format) - 1) - levels(format) + 1);
+        tx_re[p][slot] = step * (2 * rng.range(0, levels(sent_format) - 1) - levels(sent_format) + 1);
+        tx_im[p][slot] = step * (2 * rng.range(0, levels(sent_format) - 1) - levels(sent_format) + 1);
       end
     end
   endfunction
@@ -257,6 +266,7 @@ module tb_pilot
     clear   = 1'b0;
     cfg     = '0;
     z_valid = 1'b0;
+    op_applied = 1'b0;
     z_sym   = '0;
     z_tag   = '0;
     rec_now = '{valid: 1'b0, aligned: 1'b0, pilot: '0, frame_start: 1'b0};
@@ -264,6 +274,7 @@ module tb_pilot
 
   task automatic drive();
     bit              valid;
+    bit              switching;
     longint unsigned position;
 
     if (!rst_ni) begin
@@ -288,18 +299,35 @@ module tb_pilot
     cfg.pilot_phase_thresh = 8'(phase_thresh);
 
     z_valid = valid;
+    op_applied = op_pulse;
+    op_pulse = 1'b0;
     position = counter_blocks + counter_offset;
     z_tag.tag.format = format_e'(format);
     z_tag.tag.format_prev = format_e'(format);
     z_tag.tag.format_lane = '0;
+    // A switch inside the block starts the new format at its lane
+    switching = valid && switch_at >= 0 && longint'(tx_next) + longint'(symbols) > switch_at;
+    if (switching) begin
+      int lane = (switch_at > longint'(tx_next)) ? int'(switch_at - longint'(tx_next)) : 0;
+      z_tag.tag.format = format_e'(switch_format);
+      if (lane > 0) begin
+        z_tag.tag.format_lane = LANE_W'(lane);
+      end else begin
+        z_tag.tag.format_prev = format_e'(switch_format);
+      end
+    end
     z_tag.tag.frame_pos = FRAME_POS_W'(position % FRAME_BLOCKS);
     z_tag.tag.frame_num = FRAME_NUM_W'(position / FRAME_BLOCKS);
     z_tag.tag.frame_start = (position % FRAME_BLOCKS) == 0;
     z_tag.epoch = EPOCH_W'(epoch);
-    z_tag.shift[0] = SHIFT_W'(tag_shift[0]);
-    z_tag.shift[1] = SHIFT_W'(tag_shift[1]);
+    z_tag.delay = delay_pending;
     if (valid) begin
       z_sym = make_z(rec_now);
+      if (!clear) delay_pending = DELAY_EMPTY;
+      if (switching) begin
+        format = switch_format;
+        switch_at = -1;
+      end
     end else begin
       rec_now = '{valid: 1'b0, aligned: 1'b0, pilot: '0, frame_start: 1'b0};
       for (int p = 0; p < pols; p++) begin
@@ -350,8 +378,11 @@ module tb_pilot
     m_z_tag[2] = int'(z_tag.epoch);
     m_z_tag[3] = int'(z_tag.tag.frame_pos);
     m_z_tag[4] = int'(z_tag.tag.frame_num);
-    m_z_tag[5] = int'($signed(z_tag.shift[0]));
-    m_z_tag[6] = int'($signed(z_tag.shift[1]));
+    // Word 6 is the operation strobe of the clock, which is no tag field
+    m_z_tag[5] = delay_word(z_tag.delay);
+    m_z_tag[6] = int'(op_applied);
+    m_z_tag[7] = int'(z_tag.tag.format_prev);
+    m_z_tag[8] = int'(z_tag.tag.format_lane);
     wsc_dpi_pilot_step(model, int'(rst_ni), int'(clear), int'(cfg.pilot_lock_frames),
                        int'(cfg.pilot_unlock_frames), int'(cfg.pilot_slip_pilots),
                        int'(cfg.pilot_dup_frames), int'(cfg.pilot_err_thresh),
@@ -382,10 +413,8 @@ module tb_pilot
       if (zp_tag.tag.frame_num !== FRAME_NUM_W'(m_zp_tag[4])) begin
         mismatch("zp_tag.frame_num", 0, m_zp_tag[4], zp_tag.tag.frame_num);
       end
-      for (int l = 0; l < NUM_POL; l++) begin
-        if (zp_tag.shift[l] !== SHIFT_W'(m_zp_tag[5+l])) begin
-          mismatch("zp_tag.shift", l, m_zp_tag[5+l], zp_tag.shift[l]);
-        end
+      if (delay_word(zp_tag.delay) != m_zp_tag[5]) begin
+        mismatch("zp_tag.delay", 0, m_zp_tag[5], delay_word(zp_tag.delay));
       end
       for (int p = 0; p < pols; p++) begin
         for (int k = 0; k < symbols; k++) begin
@@ -514,8 +543,25 @@ module tb_pilot
     @(posedge clk);
     clear_left = clocks;
     clear_first = 1'b1;
+    delay_pending = DELAY_EMPTY;
+    epoch = 0;
     wait_clocks(clocks + 1);
   endtask
+
+  // A coefficient operation: its strobe in the next clock, a new epoch, and
+  // its delay report merged into the one that the next block carries
+  function automatic void new_epoch(input bit unknown, input int shift0 = 0, input int shift1 = 0);
+    delay_report_t report = DELAY_EMPTY;
+    report.op = 1'b1;
+    report.unknown = unknown;
+    if (!unknown) begin
+      report.shift[0] = DELAY_W'(shift0);
+      report.shift[1] = DELAY_W'(shift1);
+    end
+    delay_pending = delay_merge(delay_pending, report);
+    epoch = (epoch + 1) % (1 << EPOCH_W);
+    op_pulse = 1'b1;
+  endfunction
 
   task automatic idle(input int unsigned clocks);
     int unsigned saved_num = valid_num;
@@ -587,6 +633,8 @@ module tb_pilot
       "resets":    test_resets();
       "random":    test_random();
       "skew":      test_skew();
+      "delays":    test_delays();
+      "formats":   test_formats();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

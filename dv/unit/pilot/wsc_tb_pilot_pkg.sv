@@ -12,7 +12,7 @@ package wsc_tb_pilot_pkg;
 
   localparam int unsigned SYMBOL_STRIDE = 16;
   localparam int unsigned SYMBOL_WORDS  = 32;
-  localparam int unsigned TAG_WORDS     = 7;
+  localparam int unsigned TAG_WORDS     = 9;
   localparam int unsigned STATUS_WORDS  = 12;
   localparam int unsigned EVENT_WORDS   = 5;
   localparam int unsigned ALIGN_WORDS   = 4;
@@ -43,6 +43,12 @@ package wsc_tb_pilot_pkg;
     output int     events    [EVENT_WORDS],
     output int     align     [ALIGN_WORDS]
   );
+
+  // Delay report as one word of the model: shift of row 0 in bits 5:0, of
+  // row 1 in bits 13:8, op in bit 16 and unknown in bit 17
+  function automatic int delay_word(delay_report_t report);
+    return int'({report.unknown, report.op, 2'b00, report.shift[1], 2'b00, report.shift[0]});
+  endfunction
 
   // Quadrant of pilot j of a frame, from the channel emulator's transmitter
   import "DPI-C" function int wsc_pilot_quadrant(input int pol, input int pilot,

@@ -149,7 +149,7 @@ task automatic test_slips();
 
   // A new epoch resolves it again
   @(posedge clk);
-  epoch = (epoch + 1) % 16;
+  new_epoch(1'b0);
   run_frames(3.0);
   expect_acquired("after the epoch that follows the quarter turn");
 
@@ -294,19 +294,19 @@ task automatic test_epochs();
     case (rng.range(0, 2))
       0: begin
         @(posedge clk);
-        epoch = (epoch + 1) % 16;
+        new_epoch(1'b0);
       end
       1: begin
         // A run of epochs in consecutive clocks
         for (int e = 0; e < 6; e++) begin
           @(posedge clk);
-          epoch = (epoch + rng.range(1, 15)) % 16;
+          new_epoch(1'b0);
         end
       end
       default: begin
         // An epoch with a new quadrant in both outputs
         @(posedge clk);
-        epoch = (epoch + 1) % 16;
+        new_epoch(1'b0);
         turns[0] = rng.range(0, 3);
         turns[1] = rng.range(0, 3);
       end
@@ -316,13 +316,13 @@ task automatic test_epochs();
   end
   check(event_count[1] == unlocks, "frame lock lost across epochs");
 
-  // The outputs change places while locked, with a new epoch as after a
-  // re-initialization
+  // The outputs change places while locked, with a new epoch that moves
+  // neither output
   truth_check = 1'b1;
   @(posedge clk);
   source[0] = 0;
   source[1] = 1;
-  epoch = (epoch + 1) % 16;
+  new_epoch(1'b0);
   run_frames(4.0);
   expect_acquired("after the swap ends");
   @(posedge clk);
@@ -503,7 +503,21 @@ task automatic test_random();
     case (rng.range(0, 7))
       0: set_channel(rng.chance(1, 2));
       1: slip_both(rng.range(1, 3));
-      2: epoch = (epoch + rng.range(1, 15)) % 16;
+      2: begin
+        // An operation of any kind, the shift with the channel delay it makes
+        case (rng.range(0, 2))
+          0: new_epoch(1'b0);
+          1: new_epoch(1'b1);
+          default: begin
+            int l = rng.range(0, 1);
+            int k = rng.range(-2, 2);
+            if (delay[l] + k >= 0) begin
+              delay[l] = delay[l] + k;
+              new_epoch(1'b0, (l == 0) ? k : 0, (l == 1) ? k : 0);
+            end
+          end
+        endcase
+      end
       3: begin
         source[0] = rng.range(0, 1);
         source[1] = rng.range(0, 1);
@@ -548,7 +562,6 @@ task automatic test_skew();
     bit  move_lane0 = (n % 2) == 1;
     soft_reset(2);
     @(posedge clk);
-    tag_shift = '{0, 0};
     truth_check = 1'b0;
     set_skewed(n >= 4, skew);
     set_gaps();
@@ -558,14 +571,14 @@ task automatic test_skew();
     check(status.skew_valid === 1'b1 && int'(status.skew) == skew,
           $sformatf("skew %0d: report valid %0b skew %0d", skew, status.skew_valid,
                     int'(status.skew)));
-    check(int'(status.skew_epoch) == int'(epoch % 16),
+    check(int'(status.skew_epoch) == int'(epoch),
           $sformatf("skew %0d: report epoch %0d, blocks carry %0d", skew, status.skew_epoch,
-                    epoch % 16));
+                    epoch));
 
     // An epoch without a shift clears the report until both syncs are seen
     // again, and then gives it under the new epoch
     @(posedge clk);
-    epoch = (epoch + 1) % 16;
+    new_epoch(1'b0);
     run_frames(0.01);
     idle(8);
     check(status.skew_valid === 1'b0, $sformatf("skew %0d: report kept across an epoch", skew));
@@ -578,12 +591,11 @@ task automatic test_skew();
     // The shift of one row, in the block that starts its epoch
     locks = event_count[0];
     @(posedge clk);
-    epoch = (epoch + 1) % 16;
     if (move_lane0) begin
-      tag_shift = '{delay[1] - delay[0], 0};
+      new_epoch(1'b0, delay[1] - delay[0], 0);
       delay[0] = delay[1];
     end else begin
-      tag_shift = '{0, delay[0] - delay[1]};
+      new_epoch(1'b0, 0, delay[0] - delay[1]);
       delay[1] = delay[0];
     end
     run_frames(0.1);
@@ -603,7 +615,6 @@ task automatic test_skew();
   // Beyond the report range no skew is given
   soft_reset(2);
   @(posedge clk);
-  tag_shift = '{0, 0};
   truth_check = 1'b0;
   set_skewed(1'b0, 20);
   run_frames(real'(lock_frames) + 2.5);
@@ -611,4 +622,230 @@ task automatic test_skew();
   check(status.skew_valid === 1'b0 && status.lock === 1'b0,
         $sformatf("skew 20: report valid %0b lock %0b", status.skew_valid, status.lock));
   check(event_count[4] == 0, "duplicate events on skewed outputs");
+endtask
+
+// ===========================================================================
+// Delay reports of the coefficient operations
+// ===========================================================================
+
+// Waits until the transmitter reaches the given symbol of a frame
+task automatic wait_frame_symbol(input int symbol);
+  longint unsigned base = tx_next - tx_next % FRAME_SYMBOLS + longint'(symbol);
+  if (base <= tx_next) base += FRAME_SYMBOLS;
+  while (tx_next < base) @(posedge clk);
+endtask
+
+// Skewed outputs, then the aligning shift in the middle of a sync word:
+// the histories follow the shift, so the straddled word is found and the
+// adopted lock survives an UNLOCK count of one
+task automatic straddle_shift(input int skew, input bit move_lane0, input bit gap_rotation,
+                              input string what);
+  int unsigned locks;
+  int unsigned unlocks;
+  soft_reset(2);
+  truth_check = 1'b0;
+  set_skewed(1'b0, skew);
+  set_gaps();
+  run_frames(real'(lock_frames) + 2.5);
+  idle(8);
+  check(status.skew_valid === 1'b1 && int'(status.skew) == skew,
+        $sformatf("%s: report valid %0b skew %0d", what, status.skew_valid, int'(status.skew)));
+  locks = event_count[0];
+  unlocks = event_count[1];
+  wait_frame_symbol(3 * PILOT_SPACING + PILOT_SPACING / 2);
+  if (gap_rotation) begin
+    // Shift and rotation in one gap, with no block between them
+    idle(2);
+    valid_num = 0;
+    burst_on = 0;
+    @(posedge clk);
+  end else begin
+    @(posedge clk);
+  end
+  if (move_lane0) begin
+    new_epoch(1'b0, delay[1] - delay[0], 0);
+    delay[0] = delay[1];
+  end else begin
+    new_epoch(1'b0, 0, delay[0] - delay[1]);
+    delay[1] = delay[0];
+  end
+  if (gap_rotation) begin
+    @(posedge clk);
+    new_epoch(1'b0);
+    @(posedge clk);
+    valid_num = 1;
+    valid_den = 1;
+  end
+  run_frames(0.1);
+  idle(8);
+  check(event_count[0] == locks + 1 && status.lock === 1'b1,
+        $sformatf("%s: %0d lock events at the shift", what, event_count[0] - locks));
+  check(status.skew_valid === 1'b0, $sformatf("%s: report after the shift", what));
+  run_frames(2.2);
+  idle(8);
+  check(event_count[1] == unlocks && status.lock === 1'b1,
+        $sformatf("%s: %0d unlock events after the shift", what, event_count[1] - unlocks));
+endtask
+
+task automatic test_delays();
+  int unsigned unlocks;
+  int unsigned report_epoch;
+
+  start_test();
+  format = 1;
+  noise = 3.0;
+  lock_frames = 3;
+  unlock_frames = 3;
+  acquire_once(1'b1, "before the loads");
+
+  // A load in tracking whose set moves both outputs a symbol later: lock is
+  // dropped at once, no pilot is marked at a stale position, and the hunt
+  // finds the frame again
+  unlocks = event_count[1];
+  @(posedge clk);
+  new_epoch(1'b1);
+  delay[0] = delay[0] + 1;
+  delay[1] = delay[1] + 1;
+  run_frames(0.05);
+  idle(8);
+  check(event_count[1] == unlocks + 1 && status.lock === 1'b0,
+        $sformatf("load in lock: %0d unlock events, lock %0b", event_count[1] - unlocks,
+                  status.lock));
+  run_frames(real'(lock_frames) + 4.5);
+  expect_acquired("after the load");
+
+  // A re-initialization that exchanges the outputs and moves them
+  unlocks = event_count[1];
+  set_gaps();
+  @(posedge clk);
+  new_epoch(1'b1);
+  source[0] = 0;
+  source[1] = 1;
+  delay[0] = delay[0] + 2;
+  delay[1] = delay[1] + 2;
+  run_frames(real'(lock_frames) + 4.5);
+  expect_acquired("after the re-initialization");
+  check(event_count[1] == unlocks + 1, "re-initialization: lock not dropped once");
+
+  // Rotations and a shift of both rows by the same amount keep frame lock
+  unlocks = event_count[1];
+  @(posedge clk);
+  new_epoch(1'b0);
+  run_frames(0.3);
+  @(posedge clk);
+  new_epoch(1'b0, 1, 1);
+  delay[0] = delay[0] + 1;
+  delay[1] = delay[1] + 1;
+  run_frames(3.0);
+  expect_acquired("after a common shift");
+  check(event_count[1] == unlocks, "a rotation or a common shift dropped frame lock");
+
+  // Aligning shifts across a sync word, with UNLOCK at one, and a shift
+  // followed in the same gap by a rotation
+  unlock_frames = 1;
+  straddle_shift(1, 1'b1, 1'b0, "straddle +1 on lane 0");
+  straddle_shift(-1, 1'b1, 1'b0, "straddle -1 on lane 0");
+  straddle_shift(2, 1'b0, 1'b0, "straddle -2 on lane 1");
+  straddle_shift(1, 1'b0, 1'b1, "shift and rotation in one gap");
+  unlock_frames = 3;
+
+  // A full turn of the epoch during a gap: every operation clears the
+  // stored skew report, so the report of the old blocks never looks current
+  soft_reset(2);
+  truth_check = 1'b0;
+  set_skewed(1'b0, 1);
+  set_gaps();
+  run_frames(real'(lock_frames) + 2.5);
+  idle(8);
+  check(status.skew_valid === 1'b1, "no skew report before the loads");
+  report_epoch = status.skew_epoch;
+  valid_num = 0;
+  burst_on = 0;
+  for (int n = 0; n < (1 << EPOCH_W); n++) begin
+    @(posedge clk);
+    new_epoch(1'b1);
+    @(posedge clk);
+  end
+  idle(4);
+  check(int'(epoch) == int'(report_epoch) && status.skew_valid === 1'b0,
+        $sformatf("loads in a gap: epoch %0d, report epoch %0d valid %0b", epoch,
+                  status.skew_epoch, status.skew_valid));
+  valid_num = 1;
+  valid_den = 1;
+  run_frames(real'(lock_frames) + 2.5);
+  idle(8);
+  check(status.skew_valid === 1'b1 && int'(status.skew_epoch) == int'(epoch),
+        "no skew report of the new epoch after the loads");
+
+  // The same with lock held: the hunt runs again after the gap
+  unlocks = event_count[1];
+  set_channel(1'b0);
+  truth_check = 1'b1;
+  run_frames(real'(lock_frames) + 4.5);
+  expect_acquired("before the loads in lock");
+  valid_num = 0;
+  burst_on = 0;
+  for (int n = 0; n < (1 << EPOCH_W) + 3; n++) begin
+    @(posedge clk);
+    new_epoch(1'b1);
+  end
+  idle(4);
+  set_gaps();
+  run_frames(real'(lock_frames) + 4.5);
+  expect_acquired("after the loads in lock");
+  check(event_count[1] == unlocks + 1, "loads in a gap: lock not dropped once");
+endtask
+
+// ===========================================================================
+// Phase-check windows across format switches
+// ===========================================================================
+
+task automatic test_formats();
+  int unsigned wrong_events;
+
+  start_test();
+  format = 1;
+  noise = 2.0;
+  phase_thresh = 24;
+  acquire_once(1'b0, "before the switches");
+
+  // 15 degrees apart fail in 16-QAM and pass in QPSK
+  @(posedge clk);
+  angle[0] = 7.5 * PI / 180.0;
+  angle[1] = -7.5 * PI / 180.0;
+  run_frames(2.5);
+  idle(8);
+  check(status.wrong_data === 1'b1, "16-QAM 15 degrees apart passed");
+
+  // A switch to QPSK at the received frame start: the window that ends there
+  // is judged in 16-QAM and fails, the first QPSK frame passes
+  wait_frame_symbol(FRAME_SYMBOLS / 2);
+  switch_format = 0;
+  switch_at = longint'(tx_next - tx_next % FRAME_SYMBOLS + FRAME_SYMBOLS);
+  wrong_events = event_count[3];
+  wait_frame_symbol(4 * S);
+  idle(8);
+  check(event_count[3] == wrong_events + 1 && status.wrong_data === 1'b1,
+        $sformatf("16-QAM window before the switch: %0d wrong events, wrong data %0b",
+                  event_count[3] - wrong_events, status.wrong_data));
+  run_frames(1.1);
+  idle(8);
+  check(status.phase_ok === 1'b1 && status.wrong_data === 1'b0,
+        $sformatf("first QPSK window: phase ok %0b", status.phase_ok));
+
+  // A switch back in the middle of a frame: that window mixes formats and is
+  // never judged, so the result stays until the first whole 16-QAM frame
+  wait_frame_symbol(FRAME_SYMBOLS / 2);
+  switch_format = 1;
+  switch_at = longint'(tx_next + 5);
+  wrong_events = event_count[3];
+  wait_frame_symbol(4 * S);
+  idle(8);
+  check(event_count[3] == wrong_events && status.phase_ok === 1'b1,
+        $sformatf("mixed window: %0d wrong events, phase ok %0b", event_count[3] - wrong_events,
+                  status.phase_ok));
+  run_frames(1.1);
+  idle(8);
+  check(event_count[3] == wrong_events + 1 && status.wrong_data === 1'b1,
+        $sformatf("first whole 16-QAM window: %0d wrong events", event_count[3] - wrong_events));
 endtask
