@@ -44,9 +44,11 @@ module wsc_coef_request_checker
   logic               load_raise_q;
   logic               reinit_raise_q;
   logic               rotate_raise_q;
+  logic               shift_raise_q;
   logic               load_pending_q;
   logic               reinit_pending_q;
   logic               rotate_pending_q;
+  logic               shift_pending_q;
   coef_op_e           op_ack_q;
   logic               load_event_q;
   logic               cancel_event_q;
@@ -62,9 +64,11 @@ module wsc_coef_request_checker
       load_raise_q     <= 1'b0;
       reinit_raise_q   <= 1'b0;
       rotate_raise_q   <= 1'b0;
+      shift_raise_q    <= 1'b0;
       load_pending_q   <= 1'b0;
       reinit_pending_q <= 1'b0;
       rotate_pending_q <= 1'b0;
+      shift_pending_q  <= 1'b0;
       op_ack_q         <= OP_NONE;
       load_event_q     <= 1'b0;
       cancel_event_q   <= 1'b0;
@@ -78,9 +82,11 @@ module wsc_coef_request_checker
       load_raise_q     <= load_raise;
       reinit_raise_q   <= reinit_raise;
       rotate_raise_q   <= rotate_raise;
+      shift_raise_q    <= shift_raise;
       load_pending_q   <= load_pending;
       reinit_pending_q <= reinit_pending;
       rotate_pending_q <= rotate_pending;
+      shift_pending_q  <= shift_pending;
       op_ack_q         <= op_ack;
       load_event_q     <= load_event;
       cancel_event_q   <= cancel_event;
@@ -98,10 +104,12 @@ module wsc_coef_request_checker
   // A request is pending in the next clock or its clock raises CANCEL
   logic reinit_kept;
   logic rotate_kept;
+  logic shift_kept;
   logic load_kept;
   // A pending request leaves only when applied, cancelled or soft reset
   logic reinit_left;
   logic rotate_left;
+  logic shift_left;
   logic load_left;
   // Nothing is applied twice or without its request
   logic ack_pending;
@@ -125,18 +133,24 @@ module wsc_coef_request_checker
                      || cancel_event_q;
   assign rotate_kept = !checked_q || !rotate_raise_q || soft_reset_q || rotate_pending
                      || cancel_event_q;
+  assign shift_kept = !checked_q || !shift_raise_q || soft_reset_q || shift_pending
+                    || cancel_event_q;
   assign load_kept = !checked_q || !load_raise_q || load_pending;
 
   assign reinit_left = !checked_q || !reinit_pending_q || reinit_pending || soft_reset_q
                      || (op_ack_q == OP_REINIT) || cancel_event_q;
   assign rotate_left = !checked_q || !rotate_pending_q || rotate_pending || soft_reset_q
                      || (op_ack_q == OP_ROTATE) || cancel_event_q;
+  assign shift_left = !checked_q || !shift_pending_q || shift_pending || soft_reset_q
+                    || (op_ack_q == OP_SHIFT) || cancel_event_q;
   assign load_left = !checked_q || !load_pending_q || load_pending || (op_ack_q == OP_LOAD);
 
   assign ack_pending = ((op_ack != OP_LOAD) || load_pending)
                     && ((op_ack != OP_REINIT) || reinit_pending)
-                    && ((op_ack != OP_ROTATE) || rotate_pending);
-  assign applied_once = !checked_q || (op_ack_q == OP_NONE) || (!reinit_pending && !rotate_pending);
+                    && ((op_ack != OP_ROTATE) || rotate_pending)
+                    && ((op_ack != OP_SHIFT) || shift_pending);
+  assign applied_once = !checked_q || (op_ack_q == OP_NONE)
+                     || (!reinit_pending && !rotate_pending && !shift_pending);
   assign load_once = !checked_q || (op_ack_q != OP_LOAD) || load_raise_q || !load_pending;
 
   assign cancel_real = !cancel_event || ((op_ack != OP_NONE) && (reinit_raise || rotate_raise
@@ -162,9 +176,11 @@ module wsc_coef_request_checker
     if (rst_ni) begin
       reinit_kept_a: assert (reinit_kept);
       rotate_kept_a: assert (rotate_kept);
+      shift_kept_a: assert (shift_kept);
       load_kept_a: assert (load_kept);
       reinit_left_a: assert (reinit_left);
       rotate_left_a: assert (rotate_left);
+      shift_left_a: assert (shift_left);
       load_left_a: assert (load_left);
       ack_pending_a: assert (ack_pending);
       applied_once_a: assert (applied_once);
@@ -180,6 +196,8 @@ module wsc_coef_request_checker
               clk_i, rst_ni)
   `WSC_ASSERT(rotate_kept_a, rotate_raise && !soft_reset && !cancel_event |=> rotate_pending,
               clk_i, rst_ni)
+  `WSC_ASSERT(shift_kept_a, shift_raise && !soft_reset && !cancel_event |=> shift_pending,
+              clk_i, rst_ni)
   `WSC_ASSERT(load_kept_a, load_raise |=> load_pending, clk_i, rst_ni)
   `WSC_ASSERT(reinit_left_a,
               reinit_pending && !soft_reset && op_ack != OP_REINIT && !cancel_event
@@ -187,9 +205,13 @@ module wsc_coef_request_checker
   `WSC_ASSERT(rotate_left_a,
               rotate_pending && !soft_reset && op_ack != OP_ROTATE && !cancel_event
               |=> rotate_pending, clk_i, rst_ni)
+  `WSC_ASSERT(shift_left_a,
+              shift_pending && !soft_reset && op_ack != OP_SHIFT && !cancel_event
+              |=> shift_pending, clk_i, rst_ni)
   `WSC_ASSERT(load_left_a, load_pending && op_ack != OP_LOAD |=> load_pending, clk_i, rst_ni)
   `WSC_ASSERT(ack_pending_a, ack_pending, clk_i, rst_ni)
-  `WSC_ASSERT(applied_once_a, op_ack != OP_NONE |=> !reinit_pending && !rotate_pending, clk_i,
+  `WSC_ASSERT(applied_once_a,
+              op_ack != OP_NONE |=> !reinit_pending && !rotate_pending && !shift_pending, clk_i,
               rst_ni)
   `WSC_ASSERT(load_once_a, op_ack == OP_LOAD && !load_raise |=> !load_pending, clk_i, rst_ni)
   `WSC_ASSERT(cancel_real_a, cancel_event |-> cancel_real, clk_i, rst_ni)

@@ -59,7 +59,7 @@ module wsc_fv_accum
       .epoch_step_o(),
       .coef_o      (),
       .coef_epoch_o(),
-      .coef_shift_o(),
+      .coef_delay_o(),
       .coef_load_o ()
   );
 

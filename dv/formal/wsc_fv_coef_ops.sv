@@ -5,6 +5,7 @@
 module wsc_fv_coef_ops
   import wsc_pkg::*;
   import wsc_adapt_pkg::*;
+  import wsc_pkg::SHIFT_W;
 #(
     parameter  int unsigned T              = 3,
     localparam int unsigned NUM_COUNTERS   = 16,
@@ -36,6 +37,8 @@ module wsc_fv_coef_ops
     input logic                   rot_req,
     input logic [ROT_ANGLE_W-1:0] rot_req_angle,
     input logic [    EPOCH_W-1:0] rot_req_epoch,
+    input logic                   shift_req,
+    input logic signed [NUM_POL-1:0][SHIFT_W-1:0] shift_value,
 
     // Gradient updates and other events
     input logic                                       adapt,
@@ -75,6 +78,8 @@ module wsc_fv_coef_ops
   logic                                           centred;
   logic                                           rotate_pending;
   logic       [ROT_ANGLE_W-1:0]                   rot_angle;
+  logic                                           shift_pending;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0]         shift_out;
   logic                                           op_dropped;
   logic       [EPOCH_W-1:0]                       acc_epoch;
   logic       [EPOCH_W-1:0]                       coef_epoch;
@@ -117,16 +122,16 @@ module wsc_fv_coef_ops
       .rot_angle_i     (rot_req_angle),
       .rot_epoch_i     (rot_req_epoch),
       .acc_epoch_i     (acc_epoch),
-      .shift_req_i     (1'b0),
-      .shift_i         ('0),
+      .shift_req_i     (shift_req),
+      .shift_i         (shift_value),
       .centre_done_i   (1'b1),
       .centre_shift_i  ('0),
       .op_ack_i        (op_ack),
       .reinit_pending_o(reinit_pending),
       .centred_o       (centred),
       .centre_shift_o  (),
-      .shift_pending_o (),
-      .shift_o         (),
+      .shift_pending_o (shift_pending),
+      .shift_o         (shift_out),
       .last_shift_o    (),
       .rotate_pending_o(rotate_pending),
       .rotate_angle_o  (rot_angle),
@@ -153,8 +158,8 @@ module wsc_fv_coef_ops
       .stage_i     (stage),
       .op_reinit_i (reinit_pending && centred),
       .centre_shift_i('0),
-      .op_shift_i  (1'b0),
-      .shift_i     ('0),
+      .op_shift_i  (shift_pending && !reinit_pending),
+      .shift_i     (shift_out),
       .op_rotate_i (rotate_pending && !reinit_pending),
       .rot_angle_i (rot_angle),
       .op_ack_o    (op_ack),
@@ -166,7 +171,7 @@ module wsc_fv_coef_ops
       .epoch_step_o(),
       .coef_o      (active_coef),
       .coef_epoch_o(coef_epoch),
-      .coef_shift_o(),
+      .coef_delay_o(),
       .coef_load_o ()
   );
 
@@ -207,13 +212,13 @@ module wsc_fv_coef_ops
       .load_raise    (load_write || seq_load),
       .reinit_raise  (singular || duplicate),
       .rotate_raise  (rot_req),
-      .shift_raise   (1'b0),
+      .shift_raise   (shift_req),
       .rotate_epoch  (rot_req_epoch),
       .acc_epoch     (acc_epoch),
       .load_pending  (load_pending),
       .reinit_pending(reinit_pending),
       .rotate_pending(rotate_pending),
-      .shift_pending (1'b0),
+      .shift_pending (shift_pending),
       .op_ack        (op_ack),
       .load_event    (events[EV_LOAD]),
       .reinit_event  (events[EV_REINIT]),
@@ -235,6 +240,11 @@ module wsc_fv_coef_ops
       load_applied_c: cover (op_ack == OP_LOAD);
       reinit_applied_c: cover (op_ack == OP_REINIT);
       rotate_applied_c: cover (op_ack == OP_ROTATE);
+      shift_applied_c: cover (op_ack == OP_SHIFT);
+
+      // A shift request that meets a rotation, either way
+      shift_over_rotation_c: cover ((op_ack == OP_SHIFT) && rotate_pending);
+      shift_raised_at_rotation_c: cover (shift_req && (op_ack == OP_ROTATE));
 
       // Requests cancelled, dropped and held off
       load_over_request_c: cover (op_cancel && (op_ack == OP_LOAD));
