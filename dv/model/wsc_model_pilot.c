@@ -650,7 +650,7 @@ static void pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t
   if (in->z_tag.delay.op) {
     histories_move(u, &in->z_tag.delay);
   }
-  if (wsc_delay_change(in->z_tag.delay)) {
+  if (wsc_delay_change(in->z_tag.delay) && !in->z_tag.delay.unknown) {
     u->moved_r = u->r;
   }
 

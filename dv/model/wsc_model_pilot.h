@@ -50,7 +50,7 @@ int          wsc_pilot_quadrant_of(int pol, int pilot);
 /* Hunt state for test stimulus: the received symbol index of the next block,
  * the tracked pilot 7 index and frame count of each raw lane, and the
  * received symbol index of the last block worked in P whose delay report
- * moved an output (-1 before the first) */
+ * holds a known shift (-1 before the first) */
 enum {
   WSC_PILOT_PROBE_R       = 0,
   WSC_PILOT_PROBE_TRACK_0 = 1,
