@@ -84,7 +84,9 @@ module wsc_false_lock
   logic [FLS_GRID_W-1:0] best;
   logic [FLS_SUM_W-1:0] best_sum;
 
-  logic start, restart, count_en, to_pick, decide, rotate;
+  logic start, restart, format_restart, count_en, to_pick, decide, rotate;
+  // Format that a start or a format restart loads into the search
+  format_e format_load;
   logic ready_next;
   // Pair of the next clock counts unless a port stops it, once per sum
   (* keep *) logic [FLS_GRID-1:0] count_ready_q;
@@ -141,7 +143,11 @@ module wsc_false_lock
 
   always_comb begin
     start = fls_start_i && !clear_i;
-    restart = !start && state_q != FLS_IDLE && acc_epoch_i != search_epoch_q;
+    format_restart = !start && state_q != FLS_IDLE && valid_q[FLS_COUNT_CLK] &&
+        format_q[FLS_COUNT_CLK] != search_format_q;
+    restart = format_restart ||
+        (!start && state_q != FLS_IDLE && acc_epoch_i != search_epoch_q);
+    format_load = start ? cfg_i.format : format_q[FLS_COUNT_CLK];
 
     count_en = state_q == FLS_COLLECT && !start && !restart && valid_q[FLS_COUNT_CLK] &&
         epoch_q[FLS_COUNT_CLK] == search_epoch_q && format_q[FLS_COUNT_CLK] == search_format_q &&
@@ -181,7 +187,7 @@ module wsc_false_lock
       below_next = count_q != pairs_q;
     end
     epoch_next = (start || restart) ? acc_epoch_i : search_epoch_q;
-    format_next = start ? cfg_i.format : search_format_q;
+    format_next = (start || format_restart) ? format_load : search_format_q;
     ready_next = !clear_i && state_d == FLS_COLLECT && valid_q[FLS_COUNT_CLK-1] &&
         epoch_q[FLS_COUNT_CLK-1] == epoch_next && format_q[FLS_COUNT_CLK-1] == format_next &&
         below_next;
@@ -216,12 +222,14 @@ module wsc_false_lock
       state_q <= state_d;
       pick_q  <= pick_d;
       if (start) begin
-        pairs_q         <= cfg_i.fls_pairs;
-        pairs_last_q    <= cfg_i.fls_pairs - 1'b1;
-        margin_q        <= cfg_i.fls_margin;
-        search_format_q <= cfg_i.format;
+        pairs_q      <= cfg_i.fls_pairs;
+        pairs_last_q <= cfg_i.fls_pairs - 1'b1;
+        margin_q     <= cfg_i.fls_margin;
+      end
+      if (start || format_restart) begin
+        search_format_q <= format_load;
         for (int f = 0; f < FLS_GRID; f++) begin
-          offset_used_q[f] <= f < fls_offsets(cfg_i.format);
+          offset_used_q[f] <= f < fls_offsets(format_load);
         end
       end
       if (start || restart) begin
@@ -261,7 +269,7 @@ module wsc_false_lock
     for (int f = 0; f < FLS_GRID; f++) begin
       if (start || restart) begin
         logic used;
-        used = start ? f < fls_offsets(cfg_i.format) : offset_used_q[f];
+        used = (start || format_restart) ? f < fls_offsets(format_load) : offset_used_q[f];
         low_q[f]       <= '0;
         high_q[f]      <= '0;
         carry_q[f]     <= 1'b0;
@@ -432,7 +440,29 @@ module wsc_false_lock
   `WSC_ASSERT(a_ready_ahead, count_ready_q == {FLS_GRID{count_ready}}, clk_i, rst_ni)
   `WSC_ASSERT(a_count_en_ready, count_en |-> count_ready_q[0], clk_i, rst_ni)
 
+  // The sums of a search hold the pairs of one format
+  format_e counted_format_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_format_q <= FMT_QPSK;
+    end else if (count_en) begin
+      counted_format_q <= format_q[FLS_COUNT_CLK];
+    end
+  end
+
+  `WSC_ASSERT(a_one_format_counted,
+              count_en && count_q != '0 |-> format_q[FLS_COUNT_CLK] == counted_format_q, clk_i,
+              rst_ni)
+  `WSC_ASSERT(a_format_restart_loads,
+              format_restart && !clear_i |=> (search_format_q == $past(format_load)) &&
+                  (count_q == FLS_COUNT_W'(0)) && (state_q == FLS_COLLECT),
+              clk_i, rst_ni)
+
   `WSC_COVER(rotation_c, rot_valid_q, clk_i, rst_ni)
+  `WSC_COVER(format_restart_collect_c, format_restart && state_q == FLS_COLLECT && count_q != '0,
+             clk_i, rst_ni)
+  `WSC_COVER(format_restart_pick_c, format_restart && state_q == FLS_PICK, clk_i, rst_ni)
   `WSC_COVER(no_rotation_c, done_q && !rotated_q, clk_i, rst_ni)
   `WSC_COVER(restart_collect_c, restart && state_q == FLS_COLLECT, clk_i, rst_ni)
   `WSC_COVER(restart_pick_c, restart && state_q == FLS_PICK, clk_i, rst_ni)

@@ -88,6 +88,7 @@ module wsc_apb_regs
     input logic                                 dpc_en_i,
     input logic                                 freq_fine_i,
     input logic                                 frame_stale_i,
+    input logic                                 frame_hold_i,
     input logic                                 reinit_pending_i,
     input logic                                 rotate_pending_i,
     input logic                                 shift_pending_i,
@@ -171,6 +172,7 @@ module wsc_apb_regs
   localparam int unsigned STATUS_ROTATE_PEND = 21;
   localparam int unsigned STATUS_FREQ_FINE = 22;
   localparam int unsigned STATUS_SHIFT_PEND = 23;
+  localparam int unsigned STATUS_FRAME_HOLD = 24;
   localparam int unsigned SKEW_SKEW = 0;
   localparam int unsigned SKEW_VALID = 6;
   localparam int unsigned SKEW_EPOCH = 8;
@@ -574,6 +576,7 @@ module wsc_apb_regs
     single_word[I_STATUS][STATUS_ROTATE_PEND] = rotate_pending_i;
     single_word[I_STATUS][STATUS_FREQ_FINE] = freq_fine_i;
     single_word[I_STATUS][STATUS_SHIFT_PEND] = shift_pending_i;
+    single_word[I_STATUS][STATUS_FRAME_HOLD] = frame_hold_i;
     single_word[I_STATUS][STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
     single_word[I_STATUS][STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
     single_word[I_STATUS][STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;

@@ -30,9 +30,13 @@ module wsc_commit
 
     // Received frame from the pilot unit
     input  frame_align_t frame_align_i,
+    input  logic         pilot_lock_i,
+    input  logic         ev_lock_i,
     input  logic         ev_unlock_i,
     input  logic         ev_los_set_i,
+    input  logic         track_entry_i,
     output logic         frame_stale_o,
+    output logic         frame_hold_o,
 
     output logic                   commit_apply_o,
     output logic                   cfg_commit_o,
@@ -156,6 +160,37 @@ module wsc_commit
   assign frame_stale_o = stale_q;
 
   // ===========================================================================
+  // Hold until the pilots confirm the frame
+  // ===========================================================================
+
+  logic lock_hold_q;
+  logic loss_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_hold_q <= 1'b0;
+      loss_hold_q <= 1'b0;
+    end else if (soft_reset_i) begin
+      lock_hold_q <= 1'b0;
+      loss_hold_q <= 1'b0;
+    end else begin
+      if (ev_lock_i) begin
+        lock_hold_q <= 1'b1;
+      end else if (frame_align_i.valid) begin
+        lock_hold_q <= 1'b0;
+      end
+
+      if (ev_los_set_i && (aligned_q || pilot_lock_i)) begin
+        loss_hold_q <= 1'b1;
+      end else if (track_entry_i) begin
+        loss_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign frame_hold_o = lock_hold_q || loss_hold_q;
+
+  // ===========================================================================
   // Pending commit
   // ===========================================================================
 
@@ -172,7 +207,7 @@ module wsc_commit
   // A target up to half the number space behind counts as reached
   assign target_distance = number_q - target_q;
   assign target_reached  = !at_frame_q || (!stale_q && !target_distance[FRAME_NUM_W-1]);
-  assign commit_apply_o  = pending_q && boundary && target_reached;
+  assign commit_apply_o  = pending_q && boundary && target_reached && !frame_hold_o;
 
   // A write in the clock of a boundary acts after the commit of that clock
   always_comb begin
@@ -212,12 +247,14 @@ module wsc_commit
   assign cfg_commit_o         = cfg_commit_q;
 
   // New format from the lane of the received frame start
-  logic format_split;
+  logic    format_split;
+  format_e block_format;
 
   assign format_split         = commit_apply_o && (shadow_format_i != active_format_i) &&
                                 (lane_q != '0);
-  assign in_tag_o.format      = commit_apply_o ? shadow_format_i : active_format_i;
-  assign in_tag_o.format_prev = format_split ? active_format_i : in_tag_o.format;
+  assign block_format         = commit_apply_o ? shadow_format_i : active_format_i;
+  assign in_tag_o.format      = block_format;
+  assign in_tag_o.format_prev = format_split ? active_format_i : block_format;
   assign in_tag_o.format_lane = format_split ? lane_q : '0;
   assign in_tag_o.frame_start = boundary;
   assign in_tag_o.frame_pos   = position_q;
@@ -256,7 +293,22 @@ module wsc_commit
   `WSC_ASSERT(frame_cleared_in_soft_reset_a, soft_reset_i |=> number_q == '0 && position_q == '0,
               clk_i, rst_ni)
 
+  // No commit lands on a boundary that the pilots have not confirmed
+  `WSC_ASSERT(no_commit_in_hold_a, frame_hold_o |-> !commit_apply_o, clk_i, rst_ni)
+  `WSC_ASSERT(lock_hold_set_a, ev_lock_i && !soft_reset_i |=> lock_hold_q, clk_i, rst_ni)
+  `WSC_ASSERT(lock_hold_clear_a,
+              lock_hold_q && frame_align_i.valid && !ev_lock_i |=> !lock_hold_q, clk_i, rst_ni)
+  `WSC_ASSERT(loss_hold_set_a,
+              ev_los_set_i && (aligned_q || pilot_lock_i) && !soft_reset_i |=> loss_hold_q, clk_i,
+              rst_ni)
+  `WSC_ASSERT(loss_hold_clear_a,
+              loss_hold_q && track_entry_i && !ev_los_set_i |=> !loss_hold_q, clk_i, rst_ni)
+  `WSC_ASSERT(hold_cleared_in_soft_reset_a, soft_reset_i |=> !frame_hold_o, clk_i, rst_ni)
+
   `WSC_COVER(commit_at_target_c, commit_apply_o && at_frame_q, clk_i, rst_ni)
+  `WSC_COVER(commit_held_lock_c, pending_q && boundary && lock_hold_q, clk_i, rst_ni)
+  `WSC_COVER(commit_held_loss_c, pending_q && boundary && loss_hold_q, clk_i, rst_ni)
+  `WSC_COVER(commit_after_hold_c, commit_apply_o && $past(frame_hold_o), clk_i, rst_ni)
   `WSC_COVER(commit_split_c, format_split, clk_i, rst_ni)
   `WSC_COVER(realign_carry_c, frame_align_i.valid && carry, clk_i, rst_ni)
   `WSC_COVER(target_held_stale_c, pending_q && at_frame_q && boundary && stale_q, clk_i, rst_ni)

@@ -143,11 +143,13 @@ module wsc_ctrl
 
   seq_state_e                                   seq_state;
   logic                                         seq_change;
+  logic                                         seq_track_entry;
   logic                                         seq_identity;
   logic                                         seq_fls_start;
   logic                                         fls_start_write;
   logic                                         fls_start_q;
   logic                                         frame_stale;
+  logic                                         frame_hold;
   logic                                         reinit_pending;
   logic                                         rotate_pending;
   logic                                         centred;
@@ -241,6 +243,7 @@ module wsc_ctrl
       .dpc_en_i         (dpc_en_o),
       .freq_fine_i      (freq_fine_o),
       .frame_stale_i    (frame_stale),
+      .frame_hold_i     (frame_hold),
       .reinit_pending_i (reinit_pending),
       .rotate_pending_i (rotate_pending),
       .shift_pending_i  (shift_pending),
@@ -287,9 +290,13 @@ module wsc_ctrl
       .shadow_format_i  (shadow_format),
       .active_format_i  (active_cfg.format),
       .frame_align_i    (frame_align_i),
+      .pilot_lock_i     (pilot_status_i.lock),
+      .ev_lock_i        (pilot_events_i.lock),
       .ev_unlock_i      (pilot_events_i.unlock),
       .ev_los_set_i     (ev_los_set_i),
+      .track_entry_i    (seq_track_entry),
       .frame_stale_o    (frame_stale),
+      .frame_hold_o     (frame_hold),
       .commit_apply_o   (commit_apply),
       .cfg_commit_o     (cfg_commit_o),
       .commit_pending_o (commit_pending),
@@ -435,6 +442,7 @@ module wsc_ctrl
       .ev_wrong_i     (pilot_events_i.wrong),
       .state_o        (seq_state),
       .change_o       (seq_change),
+      .track_entry_o  (seq_track_entry),
       .adapt_o        (adapt_o),
       .err_mode_o     (err_mode_o),
       .dpc_en_o       (dpc_en_o),

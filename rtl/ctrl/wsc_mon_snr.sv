@@ -100,10 +100,13 @@ module wsc_mon_snr
   errors_t errors_d;
   levels_t levels_d;
   format_e [MON_SYMBOLS-1:0] sym_format;
+  logic    [MON_SYMBOLS-1:0] sym_counted;
 
+  // Symbols before the format lane belong to the window of the old format
   always_comb begin
     for (int i = 0; i < MON_SYMBOLS; i++) begin
-      sym_format[i] = symbol_format(z_tag_i, i * S / MON_SYMBOLS);
+      sym_format[i]  = symbol_format(z_tag_i, i * S / MON_SYMBOLS);
+      sym_counted[i] = 32'(z_tag_i.format_lane) <= i * S / MON_SYMBOLS;
     end
   end
 
@@ -142,7 +145,7 @@ module wsc_mon_snr
     for (int p = 0; p < NUM_POL; p++) begin
       for (int j = 0; j < DIMS; j++) begin
         for (int f = 0; f < NUM_FORMATS; f++) begin
-          if (sym_format[j/2] == format_e'(f)) begin
+          if (sym_counted[j/2] && (sym_format[j/2] == format_e'(f))) begin
             levels_d[p][j] = format_levels[f][p][j];
             errors_d[p][j] = format_errors[f][p][j];
           end
@@ -248,52 +251,70 @@ module wsc_mon_snr
 
   logic                                   block_valid;
   format_e                                block_format;
+  format_e                                last_format_q;
+  logic                                   format_start;
   logic    [     WINDOW_COUNT_W-1:0]             count_q;
+  logic    [     WINDOW_COUNT_W-1:0]             count_base;
   logic    [       WINDOW_COUNT_W:0]             count_next;
   logic                                   window_end;
   logic    [NUM_POL-1:0][TOTAL_W-1:0]     error_total_q;
   logic    [NUM_POL-1:0][TOTAL_W-1:0]     power_total_q;
+  logic    [NUM_POL-1:0][TOTAL_W-1:0]     error_base;
+  logic    [NUM_POL-1:0][TOTAL_W-1:0]     power_base;
+  logic    [NUM_POL-1:0][TOTAL_W-1:0]     error_with_block;
+  logic    [NUM_POL-1:0][TOTAL_W-1:0]     power_with_block;
   logic    [NUM_POL-1:0][TOTAL_W-1:0]     error_result_q;
   logic    [NUM_POL-1:0][TOTAL_W-1:0]     power_result_q;
   logic                                   result_valid_q;
-  format_e                                result_format_q;
 
   assign block_valid = valid_q[2];
   assign block_format = format_q[2];
-  assign count_next = {1'b0, count_q} + 1'b1;
+
+  // The first block of a new format restarts the window
+  assign format_start = block_valid && (block_format != last_format_q);
+  assign count_base = format_start ? '0 : count_q;
+  assign count_next = {1'b0, count_base} + 1'b1;
   assign window_end = block_valid && (32'(count_next) >= (32'd1 << window_i));
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      error_base[p]       = format_start ? '0 : error_total_q[p];
+      power_base[p]       = format_start ? '0 : power_total_q[p];
+      error_with_block[p] = error_base[p] + TOTAL_W'(block_error_q[p]);
+      power_with_block[p] = power_base[p] + TOTAL_W'(block_power_q[p]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q         <= '0;
-      error_total_q   <= '0;
-      power_total_q   <= '0;
-      error_result_q  <= '0;
-      power_result_q  <= '0;
-      result_valid_q  <= 1'b0;
-      result_format_q <= FMT_QPSK;
+      count_q        <= '0;
+      error_total_q  <= '0;
+      power_total_q  <= '0;
+      error_result_q <= '0;
+      power_result_q <= '0;
+      result_valid_q <= 1'b0;
+      last_format_q  <= FMT_QAM16;
     end else if (clear_i) begin
       count_q        <= '0;
       error_total_q  <= '0;
       power_total_q  <= '0;
       result_valid_q <= 1'b0;
+      last_format_q  <= FMT_QAM16;
     end else begin
       result_valid_q <= window_end;
+      if (block_valid) begin
+        last_format_q <= block_format;
+      end
       if (window_end) begin
-        count_q         <= '0;
-        error_total_q   <= '0;
-        power_total_q   <= '0;
-        result_format_q <= block_format;
-        for (int p = 0; p < NUM_POL; p++) begin
-          error_result_q[p] <= error_total_q[p] + TOTAL_W'(block_error_q[p]);
-          power_result_q[p] <= power_total_q[p] + TOTAL_W'(block_power_q[p]);
-        end
+        count_q        <= '0;
+        error_total_q  <= '0;
+        power_total_q  <= '0;
+        error_result_q <= error_with_block;
+        power_result_q <= power_with_block;
       end else if (block_valid) begin
-        count_q <= count_next[WINDOW_COUNT_W-1:0];
-        for (int p = 0; p < NUM_POL; p++) begin
-          error_total_q[p] <= error_total_q[p] + TOTAL_W'(block_error_q[p]);
-          power_total_q[p] <= power_total_q[p] + TOTAL_W'(block_power_q[p]);
-        end
+        count_q       <= count_next[WINDOW_COUNT_W-1:0];
+        error_total_q <= error_with_block;
+        power_total_q <= power_with_block;
       end
     end
   end
@@ -332,7 +353,6 @@ module wsc_mon_snr
   // Back-end stages after the window result: parts, difference, scaled,
   // clamped SNR with the automatic scale
   logic       [2:0]                               stage_valid_q;
-  format_e    [2:0]                               stage_format_q;
   log_parts_t [NUM_POL-1:0]                       error_parts_q;
   log_parts_t [NUM_POL-1:0]                       power_parts_q;
   logic       [2:0][NUM_POL-1:0]                  error_zero_q;
@@ -340,13 +360,12 @@ module wsc_mon_snr
   scaled_t    [NUM_POL-1:0]                       rounded_q;
   logic       [NUM_POL-1:0][SNR_W-1:0]            snr_d;
   logic       [NUM_POL-1:0][SNR_W-1:0]            snr_q;
-  logic       [NUM_POL-1:0][LLR_SCALE_W-1:0]      scale_q;
+  logic       [NUM_FORMATS-1:0][NUM_POL-1:0][LLR_SCALE_W-1:0] scale_q;
   logic                                           snr_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= '0;
-      stage_format_q <= {3{FMT_QPSK}};
       error_parts_q  <= '0;
       power_parts_q  <= '0;
       error_zero_q   <= '0;
@@ -354,7 +373,6 @@ module wsc_mon_snr
       rounded_q      <= '0;
     end else begin
       stage_valid_q  <= clear_i ? '0 : {stage_valid_q[1:0], result_valid_q};
-      stage_format_q <= {stage_format_q[1:0], result_format_q};
       error_zero_q   <= {error_zero_q[1:0], {(error_result_q[1] == '0), (error_result_q[0] == '0)}};
       for (int p = 0; p < NUM_POL; p++) begin
         logic signed [SCALED_W-1:0] scaled;
@@ -402,8 +420,10 @@ module wsc_mon_snr
     end else if (stage_valid_q[2]) begin
       snr_valid_q <= 1'b1;
       for (int p = 0; p < NUM_POL; p++) begin
-        snr_q[p]   <= snr_d[p];
-        scale_q[p] <= auto_scale(stage_format_q[2], snr_d[p]);
+        snr_q[p] <= snr_d[p];
+        for (int f = 0; f < NUM_FORMATS; f++) begin
+          scale_q[f][p] <= auto_scale(format_e'(f), snr_d[p]);
+        end
       end
     end
   end
@@ -415,8 +435,15 @@ module wsc_mon_snr
     snr_word_o[31]    = snr_valid_q;
   end
 
+  // Scale of the block entering the demapper, by its format
+  always_comb begin
+    scale_o = scale_q[0];
+    for (int f = 1; f < NUM_FORMATS; f++) begin
+      if (z_tag_i.format == format_e'(f)) scale_o = scale_q[f];
+    end
+  end
+
   assign scale_valid_o = snr_valid_q;
-  assign scale_o       = scale_q;
 
   // ===========================================================================
   // Assertions
@@ -431,7 +458,26 @@ module wsc_mon_snr
   `WSC_ASSERT(totals_no_overflow_a, !error_total_q[0][TOTAL_W-1] && !error_total_q[1][TOTAL_W-1],
               clk_i, rst_ni)
 
+  // A restart leaves the start block alone in the window
+  `WSC_ASSERT(restart_counts_one_a,
+              format_start && !window_end && !clear_i |=> count_q == WINDOW_COUNT_W'(1), clk_i,
+              rst_ni)
+  for (genvar p = 0; p < NUM_POL; p++) begin : g_restart_check
+    `WSC_ASSERT(restart_sums_a,
+                format_start && !window_end && !clear_i |=>
+                    error_total_q[p] == $past(TOTAL_W'(block_error_q[p])) &&
+                    power_total_q[p] == $past(TOTAL_W'(block_power_q[p])),
+                clk_i, rst_ni)
+  end
+
+  // A block split by a commit always starts a new format
+  `WSC_ASSERT(split_changes_format_a,
+              z_valid_i && (z_tag_i.format_lane != '0) |-> z_tag_i.format_prev != z_tag_i.format,
+              clk_i, rst_ni)
+
   `WSC_COVER(window_end_c, window_end, clk_i, rst_ni)
+  `WSC_COVER(format_restart_c, format_start && (count_q != '0), clk_i, rst_ni)
+  `WSC_COVER(format_split_c, z_valid_i && (z_tag_i.format_lane != '0), clk_i, rst_ni)
   `WSC_COVER(error_zero_c, stage_valid_q[2] && (error_zero_q[2] != '0), clk_i, rst_ni)
 
 endmodule

@@ -46,6 +46,7 @@ module wsc_seq
 
     output seq_state_e state_o,
     output logic       change_o,
+    output logic       track_entry_o,
     output logic       adapt_o,
     output err_mode_e  err_mode_o,
     output logic       dpc_en_o,
@@ -187,6 +188,7 @@ module wsc_seq
   end
 
   assign change_o = (state_d != state_q);
+  assign track_entry_o = change_o && (state_d == SEQ_TRACK);
 
   // ===========================================================================
   // State and counts
