@@ -163,31 +163,34 @@ module wsc_commit
   // Hold until the pilots confirm the frame
   // ===========================================================================
 
-  logic lock_hold_q;
-  logic loss_hold_q;
+  localparam int unsigned HOLD_LOCK = 0;
+  localparam int unsigned HOLD_LOSS = 1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_hold_q <= 1'b0;
-      loss_hold_q <= 1'b0;
-    end else if (soft_reset_i) begin
-      lock_hold_q <= 1'b0;
-      loss_hold_q <= 1'b0;
-    end else begin
-      if (ev_lock_i) begin
-        lock_hold_q <= 1'b1;
-      end else if (frame_align_i.valid) begin
-        lock_hold_q <= 1'b0;
-      end
+  logic [1:0] hold_d;
+  logic [1:0] hold_q;
+  logic       lock_hold_q;
+  logic       loss_hold_q;
 
-      if (ev_los_set_i && (aligned_q || pilot_lock_i)) begin
-        loss_hold_q <= 1'b1;
-      end else if (track_entry_i) begin
-        loss_hold_q <= 1'b0;
-      end
+  // A set in the clock of a clear wins
+  always_comb begin
+    hold_d = hold_q;
+    if (ev_lock_i) begin
+      hold_d[HOLD_LOCK] = 1'b1;
+    end else if (frame_align_i.valid) begin
+      hold_d[HOLD_LOCK] = 1'b0;
+    end
+    if (ev_los_set_i && (aligned_q || pilot_lock_i)) begin
+      hold_d[HOLD_LOSS] = 1'b1;
+    end else if (track_entry_i) begin
+      hold_d[HOLD_LOSS] = 1'b0;
+    end
+    if (soft_reset_i) begin
+      hold_d = '0;
     end
   end
 
+  assign lock_hold_q = hold_q[HOLD_LOCK];
+  assign loss_hold_q = hold_q[HOLD_LOSS];
   assign frame_hold_o = lock_hold_q || loss_hold_q;
 
   // ===========================================================================
@@ -233,11 +236,13 @@ module wsc_commit
       at_frame_q   <= 1'b0;
       target_q     <= '0;
       cfg_commit_q <= 1'b0;
+      hold_q       <= '0;
     end else begin
       pending_q    <= pending_d;
       at_frame_q   <= at_frame_d;
       target_q     <= target_d;
       cfg_commit_q <= commit_apply_o;
+      hold_q       <= hold_d;
     end
   end
 
