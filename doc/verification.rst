@@ -275,6 +275,50 @@ skew_los            a loss of signal while the shift is computed: the
 skew_restart        rows one symbol further apart than a shift can take, with
                     adaptation off: the skew is reported in SEQ_HUNT and
                     restarts acquisition with no shift
+fmt_pairs           six format switches in SEQ_TRACK, one for every ordered
+                    pair of formats, at frames chosen by the transmitter, with
+                    the automatic LLR scale over windows of 32 blocks: the
+                    first SNR result after each switch comes 32 blocks after
+                    the switch block, its code and the scale of the new format
+                    are noted, and there is no wrong-data event, no change of
+                    the sequencer state and no bit error at 30 dB
+fmt_run             50 switches between QPSK and 16-QAM in SEQ_TRACK, one every
+                    two frames, at the SNR of a QPSK BER of 1e-3: no
+                    wrong-data event, no change of the sequencer state and no
+                    symbol demapped in another format than sent
+fmt_search          a format switch at a target frame half a frame into a
+                    false-lock search of two frames of pairs: the search ends
+                    at least its pairs after the switch, in 16-QAM, and the
+                    frames on both sides are clean
+commit_lock         commits of both kinds written between frame lock and the
+                    realignment, at every lane as in commit_boundary: the
+                    target commit names a frame that the free-running counter
+                    has passed, and both land at the received frame start,
+                    the target at its frame and the other at the first
+                    boundary of the realigned counter
+commit_los          a next-boundary commit written during a loss of signal in
+                    SEQ_TRACK, at several lanes: it stays pending until the
+                    sequencer is back in SEQ_TRACK and lands at the boundary
+                    after the one of that clock, at the received frame start
+load_offcentre      a software load in SEQ_TRACK of a set with both main taps
+                    one symbol later: one loss of lock and no wrong data, and
+                    the slice tracks again with the pilots one symbol later
+                    and clean frames
+reinit_dgd          both rows staged on X on a channel with half a symbol of
+                    DGD: the re-initialization makes the pilot unit hunt
+                    again, and the slice tracks with the transmitted
+                    assignment and quadrants
+los_loads           128 software loads, twice the epochs, in a loss of signal
+                    from an idle input, of a set with both main taps one
+                    symbol later: one loss of lock, the pilots found one
+                    symbol later and confirmed in SEQ_RESUME, clean frames
+sync_straddle       a shift that lands between pilots 3 and 4 of a sync word,
+                    placed by a first run that measures where the shift lands:
+                    with UNLOCK of 1 the moved histories must match that sync
+                    word, so lock is kept into SEQ_TRACK
+skew_rotate         a false-lock rotation applied while the shift is computed,
+                    or cancelled by the shift request: the shift comes from
+                    the report of the new epoch, once, and the slice tracks
 ==================  ===========================================================
 
 Every skew test also checks, in every clock, that no shift is applied while
@@ -391,6 +435,18 @@ pilot skew            skews of -4 to 3 symbols reported with their epoch,
                       cleared by an epoch without a shift until both syncs are
                       seen again, and a shift epoch that moves the tracked lane
                       and locks without a new hunt; no report for 20 symbols
+pilot delays          delay reports of the coefficient operations: an aligning
+                      shift in the middle of a sync word with UNLOCK of one, a
+                      shift followed in the same gap by a rotation, a load in
+                      tracking that moves both outputs a symbol later, a
+                      re-initialization that exchanges and moves them,
+                      rotations and equal shifts that keep lock, and a full
+                      turn of the epoch during a gap with and without lock
+pilot formats         phase-check windows across format switches: 15 degrees
+                      between the outputs fail in 16-QAM and pass in QPSK, the
+                      window that ends at a switch is judged in its own format,
+                      and a window that a switch in mid-frame splits is never
+                      judged
 freq offsets          coarse pull-in from one offset to the next up to 200 MHz
                       in QPSK, then 16-QAM and 64-QAM over longer windows
 freq saturation       offsets beyond the range hold the word at the limit with
@@ -463,10 +519,20 @@ symbols on different
 polarizations
 a re-initialization of rows     dup_centre
 off the centre
-a stale skew report and a       skew_shift, skew_load, skew_reinit, skew_los
-shift that meets a load, a      and pilot skew; a shift that meets a rotation
-re-initialization or a loss of  only in adapt coef_ops (gradient engine
-signal                          priority and cancellation)
+a stale skew report and a       skew_shift, skew_load, skew_reinit, skew_los,
+shift that meets a load, a      skew_rotate and pilot skew, and the
+re-initialization, a rotation   coefficient-operation proof with a free shift
+or a loss of signal             request
+a software load or a            load_offcentre, reinit_dgd, los_loads and pilot
+re-initialization that moves    delays
+the outputs without a shift,
+and loads past the epoch range
+a sync word across a shift      sync_straddle and pilot delays
+a format change during a        fmt_search, fmt_pairs, fmt_run and pilot formats
+false-lock search, an SNR
+window or a pilot phase window
+a commit after frame lock and   commit_lock and commit_los
+after a loss of signal
 ==============================  ===============================================
 
 2.4 Cover points

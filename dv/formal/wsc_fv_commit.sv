@@ -21,8 +21,11 @@ module wsc_fv_commit
     input format_e                active_format,
 
     input frame_align_t frame_align,
+    input logic         pilot_lock,
+    input logic         ev_lock,
     input logic         ev_unlock,
-    input logic         ev_los_set
+    input logic         ev_los_set,
+    input logic         track_entry
 );
 
   localparam int unsigned FRAME_BLOCKS = FRAME_SYMBOLS / S;
@@ -48,6 +51,8 @@ module wsc_fv_commit
   // Unit
   // ===========================================================================
 
+  logic frame_hold;
+
   wsc_commit #(
       .S(S)
   ) u_commit (
@@ -64,9 +69,13 @@ module wsc_fv_commit
       .shadow_format_i  (shadow_format),
       .active_format_i  (active_format),
       .frame_align_i    (frame_align),
+      .pilot_lock_i     (pilot_lock),
+      .ev_lock_i        (ev_lock),
       .ev_unlock_i      (ev_unlock),
       .ev_los_set_i     (ev_los_set),
+      .track_entry_i    (track_entry),
       .frame_stale_o    (),
+      .frame_hold_o     (frame_hold),
       .commit_apply_o   (),
       .cfg_commit_o     (),
       .commit_pending_o (),
@@ -83,8 +92,13 @@ module wsc_fv_commit
   localparam logic [FRAME_POS_W-1:0] LAST_POSITION = FRAME_POS_W'(FRAME_BLOCKS - 1);
 
   logic waiting;
+  logic frame_hold_q;
 
   assign waiting = u_commit.boundary && u_commit.pending_q && u_commit.at_frame_q;
+
+  always_ff @(posedge clk_i) begin
+    frame_hold_q <= frame_hold;
+  end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -100,6 +114,8 @@ module wsc_fv_commit
       rewrite_at_apply_c: cover (u_commit.commit_apply_o && commit_request);
       cancel_c: cover (commit_cancel && u_commit.pending_q);
       format_split_c: cover (u_commit.format_split);
+      held_at_boundary_c: cover (u_commit.boundary && u_commit.pending_q && frame_hold);
+      apply_after_hold_c: cover (u_commit.commit_apply_o && frame_hold_q);
 
       // Frame counter
       frame_wrap_c: cover (in_valid && !soft_reset && !frame_align.valid

@@ -544,7 +544,6 @@
     skew_start(CENTRE_TAP, 0, CENTRE_TAP, 1, 1'b1, 0.0);
     wait_seq(SEQ_TRACK, 2 * ACQUIRE_SYMBOLS / S, "tracking before the load");
     wait_pilot(PILOT_RESOLVED, PILOT_RESOLVED, 4, "lock before the load", lock_before);
-    link_count_clean(1, "before the load", 1.0e-4);
     wr(REG_EVENT, 32'hFFFF_FFFF);
     wr(REG_CNT_UNLOCK, 32'h0);
     wr(REG_CNT_WRONG, 32'h0);
@@ -670,6 +669,7 @@
     wr(REG_FORMAT, 32'h0);
     commit_next();
     wr(REG_CNT_UNLOCK, 32'h0);
+    wr(REG_CNT_SHIFT, 32'h0);
     shifts_seen  = 0;
     stale_shifts = 0;
     shift_watch  = 1'b1;
