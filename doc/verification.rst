@@ -693,11 +693,14 @@ the following:
   re-initialization,
 * each applied coefficient operation, a load that cancels a request, a
   pending request cancelled by another operation, a stale rotation
-  dropped, a re-initialization held off by a rotation in flight and
-  counted events,
+  dropped, a re-initialization held off by a rotation in flight, a shift
+  applied over a pending rotation, a shift request raised in the clock of
+  a rotation and counted events,
 * a commit applied at once, one applied at its AT_FRAME target and one
-  past it, a commit held before its target or by a stale frame, a cancel,
-  a format split, a frame wrap and a realignment with carry,
+  past it, a commit held before its target, by a stale frame or by the
+  frame hold after lock or a loss of signal, one applied in the clock after
+  a hold ends, a cancel, a format split, a frame wrap and a realignment
+  with carry,
 * a saturated accumulator write and coefficient of either sign, rotation
   writes clamped on either side and a re-initialization of non-zero
   accumulators,
@@ -727,11 +730,11 @@ about 12.
 ==============  ====================================  ================  ======================  ======  =======
 Proof           Units and size                        Engine            Bound                   Result  Time
 ==============  ====================================  ================  ======================  ======  =======
-coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    7.7 s
+coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    26.1 s
                 wsc_grad_accum, wsc_event_counters,
-                T = 3
-commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    1.6 s
-commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    1.8 s
+                T = 3, shift request free
+commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    4.7 s
+commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    5.4 s
 seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
 seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
 accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    16.7 s
@@ -751,16 +754,20 @@ the deepest step at which a cover was reached and the depth of the task.
 Cover task           Engine            Covers  Reached  Step / depth  Time
 ===================  ================  ======  =======  ============  ======
 increment_sat_cover  smtbmc bitwuzla   9       9        4 / 6         6.8 s
-coef_ops_cover       smtbmc yices      10      10       5 / 8         8.5 s
-commit_s4_cover      smtbmc yices      11      11       4 / 8         1.1 s
-commit_s16_cover     smtbmc yices      11      11       4 / 8         1.1 s
+coef_ops_cover       smtbmc yices      13      13       5 / 8         31.3 s
+commit_s4_cover      smtbmc yices      13      13       4 / 8         4.5 s
+commit_s16_cover     smtbmc yices      13      13       4 / 8         4.1 s
 seq_cover            smtbmc yices      17      17       11 / 14       1.6 s
 accum_sat_cover      smtbmc bitwuzla   7       7        8 / 10        44.6 s
 counters_cover       smtbmc yices      7       7        17 / 20       2.1 s
 apb_cover            smtbmc yices      9       9        3 / 6         3.6 s
 ===================  ================  ======  =======  ============  ======
 
-The whole run of the 17 tasks took 130 s with ``JOBS=2`` at that load. A
+The whole run of the 17 tasks took 130 s with ``JOBS=2`` at that load.
+The rows of coef_ops and commit were measured again, with the shift
+request of the coefficient proof free and the hold flags in the commit
+checker, by the same runner for those six tasks with ``JOBS=3`` at a load
+average of about 30. A
 k-induction proof that passes holds in every reachable state, like one by
 abc pdr.
 
@@ -795,12 +802,12 @@ property of two clocks compares the clock with the one before.
      - coef_ops
      - the epoch advances by exactly one per applied operation and clears in
        soft reset
-   * - reinit_kept_a, rotate_kept_a, load_kept_a
+   * - reinit_kept_a, rotate_kept_a, shift_kept_a, load_kept_a
      - coef_ops
      - a raised request is pending in the next clock, or its clock raises
        CANCEL (outside soft reset), and a load request is always pending in
        the next clock
-   * - reinit_left_a, rotate_left_a, load_left_a
+   * - reinit_left_a, rotate_left_a, shift_left_a, load_left_a
      - coef_ops
      - a pending request leaves only when applied, cancelled (with CANCEL) or
        cleared by soft reset, and a pending load only when applied
@@ -827,8 +834,9 @@ property of two clocks compares the clock with the one before.
      - a commit applies only with an accepted block at position 0
    * - on_time_a
      - commit
-     - a commit applies only when pending and, with AT_FRAME, only while the
-       frame number is not stale and meets the target
+     - a commit applies only when pending and the frame is not held and,
+       with AT_FRAME, only while the frame number is not stale and meets the
+       target
    * - not_late_a
      - commit
      - a pending commit applies at the first boundary that meets its rule
@@ -851,6 +859,12 @@ property of two clocks compares the clock with the one before.
      - commit
      - the frame number becomes stale on UNLOCK or LOS while aligned and only
        a realignment or soft reset clears it
+   * - hold_rule_a
+     - commit
+     - FRAME_HOLD is the OR of the lock hold, set by a LOCK event and cleared
+       by a realignment, and the loss hold, set by LOS_SET while aligned or
+       locked and cleared by the entry to SEQ_TRACK, a set winning over a
+       clear and soft reset clearing both
    * - format_tag_a
      - commit
      - the boundary block of a commit carries the shadow format
