@@ -496,7 +496,7 @@
 #define WSC_ACQ_HUNT_RESET_S4        0x00420800u
 #define WSC_FLS_RESET                0x01000080u
 #define WSC_FREQ_RESET               0x00004641u
-#define WSC_PILOT_RESET              0x18102233u
+#define WSC_PILOT_RESET              0x16102233u
 #define WSC_SING_RESET               0x00001420u
 #define WSC_MON_RESET                0x00000008u
 #define WSC_CMA_MOD_A_RESET          0x547B4000u

@@ -341,7 +341,7 @@ module wsc_apb_regs
       W_ACQ_HUNT: return {8'h00, 4'd4, 4'd2, BLOCKS_8192};
       W_FLS:      return 32'h0100_0080;
       W_FREQ:     return 32'h0000_4641;
-      W_PILOT:    return 32'h1810_2233;
+      W_PILOT:    return 32'h1610_2233;
       W_SING:     return 32'h0000_1420;
       W_MON:       return 32'h0000_0008;
       W_CMA_MOD_A: return {16'd21627, 16'd16384};
