@@ -25,8 +25,12 @@ module wsc_commit_checker
     input format_e                active_format_i,
 
     input frame_align_t frame_align_i,
+    input logic         pilot_lock_i,
+    input logic         ev_lock_i,
     input logic         ev_unlock_i,
     input logic         ev_los_set_i,
+    input logic         track_entry_i,
+    input logic         frame_hold_o,
 
     input logic                   commit_apply_o,
     input logic                   cfg_commit_o,
@@ -49,12 +53,28 @@ module wsc_commit_checker
   logic                   boundary;
   logic [FRAME_NUM_W-1:0] distance;
   logic                   due;
+  logic                   lock_wait_q;
+  logic                   loss_wait_q;
 
-  // Frame F meets target G when (F - G) mod 2^16 < 2^15, and never while stale
+  // Frame F meets target G when (F - G) mod 2^16 < 2^15, and never while
+  // stale or while the pilots have not confirmed the frame
   assign boundary = in_valid_i && !soft_reset_i && (position_q == '0);
   assign distance = number_q - target_q;
-  assign due = pending_q && boundary
+  assign due = pending_q && boundary && !lock_wait_q && !loss_wait_q
             && (!at_frame_q || (!stale_q && (distance < FRAME_NUM_W'(1 << (FRAME_NUM_W - 1)))));
+
+  // Hold flags: from frame lock to the realignment, and from a loss of
+  // signal to the next entry to SEQ_TRACK
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_wait_q <= 1'b0;
+      loss_wait_q <= 1'b0;
+    end else begin
+      lock_wait_q <= !soft_reset_i && (ev_lock_i || (lock_wait_q && !frame_align_i.valid));
+      loss_wait_q <= !soft_reset_i && ((ev_los_set_i && (aligned_q || pilot_lock_i))
+                                       || (loss_wait_q && !track_entry_i));
+    end
+  end
 
   // ===========================================================================
   // Reference frame counter and pending commit, one clock behind
@@ -127,6 +147,7 @@ module wsc_commit_checker
   logic counter_cleared;
   logic position_range;
   logic stale_rule;
+  logic hold_rule;
   logic format_tag;
 
   assign at_boundary = !commit_apply_o || boundary;
@@ -147,6 +168,7 @@ module wsc_commit_checker
   assign counter_cleared = !checked_q || !soft_q || (position_q == '0 && number_q == '0);
   assign position_range = (32'(position_q) < FRAME_BLOCKS);
   assign stale_rule = !checked_q || (stale_q == (stale_set_q || stale_keep_q));
+  assign hold_rule = frame_hold_o == (lock_wait_q || loss_wait_q);
   assign format_tag = (in_tag_o.format == (commit_apply_o ? shadow_format_i : active_format_i))
                    && (in_tag_o.frame_start == boundary);
 
@@ -170,6 +192,7 @@ module wsc_commit_checker
       counter_cleared_a: assert (counter_cleared);
       position_range_a: assert (position_range);
       stale_rule_a: assert (stale_rule);
+      hold_rule_a: assert (hold_rule);
       format_tag_a: assert (format_tag);
     end
   end
@@ -193,6 +216,7 @@ module wsc_commit_checker
               rst_ni)
   `WSC_ASSERT(position_range_a, position_range, clk_i, rst_ni)
   `WSC_ASSERT(stale_rule_a, checked_q |-> stale_rule, clk_i, rst_ni)
+  `WSC_ASSERT(hold_rule_a, hold_rule, clk_i, rst_ni)
   `WSC_ASSERT(format_tag_a, format_tag, clk_i, rst_ni)
 `endif
 

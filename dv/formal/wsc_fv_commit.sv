@@ -21,8 +21,11 @@ module wsc_fv_commit
     input format_e                active_format,
 
     input frame_align_t frame_align,
+    input logic         pilot_lock,
+    input logic         ev_lock,
     input logic         ev_unlock,
-    input logic         ev_los_set
+    input logic         ev_los_set,
+    input logic         track_entry
 );
 
   localparam int unsigned FRAME_BLOCKS = FRAME_SYMBOLS / S;
@@ -64,9 +67,13 @@ module wsc_fv_commit
       .shadow_format_i  (shadow_format),
       .active_format_i  (active_format),
       .frame_align_i    (frame_align),
+      .pilot_lock_i     (pilot_lock),
+      .ev_lock_i        (ev_lock),
       .ev_unlock_i      (ev_unlock),
       .ev_los_set_i     (ev_los_set),
+      .track_entry_i    (track_entry),
       .frame_stale_o    (),
+      .frame_hold_o     (),
       .commit_apply_o   (),
       .cfg_commit_o     (),
       .commit_pending_o (),
@@ -100,6 +107,8 @@ module wsc_fv_commit
       rewrite_at_apply_c: cover (u_commit.commit_apply_o && commit_request);
       cancel_c: cover (commit_cancel && u_commit.pending_q);
       format_split_c: cover (u_commit.format_split);
+      lock_held_c: cover (u_commit.pending_q && u_commit.boundary && u_commit.lock_hold_q);
+      loss_held_c: cover (u_commit.pending_q && u_commit.boundary && u_commit.loss_hold_q);
 
       // Frame counter
       frame_wrap_c: cover (in_valid && !soft_reset && !frame_align.valid
