@@ -236,3 +236,27 @@ run that covers it. A finding whose test does not exist yet says so.
      - Top-level test ``monitors`` (PDL of 0 to 3 dB along the X and Y
        axes and at 45 degrees, DGD of 0 to 1 symbol; the points other
        than 3 dB and 1 symbol run in ``make monitors-long``).
+   * - A format change during a false-lock search leaves W_f sums built
+       from the test phases of two formats, and an SNR window across the
+       change sets the LLR scale from powers of both. After a loss of
+       signal the held frame lock gives boundaries that the pilots have
+       not confirmed, and between frame lock and the realignment the
+       free-running counter does, so a commit lands on one of them.
+     - medium
+     - The W_f sums and the SNR window restart at the first symbol of a
+       new format, and the search goes on in that format. The automatic
+       LLR scale of a block follows its own format, from the last SNR
+       until the first full window of that format. A commit of either kind
+       waits while the frame is held, from frame lock until the
+       realignment and from a loss of signal until the sequencer next
+       enters SEQ_TRACK, which STATUS.FRAME_HOLD shows.
+     - Top-level tests ``fmt_search`` (a format commit half a frame into
+       a search, which ends at least K blocks after the switch),
+       ``fmt_pairs`` (switches in SEQ_TRACK between every ordered pair of
+       formats with the automatic LLR scale, the first SNR window after
+       each switch and no WRONG, restart or bit error), ``fmt_run`` (50
+       switches between QPSK and 16-QAM at the QPSK BER 1e-3 SNR),
+       ``commit_lock`` (commits of both kinds between frame lock and the
+       realignment, at several lanes) and ``commit_los`` (a next-boundary
+       commit written during a LOS in SEQ_TRACK). The formal proofs
+       ``commit_s4`` and ``commit_s16`` include the hold flags.
