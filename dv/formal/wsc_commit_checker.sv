@@ -53,34 +53,28 @@ module wsc_commit_checker
   logic                   boundary;
   logic [FRAME_NUM_W-1:0] distance;
   logic                   due;
+  logic                   lock_wait_q;
+  logic                   loss_wait_q;
 
-  // Hold flags: from a LOCK event to the next realignment, and from a loss
-  // of signal while aligned or locked to the next entry to SEQ_TRACK; a set
-  // wins over a clear, and soft reset clears both
-  logic lock_hold_q;
-  logic loss_hold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_hold_q <= 1'b0;
-      loss_hold_q <= 1'b0;
-    end else if (soft_reset_i) begin
-      lock_hold_q <= 1'b0;
-      loss_hold_q <= 1'b0;
-    end else begin
-      if (ev_lock_i) lock_hold_q <= 1'b1;
-      else if (frame_align_i.valid) lock_hold_q <= 1'b0;
-      if (ev_los_set_i && (aligned_q || pilot_lock_i)) loss_hold_q <= 1'b1;
-      else if (track_entry_i) loss_hold_q <= 1'b0;
-    end
-  end
-
-  // Frame F meets target G when (F - G) mod 2^16 < 2^15, never while stale,
-  // and no commit is due while the frame is held
+  // Frame F meets target G when (F - G) mod 2^16 < 2^15, and never while
+  // stale or while the pilots have not confirmed the frame
   assign boundary = in_valid_i && !soft_reset_i && (position_q == '0);
   assign distance = number_q - target_q;
-  assign due = pending_q && boundary && !lock_hold_q && !loss_hold_q
+  assign due = pending_q && boundary && !lock_wait_q && !loss_wait_q
             && (!at_frame_q || (!stale_q && (distance < FRAME_NUM_W'(1 << (FRAME_NUM_W - 1)))));
+
+  // Hold flags: from frame lock to the realignment, and from a loss of
+  // signal to the next entry to SEQ_TRACK
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_wait_q <= 1'b0;
+      loss_wait_q <= 1'b0;
+    end else begin
+      lock_wait_q <= !soft_reset_i && (ev_lock_i || (lock_wait_q && !frame_align_i.valid));
+      loss_wait_q <= !soft_reset_i && ((ev_los_set_i && (aligned_q || pilot_lock_i))
+                                       || (loss_wait_q && !track_entry_i));
+    end
+  end
 
   // ===========================================================================
   // Reference frame counter and pending commit, one clock behind
@@ -174,7 +168,7 @@ module wsc_commit_checker
   assign counter_cleared = !checked_q || !soft_q || (position_q == '0 && number_q == '0);
   assign position_range = (32'(position_q) < FRAME_BLOCKS);
   assign stale_rule = !checked_q || (stale_q == (stale_set_q || stale_keep_q));
-  assign hold_rule = (frame_hold_o == (lock_hold_q || loss_hold_q));
+  assign hold_rule = frame_hold_o == (lock_wait_q || loss_wait_q);
   assign format_tag = (in_tag_o.format == (commit_apply_o ? shadow_format_i : active_format_i))
                    && (in_tag_o.frame_start == boundary);
 

@@ -51,8 +51,6 @@ module wsc_fv_commit
   // Unit
   // ===========================================================================
 
-  logic frame_hold;
-
   wsc_commit #(
       .S(S)
   ) u_commit (
@@ -75,7 +73,7 @@ module wsc_fv_commit
       .ev_los_set_i     (ev_los_set),
       .track_entry_i    (track_entry),
       .frame_stale_o    (),
-      .frame_hold_o     (frame_hold),
+      .frame_hold_o     (),
       .commit_apply_o   (),
       .cfg_commit_o     (),
       .commit_pending_o (),
@@ -92,13 +90,8 @@ module wsc_fv_commit
   localparam logic [FRAME_POS_W-1:0] LAST_POSITION = FRAME_POS_W'(FRAME_BLOCKS - 1);
 
   logic waiting;
-  logic frame_hold_q;
 
   assign waiting = u_commit.boundary && u_commit.pending_q && u_commit.at_frame_q;
-
-  always_ff @(posedge clk_i) begin
-    frame_hold_q <= frame_hold;
-  end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -114,8 +107,8 @@ module wsc_fv_commit
       rewrite_at_apply_c: cover (u_commit.commit_apply_o && commit_request);
       cancel_c: cover (commit_cancel && u_commit.pending_q);
       format_split_c: cover (u_commit.format_split);
-      held_at_boundary_c: cover (u_commit.boundary && u_commit.pending_q && frame_hold);
-      apply_after_hold_c: cover (u_commit.commit_apply_o && frame_hold_q);
+      lock_held_c: cover (u_commit.pending_q && u_commit.boundary && u_commit.lock_hold_q);
+      loss_held_c: cover (u_commit.pending_q && u_commit.boundary && u_commit.loss_hold_q);
 
       // Frame counter
       frame_wrap_c: cover (in_valid && !soft_reset && !frame_align.valid
