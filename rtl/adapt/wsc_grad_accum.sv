@@ -322,7 +322,9 @@ module wsc_grad_accum
       OP_SHIFT: begin
         op_delay.op = 1'b1;
         for (int p = 0; p < NUM_POL; p++) begin
-          op_delay.shift[p] = DELAY_W'($signed(shift_i[p]));
+          logic signed [SHIFT_W-1:0] row_shift;
+          row_shift = shift_i[p];
+          op_delay.shift[p] = DELAY_W'(int'(row_shift));
         end
       end
       OP_ROTATE: begin

@@ -130,10 +130,10 @@ module wsc_bf_bank
   // A new epoch reaches the blocks with its operation in the report
   `WSC_ASSERT(a_epoch_reported, !$past(clear_i) && $past(load_i) && epoch_q != $past(epoch_q)
               |-> delay_q.op, clk_i, rst_ni)
-  `WSC_ASSERT(a_report_in_range, $signed(delay_q.shift[0]) >= DELAY_W'(DELAY_MIN) &&
-              $signed(delay_q.shift[1]) >= DELAY_W'(DELAY_MIN) &&
-              $signed(delay_q.shift[0]) <= DELAY_W'(DELAY_MAX) &&
-              $signed(delay_q.shift[1]) <= DELAY_W'(DELAY_MAX), clk_i, rst_ni)
+  `WSC_ASSERT(a_report_in_range,
+              delay_shift(delay_q, 0) >= DELAY_MIN && delay_shift(delay_q, 0) <= DELAY_MAX &&
+              delay_shift(delay_q, 1) >= DELAY_MIN && delay_shift(delay_q, 1) <= DELAY_MAX,
+              clk_i, rst_ni)
   `WSC_ASSERT(a_unknown_without_shift, delay_q.unknown |-> delay_q.op && delay_q.shift == '0,
               clk_i, rst_ni)
 

@@ -364,9 +364,20 @@ module wsc_pilot_check
   logic signed [LIMIT_HIGH_W-1:0] limit_high_d, limit_high_q;
   limit_t excess_d, excess_q;
 
+  // Both factors are widened in signed variables of the product width
+  // first, so that a negative dot term is sign-extended in every tool
+  logic signed [LIMIT_LOW_W-1:0] dot_low;
+  logic signed [LIMIT_LOW_W-1:0] scale_low;
+  logic signed [LIMIT_HIGH_W-1:0] dot_high;
+  logic signed [LIMIT_HIGH_W-1:0] scale_high;
+
   always_comb begin
-    limit_low_d  = $signed({1'b0, scale_q[SCALE_LOW_W-1:0]}) * dot_q;
-    limit_high_d = $signed({1'b0, scale_q[THRESH_W:SCALE_LOW_W]}) * dot_q;
+    dot_low      = dot_q;
+    dot_high     = dot_q;
+    scale_low    = {1'b0, scale_q[SCALE_LOW_W-1:0]};
+    scale_high   = {1'b0, scale_q[THRESH_W:SCALE_LOW_W]};
+    limit_low_d  = scale_low * dot_low;
+    limit_high_d = scale_high * dot_high;
     excess_d     = limit_t'(cross_q) <<< PHASE_SHIFT;
   end
 
@@ -401,8 +412,15 @@ module wsc_pilot_check
   logic phase_ok_d, phase_ok_q;
   logic ev_wrong_d, ev_wrong_q;
 
+  limit_t limit_sum;
+
   always_comb begin
-    phase_bad    = excess_q > limit_t'(limit_low_q) + (limit_t'(limit_high_q) <<< SCALE_LOW_W);
+    limit_t limit_low;
+    limit_t limit_high;
+    limit_low    = limit_low_q;
+    limit_high   = limit_high_q;
+    limit_sum    = limit_low + (limit_high <<< SCALE_LOW_W);
+    phase_bad    = excess_q > limit_sum;
 
     wrong_data_d = wrong_data_q;
     phase_ok_d   = phase_ok_q;
@@ -460,5 +478,7 @@ module wsc_pilot_check
               |=> !complete_q, clk_i, rst_ni)
   `WSC_ASSERT(a_wrong_event, ev_wrong_q |-> wrong_data_q, clk_i, rst_ni)
   `WSC_ASSERT(a_cross_positive, cross_judge_q |-> cross_q >= 0, clk_i, rst_ni)
+  `WSC_ASSERT(a_limit_sign, compare_judge_q |-> (limit_sum < 0) == ($past(dot_q) < 0 && $past(scale_q) != '0),
+              clk_i, rst_ni)
 
 endmodule

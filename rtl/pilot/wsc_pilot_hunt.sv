@@ -274,7 +274,7 @@ module wsc_pilot_hunt
     report_op      = decide_valid_q && decide_delay_q.op;
     report_unknown = report_op && decide_delay_q.unknown;
     for (int l = 0; l < NUM_POL; l++) begin
-      lane_step[l] = INDEX_W'($signed(decide_delay_q.shift[l]));
+      lane_step[l] = INDEX_W'(delay_shift(decide_delay_q, l));
     end
 
     lock_now       = lock_q;

@@ -337,6 +337,14 @@ package wsc_pkg;
 
   localparam delay_report_t DELAY_EMPTY = '0;
 
+  // Shift of one row as a number. The row goes through a signed variable,
+  // because a cast of a signed select of a struct member may not extend it.
+  function automatic int delay_shift(delay_report_t report, int unsigned row);
+    logic signed [DELAY_W-1:0] value;
+    value = report.shift[row];
+    return int'(value);
+  endfunction
+
   // Older report first. A sum past the range becomes an unknown change.
   function automatic delay_report_t delay_merge(delay_report_t older, delay_report_t newer);
     delay_report_t merged;
@@ -344,12 +352,12 @@ package wsc_pkg;
     logic outside;
     outside = 1'b0;
     for (int p = 0; p < NUM_POL; p++) begin
-      logic signed [DELAY_W:0] total;
-      total = (DELAY_W + 1)'($signed(older.shift[p])) + (DELAY_W + 1)'($signed(newer.shift[p]));
-      if (total < (DELAY_W + 1)'(DELAY_MIN) || total > (DELAY_W + 1)'(DELAY_MAX)) begin
+      int total;
+      total = delay_shift(older, p) + delay_shift(newer, p);
+      if (total < DELAY_MIN || total > DELAY_MAX) begin
         outside = 1'b1;
       end
-      sum[p] = total[DELAY_W-1:0];
+      sum[p] = DELAY_W'(total);
     end
     merged.op      = older.op | newer.op;
     merged.unknown = older.unknown | newer.unknown | outside;
