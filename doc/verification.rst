@@ -275,6 +275,50 @@ skew_los            a loss of signal while the shift is computed: the
 skew_restart        rows one symbol further apart than a shift can take, with
                     adaptation off: the skew is reported in SEQ_HUNT and
                     restarts acquisition with no shift
+fmt_pairs           six format switches in SEQ_TRACK, one for every ordered
+                    pair of formats, at frames chosen by the transmitter, with
+                    the automatic LLR scale over windows of 32 blocks: the
+                    first SNR result after each switch comes 32 blocks after
+                    the switch block, its code and the scale of the new format
+                    are noted, and there is no wrong-data event, no change of
+                    the sequencer state and no bit error at 30 dB
+fmt_run             50 switches between QPSK and 16-QAM in SEQ_TRACK, one every
+                    two frames, at the SNR of a QPSK BER of 1e-3: no
+                    wrong-data event, no change of the sequencer state and no
+                    symbol demapped in another format than sent
+fmt_search          a format switch at a target frame half a frame into a
+                    false-lock search of two frames of pairs: the search ends
+                    at least its pairs after the switch, in 16-QAM, and the
+                    frames on both sides are clean
+commit_lock         commits of both kinds written between frame lock and the
+                    realignment, at every lane as in commit_boundary: the
+                    target commit names a frame that the free-running counter
+                    has passed, and both land at the received frame start,
+                    the target at its frame and the other at the first
+                    boundary of the realigned counter
+commit_los          a next-boundary commit written during a loss of signal in
+                    SEQ_TRACK, at several lanes: it stays pending until the
+                    sequencer is back in SEQ_TRACK and lands at the boundary
+                    after the one of that clock, at the received frame start
+load_offcentre      a software load in SEQ_TRACK of a set with both main taps
+                    one symbol later: one loss of lock and no wrong data, and
+                    the slice tracks again with the pilots one symbol later
+                    and clean frames
+reinit_dgd          both rows staged on X on a channel with half a symbol of
+                    DGD: the re-initialization makes the pilot unit hunt
+                    again, and the slice tracks with the transmitted
+                    assignment and quadrants
+los_loads           128 software loads, twice the epochs, in a loss of signal
+                    from an idle input, of a set with both main taps one
+                    symbol later: one loss of lock, the pilots found one
+                    symbol later and confirmed in SEQ_RESUME, clean frames
+sync_straddle       a shift that lands between pilots 3 and 4 of a sync word,
+                    placed by a first run that measures where the shift lands:
+                    with UNLOCK of 1 the moved histories must match that sync
+                    word, so lock is kept into SEQ_TRACK
+skew_rotate         a false-lock rotation applied while the shift is computed,
+                    or cancelled by the shift request: the shift comes from
+                    the report of the new epoch, once, and the slice tracks
 ==================  ===========================================================
 
 Every skew test also checks, in every clock, that no shift is applied while
@@ -391,6 +435,18 @@ pilot skew            skews of -4 to 3 symbols reported with their epoch,
                       cleared by an epoch without a shift until both syncs are
                       seen again, and a shift epoch that moves the tracked lane
                       and locks without a new hunt; no report for 20 symbols
+pilot delays          delay reports of the coefficient operations: an aligning
+                      shift in the middle of a sync word with UNLOCK of one, a
+                      shift followed in the same gap by a rotation, a load in
+                      tracking that moves both outputs a symbol later, a
+                      re-initialization that exchanges and moves them,
+                      rotations and equal shifts that keep lock, and a full
+                      turn of the epoch during a gap with and without lock
+pilot formats         phase-check windows across format switches: 15 degrees
+                      between the outputs fail in 16-QAM and pass in QPSK, the
+                      window that ends at a switch is judged in its own format,
+                      and a window that a switch in mid-frame splits is never
+                      judged
 freq offsets          coarse pull-in from one offset to the next up to 200 MHz
                       in QPSK, then 16-QAM and 64-QAM over longer windows
 freq saturation       offsets beyond the range hold the word at the limit with
@@ -463,10 +519,20 @@ symbols on different
 polarizations
 a re-initialization of rows     dup_centre
 off the centre
-a stale skew report and a       skew_shift, skew_load, skew_reinit, skew_los
-shift that meets a load, a      and pilot skew; a shift that meets a rotation
-re-initialization or a loss of  only in adapt coef_ops (gradient engine
-signal                          priority and cancellation)
+a stale skew report and a       skew_shift, skew_load, skew_reinit, skew_los,
+shift that meets a load, a      skew_rotate and pilot skew, and the
+re-initialization, a rotation   coefficient-operation proof with a free shift
+or a loss of signal             request
+a software load or a            load_offcentre, reinit_dgd, los_loads and pilot
+re-initialization that moves    delays
+the outputs without a shift,
+and loads past the epoch range
+a sync word across a shift      sync_straddle and pilot delays
+a format change during a        fmt_search, fmt_pairs, fmt_run and pilot formats
+false-lock search, an SNR
+window or a pilot phase window
+a commit after frame lock and   commit_lock and commit_los
+after a loss of signal
 ==============================  ===============================================
 
 2.4 Cover points
@@ -627,11 +693,14 @@ the following:
   re-initialization,
 * each applied coefficient operation, a load that cancels a request, a
   pending request cancelled by another operation, a stale rotation
-  dropped, a re-initialization held off by a rotation in flight and
-  counted events,
+  dropped, a re-initialization held off by a rotation in flight, a shift
+  applied over a pending rotation, a shift request raised in the clock of
+  a rotation and counted events,
 * a commit applied at once, one applied at its AT_FRAME target and one
-  past it, a commit held before its target or by a stale frame, a cancel,
-  a format split, a frame wrap and a realignment with carry,
+  past it, a commit held before its target, by a stale frame or by the
+  frame hold after lock or a loss of signal, one applied in the clock after
+  a hold ends, a cancel, a format split, a frame wrap and a realignment
+  with carry,
 * a saturated accumulator write and coefficient of either sign, rotation
   writes clamped on either side and a re-initialization of non-zero
   accumulators,
@@ -661,11 +730,11 @@ about 12.
 ==============  ====================================  ================  ======================  ======  =======
 Proof           Units and size                        Engine            Bound                   Result  Time
 ==============  ====================================  ================  ======================  ======  =======
-coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    7.7 s
+coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    26.1 s
                 wsc_grad_accum, wsc_event_counters,
-                T = 3
-commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    1.6 s
-commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    1.8 s
+                T = 3, shift request free
+commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    4.7 s
+commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    5.4 s
 seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
 seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
 accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    16.7 s
@@ -685,16 +754,20 @@ the deepest step at which a cover was reached and the depth of the task.
 Cover task           Engine            Covers  Reached  Step / depth  Time
 ===================  ================  ======  =======  ============  ======
 increment_sat_cover  smtbmc bitwuzla   9       9        4 / 6         6.8 s
-coef_ops_cover       smtbmc yices      10      10       5 / 8         8.5 s
-commit_s4_cover      smtbmc yices      11      11       4 / 8         1.1 s
-commit_s16_cover     smtbmc yices      11      11       4 / 8         1.1 s
+coef_ops_cover       smtbmc yices      13      13       5 / 8         31.3 s
+commit_s4_cover      smtbmc yices      13      13       4 / 8         4.5 s
+commit_s16_cover     smtbmc yices      13      13       4 / 8         4.1 s
 seq_cover            smtbmc yices      17      17       11 / 14       1.6 s
 accum_sat_cover      smtbmc bitwuzla   7       7        8 / 10        44.6 s
 counters_cover       smtbmc yices      7       7        17 / 20       2.1 s
 apb_cover            smtbmc yices      9       9        3 / 6         3.6 s
 ===================  ================  ======  =======  ============  ======
 
-The whole run of the 17 tasks took 130 s with ``JOBS=2`` at that load. A
+The whole run of the 17 tasks took 130 s with ``JOBS=2`` at that load.
+The rows of coef_ops and commit were measured again, with the shift
+request of the coefficient proof free and the hold flags in the commit
+checker, by the same runner for those six tasks with ``JOBS=3`` at a load
+average of about 30. A
 k-induction proof that passes holds in every reachable state, like one by
 abc pdr.
 
@@ -729,12 +802,12 @@ property of two clocks compares the clock with the one before.
      - coef_ops
      - the epoch advances by exactly one per applied operation and clears in
        soft reset
-   * - reinit_kept_a, rotate_kept_a, load_kept_a
+   * - reinit_kept_a, rotate_kept_a, shift_kept_a, load_kept_a
      - coef_ops
      - a raised request is pending in the next clock, or its clock raises
        CANCEL (outside soft reset), and a load request is always pending in
        the next clock
-   * - reinit_left_a, rotate_left_a, load_left_a
+   * - reinit_left_a, rotate_left_a, shift_left_a, load_left_a
      - coef_ops
      - a pending request leaves only when applied, cancelled (with CANCEL) or
        cleared by soft reset, and a pending load only when applied
@@ -761,8 +834,9 @@ property of two clocks compares the clock with the one before.
      - a commit applies only with an accepted block at position 0
    * - on_time_a
      - commit
-     - a commit applies only when pending and, with AT_FRAME, only while the
-       frame number is not stale and meets the target
+     - a commit applies only when pending and the frame is not held and,
+       with AT_FRAME, only while the frame number is not stale and meets the
+       target
    * - not_late_a
      - commit
      - a pending commit applies at the first boundary that meets its rule
@@ -785,6 +859,12 @@ property of two clocks compares the clock with the one before.
      - commit
      - the frame number becomes stale on UNLOCK or LOS while aligned and only
        a realignment or soft reset clears it
+   * - hold_rule_a
+     - commit
+     - FRAME_HOLD is the OR of the lock hold, set by a LOCK event and cleared
+       by a realignment, and the loss hold, set by LOS_SET while aligned or
+       locked and cleared by the entry to SEQ_TRACK, a set winning over a
+       clear and soft reset clearing both
    * - format_tag_a
      - commit
      - the boundary block of a commit carries the shadow format
