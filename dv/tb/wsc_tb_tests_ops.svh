@@ -7,7 +7,6 @@
   // ===========================================================================
 
   localparam logic [31:0] STATUS_FRAME_HOLD = 32'h0100_0000;
-  localparam logic [31:0] PILOT_RESET_VALUE = 32'h1810_2233;
   localparam int unsigned PAIR_SWITCH_FORMATS[6] = '{1, 2, 0, 2, 1, 0};
   localparam int unsigned PAIR_SPACING = 3;
   localparam int unsigned PAIR_WINDOW = 5;
