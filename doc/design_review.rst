@@ -236,3 +236,36 @@ run that covers it. A finding whose test does not exist yet says so.
      - Top-level test ``monitors`` (PDL of 0 to 3 dB along the X and Y
        axes and at 45 degrees, DGD of 0 to 1 symbol; the points other
        than 3 dB and 1 symbol run in ``make monitors-long``).
+   * - The pilot unit follows only shifts. A software load in tracking of a
+       set whose main taps lie a symbol off, or a re-initialization that
+       mirrors row 1 under DGD, moves the outputs without a shift, so the
+       pilots are judged on the wrong symbols and wrong data follows with
+       frame lock held. Sixteen loads during a LOS wrap a 4-bit epoch, so
+       the first block after the resume looks current. A shift that another
+       operation follows in the same gap never reaches the pilot unit, and
+       a sync word that straddles a shift is missed.
+     - high
+     - Every applied operation reports its delay change per row: a rotation
+       none, a shift its row shifts, a load or a re-initialization an
+       unknown change. The gradient engine and the bank merge the reports
+       of the operations applied while no block passes, and every block
+       carries the merged report in its tag. The pilot unit moves its
+       histories, lane trackers and alignment by a known change, and drops
+       frame lock and clears the hunt at an unknown one. The epoch has 6
+       bits, a unit marks a new epoch by the report instead of comparing
+       the epochs of two blocks, and every operation clears the stored
+       skew report, so no epoch compare aliases.
+     - Top-level tests ``load_offcentre`` (a load in SEQ_TRACK of a set
+       with both main taps a symbol later), ``reinit_dgd`` (a
+       re-initialization with half a symbol of DGD), ``los_loads`` (128
+       loads during a LOS, then the resume), ``sync_straddle`` (a shift
+       between pilots 3 and 4 of a sync word with an UNLOCK count of one)
+       and ``skew_rotate`` (a false-lock rotation that meets the split job
+       of a shift), each reaching SEQ_TRACK with the transmitted assignment
+       and quadrants. Unit tests ``pilot delays`` (loads and
+       re-initializations in lock, a common shift in lock, aligning shifts
+       across a sync word, a shift and a rotation in one gap, 64 loads in a
+       gap) and ``adapt coef_ops``, and the formal proof ``coef_ops`` with a
+       free shift request. A rotation cannot follow a shift in one gap at
+       the top level, because its request needs pairs filtered by the
+       shifted set, so only the unit test orders them.
