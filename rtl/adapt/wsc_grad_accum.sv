@@ -312,8 +312,11 @@ module wsc_grad_accum
   assign epoch_d = (op_apply != OP_NONE) ? epoch_q + 1'b1 : epoch_q;
 
   // Delay report of the operation, merged until a set carries it
+  logic signed [SHIFT_W-1:0] row_shift;
+
   always_comb begin
-    op_delay = DELAY_EMPTY;
+    op_delay  = DELAY_EMPTY;
+    row_shift = '0;
     unique case (op_apply)
       OP_LOAD, OP_REINIT: begin
         op_delay.op      = 1'b1;
@@ -322,7 +325,6 @@ module wsc_grad_accum
       OP_SHIFT: begin
         op_delay.op = 1'b1;
         for (int p = 0; p < NUM_POL; p++) begin
-          logic signed [SHIFT_W-1:0] row_shift;
           row_shift = shift_i[p];
           op_delay.shift[p] = DELAY_W'(int'(row_shift));
         end

@@ -372,10 +372,10 @@ module wsc_pilot_check
   logic signed [LIMIT_HIGH_W-1:0] scale_high;
 
   always_comb begin
-    dot_low      = dot_q;
-    dot_high     = dot_q;
-    scale_low    = {1'b0, scale_q[SCALE_LOW_W-1:0]};
-    scale_high   = {1'b0, scale_q[THRESH_W:SCALE_LOW_W]};
+    dot_low      = {{(LIMIT_LOW_W - CROSS_W) {dot_q[CROSS_W-1]}}, dot_q};
+    dot_high     = {{(LIMIT_HIGH_W - CROSS_W) {dot_q[CROSS_W-1]}}, dot_q};
+    scale_low    = {{(LIMIT_LOW_W - SCALE_LOW_W) {1'b0}}, scale_q[SCALE_LOW_W-1:0]};
+    scale_high   = {{(LIMIT_HIGH_W - SCALE_HIGH_W) {1'b0}}, scale_q[THRESH_W:SCALE_LOW_W]};
     limit_low_d  = scale_low * dot_low;
     limit_high_d = scale_high * dot_high;
     excess_d     = limit_t'(cross_q) <<< PHASE_SHIFT;
@@ -417,8 +417,8 @@ module wsc_pilot_check
   always_comb begin
     limit_t limit_low;
     limit_t limit_high;
-    limit_low    = limit_low_q;
-    limit_high   = limit_high_q;
+    limit_low    = {{(LIMIT_W - LIMIT_LOW_W) {limit_low_q[LIMIT_LOW_W-1]}}, limit_low_q};
+    limit_high   = {{(LIMIT_W - LIMIT_HIGH_W) {limit_high_q[LIMIT_HIGH_W-1]}}, limit_high_q};
     limit_sum    = limit_low + (limit_high <<< SCALE_LOW_W);
     phase_bad    = excess_q > limit_sum;
 

@@ -339,11 +339,13 @@ package wsc_pkg;
 
   // Shift of one row as a number. The row goes through a signed variable,
   // because a cast of a signed select of a struct member may not extend it.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int delay_shift(delay_report_t report, int unsigned row);
     logic signed [DELAY_W-1:0] value;
     value = report.shift[row];
     return int'(value);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Older report first. A sum past the range becomes an unknown change.
   function automatic delay_report_t delay_merge(delay_report_t older, delay_report_t newer);
