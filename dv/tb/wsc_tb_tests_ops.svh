@@ -148,6 +148,7 @@
       logic [15:0] frame = 16'(first_switch + n * PAIR_SPACING);
       string       what = $sformatf("switch %0d from format %0d to %0d", n, from, to);
       changes = u_blocks.format_changes;
+      if (n == 0) wait_frame_number(frame - 16'd2, what);
       wr(REG_FORMAT, 32'(to));
       wr(REG_COMMIT, {frame, 16'h0003});
       wait_commit_applied(2 * PAIR_SPACING, what);
@@ -241,6 +242,7 @@
       logic [15:0] frame = 16'(first_switch + n * RUN_SPACING);
       string       what = $sformatf("switch %0d to format %0d at frame %0d", n, to, frame);
       changes = u_blocks.format_changes;
+      if (n == 0) wait_frame_number(frame - 16'd2, what);
       wr(REG_FORMAT, 32'(to));
       wr(REG_COMMIT, {frame, 16'h0003});
       wait_commit_applied(2 * RUN_SPACING, what);
@@ -459,7 +461,8 @@
 
   // One lane: tracking, then a loss of signal during which a next-boundary
   // commit is written. The commit waits until the sequencer is back in
-  // SEQ_TRACK, and lands at the boundary after the one of that clock.
+  // SEQ_TRACK and the frame is no longer held (a relock after the loss holds
+  // it until the realignment), and lands at the first boundary after that.
   task automatic los_commit_lane(input int unsigned delay, output int unsigned lane);
     logic [31:0]     data;
     logic [31:0]     status;
@@ -491,7 +494,7 @@
     wait_blocks(FRAME_BLOCKS / 2);
     wsc_chan_config(link_chan, "mute", 0.0);
 
-    // Back in SEQ_TRACK with the commit still pending
+    // Back in SEQ_TRACK and the hold over, with the commit still pending
     limit = u_src.blocks_sent + 20 * FRAME_BLOCKS;
     do begin
       wait_blocks(2);
@@ -499,11 +502,11 @@
       rd(REG_STATUS, status);
       if ((status & STATUS_SEQ_MASK) != seq_field(SEQ_TRACK)) begin
         check(status[2] == 1'b1, {what, ": commit applied before the sequencer confirmed lock"});
+        check(status[24] == 1'b1, {what, ": frame not held before the sequencer confirmed lock"});
       end
-    end while ((status & STATUS_SEQ_MASK) != seq_field(SEQ_TRACK) && status[2] == 1'b1 &&
-               u_src.blocks_sent < limit);
+    end while (status[24] == 1'b1 && status[2] == 1'b1 && u_src.blocks_sent < limit);
     check((status & STATUS_SEQ_MASK) == seq_field(SEQ_TRACK), {what, ": SEQ_TRACK not reached"});
-    check(status[2] == 1'b1, {what, ": commit applied before SEQ_TRACK"});
+    check(status[2] == 1'b1, {what, ": commit applied while the frame was held"});
     rd(REG_FRAME, data);
     expected = next_boundary(data);
     commit_after_hold(4, what, frame);
