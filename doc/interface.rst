@@ -398,12 +398,14 @@ From frame lock on, a commit lands only on a boundary that the pilots have
 confirmed, never on one of the free-running counter while the pilots give
 another. The frame is held (STATUS.FRAME_HOLD) from frame lock (a LOCK
 event) until the next realignment, and from a declaration of loss of signal
-while the counter is aligned or frame lock is held until the sequencer next
-enters SEQ_TRACK, which after a loss is the confirmation of lock by the
-pilots (section 8.1 of the microarchitecture). When a declaration or a LOCK
-event falls in the same clock as the end of a hold, the hold is kept.
-Reset and soft reset clear it. A loss of signal before frame lock, with the
-counter not aligned, holds nothing.
+while frame lock is held until the sequencer next enters SEQ_TRACK, which
+after a loss is the confirmation of lock by the pilots (section 8.1 of the
+microarchitecture). The hold after a loss also ends when frame lock is
+lost, and at a realignment after the loss while the sequencer is not
+working towards lock (section 8.3 of the microarchitecture gives the exact
+rule). When a declaration or a LOCK event falls in the same clock as the
+end of a hold, the hold is kept. Reset and soft reset clear it. A loss of
+signal without frame lock holds nothing.
 
 6.2 Commit
 ----------
@@ -725,7 +727,8 @@ lock and the realignment                            first boundary of the realig
 realignment in the clock of a boundary block while  the commit is not due at that block, and it applies at
 the frame is held after lock                        the first boundary of the realigned counter
 commit pending at a loss of signal, or requested    the commit waits until the sequencer enters SEQ_TRACK,
-during it                                           and applies at the first boundary after that clock
+during it                                           frame lock is lost, or the hold ends at a realignment,
+                                                    and applies at the first boundary after that clock
 COMMIT with CANCEL set while the frame is held      the pending commit is dropped, and the hold stays
 LOCK or LOS_SET in the clock a hold ends            the hold stays set
 format commit during a false-lock search            the W_f sums restart at the first pair of the new format

@@ -979,8 +979,11 @@ column wins over one in the clear column in the same clock.
 Flag        Set at the end of a clock with                  Cleared at the end of a clock with
 ==========  ==============================================  ===============================================
 lock hold   a LOCK event of the pilot unit                  a realignment (``frame_align`` valid)
-loss hold   a LOS_SET event while the counter is aligned    the sequencer entering SEQ_TRACK, by rule 12 or
-            or ``pilot_status.lock`` is set                 rule 18 of section 8.1
+loss hold   a LOS_SET event while ``pilot_status.lock``     ``pilot_status.lock`` clear, or the sequencer
+            is set                                          entering SEQ_TRACK by rule 12 or rule 18 of
+                                                            section 8.1, or a realignment while LOS is not
+                                                            held and the sequencer is in none of SEQ_HUNT,
+                                                            SEQ_TRACK and SEQ_RESUME
 ==========  ==============================================  ===============================================
 
 A commit requested between frame lock and the first realignment after it
@@ -990,11 +993,16 @@ After a loss of signal the held frame lock goes on giving boundaries, but
 no commit is due at them until the pilots have judged a frame after the
 loss and the sequencer has confirmed lock. The boundary block of the clock
 in which the sequencer enters SEQ_TRACK is not yet used, so the commit is
-due at the next boundary. A loss of signal before frame lock, with the
-counter not aligned, holds nothing, because the free-running counter then
-gives the boundary. While a hold flag is set, a pending commit stays
-pending and readable, a new request replaces it as usual, and a cancel
-drops it. Neither flag changes with a request or a cancel.
+due at the next boundary. A sequencer that is not working towards lock
+(any state other than SEQ_HUNT, SEQ_TRACK and SEQ_RESUME) gives no such
+confirmation, so there the first realignment after the loss ends the hold.
+When the pilot unit drops frame lock, the pilots give no boundary, and the
+hold ends, so that a commit can still bring the slice to a format that the
+far end changed during the loss. The counter is then stale, and the commit
+follows the stale rule above until the next frame lock. A loss of signal
+without frame lock holds nothing. While a hold flag is set, a pending
+commit stays pending and readable, a new request replaces it as usual, and
+a cancel drops it. Neither flag changes with a request or a cancel.
 
 The timing of the control actions is listed in the following table, where
 clock ``c`` is the clock of the write, block or event.

@@ -29,7 +29,9 @@ module wsc_commit_checker
     input logic         ev_lock_i,
     input logic         ev_unlock_i,
     input logic         ev_los_set_i,
+    input logic         los_i,
     input logic         track_entry_i,
+    input logic         seq_lock_states_i,
     input logic         frame_hold_o,
 
     input logic                   commit_apply_o,
@@ -64,15 +66,18 @@ module wsc_commit_checker
             && (!at_frame_q || (!stale_q && (distance < FRAME_NUM_W'(1 << (FRAME_NUM_W - 1)))));
 
   // Hold flags: from frame lock to the realignment, and from a loss of
-  // signal to the next entry to SEQ_TRACK
+  // signal with lock to the confirmation of lock, the loss of lock or, with
+  // the sequencer not waiting for lock, a realignment
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_wait_q <= 1'b0;
       loss_wait_q <= 1'b0;
     end else begin
       lock_wait_q <= !soft_reset_i && (ev_lock_i || (lock_wait_q && !frame_align_i.valid));
-      loss_wait_q <= !soft_reset_i && ((ev_los_set_i && (aligned_q || pilot_lock_i))
-                                       || (loss_wait_q && !track_entry_i));
+      loss_wait_q <= !soft_reset_i && ((ev_los_set_i && pilot_lock_i)
+                                       || (loss_wait_q && pilot_lock_i && !track_entry_i
+                                           && !(frame_align_i.valid && !los_i
+                                                && !seq_lock_states_i)));
     end
   end
 

@@ -25,7 +25,9 @@ module wsc_fv_commit
     input logic         ev_lock,
     input logic         ev_unlock,
     input logic         ev_los_set,
-    input logic         track_entry
+    input logic         los,
+    input logic         track_entry,
+    input logic         seq_lock_states
 );
 
   localparam int unsigned FRAME_BLOCKS = FRAME_SYMBOLS / S;
@@ -71,7 +73,9 @@ module wsc_fv_commit
       .ev_lock_i        (ev_lock),
       .ev_unlock_i      (ev_unlock),
       .ev_los_set_i     (ev_los_set),
+      .los_i            (los),
       .track_entry_i    (track_entry),
+      .seq_lock_states_i(seq_lock_states),
       .frame_stale_o    (),
       .frame_hold_o     (),
       .commit_apply_o   (),

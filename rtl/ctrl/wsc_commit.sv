@@ -34,7 +34,9 @@ module wsc_commit
     input  logic         ev_lock_i,
     input  logic         ev_unlock_i,
     input  logic         ev_los_set_i,
+    input  logic         los_i,
     input  logic         track_entry_i,
+    input  logic         seq_lock_states_i,
     output logic         frame_stale_o,
     output logic         frame_hold_o,
 
@@ -179,9 +181,12 @@ module wsc_commit
     end else if (frame_align_i.valid) begin
       hold_d[HOLD_LOCK] = 1'b0;
     end
-    if (ev_los_set_i && (aligned_q || pilot_lock_i)) begin
+    // A sequencer outside the states that wait for lock never confirms it,
+    // so a realignment after the loss ends the hold there
+    if (ev_los_set_i && pilot_lock_i) begin
       hold_d[HOLD_LOSS] = 1'b1;
-    end else if (track_entry_i) begin
+    end else if (!pilot_lock_i || track_entry_i ||
+                 (frame_align_i.valid && !los_i && !seq_lock_states_i)) begin
       hold_d[HOLD_LOSS] = 1'b0;
     end
     if (soft_reset_i) begin
@@ -303,11 +308,12 @@ module wsc_commit
   `WSC_ASSERT(lock_hold_set_a, ev_lock_i && !soft_reset_i |=> lock_hold_q, clk_i, rst_ni)
   `WSC_ASSERT(lock_hold_clear_a,
               lock_hold_q && frame_align_i.valid && !ev_lock_i |=> !lock_hold_q, clk_i, rst_ni)
-  `WSC_ASSERT(loss_hold_set_a,
-              ev_los_set_i && (aligned_q || pilot_lock_i) && !soft_reset_i |=> loss_hold_q, clk_i,
-              rst_ni)
+  `WSC_ASSERT(loss_hold_set_a, ev_los_set_i && pilot_lock_i && !soft_reset_i |=> loss_hold_q,
+              clk_i, rst_ni)
   `WSC_ASSERT(loss_hold_clear_a,
-              loss_hold_q && track_entry_i && !ev_los_set_i |=> !loss_hold_q, clk_i, rst_ni)
+              loss_hold_q && !ev_los_set_i && (track_entry_i || !pilot_lock_i) |=> !loss_hold_q,
+              clk_i, rst_ni)
+  `WSC_ASSERT(loss_hold_only_locked_a, loss_hold_q |-> $past(pilot_lock_i), clk_i, rst_ni)
   `WSC_ASSERT(hold_cleared_in_soft_reset_a, soft_reset_i |=> !frame_hold_o, clk_i, rst_ni)
 
   `WSC_COVER(commit_at_target_c, commit_apply_o && at_frame_q, clk_i, rst_ni)

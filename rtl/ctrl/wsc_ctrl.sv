@@ -144,6 +144,7 @@ module wsc_ctrl
   seq_state_e                                   seq_state;
   logic                                         seq_change;
   logic                                         seq_track_entry;
+  logic                                         seq_lock_states;
   logic                                         seq_identity;
   logic                                         seq_fls_start;
   logic                                         fls_start_write;
@@ -294,7 +295,9 @@ module wsc_ctrl
       .ev_lock_i        (pilot_events_i.lock),
       .ev_unlock_i      (pilot_events_i.unlock),
       .ev_los_set_i     (ev_los_set_i),
+      .los_i            (los_i),
       .track_entry_i    (seq_track_entry),
+      .seq_lock_states_i(seq_lock_states),
       .frame_stale_o    (frame_stale),
       .frame_hold_o     (frame_hold),
       .commit_apply_o   (commit_apply),
@@ -448,6 +451,8 @@ module wsc_ctrl
       .dpc_en_o       (dpc_en_o),
       .freq_fine_o    (freq_fine_o)
   );
+
+  assign seq_lock_states = seq_state inside {SEQ_HUNT, SEQ_TRACK, SEQ_RESUME};
 
   assign pilots_good = pilot_status_i.lock && pilot_status_i.phase_ok
                      && !pilot_status_i.wrong_data;
