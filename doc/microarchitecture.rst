@@ -1946,7 +1946,9 @@ order.
    After the move the block is worked as any other, and its duplicate
    detection uses the lane indices and ages as moved or cleared.
 2. The hunt state steps as above, without lock by rules 1 to 3 and with
-   lock by the good and bad blocks.
+   lock by the good and bad blocks, unless the move of the block cleared a
+   lock flag that was set. Such a block leaves the hunt state as the move
+   left it, so one block never both loses and gains lock.
 3. Lane trackers. For each lane, when ``n[l] > 0`` and the block holds the
    expected sync of the lane, ``n[l]`` becomes ``min(n[l] + 1, 7)`` and
    ``v[l]`` is set when ``m_w[l][A[l][4:0]]`` is set for ``w = w[l]``, and
@@ -1988,9 +1990,9 @@ lock, ``P7`` and swap held in clock ``t - 1``. That hunt state holds the
 H3 steps of the blocks worked in P up to clock ``t - 4``, so it does not
 yet hold the move of a delay change in a block worked in P in clocks
 ``t - 3`` to ``t``. A delay change is a delay report with ``op`` set and
-either ``unknown`` set or a shift that is not zero. When the block of clock
-``t``, or a valid block worked in P in clock ``t - 1``, ``t - 2`` or ``t -
-3``, carries a delay change, ``lock_p`` and ``swap_p`` count as 0 in clock
+either ``unknown`` set or a shift that is not zero. When a valid block
+worked in P in clock ``t``, ``t - 1``, ``t - 2`` or ``t - 3`` carries a
+delay change, ``lock_p`` and ``swap_p`` count as 0 in clock
 ``t``, and every rule below that reads them sees 0. The block is exchanged
 first:
 output polarization ``o`` takes raw lane ``o xor swap_p``. With lock, the
