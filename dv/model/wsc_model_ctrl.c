@@ -1520,8 +1520,10 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     c->lock_hold = 0;
     c->loss_hold = 0;
   } else {
-    int loss_set  = events->ev_los_set && (c->frame_aligned || view->pilot.lock);
+    int loss_set  = events->ev_los_set && view->pilot.lock;
     int confirmed = next_seq == WSC_SEQ_TRACK && c->seq_state != WSC_SEQ_TRACK;
+    int waiting   = c->seq_state == WSC_SEQ_HUNT || c->seq_state == WSC_SEQ_TRACK ||
+                    c->seq_state == WSC_SEQ_RESUME;
     if (events->pilot.lock) {
       c->lock_hold = 1;
     } else if (events->align.valid) {
@@ -1529,7 +1531,7 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     }
     if (loss_set) {
       c->loss_hold = 1;
-    } else if (confirmed) {
+    } else if (!view->pilot.lock || confirmed || (events->align.valid && !view->los && !waiting)) {
       c->loss_hold = 0;
     }
   }

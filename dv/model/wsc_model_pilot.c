@@ -309,6 +309,7 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
   int k7;
   int hit_kind[WSC_MAX_SYMBOLS];
   int lane_hit[WSC_NUM_POL][WSC_NUM_POL];
+  int lock_dropped;
   int dup;
   int k;
   int w;
@@ -316,12 +317,14 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
 
   /* Move by the delay report: an unknown change clears the hunt, a shift
    * moves every position of its lane */
+  lock_dropped = 0;
   if (rec->delay.op) {
     u->lane_seen[0] = 0;
     u->lane_seen[1] = 0;
     if (rec->delay.unknown) {
       if (h->lock) {
         events->unlock = 1;
+        lock_dropped   = 1;
       }
       memset(h, 0, sizeof(*h));
       memset(u->lane_pos, 0, sizeof(u->lane_pos));
@@ -354,6 +357,7 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
         } else {
           if (h->lock) {
             events->unlock = 1;
+            lock_dropped   = 1;
           }
           h->lock = 0;
           h->swap = 0;
@@ -383,7 +387,8 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
     }
   }
 
-  if (!h->lock) {
+  /* A block whose move dropped lock leaves the hunt state as it is */
+  if (!lock_dropped && !h->lock) {
     if (h->n > 0 && expected) {
       h->n = hit_kind[k7] == h->kind + 1 ? (h->n + 1 > 7 ? 7 : h->n + 1) : 0;
     }
@@ -403,7 +408,7 @@ static void hunt_step(wsc_pilot_t *u, const prec_t *rec, const wsc_cfg_t *cfg,
       h->b         = 0;
       events->lock = 1;
     }
-  } else if (expected) {
+  } else if (!lock_dropped && expected) {
     if (hit_kind[k7] != 0) {
       h->b    = 0;
       h->swap = hit_kind[k7] - 1;
