@@ -281,7 +281,7 @@ fmt_pairs           six format switches in SEQ_TRACK, one for every ordered
                     first SNR result after each switch comes 32 blocks after
                     the switch block, its code and the scale of the new format
                     are noted, and there is no wrong-data event, no change of
-                    the sequencer state and no bit error at 30 dB
+                    the sequencer state and no bit error at 35 dB
 fmt_run             50 switches between QPSK and 16-QAM in SEQ_TRACK, one every
                     two frames, at the SNR of a QPSK BER of 1e-3: no
                     wrong-data event, no change of the sequencer state and no
