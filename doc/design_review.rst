@@ -262,6 +262,63 @@ run that covers it. A finding whose test does not exist yet says so.
        from the centre tap at T = 7, centred, re-initialized and tracking
        with the transmitted assignment and quadrants). ``make accuracy``
        and ``make tracking`` with the reset leakage.
+   * - The pilot unit follows only shifts. A software load in tracking of a
+       set whose main taps lie a symbol off, or a re-initialization that
+       mirrors row 1 under DGD, moves the outputs without a shift, so the
+       pilots are judged on the wrong symbols and wrong data follows with
+       frame lock held. Sixteen loads during a LOS wrap a 4-bit epoch, so
+       the first block after the resume looks current. A shift that another
+       operation follows in the same gap never reaches the pilot unit, and
+       a sync word that straddles a shift is missed.
+     - high
+     - Every applied operation reports its delay change per row: a rotation
+       none, a shift its row shifts, a load or a re-initialization an
+       unknown change. The gradient engine and the bank merge the reports
+       of the operations applied while no block passes, and every block
+       carries the merged report in its tag. The pilot unit moves its
+       histories, lane trackers and alignment by a known change, and drops
+       frame lock and clears the hunt at an unknown one. The epoch has 6
+       bits, a unit marks a new epoch by the report instead of comparing
+       the epochs of two blocks, and every operation clears the stored
+       skew report, so no epoch compare aliases.
+     - Top-level tests ``load_offcentre`` (a load in SEQ_TRACK of a set
+       with both main taps a symbol later), ``reinit_dgd`` (a
+       re-initialization with half a symbol of DGD), ``los_loads`` (128
+       loads during a LOS, then the resume), ``sync_straddle`` (a shift
+       between pilots 3 and 4 of a sync word with an UNLOCK count of one)
+       and ``skew_rotate`` (a false-lock rotation that meets the split job
+       of a shift), each reaching SEQ_TRACK with the transmitted assignment
+       and quadrants. Unit tests ``pilot delays`` (loads and
+       re-initializations in lock, a common shift in lock, aligning shifts
+       across a sync word, a shift and a rotation in one gap, 64 loads in a
+       gap) and ``adapt coef_ops``, and the formal proof ``coef_ops`` with a
+       free shift request. A rotation cannot follow a shift in one gap at
+       the top level, because its request needs pairs filtered by the
+       shifted set, so only the unit test orders them.
+   * - A format change during a false-lock search leaves W_f sums built
+       from the test phases of two formats, and an SNR window across the
+       change sets the LLR scale from powers of both. After a loss of
+       signal the held frame lock gives boundaries that the pilots have
+       not confirmed, and between frame lock and the realignment the
+       free-running counter does, so a commit lands on one of them.
+     - medium
+     - The W_f sums and the SNR window restart at the first symbol of a
+       new format, and the search goes on in that format. The automatic
+       LLR scale of a block follows its own format, from the last SNR
+       until the first full window of that format. A commit of either kind
+       waits while the frame is held, from frame lock until the
+       realignment and from a loss of signal until the sequencer next
+       enters SEQ_TRACK, which STATUS.FRAME_HOLD shows.
+     - Top-level tests ``fmt_search`` (a format commit half a frame into
+       a search, which ends at least K blocks after the switch),
+       ``fmt_pairs`` (switches in SEQ_TRACK between every ordered pair of
+       formats with the automatic LLR scale, the first SNR window after
+       each switch and no WRONG, restart or bit error), ``fmt_run`` (50
+       switches between QPSK and 16-QAM at the QPSK BER 1e-3 SNR),
+       ``commit_lock`` (commits of both kinds between frame lock and the
+       realignment, at several lanes) and ``commit_los`` (a next-boundary
+       commit written during a LOS in SEQ_TRACK). The formal proofs
+       ``commit_s4`` and ``commit_s16`` include the hold flags.
    * - At finite SNR the equalizer is MMSE, so 3 dB of PDL reads about
        2.4 dB at QPSK's BER 10^-3 point. Forming D as
        ``tr(B)^2 - 4*det(H0)*det(H1)`` loses precision to the common delay,

@@ -239,7 +239,7 @@ STATUS          4        GAIN_RANGE    0                         an active gain 
 STATUS          5        FRAME_LOCK    0                         the pilot unit holds frame lock
 STATUS          6        FRAME_STALE   0                         received frame number lost, target commits wait
 STATUS          7        REINIT_PEND   0                         a re-initialization is pending
-STATUS          11:8     EPOCH         0                         epoch of the active coefficient bank
+STATUS          11:8     EPOCH         0                         low four bits of the epoch of the active bank
 STATUS          15:12    SEQ_STATE     0                         sequencer state (``seq_state_e``)
 STATUS          17:16    FORMAT        1                         active format
 STATUS          19:18    ERR_MODE      0                         error that drives adaptation (``err_mode_e``)
@@ -247,6 +247,7 @@ STATUS          20       DPC_EN        0                         DPC row term en
 STATUS          21       ROTATE_PEND   0                         a false-lock rotation is pending
 STATUS          22       FREQ_FINE     0                         frequency loop in fine tracking
 STATUS          23       SHIFT_PEND    0                         a skew shift is pending
+STATUS          24       FRAME_HOLD    0                         commits wait for the pilots to confirm the frame
 COMMIT          0        REQUEST       0                         write 1: request a commit; read: pending
 COMMIT          1        AT_FRAME      0                         0: next frame boundary, 1: target frame
 COMMIT          2        CANCEL        0                         write 1: cancel the pending commit; reads 0
@@ -255,7 +256,7 @@ FRAME           15:0     NUMBER        0                         frame number of
 FRAME           24:16    POSITION      0                         block position of the next block in its frame
 COEF_CMD        0        LOAD          0                         write 1: request a load; read: pending
 COEF_CMD        1        SNAPSHOT      0                         write 1: take a snapshot; reads 0
-COEF_CMD        11:8     SNAP_EPOCH    0                         epoch of the snapshot
+COEF_CMD        11:8     SNAP_EPOCH    0                         low four bits of the epoch of the snapshot
 EVENT           20:0     FLAGS         0                         event flags (section 9)
 EVENT_MASK      20:0     MASK          0                         1 enables the flag onto ``irq_o``
 AGC_GAIN        11:0     GAIN_X        256                       AGC gain of X, unity 256
@@ -279,10 +280,10 @@ SNR             7:0      SNR_X         0                         SNR of X in ste
 SNR             15:8     SNR_Y         0                         SNR of Y in steps of 0.25 dB
 SNR             31       VALID         0                         a full window has been measured
 PDL             7:0      PDL           0                         PDL in steps of 0.1 dB
-PDL             11:8     EPOCH         0                         coefficient epoch of the estimate
+PDL             11:8     EPOCH         0                         low four bits of the epoch of the estimate
 PDL             31       VALID         0                         estimate present
 DGD             11:0     DGD           0                         DGD in steps of 1/256 symbol
-DGD             19:16    EPOCH         0                         coefficient epoch of the estimate
+DGD             19:16    EPOCH         0                         low four bits of the epoch of the estimate
 DGD             31       VALID         0                         estimate present
 FORMAT          1:0      FORMAT        1                         0 QPSK, 1 16-QAM, 2 64-QAM
 ADAPT           3:0      MU_CMA        9                         CMA and CMA-QAM gain 2^-MU_CMA, 2 to 12
@@ -332,7 +333,7 @@ PILOT           6:4      UNLOCK        3                         consecutive bad
 PILOT           10:8     SLIP          2                         pilots that resolve a quadrant or confirm a slip
 PILOT           14:12    DUPLICATE     2                         duplicate frames that raise a singularity
 PILOT           23:16    ERR_THRESH    16                        pilot errors in a frame above which wrong data is raised
-PILOT           31:24    PHASE_THRESH  24                        tangent of the differential pilot phase, in 2^-7, above which wrong data is raised (twice the value in QPSK)
+PILOT           31:24    PHASE_THRESH  22                        tangent of the differential pilot phase, in 2^-7, above which wrong data is raised (twice the value in QPSK)
 SING            7:0      FRACTION      32                        threshold of the determinant test, in 1/256
 SING            11:8     CHECKS        4                         consecutive low checks that declare a singularity
 SING            12       TAP_SUM       1                         1: test the sum over the taps, 0: the centre tap
@@ -343,7 +344,7 @@ CMA_MOD_A       31:16    QAM16         21627                     plain-CMA modul
 CMA_MOD_B       15:0     QAM64         22626                     plain-CMA modulus of 64-QAM
 SKEW            5:0      SKEW          0                         pilot position of output Y minus that of X, signed
 SKEW            6        VALID         0                         a skew is reported
-SKEW            11:8     EPOCH         0                         coefficient epoch of the report
+SKEW            11:8     EPOCH         0                         low four bits of the epoch of the report
 SKEW            18:16    SHIFT_X       0                         row X shift of the last shift applied, signed symbols
 SKEW            22:20    SHIFT_Y       0                         row Y shift of the last shift applied, signed symbols
 CNT_*           31:0     COUNT         0                         saturating count
@@ -393,6 +394,19 @@ of signal is declared while the counter is aligned, the received frame
 number is stale (STATUS.FRAME_STALE) until the next realignment. Reset and
 soft reset clear both conditions.
 
+From frame lock on, a commit lands only on a boundary that the pilots have
+confirmed, never on one of the free-running counter while the pilots give
+another. The frame is held (STATUS.FRAME_HOLD) from frame lock (a LOCK
+event) until the next realignment, and from a declaration of loss of signal
+while frame lock is held until the sequencer next enters SEQ_TRACK, which
+after a loss is the confirmation of lock by the pilots (section 8.1 of the
+microarchitecture). The hold after a loss also ends when frame lock is
+lost, and at a realignment after the loss while the sequencer is not
+working towards lock (section 8.3 of the microarchitecture gives the exact
+rule). When a declaration or a LOCK event falls in the same clock as the
+end of a hold, the hold is kept. Reset and soft reset clear it. A loss of
+signal without frame lock holds nothing.
+
 6.2 Commit
 ----------
 
@@ -400,7 +414,12 @@ Writing COMMIT with REQUEST set makes a commit pending. With AT_FRAME clear
 it applies at the next frame boundary. With AT_FRAME set it applies at the
 first boundary whose frame number ``F`` satisfies
 ``(F - TARGET) mod 2^16 < 2^15``, so a target that has already passed
-applies at the next boundary. A commit copies every shadowed register into
+applies at the next boundary. While the frame is held, no commit of either
+kind applies, and a commit waits for the first boundary after the clock in
+which the hold ends, so a next-boundary commit requested during a loss of
+signal applies at the first boundary after the sequencer has confirmed
+lock, and one requested between frame lock and the realignment applies at
+the first received frame start. A commit copies every shadowed register into
 its active copy at the end of the clock in which the boundary block is on
 the input port. A commit is never applied by a gap or by loss of signal
 alone: it waits for its boundary, however long the input is idle.
@@ -428,9 +447,10 @@ Every realignment reports the lane, and the lane it reports applies to the
 boundary blocks that enter from the next clock on. A realignment that moves
 the received frame start to another lane, after a loss of lock or of signal,
 therefore moves the start symbol of later commits with it. While the frame
-number is stale, the counter keeps the number, position and lane of the last
-alignment, so a commit with AT_FRAME clear applies at a boundary of the old
-received frame until the next realignment. The other active fields change
+number is stale after a loss of frame lock without a loss of signal, the
+counter keeps the number, position and lane of the last alignment, so a
+commit with AT_FRAME clear applies at a boundary of the old received frame
+until the next realignment or the next frame lock, which holds the frame. The other active fields change
 for every unit at the end of the commit clock, so blocks already in flight
 see them in the units they have still to pass, and only the format is
 carried with each symbol.
@@ -491,6 +511,16 @@ the accumulator epoch of the gradient engine in the clock it is raised is
 dropped in the same way. Each clock with a cancellation is one CANCEL
 event. A load is never cancelled.
 
+The coefficient epoch has 6 bits and the registers show its low four, so
+software that compares epochs across more than 15 operations must count
+them itself. Each operation tells the pilot unit what it did to the delay of
+the outputs (section 5.4 of the microarchitecture). A rotation keeps frame
+lock, and a shift keeps it with the pilot positions moved. A load or a
+re-initialization can move an output by any number of symbols, so it drops
+frame lock, with a pilot ``unlock`` event when lock was held, and the pilot
+unit hunts again. In SEQ_TRACK the sequencer answers that event as any
+other loss of lock.
+
 A re-initialization first centres row X on the centre tap and needs the
 in-band delay of that row, which the control unit takes from the tap
 monitor after the request becomes pending (section 14.5 of the
@@ -536,7 +566,11 @@ microarchitecture. Each has a VALID bit, which is clear from reset and soft
 reset until the first result. PDL and DGD give the epoch of the
 coefficient set they were computed from. With MON.LLR_AUTO set and SNR
 valid, the demapper takes its LLR scale from the SNR monitor instead of
-LLR_SCALE. The active copy of LLR_SCALE still reads the register value.
+LLR_SCALE, for the format of each block from the last SNR result. The SNR
+window restarts at the first symbol of a new format, so until the first
+full window of the new format ends, the blocks of the new format are scaled
+with the table of their own format at the last SNR, and SNR keeps its value
+with VALID set. The active copy of LLR_SCALE still reads the register value.
 
 8 Resets
 ========
@@ -689,4 +723,18 @@ commit due in the clock of a realignment            the commit is due by the cou
                                                     realignment
 commit pending across a loss of lock or signal      a target commit waits for the realignment, and its
                                                     format starts at the lane that the realignment reports
+commit pending at frame lock, or requested between  the commit waits for the realignment and applies at the
+lock and the realignment                            first boundary of the realigned counter
+realignment in the clock of a boundary block while  the commit is not due at that block, and it applies at
+the frame is held after lock                        the first boundary of the realigned counter
+commit pending at a loss of signal, or requested    the commit waits until the sequencer enters SEQ_TRACK,
+during it                                           frame lock is lost, or the hold ends at a realignment,
+                                                    and applies at the first boundary after that clock
+COMMIT with CANCEL set while the frame is held      the pending commit is dropped, and the hold stays
+LOCK or LOS_SET in the clock a hold ends            the hold stays set
+format commit during a false-lock search            the W_f sums restart at the first pair of the new format
+                                                    and the search goes on in that format (section 10.2 of
+                                                    the microarchitecture)
+format commit within an SNR window                  the window restarts at the first block of the new format
+                                                    and its old-format symbols are left out
 ==================================================  ===========================================================

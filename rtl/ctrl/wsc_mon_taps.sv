@@ -791,8 +791,8 @@ module wsc_mon_taps
       // The register fields hold the low four bits of the epoch
       pdl_word_o        <= '0;
       dgd_word_o        <= '0;
-      pdl_word_o[11:8]  <= 4'(epoch_q);
-      dgd_word_o[19:16] <= 4'(epoch_q);
+      pdl_word_o[11:8]  <= epoch_q[REG_EPOCH_W-1:0];
+      dgd_word_o[19:16] <= epoch_q[REG_EPOCH_W-1:0];
       if (!zero_q[0]) begin
         pdl_word_o[7:0]  <= pdl_code_q;
         pdl_word_o[31]   <= 1'b1;
