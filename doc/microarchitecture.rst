@@ -2208,23 +2208,23 @@ The outputs and the clock at which each first holds the result of the
 block held in the carrier output register at clock ``t`` are given in the
 following table.
 
-=======================================  =======  =============================================
-Output                                   Clock    Contents
-=======================================  =======  =============================================
-``zp_valid``, ``zp_sym``                 ``t+1``  exchanged and corrected ``Z``, zero without
-                                                  valid
-``zp_tag``                               ``t+1``  tag with the frame start of section 13.3
-``zp_pilot``                             ``t+1``  pilot flag per output and symbol
-``frame_align``                          ``t+1``  one clock with the lane, section 13.4
-``slip`` event                           ``t+1``  one clock
-``QUAD_X``, ``QUAD_Y``                   ``t+1``  ``C[0]``, ``C[1]``
-``NUMBER_VALID``, ``FN``                 ``t+1``  section 13.4
-``lock``, ``unlock``, ``duplicate``      ``t+3``  one clock each
-``LOCK``, ``SWAP``, ``POSITION``         ``t+3``  hunt lock flag, swap flag, ``P7[4:0]``
-``SKEW_VALID``, ``SKEW``, ``SKEW_EPOCH``  ``t+3``  skew report of section 13.2
-``wrong`` event                          ``t+7``  one clock
-``WRONG_DATA``, ``PHASE_OK``             ``t+7``  section 13.5
-=======================================  =======  =============================================
+==========================================  =======  =============================================
+Output                                      Clock    Contents
+==========================================  =======  =============================================
+``zp_valid``, ``zp_sym``                    ``t+1``  exchanged and corrected ``Z``, zero without
+                                                     valid
+``zp_tag``                                  ``t+1``  tag with the frame start of section 13.3
+``zp_pilot``                                ``t+1``  pilot flag per output and symbol
+``frame_align``                             ``t+1``  one clock with the lane, section 13.4
+``slip`` event                              ``t+1``  one clock
+``QUAD_X``, ``QUAD_Y``                      ``t+1``  ``C[0]``, ``C[1]``
+``NUMBER_VALID``, ``FN``                    ``t+1``  section 13.4
+``lock``, ``unlock``, ``duplicate``         ``t+3``  one clock each
+``LOCK``, ``SWAP``, ``POSITION``            ``t+3``  hunt lock flag, swap flag, ``P7[4:0]``
+``SKEW_VALID``, ``SKEW``, ``SKEW_EPOCH``    ``t+3``  skew report of section 13.2
+``wrong`` event                             ``t+7``  one clock
+``WRONG_DATA``, ``PHASE_OK``                ``t+7``  section 13.5
+==========================================  =======  =============================================
 
 ``POSITION`` is the received symbol index of the pilots modulo 32, which is
 also the symbol of the pilots within a 32-symbol period counted from the
