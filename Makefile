@@ -60,7 +60,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # =============================================================================
 
 .PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
-        accuracy tracking monitor-accuracy monitors-long
+        accuracy tracking monitor-accuracy monitors-long dpc-false-lock
 
 ci: lint elab test coverage formal mutants mutant-proofs
 
@@ -184,6 +184,12 @@ gain-sweep: $(BUILD)/bin/run_algo
 # Expected readings of the monitors on the emulated channel
 monitor-accuracy:
 	$(PYTHON) dv/algo/monitor_accuracy.py
+
+# Static DPC false locks of the double-precision model: mean DPC error
+# against the differential phase, its zero crossings and staged starts,
+# outside CI (about 20 minutes at JOBS=3)
+dpc-false-lock: $(BUILD)/bin/run_algo
+	$(PYTHON) dv/algo/dpc_false_lock.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS)
 
 algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10

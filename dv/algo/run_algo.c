@@ -3,6 +3,7 @@
  * ============================================================================= */
 
 #include "../chan/wsc_chan.h"
+#include "../chan/wsc_prng.h"
 #include "wsc_algo.h"
 
 #include <math.h>
@@ -53,6 +54,18 @@ typedef struct {
   int    sets;
   char   set_key[16][32];
   double set_value[16];
+  double curve_low;
+  double curve_high;
+  double curve_step;
+  int    trials;
+  int    weight;
+  int    staged;
+  double stage_turn;
+  double held_low;
+  double held_high;
+  double held_step;
+  long   settle;
+  long   average;
 } options_t;
 
 typedef struct {
@@ -156,6 +169,157 @@ static void monitor_result(const monitor_t *mon, double *iso_db, int *source, in
   }
 }
 
+/* =============================================================================
+ * Static differential phase
+ * =============================================================================
+ *
+ * A staged start turns row 1 by stage_turn degrees against row 0, and the
+ * turn of the centre taps, arg M00 - arg M11, is printed every window
+ * symbols with the mean pair phase of DPC over the window. On an identity
+ * channel the centre taps carry the whole differential phase.
+ */
+#define PI_ALGO      3.14159265358979323846
+#define CURVE_POINTS 16
+
+static double row_difference(wsc_algo_t *model, int taps) {
+  double a_re;
+  double a_im;
+  double b_re;
+  double b_im;
+  wsc_algo_get_coef(model, 0, 0, (taps - 1) / 2, &a_re, &a_im);
+  wsc_algo_get_coef(model, 1, 1, (taps - 1) / 2, &b_re, &b_im);
+  return atan2(a_im * b_re - a_re * b_im, a_re * b_re + a_im * b_im) * 180.0 / PI_ALGO;
+}
+
+/* Mean pair phase of DPC in the model against a static differential phase:
+ * after settle blocks of CMA-QAM and DPC from the identity, adaptation
+ * stops, and row 1 of the settled taps is turned so that the centre taps
+ * differ by each phase in turn, over average blocks each. */
+typedef struct {
+  int    point;
+  int    points;
+  long   blocks;
+  double sum;
+  double base_re[2][WSC_ALGO_MAX_TAPS];
+  double base_im[2][WSC_ALGO_MAX_TAPS];
+  double base_turn;
+} held_t;
+
+static void held_turn(wsc_algo_t *model, const options_t *opt, held_t *held, double degrees) {
+  double turn = (degrees - held->base_turn) * PI_ALGO / 180.0;
+  int    q;
+  int    t;
+  for (q = 0; q < 2; q++) {
+    for (t = 0; t < opt->taps; t++) {
+      double re = held->base_re[q][t];
+      double im = held->base_im[q][t];
+      wsc_algo_set_coef(model, 1, q, t, re * cos(turn) + im * sin(turn),
+                        im * cos(turn) - re * sin(turn));
+    }
+  }
+}
+
+/* One valid block of the held curve; 1 when the last point is done */
+static int held_block(wsc_algo_t *model, const options_t *opt, held_t *held, long block) {
+  int q;
+  int t;
+  if (block < opt->settle) {
+    return 0;
+  }
+  if (block == opt->settle) {
+    wsc_algo_config(model, "adapt_en", 0);
+    for (q = 0; q < 2; q++) {
+      for (t = 0; t < opt->taps; t++) {
+        wsc_algo_get_coef(model, 1, q, t, &held->base_re[q][t], &held->base_im[q][t]);
+      }
+    }
+    held->base_turn = row_difference(model, opt->taps);
+    held->points    = (int)floor((opt->held_high - opt->held_low) / opt->held_step + 0.5) + 1;
+    printf("settled at %.3f degrees\n%10s %12s\n", held->base_turn, "phase_deg", "error_deg");
+    held_turn(model, opt, held, opt->held_low);
+    return 0;
+  }
+  held->sum += wsc_algo_stat(model, "dpc_phase");
+  held->blocks++;
+  if (held->blocks < opt->average) {
+    return 0;
+  }
+  printf("%10.3f %12.5f\n", row_difference(model, opt->taps),
+         held->sum / (4.0 * (double)held->blocks) * 180.0 / PI_ALGO);
+  held->sum    = 0.0;
+  held->blocks = 0;
+  held->point++;
+  if (held->point == held->points) {
+    return 1;
+  }
+  held_turn(model, opt, held, opt->held_low + held->point * opt->held_step);
+  return 0;
+}
+
+/* Mean pair phase of DPC against a static differential phase phi, with
+ * X1 = c1 exp(j phi) + n1 and X2 = c2 + n2 over every pair of first-quadrant
+ * points c1, c2 and trials noise draws each. The first quadrant covers every
+ * pair, because the pair phase is taken modulo a quarter turn and the noise
+ * is circular. Every phase takes the same draws, so the curve is smooth in
+ * phi and its zero crossings are sharp. */
+static void dpc_curve(const options_t *opt) {
+  wsc_algo_t *model = wsc_algo_new(opt->symbols_per_clock, opt->taps);
+  double      point_re[CURVE_POINTS];
+  double      point_im[CURVE_POINTS];
+  int         points = 0;
+  double      sigma  = opt->snr_db >= 99.0 ? 0.0 : sqrt(pow(10.0, -opt->snr_db / 10.0) / 2.0);
+  int         trials = sigma > 0.0 ? opt->trials : 1;
+  int         steps  = (int)floor((opt->curve_high - opt->curve_low) / opt->curve_step + 0.5);
+  int         label;
+  int         n;
+
+  for (label = 0; label <= wsc_label_mask(opt->format); label++) {
+    double re;
+    double im;
+    wsc_map_label(opt->format, label, &re, &im);
+    if (re > 0.0 && im > 0.0) {
+      point_re[points] = re;
+      point_im[points] = im;
+      points++;
+    }
+  }
+  printf("format %d snr_db %.2f trials %d weight %d pairs %d\n", opt->format, opt->snr_db, trials,
+         opt->weight, points * points);
+  printf("%10s %12s %12s\n", "phase_deg", "error_deg", "error_se_deg");
+  for (n = 0; n <= steps; n++) {
+    double     phi = (opt->curve_low + n * opt->curve_step) * PI_ALGO / 180.0;
+    double     sum    = 0.0;
+    double     square = 0.0;
+    double     mean;
+    long       count = (long)points * points * trials;
+    wsc_prng_t prng;
+    int        a;
+    int        b;
+    int        t;
+    wsc_prng_seed(&prng, (uint64_t)opt->seed, 1);
+    for (a = 0; a < points; a++) {
+      double c1_re = point_re[a] * cos(phi) - point_im[a] * sin(phi);
+      double c1_im = point_re[a] * sin(phi) + point_im[a] * cos(phi);
+      for (b = 0; b < points; b++) {
+        for (t = 0; t < trials; t++) {
+          double n1_re = sigma > 0.0 ? sigma * wsc_prng_gauss(&prng) : 0.0;
+          double n1_im = sigma > 0.0 ? sigma * wsc_prng_gauss(&prng) : 0.0;
+          double n2_re = sigma > 0.0 ? sigma * wsc_prng_gauss(&prng) : 0.0;
+          double n2_im = sigma > 0.0 ? sigma * wsc_prng_gauss(&prng) : 0.0;
+          double v = wsc_algo_pair_phase(model, opt->format, c1_re + n1_re, c1_im + n1_im,
+                                         point_re[b] + n2_re, point_im[b] + n2_im, opt->weight);
+          sum += v;
+          square += v * v;
+        }
+      }
+    }
+    mean = sum / (double)count;
+    printf("%10.3f %12.5f %12.5f\n", phi * 180.0 / PI_ALGO, mean * 180.0 / PI_ALGO,
+           sqrt(fmax(square / (double)count - mean * mean, 0.0) / (double)count) * 180.0 / PI_ALGO);
+  }
+  wsc_algo_free(model);
+}
+
 static void usage(void) {
   fprintf(stderr,
           "usage: run_algo [--format qpsk|16qam|64qam] [--snr dB] [--seed N]\n"
@@ -166,7 +330,10 @@ static void usage(void) {
           "                [--single-ring-blocks N] [--trace] [--window N]\n"
           "                [--sweep low:high:step] [--cma-blocks N] [--mode 0|1]\n"
           "                [--dpc 0|1] [--dpc-mu m] [--dd-mu m] [--seq 0|1|2] [--freq 0|1]\n"
-          "                [--monitor N] [--iso dB] [--quiet 0|1] [--sing 0|1|2]\n                [--cma-mu m] [--freq-start N]\n                [--freq-window w] [--freq-acq s] [--freq-track s]\n");
+          "                [--monitor N] [--iso dB] [--quiet 0|1] [--sing 0|1|2]\n                [--cma-mu m] [--freq-start N]\n                [--freq-window w] [--freq-acq s] [--freq-track s]\n"
+          "                [--dpc-curve low:high:step] [--trials N] [--weight 0|1]\n"
+          "                [--stage-turn degrees] [--held-curve low:high:step]\n"
+          "                [--settle blocks] [--average blocks]\n");
   exit(2);
 }
 
@@ -204,6 +371,10 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   double      x_re[32];
   double      x_im[32];
   int         set;
+  double      dpc_sum    = 0.0;
+  long        dpc_blocks = 0;
+  held_t      held;
+  int         held_done = 0;
 
   if (ch == NULL || model == NULL) {
     fprintf(stderr, "run_algo: bad build sizes\n");
@@ -241,6 +412,12 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
   for (set = 0; set < opt->sets; set++) {
     wsc_algo_config(model, opt->set_key[set], opt->set_value[set]);
   }
+  if (opt->staged) {
+    double turn = opt->stage_turn * PI_ALGO / 180.0;
+    wsc_algo_config(model, "dpc_weight", opt->weight);
+    wsc_algo_set_coef(model, 1, 1, (opt->taps - 1) / 2, cos(turn), sin(turn));
+    printf("%10s %10s %10s\n", "symbol", "turn_deg", "dpc_deg");
+  }
   if (opt->seq) {
     wsc_algo_config(model, "seq_track", opt->seq == 1);
     wsc_algo_config(model, "seq_en", 1);
@@ -252,12 +429,15 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
     printf("%10s %12s %12s\n", "symbol", "window_ber", "cma_error");
   }
 
+  memset(&held, 0, sizeof(held));
   memset(&mon, 0, sizeof(mon));
   memset(&skew_mon, 0, sizeof(skew_mon));
   memset(result, 0, sizeof(*result));
   result->converged       = -1;
   result->worst_iso_after = 99.0;
-  while (wsc_chan_stat(ch, "blocks_out") * opt->symbols_per_clock < opt->symbols) {
+  while (opt->held_step > 0.0
+             ? !held_done
+             : wsc_chan_stat(ch, "blocks_out") * opt->symbols_per_clock < opt->symbols) {
     int valid;
     int out_valid;
     int out_format;
@@ -330,6 +510,20 @@ static void run(const options_t *opt, double snr_db, const result_t *force, resu
     if (valid) {
       model_blocks++;
     }
+    if (valid && opt->held_step > 0.0) {
+      held_done = held_block(model, opt, &held, model_blocks - 1);
+    }
+    if (valid && opt->staged) {
+      dpc_sum += wsc_algo_stat(model, "dpc_phase");
+      dpc_blocks++;
+      if (model_blocks * opt->symbols_per_clock >= next_window) {
+        printf("%10ld %10.3f %10.4f\n", next_window, row_difference(model, opt->taps),
+               dpc_sum / (4.0 * (double)dpc_blocks) * 180.0 / PI_ALGO);
+        dpc_sum    = 0.0;
+        dpc_blocks = 0;
+        next_window += window;
+      }
+    }
     for (k = 0; k < 16; k++) {
       out_formats[k] = out_format;
     }
@@ -398,6 +592,9 @@ int main(int argc, char **argv) {
   opt.freq_window       = 4;
   opt.freq_acq          = 2;
   opt.freq_track        = 6;
+  opt.trials            = 400;
+  opt.settle            = 2000;
+  opt.average           = 4000;
 
   for (a = 1; a < argc; a++) {
     const char *arg   = argv[a];
@@ -452,6 +649,26 @@ int main(int argc, char **argv) {
     else if (!strcmp(arg, "--freq-window")) opt.freq_window = atoi(value);
     else if (!strcmp(arg, "--freq-acq")) opt.freq_acq = atoi(value);
     else if (!strcmp(arg, "--freq-track")) opt.freq_track = atoi(value);
+    else if (!strcmp(arg, "--trials")) opt.trials = atoi(value);
+    else if (!strcmp(arg, "--weight")) opt.weight = atoi(value);
+    else if (!strcmp(arg, "--stage-turn")) {
+      opt.staged     = 1;
+      opt.stage_turn = atof(value);
+    }
+    else if (!strcmp(arg, "--settle")) opt.settle = atol(value);
+    else if (!strcmp(arg, "--average")) opt.average = atol(value);
+    else if (!strcmp(arg, "--held-curve")) {
+      if (sscanf(value, "%lf:%lf:%lf", &opt.held_low, &opt.held_high, &opt.held_step) != 3 ||
+          opt.held_step <= 0.0) {
+        usage();
+      }
+    }
+    else if (!strcmp(arg, "--dpc-curve")) {
+      if (sscanf(value, "%lf:%lf:%lf", &opt.curve_low, &opt.curve_high, &opt.curve_step) != 3 ||
+          opt.curve_step <= 0.0) {
+        usage();
+      }
+    }
     else if (!strcmp(arg, "--sweep")) {
       if (sscanf(value, "%lf:%lf:%lf", &opt.sweep_low, &opt.sweep_high, &opt.sweep_step) != 3 ||
           opt.sweep_step <= 0.0) {
@@ -462,10 +679,15 @@ int main(int argc, char **argv) {
     }
   }
 
-  /* SNR sweep with the SNR at BER 1e-3 interpolated in log BER */
-  if (opt.window < 16) {
+  if (opt.window < 16 || opt.trials < 1) {
     usage();
   }
+  if (opt.curve_step > 0.0) {
+    dpc_curve(&opt);
+    return 0;
+  }
+
+  /* SNR sweep with the SNR at BER 1e-3 interpolated in log BER */
   if (opt.sweep_step > 0.0) {
     double previous_snr = 0.0;
     double previous_ber = 0.0;
@@ -494,6 +716,9 @@ int main(int argc, char **argv) {
 
   run(&opt, opt.snr_db, NULL, &result);
   print_result(opt.snr_db, &result);
+  if (opt.staged || opt.held_step > 0.0) {
+    return 0;
+  }
   if (opt.trace && result.aligned) {
     result_t traced;
     run(&opt, opt.snr_db, &result, &traced);

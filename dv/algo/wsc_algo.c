@@ -877,12 +877,37 @@ static double pair_phase(const wsc_algo_t *m, int format, cpx_t x1, cpx_t x2, do
   return best;
 }
 
+double algo_pair_phase(const wsc_algo_t *m, int format, double x1_re, double x1_im,
+                       double x2_re, double x2_im, int weighted) {
+  cpx_t x1;
+  cpx_t x2;
+  if (format < 0 || format > 2) {
+    algo_fail("bad format in", "pair_phase");
+  }
+  x1.re = x1_re;
+  x1.im = x1_im;
+  x2.re = x2_re;
+  x2.im = x2_im;
+  return pair_phase(m, format, x1, x2, 0.0, weighted);
+}
+
 static void record_window(double *window, int pos, double value) {
   window[pos] = value;
 }
 
+/* DPC phase of a block, the sum over the four selected pairs */
+static double block_dpc(const wsc_algo_t *m, cpx_t x[2][MAX_S], int format) {
+  double dpc = 0.0;
+  int    i;
+  for (i = 0; i < 4; i++) {
+    int k = m->slot[i] % m->symbols;
+    dpc += pair_phase(m, format, x[0][k], x[1][k], 0.0, m->dpc_weight);
+  }
+  return dpc;
+}
+
 /* CMA or CMA-QAM increment, (4) and (12) to (14) in the LMS form of the
- * butterfly, with the DPC phase of the block when DPC is on */
+ * butterfly, with the DPC phase of the block (last_dpc) when DPC is on */
 static void blind_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2][MAX_S],
                          int format) {
   update_t *u;
@@ -890,7 +915,7 @@ static void blind_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2
   double    gain       = pow(2.0, -(plain && m->cma_shift ? m->cma_shift : m->mu_shift));
   double    error_sum  = 0.0;
   double    ring_sum   = 0.0;
-  double    dpc        = 0.0;
+  double    dpc        = m->last_dpc;
   int       i;
   int       p;
   int       q;
@@ -917,9 +942,7 @@ static void blind_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2
         }
       }
     }
-    dpc += pair_phase(m, format, x[0][k], x[1][k], 0.0, m->dpc_weight);
   }
-  m->last_dpc = dpc;
   if (m->dpc_en) {
     update_t *d = m->dpc_clocks == m->update_clocks ? u : update_push(m, m->dpc_clocks);
     d->has_dpc  = 1;
@@ -1484,6 +1507,7 @@ void algo_clock(wsc_algo_t *m, int in_valid, const int *in_re, const int *in_im,
     slot->format = format;
     slot->half   = m->half;
     group_sums(m, slot);
+    m->last_dpc = block_dpc(m, slot->x, format);
     if (m->adapt_en) {
       if (m->mode == 1) {
         dd_update(m, slot, r, slot->x, format);

@@ -178,6 +178,12 @@ void wsc_algo_clock_real(wsc_algo_t *model, int in_valid, const int *in_re,
  * pol * 16 + symbol (C only). */
 void wsc_algo_last_x(wsc_algo_t *model, double *re, double *im);
 
+/* Phase difference of one DPC pair X1, X2 (unit symbol power) in a format,
+ * in radians, as the block sum takes it: the nearest test phase of the ring
+ * classes removed, times Phat1*Phat2 when weighted (C only). */
+double wsc_algo_pair_phase(wsc_algo_t *model, int format, double x1_re, double x1_im,
+                           double x2_re, double x2_im, int weighted);
+
 /* Coefficients as 12-bit style integers, unity 1024, rounded, index
  * (2p + q) * T + t; entries past 4T are zero. */
 void wsc_algo_coef(wsc_algo_t *model, int *coef_re, int *coef_im);

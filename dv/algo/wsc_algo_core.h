@@ -18,6 +18,8 @@ void        algo_set(wsc_algo_t *model, const char *key, double value);
 double      algo_get(wsc_algo_t *model, const char *key);
 void        algo_set_coef(wsc_algo_t *model, int p, int q, int t, double re, double im);
 void        algo_last_x(const wsc_algo_t *model, double *re, double *im);
+double      algo_pair_phase(const wsc_algo_t *model, int format, double x1_re, double x1_im,
+                            double x2_re, double x2_im, int weighted);
 void        algo_get_coef(wsc_algo_t *model, int p, int q, int t, double *re, double *im);
 void        algo_clock(wsc_algo_t *model, int in_valid, const int *in_re, const int *in_im,
                        int format, int *out_valid, int *hard, double *llr, int *out_format);

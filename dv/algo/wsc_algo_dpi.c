@@ -43,6 +43,12 @@ void wsc_algo_last_x(wsc_algo_t *model, double *re, double *im) {
   algo_last_x(checked(model, "wsc_algo_last_x"), re, im);
 }
 
+double wsc_algo_pair_phase(wsc_algo_t *model, int format, double x1_re, double x1_im,
+                           double x2_re, double x2_im, int weighted) {
+  return algo_pair_phase(checked(model, "wsc_algo_pair_phase"), format, x1_re, x1_im, x2_re,
+                         x2_im, weighted);
+}
+
 void wsc_algo_clock_real(wsc_algo_t *model, int in_valid, const int *in_re,
                          const int *in_im, int format, int *out_valid, int *hard,
                          double *llr, int *out_format) {
