@@ -60,7 +60,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # =============================================================================
 
 .PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
-        accuracy tracking monitor-accuracy monitors-long dpc-false-lock
+        accuracy tracking monitor-accuracy monitors-long dpc-false-lock phase-alarm
 
 ci: lint elab test coverage formal mutants mutant-proofs
 
@@ -215,6 +215,11 @@ accuracy: $(TARGET_BIN)
 
 tracking: $(TARGET_BIN)
 	$(call target_run,target_tracking,,^REQUIRED|^TRACKING)
+
+# False alarms of the pilot phase check, 10 million symbols of tracking per
+# format at its SNR of BER 1e-3
+phase-alarm: $(TARGET_BIN)
+	$(call target_run,phase_alarm,+ALARM_SYMBOLS=10000000,^PHASE ALARM)
 
 # Every channel point of the monitors test, both builds, outside CI
 monitors-long: $(BUILD)/vl/top-layout/Vtb_top $(BUILD)/vl/top-product/Vtb_top

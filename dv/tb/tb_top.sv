@@ -370,6 +370,7 @@ module tb_top
   `include "wsc_tb_tests_events.svh"
   `include "wsc_tb_tests_acq.svh"
   `include "wsc_tb_tests_dpc.svh"
+  `include "wsc_tb_tests_phase.svh"
   `include "wsc_tb_tests_cover.svh"
   `include "wsc_tb_tests_skew.svh"
 
@@ -430,6 +431,8 @@ module tb_top
       "dpc_false_missed": test_dpc_false_lock_missed();
       "dpc_phase_wrong":  test_dpc_phase_wrong();
       "dpc_lock_rotate":  test_dpc_lock_rotate();
+      "dpc_false_caught": test_dpc_false_caught();
+      "phase_alarm":      test_phase_alarm();
       "load_at_ack":      test_load_at_ack();
       "init_los":         test_init_los();
       "rotate_stale":     test_rotate_stale();
