@@ -155,20 +155,24 @@ def main():
                 if abs(row[1]) < RETURNED:
                     break
                 held_rows.append(row)
+            if len(held_rows) == len(rows):
+                fate = "held throughout"
+            else:
+                fate = "returned after %d symbols" % rows[len(held_rows)][0]
             if not held_rows:
-                print("%s staged start, channel SNR %s, MU_DPC %d, turn %d deg: returned within "
-                      "%d symbols" % (name, label, mu_dpc, turn, rows[0][0]))
+                print("%s staged start, channel SNR %s, MU_DPC %d, turn %d deg: %s" %
+                      (name, label, mu_dpc, turn, fate))
                 continue
             turns = [abs(row[1]) for row in held_rows]
             later = held_rows[len(held_rows) // 2:]
-            print("%s staged start, channel SNR %s, MU_DPC %d, turn %d deg: %s %d symbols, "
-                  "turn %.2f to %.2f deg, mean %.2f deg over the second half" %
-                  (name, label, mu_dpc, turn,
-                   "held all" if len(held_rows) == len(rows) else "held",
-                   held_rows[-1][0], min(turns), max(turns),
+            print("%s staged start, channel SNR %s, MU_DPC %d, turn %d deg: %s, turn %.2f to "
+                  "%.2f deg before, mean %.2f deg over the later half" %
+                  (name, label, mu_dpc, turn, fate, min(turns), max(turns),
                    sum(abs(row[1]) for row in later) / len(later)))
     for name in FORMATS:
-        for key in (name, name + " model"):
+        for key, part in ((name, "curve"), (name + " model", "held")):
+            if part not in parts:
+                continue
             if key in smallest:
                 print("smallest stable false lock, %s: %.2f deg" % (key, smallest[key]))
             else:

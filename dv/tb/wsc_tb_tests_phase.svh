@@ -12,6 +12,7 @@
   real             phase_sum = 0.0;
   real             phase_square = 0.0;
   real             phase_largest = 0.0;
+  real             phase_last = 0.0;
   longint unsigned phase_windows = 0;
 
   always @(posedge clk) begin
@@ -24,6 +25,7 @@
         as[o] = real'(u_dut.u_pilot.u_check.judge_span_q[o]);
       end
       degrees = $atan2(ds[0] * as[1] - ds[1] * as[0], as[0] * as[1] + ds[0] * ds[1]) / DEGREE;
+      phase_last = degrees;
       phase_sum += degrees;
       phase_square += degrees * degrees;
       if (magnitude(degrees) > phase_largest) phase_largest = magnitude(degrees);
@@ -162,15 +164,19 @@
   // dpc_false_caught
   // ===========================================================================
 
-  // The 64-QAM false lock of dpc_false_lock staged at FL_ANGLE, the
-  // smallest angle at which it holds, and held in SEQ_DPC. A search of no
-  // pairs and the hunt follow, the pilots lock on the false state, and the
-  // phase check must raise wrong data (WRONG event, CNT_WRONG, PHASE_OK
-  // clear) and keep the sequencer out of SEQ_TRACK. A commit of the reset
-  // search length then lets the next search rotate the set out of the false
-  // lock, and the slice must track with clean frames.
+  // The 64-QAM false lock of dpc_false_lock staged at FL_ANGLE, by default 15
+  // degrees, the smallest whole degree from which the layout build holds it
+  // (from 14 degrees it returns to the true lock within four frames), and held
+  // in SEQ_DPC. A search of no pairs and the hunt follow, the pilots lock on
+  // the false state, and the phase check must raise wrong data (WRONG event,
+  // CNT_WRONG, PHASE_OK clear) and keep the sequencer out of SEQ_TRACK. A
+  // commit of the reset search length and a hunt of two frames then lets the
+  // search of the next retry rotate the set out of the false lock, and the
+  // slice must track with clean frames. The short hunt is needed because DPC,
+  // which runs on in the hunt, can leave the false lock by itself in the
+  // product build after some frames.
   task automatic test_dpc_false_caught();
-    int              angle_deg = -12;
+    int              angle_deg = -15;
     int unsigned     hold_frames = (S == 16) ? 8 : 6;
     real             degrees;
     real             held_degrees;
@@ -179,12 +185,13 @@
     logic [31:0]     wrong;
     logic [31:0]     status;
     longint unsigned limit;
+    bit              tracked_early = 1'b0;
     real             ber;
     real             bits;
     bit              clean;
     link_t           link;
 
-    if (!$value$plusargs("FL_ANGLE=%d", angle_deg)) angle_deg = -12;
+    if (!$value$plusargs("FL_ANGLE=%d", angle_deg)) angle_deg = -15;
     if (!$value$plusargs("FL_FRAMES=%d", hold_frames)) hold_frames = (S == 16) ? 8 : 6;
     start_test();
     link = still_link(2, 30.0);
@@ -220,15 +227,17 @@
     read_difference(degrees);
     rd(REG_STATUS, status);
     rd(REG_CNT_WRONG, wrong);
-    note($sformatf("held at %.1f degrees, judged at %.1f degrees: %s, CNT_WRONG %0d, sequencer state %0d",
-                   held_degrees, degrees, pilot_words(pilots), wrong, status[15:12]));
+    note($sformatf("held at %.1f degrees, %.1f degrees when judged, phase statistic of the last window %.2f degrees: %s, CNT_WRONG %0d, sequencer state %0d",
+                   held_degrees, degrees, phase_last, pilot_words(pilots), wrong,
+                   status[15:12]));
     check(wrong >= 1, "no wrong-data report counted");
     expect_reg(REG_EVENT, 32'h1 << EV_WRONG, 32'h1 << EV_WRONG, "WRONG event flag");
     check(status[15:12] != 4'(SEQ_TRACK), "SEQ_TRACK entered in the false lock");
     expect_reg(REG_CNT_ROTATE, 32'h0, '1, "no rotation from a search of no pairs");
 
-    // The search of the reset length, then tracking
+    // The search of the reset length at the next retry, then tracking
     wr(REG_FLS, {16'd256, 16'd128});
+    wr(REG_ACQ_HUNT, {8'h0, 4'd4, 4'd2, 16'(2 * FRAME_BLOCKS)});
     commit_next();
     limit = u_src.blocks_sent + 16 * FRAME_BLOCKS;
     do begin
@@ -236,8 +245,13 @@
       @(posedge clk);
       rd(REG_CNT_ROTATE, data);
       rd(REG_STATUS, status);
-      check(status[15:12] != 4'(SEQ_TRACK) || data != 0, "SEQ_TRACK reached in the false lock");
-    end while (data == 0 && u_src.blocks_sent < limit);
+      if (status[15:12] == 4'(SEQ_TRACK) && data == 0) tracked_early = 1'b1;
+    end while (data == 0 && !tracked_early && u_src.blocks_sent < limit);
+    if (tracked_early) begin
+      read_difference(degrees);
+      note($sformatf("SEQ_TRACK with no rotation at %.1f degrees", degrees));
+    end
+    check(!tracked_early, "SEQ_TRACK reached before the search rotated out of the false lock");
     check(data >= 1, "no rotation from the search after the wrong data");
     wait_seq(SEQ_TRACK, 16 * FRAME_BLOCKS, "tracking after the search");
     read_difference(degrees);
