@@ -145,7 +145,7 @@ run that covers it. A finding whose test does not exist yet says so.
      - The pilot unit averages the pilot phase error of each
        polarization after quadrant correction and raises wrong-data when
        the differential phase of the two means exceeds a threshold well
-       below the smallest false-lock angle (10.6 degrees by default, 20.6
+       below the smallest false-lock angle (9.75 degrees by default, 18.97
        degrees in QPSK), and the sequencer requires this check before
        tracking. Judging each output alone missed the 64-QAM false lock,
        because the common carrier recovery leaves each output only half the

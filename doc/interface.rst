@@ -332,7 +332,7 @@ PILOT           6:4      UNLOCK        3                         consecutive bad
 PILOT           10:8     SLIP          2                         pilots that resolve a quadrant or confirm a slip
 PILOT           14:12    DUPLICATE     2                         duplicate frames that raise a singularity
 PILOT           23:16    ERR_THRESH    16                        pilot errors in a frame above which wrong data is raised
-PILOT           31:24    PHASE_THRESH  24                        tangent of the differential pilot phase, in 2^-7, above which wrong data is raised (twice the value in QPSK)
+PILOT           31:24    PHASE_THRESH  22                        tangent of the differential pilot phase, in 2^-7, above which wrong data is raised (twice the value in QPSK)
 SING            7:0      FRACTION      32                        threshold of the determinant test, in 1/256
 SING            11:8     CHECKS        4                         consecutive low checks that declare a singularity
 SING            12       TAP_SUM       1                         1: test the sum over the taps, 0: the centre tap

@@ -1972,34 +1972,81 @@ phase_bad``, and a ``wrong`` event is raised when ``WRONG_DATA`` is set. A
 restart block or a block processed without lock clears ``WRONG_DATA`` and
 ``PHASE_OK`` from ``t + 7`` on.
 
-The default of 24 (10.6 degrees, 20.6 degrees in QPSK) is set between
-the noise of the check at the lowest operating SNR and the smallest DPC
-false lock of each format. A pilot is a corner point, with an SNR above
-Es/N0 by the ratio of the corner power to the mean power, and its phase
-error has a standard deviation of ``1 / sqrt(2 * SNR)`` radians. Each
-output's mean over the 56 known pilots divides it by ``sqrt(56)``, and the
-difference of two independent means multiplies it by ``sqrt(2)``. The
-following table gives this deviation at the Es/N0 of a BER of 1e-3 and the
-distance of the threshold from it and from the smallest false lock.
+The default of 22 (9.75 degrees, 18.97 degrees in QPSK) lies between the
+smallest differential phase at which a DPC false lock holds and the noise
+of the check at the lowest operating SNR.
 
-==========  ==========  ============  =============  =============  ===============
-Format      Es/N0 (dB)  Corner (dB)   Deviation      Threshold      Smallest false
-                                      (degrees)      (deviations)   lock (degrees)
-==========  ==========  ============  =============  =============  ===============
-QPSK        9.8         0.0           2.48           8.3            none
-16-QAM      16.5        2.55          0.85           12.5           28
-64-QAM      22.6        3.68          0.37           28             14 to 17
-==========  ==========  ============  =============  =============  ===============
+The false locks follow from the mean of the DPC pair phase (section 9.3)
+against a static differential phase ``phi`` between the outputs. It is
+computed by ``make dpc-false-lock`` with the double-precision model over
+every pair of constellation points of the format, with Gaussian noise at
+the butterfly output and without the DPC weight. A zero crossing at which
+the mean rises with ``phi`` is a false lock that DPC holds, and the
+crossing below it, at which the mean falls, is the edge of its basin. The
+crossings of each format are given in the following table against the SNR
+at the butterfly output.
 
-The QPSK threshold is doubled because a single threshold of 10.6 degrees
-is only 4.3 deviations from the QPSK noise, which would raise wrong data in
-about one frame in 10^5 and return a tracking slice to blind mode many
-times a second. QPSK has no DPC false lock short of a quarter turn, which
-the quadrant resolution handles, so the higher threshold costs nothing. In
-64-QAM the threshold lies 3.5 degrees, 9 deviations, below 14.1 degrees,
-the smallest angle at which the top-level test ``dpc_false_missed`` has
-held the false lock (layout build). With 2 dB of PDL, one output
-2 dB worse, every distance from the noise shrinks by about 12 percent.
+==========  ==========  =============  =============
+Format      SNR (dB)    Basin edge     False lock
+                        (degrees)      (degrees)
+==========  ==========  =============  =============
+16-QAM      28.5        none           none
+16-QAM      34.5        27.6           30.3
+16-QAM      no noise    26.7           30.4
+64-QAM      23.0        none           none
+64-QAM      23.5        13.5           15.2
+64-QAM      25.5        12.0           16.8
+64-QAM      30.5        11.1           18.3
+64-QAM      40.5        10.6           19.8
+64-QAM      no noise    10.2           17.9
+==========  ==========  =============  =============
+
+In 64-QAM the two crossings appear together near 14.3 degrees as the SNR
+rises through 23.3 dB, so no false lock holds below 14.3 degrees, and no
+basin reaches below 10.2 degrees. The 16-QAM false lock needs an output
+SNR above about 30 dB. QPSK has a single test phase and no false lock.
+
+In the model itself the misadjustment of the blind equalizer keeps the
+output SNR near 23 dB at any channel SNR, close to the 64-QAM onset.
+Starts staged 14 to 20 degrees from the true lock at a DPC gain of 2^-8
+hold a false lock at 14.3 degrees for 3.6*10^5 symbols at 40 dB and at
+13.5 degrees for 3*10^4 symbols at 35 dB, and return within 2*10^4
+symbols at 30 dB and below. No 16-QAM start between 26 and 34 degrees
+holds. The slice holds the 64-QAM false lock at 30 dB and a DPC gain of
+2^-8 from a start of 15 degrees, but not from 14 degrees
+(``dpc_false_caught``). It has held it as low as 13.0 degrees in
+``dpc_false_lock`` (layout build) and has carried it down to 11.2
+degrees during a hunt. The default lies 3.25 degrees below 13.0 degrees, 1.45
+degrees below 11.2 degrees and below every basin edge, so a set anywhere
+in a false-lock basin fails the check.
+
+A pilot is a corner point, with an SNR above Es/N0 by the ratio
+``3*(sqrt(M) - 1)^2 / (M - 1)`` of the corner power to the mean power, and
+its phase error has a standard deviation of ``1 / sqrt(2 * SNR)`` radians.
+Each output's mean over the 56 known pilots divides it by ``sqrt(56)``,
+and the difference of two independent means multiplies it by ``sqrt(2)``.
+The following table gives this deviation at the Es/N0 of a BER of 1e-3,
+the distance of the threshold from it, and the rate of false alarms from
+the Gaussian tail at 4.69 million frames per second.
+
+==========  ==========  ===========  ===========  ===========  ============  ================
+Format      Es/N0 (dB)  Corner (dB)  Deviation    Threshold    Threshold     False alarms
+                                     (degrees)    (degrees)    (deviations)  (per second)
+==========  ==========  ===========  ===========  ===========  ============  ================
+QPSK        9.80        0.00         2.48         18.97        7.7           9e-8
+16-QAM      16.54       2.55         0.85         9.75         11.5          below 1e-20
+64-QAM      22.55       3.68         0.37         9.75         26            below 1e-20
+==========  ==========  ===========  ===========  ===========  ============  ================
+
+With 2 dB of PDL, one output 2 dB worse, every distance from the noise
+shrinks by about 12 percent, to 6.7 deviations in QPSK, where a false
+alarm then comes about every four hours and returns a tracking slice to
+SEQ_DPC. The QPSK threshold is doubled because a single threshold of 9.75
+degrees would be only 3.9 deviations from the QPSK noise and raise wrong
+data in about one frame in 10^4. QPSK has no DPC false lock short of a
+quarter turn, which the quadrant resolution handles, so the higher
+threshold costs nothing. A lower default would bring the QPSK threshold
+under 7 deviations without PDL (20 gives 7.0).
 
 A judged window therefore holds all 56 known pilots of both polarizations
 of one received frame, all resolved, from one coefficient epoch and one

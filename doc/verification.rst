@@ -219,6 +219,18 @@ dpc_phase_wrong     16-QAM with 28 degrees left after a search of no pairs,
                     WRONG and PILOT_STATUS.WRONG_DATA and keeps the sequencer
                     out of SEQ_TRACK; the search run again by the hunt rotates
                     the set and the slice tracks with clean frames
+dpc_false_caught    the 64-QAM false lock staged at the smallest angle at
+                    which the slice holds it, held in SEQ_DPC, then a search
+                    of no pairs and the hunt: the pilots lock, the phase check
+                    raises WRONG and keeps the sequencer out of SEQ_TRACK, and
+                    the search of the reset length rotates the set out of the
+                    false lock into clean tracking
+phase_alarm         each format acquires on a random unitary matrix at 30 dB
+                    and tracks at its BER 1e-3 SNR: no wrong-data report and
+                    no sequencer move, and the mean and deviation of the
+                    differential phase of every judged window within their
+                    bounds around the derived deviation (65,536 symbols per
+                    format, 10 million in ``make phase-alarm``)
 dpc_lock_rotate     a search started by FLS_CMD in SEQ_TRACK turns the
                     differential phase by about 82 degrees while the pilots
                     hold frame lock: the quadrant is resolved again with no

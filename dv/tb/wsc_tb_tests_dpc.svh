@@ -333,8 +333,8 @@
 
   // A false-lock rotation while the pilots hold frame lock in SEQ_TRACK.
   // Row 1 starts 8 degrees behind row 0 with adaptation off, which the
-  // phase check passes, because the difference is below its 10.6 degrees
-  // (PHASE_THRESH 24). The search started by FLS_CMD then turns the
+  // phase check passes, because the difference is below its 9.75 degrees
+  // (PHASE_THRESH 22). The search started by FLS_CMD then turns the
   // difference by its offset in [0, pi/2), here near 82 degrees, so one
   // output moves by a quarter turn against the carrier recovery and its
   // quadrant must be resolved again under the new epoch. The rotation must
