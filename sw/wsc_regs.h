@@ -148,6 +148,8 @@
 #define WSC_STATUS_FREQ_FINE_MASK    0x00400000u
 #define WSC_STATUS_SHIFT_PEND_SHIFT  23u
 #define WSC_STATUS_SHIFT_PEND_MASK   0x00800000u
+#define WSC_STATUS_FRAME_HOLD_SHIFT  24u
+#define WSC_STATUS_FRAME_HOLD_MASK   0x01000000u
 
 /* Sequencer states in STATUS.SEQ_STATE */
 #define WSC_SEQ_IDLE                 0u
@@ -494,7 +496,7 @@
 #define WSC_ACQ_HUNT_RESET_S4        0x00420800u
 #define WSC_FLS_RESET                0x01000080u
 #define WSC_FREQ_RESET               0x00004641u
-#define WSC_PILOT_RESET              0x18102233u
+#define WSC_PILOT_RESET              0x16102233u
 #define WSC_SING_RESET               0x00001420u
 #define WSC_MON_RESET                0x00000008u
 #define WSC_CMA_MOD_A_RESET          0x547B4000u

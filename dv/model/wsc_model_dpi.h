@@ -53,6 +53,8 @@ int wsc_dpi_agc_gain(void *model, int pol);
 int wsc_dpi_skew_engine(void *model);
 /* Register read at a byte address, as an APB read would return it */
 int wsc_dpi_reg(void *model, int paddr);
+int wsc_dpi_pilot_probe(void *model, int item);
+int wsc_dpi_snr_writes(void *model);
 
 /* =============================================================================
  * Blind error and gradient engine stage
@@ -96,7 +98,7 @@ void  wsc_dpi_grad_step(void *stage,
                         int op_reinit, int centre_shift, int op_shift, int shift_0,
                         int shift_1, int op_rotate, int rot_angle,
                         int *sel_slot, int *op_ack, int *op_cancel, int *acc_sat,
-                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_shift, int *coef_load,
+                        int *coef_re, int *coef_im, int *coef_epoch, int *coef_delay, int *coef_load,
                         int *acc_epoch);
 int   wsc_dpi_grad_acc_re(void *stage, int idx);
 int   wsc_dpi_grad_acc_im(void *stage, int idx);

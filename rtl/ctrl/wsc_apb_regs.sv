@@ -88,6 +88,7 @@ module wsc_apb_regs
     input logic                                 dpc_en_i,
     input logic                                 freq_fine_i,
     input logic                                 frame_stale_i,
+    input logic                                 frame_hold_i,
     input logic                                 reinit_pending_i,
     input logic                                 rotate_pending_i,
     input logic                                 shift_pending_i,
@@ -171,6 +172,7 @@ module wsc_apb_regs
   localparam int unsigned STATUS_ROTATE_PEND = 21;
   localparam int unsigned STATUS_FREQ_FINE = 22;
   localparam int unsigned STATUS_SHIFT_PEND = 23;
+  localparam int unsigned STATUS_FRAME_HOLD = 24;
   localparam int unsigned SKEW_SKEW = 0;
   localparam int unsigned SKEW_VALID = 6;
   localparam int unsigned SKEW_EPOCH = 8;
@@ -339,7 +341,7 @@ module wsc_apb_regs
       W_ACQ_HUNT: return {8'h00, 4'd4, 4'd2, BLOCKS_8192};
       W_FLS:      return 32'h0100_0080;
       W_FREQ:     return 32'h0000_4641;
-      W_PILOT:    return 32'h1810_2233;
+      W_PILOT:    return 32'h1610_2233;
       W_SING:     return 32'h0000_1420;
       W_MON:       return 32'h0000_0008;
       W_CMA_MOD_A: return {16'd21627, 16'd16384};
@@ -574,7 +576,8 @@ module wsc_apb_regs
     single_word[I_STATUS][STATUS_ROTATE_PEND] = rotate_pending_i;
     single_word[I_STATUS][STATUS_FREQ_FINE] = freq_fine_i;
     single_word[I_STATUS][STATUS_SHIFT_PEND] = shift_pending_i;
-    single_word[I_STATUS][STATUS_EPOCH+:EPOCH_W] = active_epoch_i;
+    single_word[I_STATUS][STATUS_FRAME_HOLD] = frame_hold_i;
+    single_word[I_STATUS][STATUS_EPOCH+:REG_EPOCH_W] = active_epoch_i[REG_EPOCH_W-1:0];
     single_word[I_STATUS][STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
     single_word[I_STATUS][STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
 
@@ -586,7 +589,7 @@ module wsc_apb_regs
     single_word[I_FRAME][FRAME_POSITION+:FRAME_POS_W] = frame_position_i;
 
     single_word[I_COEF_CMD][COEF_CMD_LOAD] = load_pending_i;
-    single_word[I_COEF_CMD][COEF_CMD_SNAP_EPOCH+:EPOCH_W] = snap_epoch_i;
+    single_word[I_COEF_CMD][COEF_CMD_SNAP_EPOCH+:REG_EPOCH_W] = snap_epoch_i[REG_EPOCH_W-1:0];
 
     single_word[I_EVENT][EVENT_W-1:0] = event_flags_i;
     single_word[I_EVENT_MASK][EVENT_W-1:0] = event_mask_i;
@@ -618,7 +621,7 @@ module wsc_apb_regs
 
     single_word[I_SKEW][SKEW_SKEW+:SKEW_W] = pilot_status_i.skew;
     single_word[I_SKEW][SKEW_VALID] = pilot_status_i.skew_valid;
-    single_word[I_SKEW][SKEW_EPOCH+:EPOCH_W] = pilot_status_i.skew_epoch;
+    single_word[I_SKEW][SKEW_EPOCH+:REG_EPOCH_W] = pilot_status_i.skew_epoch[REG_EPOCH_W-1:0];
     single_word[I_SKEW][SKEW_SHIFT_X+:SHIFT_W] = last_shift_i[0];
     single_word[I_SKEW][SKEW_SHIFT_Y+:SHIFT_W] = last_shift_i[1];
 
