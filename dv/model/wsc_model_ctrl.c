@@ -86,7 +86,7 @@ uint32_t wsc_ctrl_shadow_reset(int index, int symbols)
     case 19: return (8192u / s) | (2u << 16) | (4u << 20);
     case 20: return 128u | (256u << 16);
     case 21: return 1u | (4u << 4) | (6u << 8) | (4u << 12);
-    case 22: return 3u | (3u << 4) | (2u << 8) | (2u << 12) | (16u << 16) | (24u << 24);
+    case 22: return 3u | (3u << 4) | (2u << 8) | (2u << 12) | (16u << 16) | (22u << 24);
     case 23: return 32u | (4u << 8) | (1u << 12);
     case 24: return 8u;
     case 25: return 16384u | (21627u << 16);

@@ -41,7 +41,7 @@
       21:      return '{REG_ACQ_HUNT, 32'h00FF_FFFF, {8'h00, 4'd4, 4'd2, 16'(8192 / S)}};
       22:      return '{REG_FLS, 32'hFFFF_FFFF, 32'h0100_0080};
       23:      return '{REG_FREQ, 32'h0000_FFF1, 32'h0000_4641};
-      24:      return '{REG_PILOT, 32'hFFFF_7777, 32'h1810_2233};
+      24:      return '{REG_PILOT, 32'hFFFF_7777, 32'h1610_2233};
       25:      return '{REG_SING, 32'h0000_1FFF, 32'h0000_1420};
       26:      return '{REG_MON, 32'h0000_001F, 32'h0000_0008};
       27:      return '{REG_CMA_MOD_A, 32'hFFFF_FFFF, 32'h547B_4000};
