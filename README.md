@@ -113,9 +113,10 @@ cover tasks of `dv/formal`), `make mutants` and `make mutant-proofs`. A
 run of `.ci/run` from a clean clone took 30 minutes on 8 cores.
 
 The following targets are not part of `make ci`: the target runs
-`make acquire`, `make accuracy` and `make tracking`, the monitor sweep
-`make monitors-long`, the gain sweep `make gain-sweep` of the
-double-precision model, `make synth` and `make synth-layout`, which
+`make acquire`, `make accuracy`, `make tracking` and `make phase-alarm`,
+the monitor sweep `make monitors-long`, the gain sweep `make gain-sweep`
+and the false-lock analysis `make dpc-false-lock` of the double-precision
+model, `make synth` and `make synth-layout`, which
 synthesize the product and layout builds at the ASAP7 slow corner, and the
 layout flow of the layout build, unit by unit because the whole block did
 not finish within an hour (`make pnr`, `make pnr-unit-U`
