@@ -2243,7 +2243,9 @@ under 7 deviations without PDL (20 gives 7.0).
 The statistic was measured by ``phase_alarm`` in the team simulator, at
 each format's Es/N0 of a BER of 1e-3 on a random unitary matrix without
 PDL, over the windows given in the following table. No run raised wrong
-data. ``make phase-alarm``, which runs 10 million symbols per format on
+data, and every run stayed in SEQ_TRACK except the 64-QAM run of the
+product build, in which the sequencer moved four times with no wrong-data
+report. ``make phase-alarm``, which runs 10 million symbols per format on
 the product build, has not been run on this revision.
 
 ==========  =======  =======  ===========  ===========  ===========  ============
@@ -2252,14 +2254,17 @@ Format      Build    Windows  Mean         Deviation    Derived      Threshold
 ==========  =======  =======  ===========  ===========  ===========  ============
 QPSK        product  128      -0.05        3.00         2.48         6.3
 QPSK        layout   128      0.14         2.75         2.48         6.9
+16-QAM      product  128      0.05         1.04         0.85         9.4
 16-QAM      layout   128      0.03         0.93         0.85         10.5
+64-QAM      product  128      0.04         0.47         0.37         20.7
 64-QAM      layout   8        -0.15        0.30         0.37         33
 ==========  =======  =======  ===========  ===========  ===========  ============
 
-In QPSK the measured deviation lies 11 to 21 percent above the derived
-one, so the QPSK limit is only 6.3 measured deviations from the noise on
-the product build, which gives a false alarm about every 14 minutes in a
-slice tracking QPSK at that SNR. The limit factor of 2 is fixed, and a
+The measured deviation lies 9 to 26 percent above the derived one in
+every format but the short 64-QAM run of the layout build. In QPSK the
+limit is only 6.3 measured deviations from the noise on the product
+build, which gives a false alarm about every 14 minutes in a slice
+tracking QPSK at that SNR. The limit factor of 2 is fixed, and a
 QPSK limit of 7.5 measured deviations would need a default of 27, which
 leaves the 16-QAM and 64-QAM limit 1.1 degrees under the smallest held
 false lock. The default keeps the margin to the false lock, and the QPSK

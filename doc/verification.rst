@@ -956,6 +956,12 @@ BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.02e-3
 64-QAM DPC false lock held with no search      13.0 to 15.3 degrees over 8 frames    ``make test``
 (S = 4) and over 12 frames (S = 16)            (S = 4), 17.5 to 18.0 degrees
                                                (S = 16)
+64-QAM DPC false lock staged at 15 degrees     held at 13.8 to 14.9 degrees (S = 4)  ``make test``
+and caught by the phase check                  and 13.9 to 18.0 degrees (S = 16),    (team simulator)
+                                               WRONG raised, escaped by the search
+phase statistic in tracking at the BER 1e-3    no wrong data, deviations 9 to 26     ``phase_alarm``,
+SNR, 128 windows per format and build          percent above the derived ones        262,144 symbols
+                                               (microarchitecture, section 13.5)     (team simulator)
 SNR monitor at BER 1e-3, X and Y, S = 4        QPSK 10.00 and 10.00 dB, 16-QAM       ``make test``
                                                16.50 and 16.50 dB, 64-QAM 22.50
                                                and 22.50 dB

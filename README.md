@@ -186,9 +186,12 @@ Every test, cover point and weakness below stands, with its reason, in
 - 64-QAM does not acquire reliably in the product build at its BER 1e-3
   SNR with 2 dB PDL, and the double-precision model fails on the same
   channels (`acquire_qam64`).
-- The differential pilot phase check passes below 10.6 degrees, 2.4
-  degrees under the smallest 64-QAM DPC false lock held in a test, and its
-  false-alarm rate is derived, not measured.
+- The phase statistic of the pilot check is measured 9 to 26 percent
+  noisier in tracking than derived, so the QPSK limit (twice
+  PHASE_THRESH) lies only 6.3 measured deviations from its noise at the
+  QPSK BER 1e-3 SNR on the product build, about one false alarm every 14
+  minutes there. The 10-million-symbol run `make phase-alarm` has not
+  been run (`phase_alarm`).
 - A shift epoch that no valid block carries leaves the pilot unit's tracked
   positions unmoved until the next hunt, and the shift operation has no
   formal proof.
