@@ -2257,11 +2257,11 @@ QPSK        layout   128      0.14         2.75         2.48         6.9
 16-QAM      product  128      0.05         1.04         0.85         9.4
 16-QAM      layout   128      0.03         0.93         0.85         10.5
 64-QAM      product  128      0.04         0.47         0.37         20.7
-64-QAM      layout   8        -0.15        0.30         0.37         33
+64-QAM      layout   128      0.01         0.44         0.37         22.4
 ==========  =======  =======  ===========  ===========  ===========  ============
 
 The measured deviation lies 9 to 26 percent above the derived one in
-every format but the short 64-QAM run of the layout build. In QPSK the
+every format and build. In QPSK the
 limit is only 6.3 measured deviations from the noise on the product
 build, which gives a false alarm about every 14 minutes in a slice
 tracking QPSK at that SNR. The limit factor of 2 is fixed, and a
