@@ -2205,7 +2205,9 @@ hold a false lock at 14.3 degrees for 3.6*10^5 symbols at 40 dB and at
 13.5 degrees for 3*10^4 symbols at 35 dB, and return within 2*10^4
 symbols at 30 dB and below. No 16-QAM start between 26 and 34 degrees
 holds. The slice holds the 64-QAM false lock at 30 dB and a DPC gain of
-2^-8 from a start of 15 degrees, but not from 14 degrees
+2^-8 from a start of 15 degrees but not from 14 degrees in the layout
+build, where it settles at 13.8 to 14.9 degrees, and from a start of 13
+degrees in the product build, where it settles near 17.7 degrees
 (``dpc_false_caught``). It has held it as low as 13.0 degrees in
 ``dpc_false_lock`` (layout build) and has carried it down to 11.2
 degrees during a hunt. The default lies 3.25 degrees below 13.0 degrees, 1.45
