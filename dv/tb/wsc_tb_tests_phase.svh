@@ -167,14 +167,15 @@
   // The 64-QAM false lock of dpc_false_lock staged at FL_ANGLE, by default 15
   // degrees, the smallest whole degree from which the layout build holds it
   // (from 14 degrees it returns to the true lock within four frames; the
-  // product build holds it from 13 degrees as well), and held in SEQ_DPC. A search of no pairs and the hunt follow, the pilots lock on
-  // the false state, and the phase check must raise wrong data (WRONG event,
-  // CNT_WRONG, PHASE_OK clear) and keep the sequencer out of SEQ_TRACK. A
-  // commit of the reset search length and a hunt of two frames then lets the
-  // search of the next retry rotate the set out of the false lock, and the
-  // slice must track with clean frames. The short hunt is needed because DPC,
-  // which runs on in the hunt, can leave the false lock by itself in the
-  // product build after some frames.
+  // product build holds it from 13 degrees as well), and held in SEQ_DPC. A
+  // search of no pairs and the hunt follow, the pilots lock on the false state,
+  // and the phase check must raise wrong data (WRONG event, CNT_WRONG, PHASE_OK
+  // clear) and keep the sequencer out of SEQ_TRACK. A commit of the reset
+  // search length and a hunt of two frames then lets the search of the next
+  // retry rotate the set out of the false lock, and the slice must track with
+  // clean frames. The short hunt is needed because DPC, which runs on in the
+  // hunt, can leave the false lock by itself in the product build after some
+  // frames.
   task automatic test_dpc_false_caught();
     int              angle_deg = -15;
     int unsigned     hold_frames = (S == 16) ? 8 : 6;
