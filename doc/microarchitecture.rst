@@ -2194,8 +2194,8 @@ Format      SNR (dB)    Basin edge     False lock
 ==========  ==========  =============  =============
 
 In 64-QAM the two crossings appear together near 14.3 degrees as the SNR
-rises through 23.3 dB, so no false lock holds below 14.3 degrees, and no
-basin reaches below 10.2 degrees. The 16-QAM false lock needs an output
+rises through 23.3 dB, so the curves have no false lock below 14.3
+degrees, and no basin reaches below 10.2 degrees. The 16-QAM false lock needs an output
 SNR above about 30 dB. QPSK has a single test phase and no false lock.
 
 In the model itself the misadjustment of the blind equalizer keeps the
@@ -2210,9 +2210,9 @@ build, where it settles at 13.8 to 14.9 degrees, and from a start of 13
 degrees in the product build, where it settles near 17.7 degrees
 (``dpc_false_caught``). It has held it as low as 13.0 degrees in
 ``dpc_false_lock`` (layout build) and has carried it down to 11.2
-degrees during a hunt. The default lies 3.25 degrees below 13.0 degrees, 1.45
-degrees below 11.2 degrees and below every basin edge, so a set anywhere
-in a false-lock basin fails the check.
+degrees during a hunt. The default lies 3.25 degrees below 13.0
+degrees, 1.45 degrees below 11.2 degrees and below every basin edge, so a
+set anywhere in a false-lock basin fails the check.
 
 A pilot is a corner point, with an SNR above Es/N0 by the ratio
 ``3*(sqrt(M) - 1)^2 / (M - 1)`` of the corner power to the mean power, and
@@ -2242,9 +2242,13 @@ quarter turn, which the quadrant resolution handles, so the higher
 threshold costs nothing. A lower default would bring the QPSK threshold
 under 7 deviations without PDL (20 gives 7.0).
 
-The statistic was measured by ``phase_alarm`` in the team simulator, at
-each format's Es/N0 of a BER of 1e-3 on a random unitary matrix without
-PDL, over the windows given in the following table. No run raised wrong
+The statistic was measured by ``phase_alarm`` (``+ALARM_SYMBOLS=262144``)
+in the team simulator, at each format's Es/N0 of a BER of 1e-3 on a
+random unitary matrix without PDL, over the windows given in the
+following table. The test fails on a wrong-data report, on a mean more
+than one derived deviation from zero and on a deviation above 1.25 times
+the derived one, each bound widened by three standard errors of its
+estimate over the windows counted. No run raised wrong
 data, and every run stayed in SEQ_TRACK except the 64-QAM run of the
 product build, in which the sequencer moved four times with no wrong-data
 report. ``make phase-alarm``, which runs 10 million symbols per format on
@@ -2263,13 +2267,12 @@ QPSK        layout   128      0.14         2.75         2.48         6.9
 ==========  =======  =======  ===========  ===========  ===========  ============
 
 The measured deviation lies 9 to 26 percent above the derived one in
-every format and build. In QPSK the
-limit is only 6.3 measured deviations from the noise on the product
-build, which gives a false alarm about every 14 minutes in a slice
-tracking QPSK at that SNR. The limit factor of 2 is fixed, and a
-QPSK limit of 7.5 measured deviations would need a default of 27, which
-leaves the 16-QAM and 64-QAM limit 1.1 degrees under the smallest held
-false lock. The default keeps the margin to the false lock, and the QPSK
+every format and build. In QPSK the limit is only 6.3 measured deviations
+from the noise on the product build, which gives a false alarm about
+every 14 minutes in a slice tracking QPSK at that SNR. The limit factor
+of 2 is fixed, and a QPSK limit of 7.5 measured deviations would need a
+default of 27, which leaves the 16-QAM and 64-QAM limit 1.1 degrees under
+the smallest held false lock. The default keeps the margin to the false lock, and the QPSK
 false-alarm rate is listed as a known weakness.
 
 A judged window therefore holds all 56 known pilots of both polarizations
