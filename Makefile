@@ -60,7 +60,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # =============================================================================
 
 .PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
-        accuracy tracking monitor-accuracy monitors-long leak-sweep
+        accuracy tracking monitor-accuracy monitors-long leak-sweep dpc-false-lock phase-alarm
 
 ci: lint elab test coverage formal mutants mutant-proofs
 
@@ -206,6 +206,12 @@ leak-sweep: $(BUILD)/bin/run_algo
 	    --leak $$leak --channels 30 --rotation 5e5 --symbols 250000 | tail -n 4; \
 	done
 
+# Static DPC false locks of the double-precision model: mean DPC error
+# against the differential phase, its zero crossings and staged starts,
+# outside CI (about 20 minutes at JOBS=3)
+dpc-false-lock: $(BUILD)/bin/run_algo
+	$(PYTHON) dv/algo/dpc_false_lock.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS)
+
 algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9
@@ -230,6 +236,11 @@ accuracy: $(TARGET_BIN)
 
 tracking: $(TARGET_BIN)
 	$(call target_run,target_tracking,,^REQUIRED|^TRACKING)
+
+# False alarms of the pilot phase check, 10 million symbols of tracking per
+# format at its SNR of BER 1e-3
+phase-alarm: $(TARGET_BIN)
+	$(call target_run,phase_alarm,+ALARM_SYMBOLS=10000000,^PHASE ALARM)
 
 # Every channel point of the monitors test, both builds, outside CI
 monitors-long: $(BUILD)/vl/top-layout/Vtb_top $(BUILD)/vl/top-product/Vtb_top

@@ -232,6 +232,18 @@ dpc_phase_wrong     16-QAM with 28 degrees left after a search of no pairs,
                     WRONG and PILOT_STATUS.WRONG_DATA and keeps the sequencer
                     out of SEQ_TRACK; the search run again by the hunt rotates
                     the set and the slice tracks with clean frames
+dpc_false_caught    the 64-QAM false lock staged at the smallest angle at
+                    which the slice holds it, held in SEQ_DPC, then a search
+                    of no pairs and the hunt: the pilots lock, the phase check
+                    raises WRONG and keeps the sequencer out of SEQ_TRACK, and
+                    the search of the reset length rotates the set out of the
+                    false lock into clean tracking
+phase_alarm         each format acquires on a random unitary matrix at 30 dB
+                    and tracks at its BER 1e-3 SNR: no wrong-data report and
+                    no sequencer move, and the mean and deviation of the
+                    differential phase of every judged window within their
+                    bounds around the derived deviation (65,536 symbols per
+                    format, 10 million in ``make phase-alarm``)
 dpc_lock_rotate     a search started by FLS_CMD in SEQ_TRACK turns the
                     differential phase by about 82 degrees while the pilots
                     hold frame lock: the quadrant is resolved again with no
@@ -1070,6 +1082,12 @@ BER after full acquisition, 2 dB PDL, BER      slice against model: QPSK 2.02e-3
 64-QAM DPC false lock held with no search      13.0 to 15.3 degrees over 8 frames    ``make test``
 (S = 4) and over 12 frames (S = 16)            (S = 4), 17.5 to 18.0 degrees
                                                (S = 16)
+64-QAM DPC false lock staged at 15 degrees     held at 13.8 to 14.9 degrees (S = 4)  ``make test``
+and caught by the phase check                  and 13.9 to 18.0 degrees (S = 16),    (team simulator)
+                                               WRONG raised, escaped by the search
+phase statistic in tracking at the BER 1e-3    no wrong data, deviations 9 to 26     ``phase_alarm``,
+SNR, 128 windows per format and build          percent above the derived ones        262,144 symbols
+                                               (microarchitecture, section 13.5)     (team simulator)
 SNR monitor at BER 1e-3, X and Y, S = 4        QPSK 10.00 and 10.00 dB, 16-QAM       ``make test``
                                                16.50 and 16.50 dB, 64-QAM 22.50
                                                and 22.50 dB

@@ -113,9 +113,10 @@ cover tasks of `dv/formal`), `make mutants` and `make mutant-proofs`. A
 run of `.ci/run` from a clean clone took 30 minutes on 8 cores.
 
 The following targets are not part of `make ci`: the target runs
-`make acquire`, `make accuracy` and `make tracking`, the monitor sweep
-`make monitors-long`, the gain sweep `make gain-sweep` of the
-double-precision model, `make synth` and `make synth-layout`, which
+`make acquire`, `make accuracy`, `make tracking` and `make phase-alarm`,
+the monitor sweep `make monitors-long`, the gain sweep `make gain-sweep`
+and the false-lock analysis `make dpc-false-lock` of the double-precision
+model, `make synth` and `make synth-layout`, which
 synthesize the product and layout builds at the ASAP7 slow corner, and the
 layout flow of the layout build, unit by unit because the whole block did
 not finish within an hour (`make pnr`, `make pnr-unit-U`
@@ -185,9 +186,12 @@ Every test, cover point and weakness below stands, with its reason, in
 - 64-QAM does not acquire reliably in the product build at its BER 1e-3
   SNR with 2 dB PDL, and the double-precision model fails on the same
   channels (`acquire_qam64`).
-- The differential pilot phase check passes below 10.6 degrees, 2.4
-  degrees under the smallest 64-QAM DPC false lock held in a test, and its
-  false-alarm rate is derived, not measured.
+- The phase statistic of the pilot check is measured 9 to 26 percent
+  noisier in tracking than derived, so the QPSK limit (twice
+  PHASE_THRESH) lies only 6.3 measured deviations from its noise at the
+  QPSK BER 1e-3 SNR on the product build, about one false alarm every 14
+  minutes there. The 10-million-symbol run `make phase-alarm` has not
+  been run (`phase_alarm`).
 - A shift epoch that no valid block carries leaves the pilot unit's tracked
   positions unmoved until the next hunt, and the shift operation has no
   formal proof.
