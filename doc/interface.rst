@@ -285,7 +285,7 @@ DGD             11:0     DGD           0                         DGD in steps of
 DGD             19:16    EPOCH         0                         coefficient epoch of the estimate
 DGD             31       VALID         0                         estimate present
 FORMAT          1:0      FORMAT        1                         0 QPSK, 1 16-QAM, 2 64-QAM
-ADAPT           3:0      MU_CMA        9                         CMA and CMA-QAM gain 2^-MU_CMA, 2 to 12
+ADAPT           3:0      MU_CMA        9                         CMA and CMA-QAM gain 2^-MU_CMA, 2 to 12 (64-QAM: 2^-(MU_CMA+1))
 ADAPT           12:8     LEAK          0                         leakage 2^-LEAK, 0 is none
 PATTERN         15:0     SLOT          0xC840 (S=4: 0x3210)      four 4-bit slot indices, slot 0 in 3:0
 PATTERN         19:16    STEP          1 (S=4: 0)                slot advance per block

@@ -369,13 +369,14 @@ with ``R`` as in section 4 for the same block. Its term is
 
 ``G = Gr * 2^(12 - m) - leak(A3)`` per component,
 
-where ``m`` is MU_CMA for a block of the blind source and MU_DD for a block
-of the DD source, taken as 12 when it is larger, ``A3`` is the accumulator
-held three clocks before the update, and ``leak(a)`` is ``a / 2^l``
-truncated toward zero, or zero when ``l = 0``. The shift ``m`` is the
-active value held three clocks before the update, in the clock that
-computes the leakage, and the leakage ``l`` is the active value held a
-clock before that one. The leakage is taken a clock
+where ``m`` is MU_CMA for a block of the blind source (MU_CMA + 1 while
+FORMAT is 64-QAM) and MU_DD for a block of the DD source, taken as 12 when
+it is larger, ``A3`` is the accumulator held three clocks before the
+update, and ``leak(a)`` is ``a / 2^l`` truncated toward zero, or zero when
+``l = 0``. The shift ``m`` is formed from the active values (FORMAT
+included) held three clocks before the update, in the clock that computes
+the leakage, and the leakage ``l`` is the active value held a clock before
+that one. The leakage is taken a clock
 ahead of the shift so that the clocks of the shift, of the increment and
 of the write each hold a single carry chain. With an update in each clock,
 the leakage of one update is thus taken from the value before the three
@@ -466,8 +467,8 @@ The RTL has not been swept.
 ==============  ==========================  ==================
 Loop            Stable gain shift           Reset default
 ==============  ==========================  ==================
-plain CMA       9 to 12 (QPSK 8 to 12)      MU_CMA 10
-CMA-QAM         9 to 12                     MU_CMA 10
+plain CMA       9 to 12 (QPSK 8 to 12)      MU_CMA 9
+CMA-QAM         9 to 12                     MU_CMA 9
 DPC             5 to 10, the highest swept  MU_DPC 6
 MDDA            8 to 11, the highest swept  MU_DD 8
 ==============  ==========================  ==================
@@ -475,6 +476,14 @@ MDDA            8 to 11, the highest swept  MU_DD 8
 Plain CMA on QPSK leaves both outputs on one polarization in 7 to 15 of
 the 40 channels at each gain from 9 to 12, which is the case that the
 singularity check of section 14.1 serves.
+
+The ranges hold for 16-QAM. 64-QAM needs the lower gain of 2^-10 in its
+blind loops, so it takes MU_CMA + 1 in the gradient term above, and the
+reset value serves every format. At 2^-9 the blind stage leaves one output of most
+64-QAM channels too poorly separated when MDDA takes over, and MDDA then
+drives that output further off. The frequency loop plays no part in this,
+because the double-precision model misses as many channels at 2^-9 with
+the loop switched off (``make algo-acquire-qam64``).
 
 A committed CMA gain shift MU_CMA below 9 raises STATUS.GAIN_RANGE. The
 limit follows the delayed first-order loop, which is stable only while its
@@ -1619,6 +1628,12 @@ settled with a spread of about 2.5e-3, 1.1e-3 and 7.9e-4 (in units of
 ``delta f*T``) at ACQ_SHIFT 2, 3 and 4 with WINDOW = 4. The reset value of
 ACQ_SHIFT follows from these figures. The fine estimate then removes the rest. The
 acquisition runs measure the whole chain.
+
+In 64-QAM only one pair in 256 qualifies, about two in a window of 16
+blocks at S = 16, so a coarse step rests on one or two pairs. While the
+outputs are still mixed its angle is close to random, and the word wanders
+by a large fraction of its range until the outputs separate. The fine
+estimate brings the word back once the carrier recovery is locked.
 
 13 Pilot unit
 =============
