@@ -887,7 +887,8 @@ static void blind_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2
                          int format) {
   update_t *u;
   int       plain      = m->blind_blocks < m->cma_blocks;
-  double    gain       = pow(2.0, -(plain && m->cma_shift ? m->cma_shift : m->mu_shift));
+  int       shift      = plain && m->cma_shift ? m->cma_shift : m->mu_shift;
+  double    gain;
   double    error_sum  = 0.0;
   double    ring_sum   = 0.0;
   double    dpc        = 0.0;
@@ -895,6 +896,12 @@ static void blind_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2
   int       p;
   int       q;
   int       t;
+
+  /* 64-QAM runs its blind loops one step slower, as the slice does */
+  if (format == 2 && shift < 12) {
+    shift++;
+  }
+  gain = pow(2.0, -shift);
 
   u           = update_push(m, m->update_clocks);
   u->has_step = 1;

@@ -69,7 +69,9 @@ void        wsc_algo_free(wsc_algo_t *model);
  *
  *   key           default  meaning
  *   ------------  -------  ---------------------------------------------------
- *   mu_shift      10       CMA-QAM gain 2^-mu_shift, 0 to 16 (ADAPT.MU_CMA)
+ *   mu_shift      10       CMA-QAM gain 2^-mu_shift, 0 to 16 (ADAPT.MU_CMA);
+ *                          64-QAM blocks take one more shift up to 12, as
+ *                          in the slice
  *   leak          0        leakage 2^-leak, 0 none (ADAPT.LEAK)
  *   slot          0xC840   four 4-bit slot indices (PATTERN.SLOT); for S = 4
  *                          the default is 0x3210
@@ -94,7 +96,8 @@ void        wsc_algo_free(wsc_algo_t *model);
  *                          Control Algorithms for Coherent Optical
  *                          Transmission", with that radius) before CMA-QAM
  *                          ring selection; single_ring_blocks is the same key
- *   cma_shift     0        gain shift of the plain CMA blocks, 0: mu_shift
+ *   cma_shift     0        gain shift of the plain CMA blocks, 0: mu_shift,
+ *                          with the same step for 64-QAM
  *   mode          0        0 blind error (CMA, CMA-QAM), 1 MDDA
  *   dpc_en        0        1 adds the DPC row term of (8) and (9)
  *   dpc_shift     6        DPC shift m (GAINS.MU_DPC): row term -+j*g*dphi/2
