@@ -90,6 +90,8 @@ module wsc_gradient
   logic [EPOCH_W-1:0] dpc_term_epoch;
   acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] dpc_term;
 
+  logic [MU_SHIFT_W-1:0] mu_blind;
+
   logic inc_valid;
   inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc;
   acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc;
@@ -239,13 +241,18 @@ module wsc_gradient
   // Gain shift, leakage and increment
   // ===========================================================================
 
+  // 64-QAM runs the blind loops one shift slower than MU_CMA, so that the
+  // reset gain serves every format; shifts from 12 up already mean 12
+  assign mu_blind = (cfg_i.format == FMT_QAM64 && cfg_i.mu_cma < MU_SHIFT_W'(GRAD_SHIFT_BASE)) ?
+      cfg_i.mu_cma + MU_SHIFT_W'(1) : cfg_i.mu_cma;
+
   wsc_grad_increment #(
       .T(T)
   ) u_increment (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
-      .mu_cma_i    (cfg_i.mu_cma),
+      .mu_cma_i    (mu_blind),
       .mu_dd_i     (cfg_i.mu_dd),
       .leak_i      (cfg_i.leak),
       .grad_valid_i(grad_valid),
