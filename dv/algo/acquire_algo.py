@@ -21,19 +21,25 @@ SLICE_DEFAULTS = [
 ]
 
 
-def channel(index, seed):
+# SNR of BER 1e-3 per format
+FORMAT_SNR = {"16qam": 16.54, "64qam": 22.55}
+
+
+def channel(index, seed, offset_mhz):
     draw = random.Random(seed * 1000 + index)
     jones = 2 if index == 0 else 1
     pdl = 0.0 if index == 0 else 3.0 * draw.random()
-    offset = (2.0 * draw.random() - 1.0) * 200e6
+    offset = (2.0 * draw.random() - 1.0) * offset_mhz * 1e6
     return jones, pdl, offset
 
 
-def run_one(binary, index, seed, snr, symbols, count_after):
-    jones, pdl, offset = channel(index, seed)
-    command = [binary, "--format", "16qam", "--snr", str(snr), "--seed", str(seed * 1000 + index),
+def run_one(binary, fmt, index, seed, snr, symbols, count_after, offset_mhz, loop):
+    jones, pdl, offset = channel(index, seed, offset_mhz)
+    command = [binary, "--format", fmt, "--snr", str(snr), "--seed", str(seed * 1000 + index),
                "--symbols", str(symbols), "--jones", str(jones), "--pdl", str(pdl),
                "--foffset", str(offset), "--count-after", str(count_after)] + SLICE_DEFAULTS
+    if loop == "off":
+        command += ["--freq", "0"]
     done = subprocess.run(command, capture_output=True, text=True, check=False)
     line = [l for l in done.stdout.splitlines() if l.startswith("snr_db")]
     if not line:
@@ -49,7 +55,11 @@ def main():
     parser.add_argument("--binary", required=True)
     parser.add_argument("--channels", type=int, default=100)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--snr", type=float, default=16.54)
+    parser.add_argument("--format", choices=sorted(FORMAT_SNR), default="16qam")
+    parser.add_argument("--snr", type=float, help="Es/N0 in dB, the format's BER 1e-3 point if left out")
+    parser.add_argument("--offset-mhz", type=float, default=200.0)
+    parser.add_argument("--freq-loop", choices=("on", "off"), default="on",
+                        help="off leaves the oscillator word at zero")
     parser.add_argument("--symbols", type=int, default=100000)
     parser.add_argument("--count-after", type=int, default=50000)
     parser.add_argument("--jobs", type=int, default=3)
@@ -58,9 +68,11 @@ def main():
     for k, value in enumerate(SLICE_DEFAULTS):
         if value == MU_CMA and SLICE_DEFAULTS[k - 1] in ("--cma-mu", "--mu"):
             SLICE_DEFAULTS[k] = args.mu_cma
+    snr = FORMAT_SNR[args.format] if args.snr is None else args.snr
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(
-            lambda i: run_one(args.binary, i, args.seed, args.snr, args.symbols, args.count_after),
+            lambda i: run_one(args.binary, args.format, i, args.seed, snr, args.symbols,
+                              args.count_after, args.offset_mhz, args.freq_loop),
             range(args.channels)))
     misses = 0
     for index, jones, pdl, offset, ber, aligned, error in results:
@@ -69,8 +81,10 @@ def main():
         print("channel %3d %s PDL %.2f dB offset %7.1f MHz: %s BER %s %s" %
               (index, "example" if jones == 2 else "unitary", pdl, offset / 1e6,
                "tracking" if ok else "MISS", "%.3e" % ber if ber is not None else "-", error))
-    print("model acquisition, MU_CMA %s: %d of %d channels with BER below 1e-2 from symbol %d on, %d misses" %
-          (args.mu_cma, args.channels - misses, args.channels, args.count_after, misses))
+    print("model acquisition, %s, MU_CMA %s, offsets up to %g MHz, frequency loop %s: %d of %d channels "
+          "with BER below 1e-2 from symbol %d on, %d misses" %
+          (args.format, args.mu_cma, args.offset_mhz, args.freq_loop, args.channels - misses,
+           args.channels, args.count_after, misses))
     return 0
 
 
