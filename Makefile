@@ -59,8 +59,8 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # Lint and elaboration
 # =============================================================================
 
-.PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
-        accuracy tracking monitor-accuracy monitors-long
+.PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire algo-acquire-qam64 acquire \
+        acquire-qam64 accuracy tracking monitor-accuracy monitors-long
 
 ci: lint elab test coverage formal mutants mutant-proofs
 
@@ -189,20 +189,37 @@ algo-acquire: $(BUILD)/bin/run_algo
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 10
 	$(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9
 
+# 64-QAM at its own SNR without offset. MU_CMA 9 is the reset value, which
+# 64-QAM takes as 10; MU_CMA 8 gives its blind loops the gain of 9, once with
+# the frequency loop and once without it
+ACQ64 := $(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) \
+         --format 64qam --offset-mhz 0
+
+algo-acquire-qam64: $(BUILD)/bin/run_algo
+	$(ACQ64) --mu-cma 9
+	$(ACQ64) --mu-cma 8
+	$(ACQ64) --mu-cma 8 --freq-loop off
+
 # Target runs of the requirements on the product build, outside CI. Each
 # writes its log to $(BUILD)/targets and fails when its target is missed.
 TARGET_BIN   := $(BUILD)/vl/top-product/Vtb_top
 TARGET_CYCLES := +MAX_CYCLES=200000000
 
+# The log is named after the test, or after the fourth argument when given
 define target_run
 	@mkdir -p $(BUILD)/targets
 	$(TARGET_BIN) +TEST=$(1) +SEED=1 $(TARGET_CYCLES) $(2) \
-	  +verilator+coverage+file+$(BUILD)/targets/$(1).dat > $(BUILD)/targets/$(1).log 2>&1; \
-	  status=$$?; grep -E "$(3)|TEST (PASSED|FAILED)" $(BUILD)/targets/$(1).log; exit $$status
+	  +verilator+coverage+file+$(BUILD)/targets/$(or $(4),$(1)).dat \
+	  > $(BUILD)/targets/$(or $(4),$(1)).log 2>&1; \
+	  status=$$?; grep -E "$(3)|TEST (PASSED|FAILED)" $(BUILD)/targets/$(or $(4),$(1)).log; exit $$status
 endef
 
 acquire: $(TARGET_BIN)
 	$(call target_run,acq_target,+CHANNELS=100 +MAX_MISSES=2,^ACQUISITION)
+
+# 64-QAM has no acquisition figure, so every miss fails the run; no offset
+acquire-qam64: $(TARGET_BIN)
+	$(call target_run,acq_target,+FORMAT=2 +CHANNELS=100 +FOFFSET_MHZ=0,^ACQUISITION,acq_target_qam64)
 
 accuracy: $(TARGET_BIN)
 	$(call target_run,target_accuracy,,^REQUIRED|^ACCURACY)

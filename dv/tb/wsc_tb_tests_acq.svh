@@ -50,9 +50,10 @@
   // Channel of index i of the acquisition set: index 0 is the example matrix
   // of the reference document, the others random unitary matrices with up to
   // 3 dB PDL, each with a frequency offset up to the given bound
-  function automatic link_t target_link(input int unsigned index, input real snr_db);
+  function automatic link_t target_link(input int unsigned index, input int unsigned format,
+                                        input real snr_db);
     link_t link = link_default();
-    link.format    = 1;
+    link.format    = format;
     link.snr_db    = snr_db;
     link.chan_seed = seed * 1000 + index;
     link.jones     = (index == 0) ? 2 : 1;
@@ -71,21 +72,26 @@
   // two frames come out with the right assignment and quadrant and a BER
   // below 1e-2. Every channel is printed. CHANNELS sets the count,
   // MAX_MISSES the misses allowed and FOFFSET_MHZ the largest offset.
+  // FORMAT=2 runs 64-QAM at its own SNR.
   task automatic test_acq_target();
     int unsigned     channels = 3;
     int unsigned     max_misses = 0;
     int unsigned     foffset_mhz = 200;
+    int unsigned     format = 1;
     int unsigned     misses = 0;
-    real             snr_db = snr_for_ber(1, TARGET_BER);
+    real             snr_db;
     longint unsigned total_symbols = 0;
     int unsigned     acquired = 0;
 
     if (!$value$plusargs("CHANNELS=%d", channels)) channels = 3;
     if (!$value$plusargs("MAX_MISSES=%d", max_misses)) max_misses = 0;
     if (!$value$plusargs("FOFFSET_MHZ=%d", foffset_mhz)) foffset_mhz = 200;
+    if (!$value$plusargs("FORMAT=%d", format)) format = 1;
     check(channels > 0, "no channel to acquire (CHANNELS=0)");
+    check(format == 1 || format == 2, $sformatf("FORMAT=%0d is not 16-QAM or 64-QAM", format));
+    snr_db = snr_for_ber(format, TARGET_BER);
     for (int unsigned i = 0; i < channels; i++) begin
-      link_t           link = target_link(i, snr_db);
+      link_t           link = target_link(i, format, snr_db);
       real             offset = (2.0 * rng.uniform() - 1.0) * real'(foffset_mhz) * 1.0e6;
       longint unsigned start_blocks;
       longint unsigned symbols;
@@ -117,15 +123,17 @@
         misses++;
       end
       $display(
-          "ACQUISITION channel %0d seed %0d %s PDL %.2f dB offset %.1f MHz Es/N0 %.2f dB: %s, %s %0d symbols, BER %.3e over %.0f bits, rotations %0d, re-initializations %0d, frequency word %0d",
-          i, link.chan_seed, (link.jones == 2) ? "example matrix" : "random unitary", link.pdl_db,
-          offset / 1.0e6, snr_db, ok ? "tracking" : "MISS",
+          "ACQUISITION %s channel %0d seed %0d %s PDL %.2f dB offset %.1f MHz Es/N0 %.2f dB: %s, %s %0d symbols, BER %.3e over %.0f bits, rotations %0d, re-initializations %0d, frequency word %0d",
+          format_name(link.format), i, link.chan_seed,
+          (link.jones == 2) ? "example matrix" : "random unitary", link.pdl_db, offset / 1.0e6,
+          snr_db, ok ? "tracking" : "MISS",
           (symbols != 0) ? "SEQ_TRACK after" : "still in state", (symbols != 0) ? symbols : state,
           ber, bits, rotations, reinits, $signed(freq[23:0]));
       link_stop();
     end
-    $display("ACQUISITION %0d of %0d channels tracking within %0d symbols, mean %0d symbols, %0d misses",
-             acquired, channels, TARGET_SYMBOLS, acquired ? total_symbols / acquired : 0, misses);
+    $display("ACQUISITION %s %0d of %0d channels tracking within %0d symbols, mean %0d symbols, %0d misses",
+             format_name(format), acquired, channels, TARGET_SYMBOLS,
+             acquired ? total_symbols / acquired : 0, misses);
     check(misses <= max_misses, $sformatf("%0d of %0d channels missed, %0d allowed", misses,
                                           channels, max_misses));
   endtask
