@@ -465,6 +465,10 @@ static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *g
     return;
   }
   g->shift = (gr->source == SOURCE_DD) ? cfg->mu_dd : cfg->mu_cma;
+  /* 64-QAM runs its blind loops one shift slower */
+  if (gr->source != SOURCE_DD && cfg->format == WSC_FMT_QAM64) {
+    g->shift++;
+  }
   if (g->shift > 12) {
     g->shift = 12;
   }
