@@ -198,7 +198,9 @@ cma_modulus         plain CMA with the reset QPSK modulus and with a committed
                     lower with the lower modulus
 acq_target          16-QAM acquisition from the centre tap at the SNR of BER
                     1e-3, within 50,000 symbols, with the right assignment and
-                    quadrant, over two channels in these runs
+                    quadrant, over two channels in these runs; with
+                    ``+FORMAT=2`` 64-QAM at its own SNR (``make
+                    acquire-qam64``, 100 channels without offset)
 acq_false_lock      escape from a DPC false lock of 31 degrees by the
                     false-lock search, and no clean tracking with the search
                     made powerless, product build
