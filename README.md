@@ -113,8 +113,9 @@ cover tasks of `dv/formal`), `make mutants` and `make mutant-proofs`. A
 run of `.ci/run` from a clean clone took 30 minutes on 8 cores.
 
 The following targets are not part of `make ci`: the target runs
-`make acquire`, `make accuracy` and `make tracking`, the monitor sweep
-`make monitors-long`, the gain sweep `make gain-sweep` of the
+`make acquire`, `make acquire-qam64`, `make accuracy` and `make tracking`,
+the monitor sweep `make monitors-long`, the gain sweep `make gain-sweep`
+and the 64-QAM acquisition run `make algo-acquire-qam64` of the
 double-precision model, `make synth` and `make synth-layout`, which
 synthesize the product and layout builds at the ASAP7 slow corner, and the
 layout flow of the layout build, unit by unit because the whole block did
@@ -136,9 +137,10 @@ measured and the make target that measured it.
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
 | Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `commit_boundary`, `format_tracking`) | `make test` |
 | Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 100 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,304 symbols, product build | `make acquire` |
+| Acquisition of 64-QAM at the BER 1e-3 SNR, 100 channels | none specified | not run for this revision on the product build; the layout build in the team simulator tracked 8 of 8 channels (`acq_target +FORMAT=2 +CHANNELS=8 +FOFFSET_MHZ=0`, mean 26,762 symbols), and the double-precision model 64 of 100 at S = 16 (`make algo-acquire-qam64`, example matrix and 99 random unitary channels, PDL up to 3 dB, no offset) | `make acquire-qam64` |
 | Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.32 dB (0.04 dB), 16-QAM 17.87 dB against 17.75 dB (0.12 dB), product build | `make accuracy` |
 | Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.17 dB (17.15 dB still, 17.32 dB rotating), product build | `make tracking` |
-| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds, 64-QAM in the layout build; 64-QAM in the product build is a known issue | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
+| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM in both builds in the team simulator (product build: BER 3.50e-3 against the bound 4.39e-3, layout build: 3.20e-3 against 3.62e-3), not run in Verilator on the product build for this revision (known issue) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | 9 slips corrected over 32 frames, BER 7.2e-3 (bound 1.2e-2), product build; 5 slips, BER 4.2e-3, layout build | `make test` (`acq_slips`) |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL on the X/Y axes and SNR within their derived bounds; DGD far below (known issue) | `make test` (`monitors`, `monitors_dgd`), `make monitors-long` |
 | Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 95.9 % of lines and 94.6 % of branches, layout build 95.9 % and 94.7 %, from the passing runs only, each of the 48 cover points of the test plan hit in both builds | `make coverage` |
@@ -152,7 +154,10 @@ measured and the make target that measured it.
 
 The synthesis figures and the target runs `make acquire`, `make accuracy`
 and `make tracking` are for the RTL of this revision, each from one run, the
-target runs in Verilator.
+target runs in Verilator, except for the 64-QAM blind gain (a 4-bit
+increment ahead of the gain-shift register of the gradient engine), which
+came after them. Synthesis was not run again for it, and it leaves QPSK and
+16-QAM unchanged.
 
 ## Known issues
 
@@ -182,9 +187,14 @@ Every test, cover point and weakness below stands, with its reason, in
   PDL at 45 degrees to the X/Y axes reads about half the channel PDL,
   because CMA never adapts the part of the centre-tap start outside the
   signal band (`monitors_dgd`).
-- 64-QAM does not acquire reliably in the product build at its BER 1e-3
-  SNR with 2 dB PDL, and the double-precision model fails on the same
-  channels (`acquire_qam64`).
+- 64-QAM acquisition passes in the team simulator on both builds, but the
+  product build's Verilator run of `acquire_qam64` has not been made for
+  this revision. Without an offset the double-precision model acquires 64
+  of 100 64-QAM channels at S = 16 (`make algo-acquire-qam64`), and the
+  100-channel run of the slice (`make acquire-qam64`) has not been made.
+  The coarse frequency estimate of 64-QAM rests on about two pairs per
+  window and wanders while the outputs are mixed, until the fine estimate
+  takes over.
 - The differential pilot phase check passes below 10.6 degrees, 2.4
   degrees under the smallest 64-QAM DPC false lock held in a test, and its
   false-alarm rate is derived, not measured.
