@@ -12,6 +12,12 @@ TEAM_SIM_SEED    = --seed
 TEAM_SIM_TOP     = --top
 TEAM_SIM_RANDOM  = --two-state=random:{seed} --two-state-module {dut}
 
+# The C models as a shared library, named without its suffix. Given as C
+# sources, they were compiled again in every run, about 7 s of a 9 s smoke
+# test. The batch mode compiles once for many runs only without foreign
+# code, and with it (--calls-out) compiles every row apart.
+TEAM_SIM_LIB     = -sv_lib
+
 # Elaboration check: no latch, loop, undriven or multiply driven net
 TEAM_ELAB       ?= gatesyn lint --rules chip --no-latches
 
