@@ -27,7 +27,7 @@ WAIVERS        := rtl/lint/waivers.vlt
 # C models
 # =============================================================================
 
-CFLAGS       := -std=c99 -O2 -Wall -Wextra -Werror
+CFLAGS       := -std=c99 -O2 -fPIC -Wall -Wextra -Werror
 MODEL_SRC    := $(filter-out dv/model/test_model.c,$(wildcard dv/model/*.c))
 CHAN_SRC     := $(filter-out dv/chan/test_chan.c,$(wildcard dv/chan/*.c))
 ALGO_SRC     := $(filter-out dv/algo/run_algo.c,$(wildcard dv/algo/*.c))
@@ -38,6 +38,15 @@ DPI_INC      := -Idv/model -Idv/chan -Idv/algo -I$(dir $(shell command -v $(VERI
 $(BUILD)/obj/%.o: dv/%.c $(wildcard dv/*/*.h)
 	@mkdir -p $(dir $@)
 	$(CC) $(CFLAGS) $(DPI_INC) -c $< -o $@
+
+# The same objects, linked once into the library that the team simulator
+# loads, so that it does not compile the models again for every test
+DPI_LIB      := $(BUILD)/lib/libwsc_models.so
+TEAM_MODELS  := $(TEAM_SIM_LIB) $(abspath $(basename $(DPI_LIB)))
+
+$(DPI_LIB): $(DPI_OBJ)
+	@mkdir -p $(dir $@)
+	$(CC) -shared $^ -o $@ -lm
 
 $(BUILD)/bin/test_model: dv/model/test_model.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(MODEL_SRC))
 	@mkdir -p $(dir $@)
@@ -59,10 +68,21 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 # Lint and elaboration
 # =============================================================================
 
-.PHONY: ci lint elab test coverage formal mutants mutant-proofs clean gain-sweep algo-acquire acquire \
-        accuracy tracking monitor-accuracy monitors-long
+.PHONY: ci lint elab test sim-build test-verilator test-team regress coverage formal mutants \
+        mutant-proofs clean gain-sweep algo-acquire acquire accuracy tracking monitor-accuracy \
+        monitors-long durations
 
-ci: lint elab test coverage formal mutants mutant-proofs
+# The targets of make ci run one after another, each with all the jobs, and
+# each prints a line with its wall and CPU time. Every target runs, and the
+# run fails if any of them failed.
+CI_TARGETS   := lint elab test-models sim-build test-verilator test-team coverage formal \
+                mutants mutant-proofs
+TIMED        := $(PYTHON) dv/bin/timed.py
+
+ci:
+	@status=0; for target in $(CI_TARGETS); do \
+	  $(TIMED) $$target $(MAKE) --no-print-directory $$target || status=1; \
+	done; exit $$status
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -83,7 +103,13 @@ VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique --coverage-line --coverage-user \
                 dv/coverage/coverage.vlt \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
-                -CFLAGS -O1 -LDFLAGS -lm
+                --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+                -MAKEFLAGS OPT_SLOW=-O0 -LDFLAGS -lm
+
+# The slow files hold the constructors and the settling at time 0, which run
+# once, so they are compiled without optimization. The number of output
+# groups is fixed: by default it follows the job count, and on two cores
+# the two groups of the product build need several GB of memory each.
 TB_F         := dv/tb/tb.f
 COMMON_TB    := $(wildcard dv/common/*) dv/coverage/coverage.vlt
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
@@ -135,11 +161,18 @@ VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
 # Tests
 # =============================================================================
 
+TEST_LISTS   := dv/tests/top.list dv/tests/unit.list
+TEAM_SUBSET  := dv/tests/team_product.list
+DURATIONS    := dv/tests/durations.list
 RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
-                --known dv/tests/known_issues.list
-TEST_LISTS   := dv/tests/unit.list dv/tests/top.list
+                --known dv/tests/known_issues.list --durations $(DURATIONS)
 COV_DIR      := $(BUILD)/coverage
 VL_DONE      := $(COV_DIR)/tests.done
+TEAM_RUN     := $(RUN_TESTS) --sim team --list $(TEST_LISTS) --team-cmd='$(TEAM_SIM)' \
+                --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' \
+                --team-random='$(TEAM_SIM_RANDOM)' --team-models='$(TEAM_MODELS)'
+
+sim-build: $(VL_BINS) $(DPI_LIB)
 
 # The Verilator runs write the coverage data that make coverage merges. They
 # run again only when a binary, a test list or the known-issues list changed.
@@ -148,9 +181,24 @@ $(VL_DONE): $(VL_BINS) $(TEST_LISTS) dv/tests/known_issues.list
 	$(RUN_TESTS) --sim verilator --list $(TEST_LISTS) --coverage $(COV_DIR)/data
 	@touch $@
 
-test: test-models $(VL_DONE)
-	$(RUN_TESTS) --sim team --list dv/tests/unit.list dv/tests/top.list --team-cmd='$(TEAM_SIM)' \
-	  --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' --team-random='$(TEAM_SIM_RANDOM)'
+test-verilator: $(VL_DONE)
+
+# Every test of the layout build, and the tests of the product build that
+# the subset names, in the team simulator
+test-team: $(DPI_LIB)
+	$(TEAM_RUN) --subset $(TEAM_SUBSET)
+
+test: test-models test-verilator test-team
+
+# Every test of the lists in both simulators
+regress: test-models $(VL_DONE) $(DPI_LIB)
+	$(TEAM_RUN)
+
+# Run times of the last runs, which order the next ones longest first
+durations:
+	@{ echo "# Generated by make durations from the run times of the last test runs"; \
+	  echo "# in $(BUILD)/logs; it only orders the runs, longest first"; \
+	  cat $(BUILD)/logs/verilator/durations.txt $(BUILD)/logs/team/durations.txt; } > $(DURATIONS)
 
 # =============================================================================
 # Coverage
@@ -383,8 +431,8 @@ formal:
 # Mutants
 # =============================================================================
 
-mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --jobs $(JOBS) --c-sources $(DPI_SRC) \
+mutants: $(DPI_LIB)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --jobs $(JOBS) --models='$(TEAM_MODELS)' \
 	  --sim-cmd='$(TEAM_SIM)' --elab-cmd='$(TEAM_SIM_ELAB)' --top-flag='$(TEAM_SIM_TOP)' \
 	  --seed-flag='$(TEAM_SIM_SEED)'
 

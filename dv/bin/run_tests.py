@@ -19,6 +19,13 @@ known failure. A listed test that passes is noted.
 With --coverage, every Verilator run writes its coverage data to a file of
 its own in that folder, and the run ends with a manifest of every test, its
 outcome and its data file, which dv/bin/coverage_check.py reads.
+
+With --subset, a test of the product build runs only when the subset list
+names it by bench, build, test and seed, and every test of the layout build
+runs. A subset line that names no test of the lists fails the run. With
+--durations, the tests start longest first by the run times of an earlier
+run, and a test that the file does not hold starts first. Every run writes
+the run time of each test to durations.txt in its log folder.
 """
 
 import argparse
@@ -69,6 +76,7 @@ VERDICT = re.compile(r"TEST FAILED:.*?(\d+) errors, first: ")
 CHECK_LINE = re.compile(r"^ERROR \d+: ", re.MULTILINE)
 TIMEOUT_S = 1800
 MANIFEST = "manifest.txt"
+DURATIONS = "durations.txt"
 
 
 def read_list(path):
@@ -135,16 +143,6 @@ def known_failure(code, text, patterns):
     return None
 
 
-def c_sources():
-    sources = []
-    for folder, skip in (("dv/model", "test_model.c"), ("dv/chan", "test_chan.c"),
-                         ("dv/algo", "run_algo.c")):
-        for name in sorted(os.listdir(folder)):
-            if name.endswith(".c") and name != skip:
-                sources.append(os.path.join(folder, name))
-    return sources
-
-
 def random_options(template, seed, modules):
     """Expand the random-state template; a word naming {dut}, with the option
     before it, is repeated for every module."""
@@ -181,9 +179,46 @@ def command(args, entry):
         return [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + coverage + plusargs
     sim = shlex.split(args.team_cmd)
     random_init = random_options(args.team_random, seed, BENCH_DUT[bench])
-    return (sim + ["-f", "rtl/wsc_slice.f", "-f", BENCH_LIST[bench]] + c_sources()
+    return (sim + ["-f", "rtl/wsc_slice.f", "-f", BENCH_LIST[bench]] + shlex.split(args.team_models)
             + [args.team_top, BENCH_TOP[bench], args.team_seed, seed,
                "-G", f"S={symbols}", "-G", f"T={taps}"] + random_init + plusargs)
+
+
+def product_subset(entries, path):
+    """The entries of other builds, and those of the product build that the
+    subset names. A subset line names a list entry by its bench, build,
+    test and seed."""
+    listed = {" ".join(entry[:4]) for entry in entries}
+    chosen = set()
+    for entry in read_list(path):
+        key = " ".join(entry[:4])
+        if entry[1] != "product" or len(entry) != 4:
+            sys.exit(f"{path}: a subset line is \"bench product test seed\": {key}")
+        if key not in listed:
+            sys.exit(f"{path}: {key} is no test of the lists")
+        chosen.add(key)
+    return [entry for entry in entries
+            if entry[1] != "product" or " ".join(entry[:4]) in chosen]
+
+
+def longest_first(entries, sim, path):
+    """The entries by their run time in the durations file, longest first.
+    A test that the file does not hold for this simulator comes first."""
+    if not path:
+        return entries
+    if not os.path.exists(path):
+        sys.exit(f"no durations file {path}")
+    seconds = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) != 6 or not re.fullmatch(r"\d+(\.\d+)?", words[5]):
+                sys.exit(f"{path}: cannot parse line: {line.rstrip()}")
+            seconds[" ".join(words[:5])] = float(words[5])
+    return sorted(entries, key=lambda entry: -seconds.get(" ".join([sim] + entry[:4]),
+                                                          float("inf")))
 
 
 def run_one(args, entry):
@@ -218,16 +253,25 @@ def main():
     parser.add_argument("--team-top", default="")
     parser.add_argument("--team-seed", default="")
     parser.add_argument("--team-random", default="")
+    parser.add_argument("--team-models", default="",
+                        help="words that load the C models, built once, into the team simulator")
     parser.add_argument("--coverage", help="folder for the coverage data of every Verilator run")
+    parser.add_argument("--subset", help="list of the product-build tests that run; the tests"
+                        " of the layout build all run")
+    parser.add_argument("--durations", help="run times of an earlier run, longest started first")
     args = parser.parse_args()
-    if args.sim == "team" and not (args.team_cmd and args.team_top and args.team_seed):
-        sys.exit("the team simulator needs --team-cmd, --team-top and --team-seed")
+    if args.sim == "team" and not (args.team_cmd and args.team_top and args.team_seed
+                                   and args.team_models):
+        sys.exit("the team simulator needs --team-cmd, --team-top, --team-seed and --team-models")
     if args.coverage and args.sim != "verilator":
         sys.exit("coverage data is written by the Verilator runs only")
 
     entries = [entry for path in args.list for entry in read_list(path)]
     if not entries:
         sys.exit("no test in " + " ".join(args.list))
+    if args.subset:
+        entries = product_subset(entries, args.subset)
+    entries = longest_first(entries, args.sim, args.durations)
     known = read_known(args.known)
 
     # Stale data of an earlier run must never stand in for a missing file
@@ -240,10 +284,12 @@ def main():
 
     passed = failed = known_failed = 0
     now_passing = []
+    durations = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for entry, ok, code, text, seconds, log_path in pool.map(lambda e: run_one(args, e),
                                                                  entries):
             key = " ".join(entry[:4])
+            durations.append((key, seconds))
             if ok:
                 outcome = "pass"
                 passed += 1
@@ -271,6 +317,9 @@ def main():
     if args.coverage:
         with open(os.path.join(args.coverage, MANIFEST), "w", encoding="utf-8") as handle:
             handle.write("\n".join(manifest) + "\n")
+    with open(os.path.join(args.build, "logs", args.sim, DURATIONS), "w",
+              encoding="utf-8") as handle:
+        handle.writelines(f"{args.sim:9} {key:40} {seconds:7.1f}\n" for key, seconds in durations)
 
     print(f"{known_failed} known failures, listed in the known-issues list")
     for key in now_passing:

@@ -167,8 +167,7 @@ def run_test(args, work, test):
     bench, build, name, seed = test.split(":")
     top, bench_list = BENCH[bench]
     symbols, taps = SIZES[build]
-    sources = ["-f", "rtl/wsc_slice.f", "-f", bench_list] + [
-        os.path.join(ROOT, path) for path in args.c_sources]
+    sources = ["-f", "rtl/wsc_slice.f", "-f", bench_list] + shlex.split(args.models)
     sizes = ["-G", f"S={symbols}", "-G", f"T={taps}"]
 
     elab_cmd = shlex.split(args.elab_cmd) + sources + [args.top_flag, top] + sizes
@@ -230,7 +229,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--c-sources", nargs="+", required=True)
+    parser.add_argument("--models", required=True,
+                        help="words that load the C models, built once, into the simulator")
     parser.add_argument("--sim-cmd", required=True)
     parser.add_argument("--elab-cmd", required=True)
     parser.add_argument("--top-flag", required=True)
