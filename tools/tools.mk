@@ -13,9 +13,8 @@ TEAM_SIM_TOP     = --top
 TEAM_SIM_RANDOM  = --two-state=random:{seed} --two-state-module {dut}
 
 # The C models as a shared library, named without its suffix. Given as C
-# sources, they were compiled again in every run, about 7 s of a 9 s smoke
-# test. The batch mode compiles once for many runs only without foreign
-# code, and with it (--calls-out) compiles every row apart.
+# sources, they are compiled again in every run (about 6 s of CPU time),
+# and the batch mode compiles every row apart once foreign code is called.
 TEAM_SIM_LIB     = -sv_lib
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
