@@ -104,12 +104,14 @@ VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
                 dv/coverage/coverage.vlt \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
                 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
-                -MAKEFLAGS OPT_SLOW=-O0 -LDFLAGS -lm
+                -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS '-f $(abspath dv/common/verilator_root.mk)' \
+                -LDFLAGS -lm
 
 # The slow files hold the constructors and the settling at time 0, which run
-# once, so they are compiled without optimization. The number of output
-# groups is fixed: by default it follows the job count, and on two cores
-# the two groups of the product build need several GB of memory each.
+# once, so they are compiled without optimization, as is the bench's initial
+# process (dv/common/verilator_root.mk). The number of output groups is
+# fixed: by default it follows the job count, and on two cores the two
+# groups of the product build need several GB of memory each.
 TB_F         := dv/tb/tb.f
 COMMON_TB    := $(wildcard dv/common/*) dv/coverage/coverage.vlt
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
