@@ -154,10 +154,11 @@ $(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMO
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
 	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
 
-VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top \
-             $(BUILD)/vl/adapt-$(b)/Vtb_adapt $(BUILD)/vl/carrier-$(b)/Vtb_carrier \
-             $(BUILD)/vl/pilot-$(b)/Vtb_pilot $(BUILD)/vl/freq-$(b)/Vtb_freq \
-             $(BUILD)/vl/events-$(b)/Vtb_events)
+# The top-level binaries, the longest builds, come first
+VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top) \
+           $(foreach b,$(BUILDS),$(BUILD)/vl/adapt-$(b)/Vtb_adapt \
+             $(BUILD)/vl/carrier-$(b)/Vtb_carrier $(BUILD)/vl/pilot-$(b)/Vtb_pilot \
+             $(BUILD)/vl/freq-$(b)/Vtb_freq $(BUILD)/vl/events-$(b)/Vtb_events)
 
 # =============================================================================
 # Tests
