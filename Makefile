@@ -99,6 +99,11 @@ elab-%:
 # Simulation builds
 # =============================================================================
 
+# The slow files hold the constructors and the settling at time 0, which run
+# once, so they are compiled without optimization, as is the bench's initial
+# process (dv/common/verilator_root.mk). The number of output groups is
+# fixed: by default it follows the job count, and on two cores the two
+# groups of the product build need several GB of memory each.
 VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique --coverage-line --coverage-user \
                 dv/coverage/coverage.vlt \
@@ -106,12 +111,6 @@ VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
                 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
                 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS '-f $(abspath dv/common/verilator_root.mk)' \
                 -LDFLAGS -lm
-
-# The slow files hold the constructors and the settling at time 0, which run
-# once, so they are compiled without optimization, as is the bench's initial
-# process (dv/common/verilator_root.mk). The number of output groups is
-# fixed: by default it follows the job count, and on two cores the two
-# groups of the product build need several GB of memory each.
 TB_F         := dv/tb/tb.f
 COMMON_TB    := $(wildcard dv/common/*) dv/coverage/coverage.vlt
 ADAPT_F      := dv/unit/adapt/tb_adapt.f
