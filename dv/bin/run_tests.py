@@ -25,7 +25,7 @@ names it by bench, build, test and seed, and every test of the layout build
 runs. A subset line that names no test of the lists fails the run. With
 --durations, the tests start longest first by the run times of an earlier
 run, and a test that the file does not hold starts first. Every run writes
-the run time of each test to durations.txt in its log folder.
+the run time of each test, as it ends, to durations.txt in its log folder.
 """
 
 import argparse
@@ -284,12 +284,17 @@ def main():
 
     passed = failed = known_failed = 0
     now_passing = []
-    durations = []
+    # Each run time is written as its test ends, so that a stopped run
+    # leaves the times of the tests that ended
+    os.makedirs(os.path.join(args.build, "logs", args.sim), exist_ok=True)
+    durations = open(os.path.join(args.build, "logs", args.sim, DURATIONS), "w",
+                     encoding="utf-8")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for entry, ok, code, text, seconds, log_path in pool.map(lambda e: run_one(args, e),
                                                                  entries):
             key = " ".join(entry[:4])
-            durations.append((key, seconds))
+            durations.write(f"{args.sim:9} {key:40} {seconds:7.1f}\n")
+            durations.flush()
             if ok:
                 outcome = "pass"
                 passed += 1
@@ -317,9 +322,7 @@ def main():
     if args.coverage:
         with open(os.path.join(args.coverage, MANIFEST), "w", encoding="utf-8") as handle:
             handle.write("\n".join(manifest) + "\n")
-    with open(os.path.join(args.build, "logs", args.sim, DURATIONS), "w",
-              encoding="utf-8") as handle:
-        handle.writelines(f"{args.sim:9} {key:40} {seconds:7.1f}\n" for key, seconds in durations)
+    durations.close()
 
     print(f"{known_failed} known failures, listed in the known-issues list")
     for key in now_passing:
