@@ -12,6 +12,11 @@ TEAM_SIM_SEED    = --seed
 TEAM_SIM_TOP     = --top
 TEAM_SIM_RANDOM  = --two-state=random:{seed} --two-state-module {dut}
 
+# The C models as a shared library, named without its suffix. Given as C
+# sources, they are compiled again in every run (about 6 s of CPU time),
+# and the batch mode compiles every row apart once foreign code is called.
+TEAM_SIM_LIB     = -sv_lib
+
 # Elaboration check: no latch, loop, undriven or multiply driven net
 TEAM_ELAB       ?= gatesyn lint --rules chip --no-latches
 
