@@ -604,74 +604,91 @@ over the instances and tests. ``make coverage`` prints the count of each,
 and fails when one is never hit or when the RTL holds a cover property that
 the table does not list.
 
-===============  =====================  =======================================
-Module           Cover property         Situation
-===============  =====================  =======================================
-wsc_blind_error  cma_block_c            a block updated with the plain CMA
-                                        error
-wsc_blind_error  dpc_weighted_c         a DPC term weighted by the ring powers
-wsc_blind_error  dpc_extreme_c          a DPC phase beyond plus or minus 6000
-wsc_false_lock   rotation_c             a search that ends in a rotation
-                                        request
-wsc_false_lock   no_rotation_c          a search that ends without a rotation
-wsc_false_lock   restart_collect_c      a restart while the sums are collected
-wsc_false_lock   restart_pick_c         a restart while the best offset is
-                                        picked
-wsc_false_lock   start_busy_c           a start while a search runs
-wsc_false_lock   held_pair_c            a pair arriving during a hold
-wsc_false_lock   saturated_c            a saturated sum reaching the pick
-wsc_false_lock   empty_search_c         a search that counted no pair
-wsc_dd_error     c_err_saturated        an MDDA error at either limit
-wsc_freq_est     c_coarse_step_applied  a coarse frequency step applied
-wsc_freq_est     c_fine_step_applied    a fine frequency step applied
-wsc_freq_est     c_step_held            a step dropped during a hold
-wsc_freq_est     c_saturated            the frequency word at its limit
-wsc_freq_angle   c_result_dropped       a non-zero sum arriving while the angle
-                                        unit is busy
-wsc_freq_angle   c_half_turn            a sum in the left half-plane
-wsc_butterfly    c_xsat                 a butterfly output saturated
-wsc_butterfly    c_load_with_block      a coefficient load in the clock of a
-                                        block
-wsc_butterfly    c_gap                  a single-clock input gap
-wsc_coef_window  identity_load_c        an identity load acknowledged
-wsc_coef_window  load_request_at_ack_c  a new load request in the clock of an
-                                        acknowledge
-wsc_coef_ops     both_pending_c         a re-initialization and a rotation
-                                        pending together
-wsc_coef_ops     dropped_c              a request dropped
-wsc_coef_ops     rotate_stale_c         a rotation request of an old epoch
-wsc_coef_ops     rotate_cancelled_c     a pending rotation cancelled
-wsc_commit       commit_at_target_c     a commit applied at its target frame
-wsc_commit       realign_carry_c        a frame realignment that carries into
-                                        the frame number
-wsc_commit       target_held_stale_c    a target held at a boundary while the
-                                        frame number is stale
-wsc_commit       request_at_commit_c    a commit request in the clock of a
-                                        commit
-wsc_commit       commit_split_c         a format commit that starts inside its
-                                        boundary block, at a lane above 0
-wsc_seq          init_entered_c         SEQ_INIT entered
-wsc_seq          init_frozen_c          SEQ_INIT held by a loss of signal
-wsc_seq          hunt_retry_c           a failed pilot hunt that searches again
-wsc_seq          hunt_restart_c         a failed pilot hunt that restarts
-                                        acquisition
-wsc_seq          skew_restart_c         a skew beyond the shift range that
-                                        restarts acquisition
-wsc_seq          resume_confirmed_c     a resume confirmed by the pilots
-wsc_seq          resume_timeout_c       a resume that times out and restarts
-wsc_seq          reinit_search_c        a re-initialization during the search,
-                                        settle or hunt
-wsc_singular     decision_low_c         a singularity check that finds a low
-                                        determinant
-wsc_singular     declared_c             a singularity declared
-wsc_singular     aborted_by_epoch_c     a singularity check abandoned on a new
-                                        epoch
-wsc_mon_snr      window_end_c           an SNR window ended
-wsc_mon_snr      error_zero_c           a zero error in the SNR sums
-wsc_mon_taps     written_c              the tap monitors written
-wsc_mon_taps     pdl_nonzero_c          a non-zero PDL reading
-wsc_mon_taps     dgd_nonzero_c          a non-zero DGD reading
-===============  =====================  =======================================
+===============  ========================  =======================================
+Module           Cover property            Situation
+===============  ========================  =======================================
+wsc_blind_error  cma_block_c               a block updated with the plain CMA
+                                           error
+wsc_blind_error  dpc_weighted_c            a DPC term weighted by the ring powers
+wsc_blind_error  dpc_extreme_c             a DPC phase beyond plus or minus 6000
+wsc_false_lock   rotation_c                a search that ends in a rotation
+                                           request
+wsc_false_lock   no_rotation_c             a search that ends without a rotation
+wsc_false_lock   restart_collect_c         a restart while the sums are collected
+wsc_false_lock   restart_pick_c            a restart while the best offset is
+                                           picked
+wsc_false_lock   start_busy_c              a start while a search runs
+wsc_false_lock   held_pair_c               a pair arriving during a hold
+wsc_false_lock   saturated_c               a saturated sum reaching the pick
+wsc_false_lock   empty_search_c            a search that counted no pair
+wsc_dd_error     c_err_saturated           an MDDA error at either limit
+wsc_freq_est     c_coarse_step_applied     a coarse frequency step applied
+wsc_freq_est     c_fine_step_applied       a fine frequency step applied
+wsc_freq_est     c_step_held               a step dropped during a hold
+wsc_freq_est     c_saturated               the frequency word at its limit
+wsc_freq_angle   c_result_dropped          a non-zero sum arriving while the angle
+                                           unit is busy
+wsc_freq_angle   c_half_turn               a sum in the left half-plane
+wsc_butterfly    c_xsat                    a butterfly output saturated
+wsc_butterfly    c_load_with_block         a coefficient load in the clock of a
+                                           block
+wsc_butterfly    c_gap                     a single-clock input gap
+wsc_coef_window  identity_load_c           an identity load acknowledged
+wsc_coef_window  load_request_at_ack_c     a new load request in the clock of an
+                                           acknowledge
+wsc_coef_ops     both_pending_c            a re-initialization and a rotation
+                                           pending together
+wsc_coef_ops     dropped_c                 a request dropped
+wsc_coef_ops     rotate_stale_c            a rotation request of an old epoch
+wsc_coef_ops     rotate_cancelled_c        a pending rotation cancelled
+wsc_commit       commit_at_target_c        a commit applied at its target frame
+wsc_commit       realign_carry_c           a frame realignment that carries into
+                                           the frame number
+wsc_commit       target_held_stale_c       a target held at a boundary while the
+                                           frame number is stale
+wsc_commit       request_at_commit_c       a commit request in the clock of a
+                                           commit
+wsc_commit       commit_split_c            a format commit that starts inside its
+                                           boundary block, at a lane above 0
+wsc_seq          init_entered_c            SEQ_INIT entered
+wsc_seq          init_frozen_c             SEQ_INIT held by a loss of signal
+wsc_seq          hunt_retry_c              a failed pilot hunt that searches again
+wsc_seq          hunt_restart_c            a failed pilot hunt that restarts
+                                           acquisition
+wsc_seq          skew_restart_c            a skew beyond the shift range that
+                                           restarts acquisition
+wsc_seq          resume_confirmed_c        a resume confirmed by the pilots
+wsc_seq          resume_timeout_c          a resume that times out and restarts
+wsc_seq          reinit_search_c           a re-initialization during the search,
+                                           settle or hunt
+wsc_singular     decision_low_c            a singularity check that finds a low
+                                           determinant
+wsc_singular     declared_c                a singularity declared
+wsc_singular     aborted_by_epoch_c        a singularity check abandoned on a new
+                                           epoch
+wsc_mon_snr      window_end_c              an SNR window ended
+wsc_mon_snr      error_zero_c              a zero error in the SNR sums
+wsc_mon_taps     written_c                 the tap monitors written
+wsc_mon_taps     pdl_nonzero_c             a non-zero PDL reading
+wsc_mon_taps     dgd_nonzero_c             a non-zero DGD reading
+wsc_commit       commit_held_lock_c        a commit due at a boundary held between
+                                           frame lock and the realignment
+wsc_commit       commit_held_loss_c        a commit due at a boundary held after a
+                                           loss of signal with lock
+wsc_commit       commit_after_hold_c       a commit applied in the clock after a
+                                           hold ends
+wsc_mon_snr      format_restart_c          the SNR window restarted by a block of
+                                           a new format
+wsc_mon_snr      format_split_c            a block whose format changes inside it
+wsc_false_lock   format_restart_collect_c  a format restart while the sums are
+                                           collected
+wsc_false_lock   format_restart_pick_c     a format restart while the best offset
+                                           is picked
+wsc_mon_taps     singular_c                an evaluation with a singular in-band
+                                           response
+wsc_mon_taps     delay_off_centre_c        an evaluation with row 0 off the centre
+                                           tap
+===============  ========================  =======================================
 
 3 Mutants
 =========
