@@ -140,8 +140,10 @@ module wsc_skew_align
   always_comb begin
     logic signed [COST_W-1:0] best_cost;
     logic found;
+    // Sign extension by replication, because Verilator extends the signed
+    // cast of this packed array select with zeros
     for (int p = 0; p < NUM_POL; p++) begin
-      delay[p] = COST_W'($signed(row_delay_i[p]));
+      delay[p] = {{(COST_W - ROW_DELAY_W) {row_delay_i[p][ROW_DELAY_W-1]}}, row_delay_i[p]};
     end
 
     best_centre = '0;

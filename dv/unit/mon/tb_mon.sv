@@ -192,13 +192,13 @@ module tb_mon
 
       if (running && !clear && cycle == copy_clock + T + 112) begin
         check(eval_done, $sformatf("eval_done_o low in the write clock of %s", pending.what));
-        if (int'($signed(row_delay[0])) != pending.delay[0] ||
-            int'($signed(row_delay[1])) != pending.delay[1]) begin
+        if (delay_value(row_delay[0]) != pending.delay[0] ||
+            delay_value(row_delay[1]) != pending.delay[1]) begin
           print_set(pending);
         end
         for (int p = 0; p < NUM_POL; p++) begin
           check_eq($sformatf("row %0d delay of %s", p, pending.what),
-                   int'($signed(row_delay[p])), pending.delay[p]);
+                   delay_value(row_delay[p]), pending.delay[p]);
         end
         written = pending;
         has_written = 1'b1;
@@ -250,6 +250,12 @@ module tb_mon
   task automatic settle();
     wait_clocks(2 * EVAL_CLOCKS + 2);
   endtask
+
+  // Sign extension by replication, because Verilator extends a signed cast
+  // of this packed array select with zeros
+  function automatic int delay_value(logic [ROW_DELAY_W-1:0] bits);
+    return int'({{(32 - ROW_DELAY_W) {bits[ROW_DELAY_W-1]}}, bits});
+  endfunction
 
   // Matrix [[a, b], [c, d]] placed at the centre tap, rows delayed by the
   // given numbers of T/2 taps
