@@ -56,7 +56,8 @@ latency, the pilot flags and frame starts against the transmitted pilots,
 and the lock, swap, quadrant corrections, frame number and frame check
 after each acquisition.
 
-Every test runs in both simulators. A test passes only when the simulator
+Every test runs in Verilator and in the team simulator, in CI or in
+``make regress`` (section 1.3). A test passes only when the simulator
 exits with 0 and its log holds TEST PASSED and no failure line. Failure
 lines are TEST FAILED, a simulator error or fatal report, and a failed
 assertion in the words of either simulator. Before its verdict, every
@@ -73,6 +74,65 @@ patterns, and the log must show no mismatch with the model, no watchdog,
 no failed assertion and no early end. A time-out or a test that cannot
 run is never a known failure. A listed test that passes is reported with
 a note and does not fail the run.
+
+1.3 Runs
+--------
+
+The test lists ``dv/tests/unit.list`` and ``dv/tests/top.list`` name each
+test with its bench, build and seed. The runs of each make target are given
+in the following table.
+
+===================  ==================  ==========================================
+Target               Verilator           Team simulator
+===================  ==================  ==========================================
+``make test``        every listed test   every listed test of the layout build, and
+                                         the product-build tests of
+                                         ``dv/tests/team_product.list``
+``make regress``     every listed test   every listed test
+===================  ==================  ==========================================
+
+``make ci`` runs ``make test`` through its three parts, ``test-models``,
+``test-verilator`` and ``test-team``. The Verilator runs of both builds
+give the coverage of section 6, and the mutants of section 3 run in the
+team simulator on the layout build.
+
+Each target of ``make ci`` prints its wall and CPU time. Held to two
+cores, ``.ci/run`` does not yet finish within 90 minutes. In the last such
+run, the Verilator runs of ``make test-verilator`` took 43 minutes of CPU
+time for the top-level tests of the product build, 18 for those of the
+layout build and 9 for the unit tests. The Verilator builds took 18
+minutes of CPU time in ``make sim-build`` and about 25 in
+``make test-verilator``, which built again what a kill for lack of memory
+had left.
+
+The product subset holds the tests that reach each unit and feature at
+S = 16 in the team simulator, as the following table gives. The other
+tests of the product build take these features to further cases, lanes
+and seeds, and run in Verilator in CI and in both simulators in
+``make regress``.
+
+==============================================  ===================================
+Unit or feature                                 Tests of the subset
+==============================================  ===================================
+every unit against the model in every clock     ``smoke``
+ingress, gaps, LOS, AGC                         ``gaps``, ``los``
+butterfly, coefficient loads and snapshots      ``coef_load``
+registers, shadows, resets                      ``registers``, ``resets``
+commits at the boundary and at a target         ``commit_boundary`` (lanes 0 to 3)
+frame, format change, lanes of the frame start
+events, counters, interrupt                     ``events``, ``events saturation``
+demapper, three formats                         ``formats_identity``
+loop latency, gradient engine, gains            ``loop_latency``, ``adapt loop_timing``
+coefficient operations and cancellation         ``op_collide``
+blind error unit, CMA, CMA-QAM, DPC,            ``acquire_easy``
+false-lock search, MDDA, sequencer to
+tracking, pilot lock and quadrants
+frequency estimator                             ``acquire_easy``, ``freq offsets``
+pilot phase check, wrong data                   ``pilot phase``
+singularity check and re-initialization         ``dup_sync``
+SNR, PDL and DGD monitors, LLR scale            ``monitors``
+skew report and output skew alignment           ``skew_shift``
+==============================================  ===================================
 
 2 Test plan
 ===========

@@ -102,15 +102,55 @@ The test command, which `.ci/run` calls, is
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on both builds), `make elab`
-(the design read whole by synthesis, refusing latches, combinational loops,
-undriven and multiply driven nets, on both builds), `make test` (the model
-self-tests, then the unit and top-level tests in Verilator and in the team
-simulator, with assertions on and a random initial state), `make coverage`
-(line, branch and cover point coverage of the RTL from the Verilator runs
-of `make test`, on both builds), `make formal` (the SymbiYosys proofs and
-cover tasks of `dv/formal`), `make mutants` and `make mutant-proofs`. A
-run of `.ci/run` from a clean clone took 30 minutes on 8 cores.
+It runs the following targets one after another, each with all the jobs:
+`make lint` (Verilator `-Wall` and slang on both builds), `make elab` (the
+design read whole by synthesis, refusing latches, combinational loops,
+undriven and multiply driven nets, on both builds), `make test-models`
+(the self-tests of the C models), `make sim-build` (the Verilator binary of
+every bench and build, and the C models as one library for the team
+simulator), `make test-verilator` (every unit and top-level test of
+`dv/tests/unit.list` and `dv/tests/top.list` in Verilator, with assertions
+on and a random initial state), `make test-team` (the same in the team
+simulator for every test of the layout build and for the product-build
+tests of `dv/tests/team_product.list`), `make coverage` (line, branch and
+cover point coverage of the RTL from the Verilator runs, on both builds),
+`make formal` (the SymbiYosys proofs and cover tasks of `dv/formal`),
+`make mutants` and `make mutant-proofs`. Each target prints a line
+`TIME target wall M:SS cpu M:SS` with its wall time and the CPU time of
+the processes it waited for, and `make ci` fails when any of them failed.
+`make test` runs the three test targets, and `make regress` runs every
+test of the lists in both simulators and both builds. Section 1.3 of
+Wainscot-PDM Verification gives what runs where and why the product subset
+reaches every unit and feature.
+
+`.ci/run` takes the job count from `nproc`, which counts the cores that the
+run may use. Held to two cores (`taskset -c 0,1`, 2 jobs) in a clean clone
+without a compiler cache, the run does not yet finish within 90 minutes.
+The last such run of this flow was stopped after 74 minutes, at the start
+of `make test-team`, with the times in the following table.
+
+| Target | Wall (min:s) | CPU (min:s) | Note |
+|---|---|---|---|
+| `lint` | 1:50 | 2:29 | |
+| `elab` | 0:09 | 0:13 | |
+| `test-models` | 0:22 | 0:26 | |
+| `sim-build` | 19:39 | 18:09 | failed: the kernel killed the Verilator front end of the product top-level bench for lack of memory, while other jobs shared the machine's 24 GB |
+| `test-verilator` | 50:55 | 94:34 | built the binaries that `sim-build` had left (21 minutes), then ran all 199 tests |
+
+The Verilator runs took 43 minutes of CPU time for the 69 top-level tests
+of the product build, 18 minutes for the 53 of the layout build and 9
+minutes for the 77 unit tests. `make test-team`, `make coverage`,
+`make formal`, `make mutants` and `make mutant-proofs` did not complete in
+that run.
+
+A new test is one line of `dv/tests/top.list` or `dv/tests/unit.list` per
+build, as bench, build, test, seed and plusargs. Each line runs in
+Verilator, and a line of the layout build also runs in the team simulator.
+A line of the product build runs in the team simulator in CI once the line
+`bench product test seed` is added to `dv/tests/team_product.list`.
+The runs start longest first, by the run times in `dv/tests/durations.list`
+that `make durations` writes from the last runs, and a test that the file
+does not hold starts first.
 
 The following targets are not part of `make ci`: the target runs
 `make acquire`, `make accuracy` and `make tracking`, the monitor sweep
