@@ -172,13 +172,14 @@ VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top) \
 # =============================================================================
 
 TEST_LISTS   := dv/tests/top.list dv/tests/unit.list
+LONG_LIST    := dv/tests/long.list
 TEAM_SUBSET  := dv/tests/team_product.list
 DURATIONS    := dv/tests/durations.list
 RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
                 --known dv/tests/known_issues.list --durations $(DURATIONS)
 COV_DIR      := $(BUILD)/coverage
 VL_DONE      := $(COV_DIR)/tests.done
-TEAM_RUN     := $(RUN_TESTS) --sim team --list $(TEST_LISTS) --team-cmd='$(TEAM_SIM)' \
+TEAM_RUN     := $(RUN_TESTS) --sim team --team-cmd='$(TEAM_SIM)' \
                 --team-top='$(TEAM_SIM_TOP)' --team-seed='$(TEAM_SIM_SEED)' \
                 --team-random='$(TEAM_SIM_RANDOM)' --team-models='$(TEAM_MODELS)'
 
@@ -196,13 +197,15 @@ test-verilator: $(VL_DONE)
 # Every test of the layout build, and the tests of the product build that
 # the subset names, in the team simulator
 test-team: $(DPI_LIB)
-	$(TEAM_RUN) --subset $(TEAM_SUBSET)
+	$(TEAM_RUN) --list $(TEST_LISTS) --subset $(TEAM_SUBSET)
 
 test: test-models test-verilator test-team
 
-# Every test of the lists in both simulators
+# Every test of the lists in both simulators, with the long tests that CI
+# leaves out
 regress: test-models $(VL_DONE) $(DPI_LIB)
-	$(TEAM_RUN)
+	$(RUN_TESTS) --sim verilator --list $(LONG_LIST)
+	$(TEAM_RUN) --list $(TEST_LISTS) $(LONG_LIST)
 
 # Run times of the last runs in each simulator, which order the next ones
 # longest first

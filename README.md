@@ -53,11 +53,12 @@ later. An 800G-class DSP instantiates it eight times per receiver.
   with the tentative decisions and the short phase estimate of the carrier
   recovery inside the adaptation loop.
 - Gradient engine with four selected symbols per block by a programmable
-  pattern, a gain per mode from 2^-2 to 2^-12, leakage, symmetric
-  saturation everywhere, and atomic coefficient operations (load,
-  re-initialization with the first row centred, rotation, and a shift of
-  each row by its own even number of T/2 positions) with epochs and
-  cancellation.
+  pattern, a gain per mode from 2^-2 to 2^-12 (the blind gain one step
+  lower in 64-QAM), leakage of 2^-13 at reset, symmetric saturation
+  everywhere, and atomic coefficient operations (load, re-initialization
+  with the first row centred, rotation, and a shift of each row by its own
+  even number of T/2 positions) with 6-bit epochs, cancellation and a
+  report of what each operation did to the delay of each output.
 - Frequency-offset estimation by the fourth power with QPSK partitioning,
   for a residual offset up to 200 MHz, and fine tracking from the slope of
   the carrier phase.
@@ -67,25 +68,31 @@ later. An 800G-class DSP instantiates it eight times per receiver.
 - Pilot unit for one known QPSK pilot in 32 symbols: a hunt per output, a
   16-bit frame number, polarization swap and quadrant correction in its own
   lanes, cycle-slip repair, a skew report for outputs that converged whole
-  symbols apart, and wrong-data reports from the pilot error count and from
-  the differential pilot phase of the two outputs (a DPC false lock), and
-  duplicate-polarization reports.
+  symbols apart, wrong-data reports from the pilot error count and from
+  the differential pilot phase of the two outputs (a DPC false lock),
+  duplicate-polarization reports, and the delay report of every
+  coefficient operation followed (a shift moves the tracked positions and
+  the sync histories, a load or a re-initialization drops lock and clears
+  the hunt).
 - Output skew alignment: a skew of at most floor((T-1)/4) symbols between
-  the outputs is removed by one shift operation chosen from the tap-energy
-  centroids of the rows, and a larger skew restarts acquisition.
+  the outputs is removed by one shift operation chosen from the in-band
+  delay of each row, and a larger skew restarts acquisition.
 - Acquisition sequencer from the centre tap to tracking, with retries,
   restarts, and resume after loss of signal from the frozen taps, gain and
   frequency.
 - Singularity check on the tap-sum matrix with re-initialization, SNR, PDL
-  and DGD monitors (PDL on the tap sums scaled by the AGC gains), and an
-  SNR-driven LLR scale.
+  and DGD monitors (PDL and DGD from the in-band response of the taps and
+  the AGC gains), an SNR-driven LLR scale, and windows that restart at the
+  first symbol of a new format (SNR, pilot phase check, false-lock sums).
 - Max-log demapping of Gray-mapped QPSK, 16-QAM and 64-QAM to 5-bit LLRs,
   with the format of every symbol, pilot flags and the received frame start
   on the output.
 - APB4 control with shadow registers committed at a frame boundary or at a
   target frame number of the received frame. A format commit takes effect
   at exactly the first symbol of the frame it names, which usually lies
-  inside a block. Coefficient staging and snapshot windows, a soft reset of
+  inside a block, and commits wait from frame lock to the realignment of
+  the frame counter and after a loss of signal until the pilots confirm the
+  frame. Coefficient staging and snapshot windows, a soft reset of
   the data path, 21 events with masks, 17 saturating counters and an
   interrupt. The register header is `sw/wsc_regs.h`.
 
