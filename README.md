@@ -126,7 +126,9 @@ cover point coverage of the RTL from the Verilator runs, on both builds),
 `TIME target wall M:SS cpu M:SS` with its wall time and the CPU time of
 the processes it waited for, and `make ci` fails when any of them failed.
 `make test` runs the three test targets, and `make regress` runs every
-test of the lists in both simulators and both builds. Section 1.3 of
+test of the lists in both simulators and both builds, with the tests of
+`dv/tests/long.list` (`fmt_run`, which outlasts the runner's 30-minute
+limit) that CI leaves out. Section 1.3 of
 Wainscot-PDM Verification gives what runs where and why the product subset
 reaches every unit and feature.
 
@@ -176,7 +178,8 @@ in Team Tools, in `tools/`.
 ## Measured results
 
 The following table gives each target of the specification with the figure
-measured and the make target that measured it.
+measured and the make target that measured it. The figures are for the RTL
+of this revision unless the row says otherwise.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
@@ -184,89 +187,81 @@ measured and the make target that measured it.
 | Input to LLR latency, S = 4 | at most 40 clocks, fixed | 37 clocks on every block of every test | `make test` |
 | Butterfly output to updated coefficient in use | at most 16 clocks | CMA and CMA-QAM 15 (`loop_latency` and `adapt loop_timing`), DPC 16 (`adapt dpc`), MDDA 16 (`adapt dd_error`) | `make test` |
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
-| Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `commit_boundary`, `format_tracking`) | `make test` |
-| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 100 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,304 symbols, product build | `make acquire` |
-| Acquisition of 64-QAM at the BER 1e-3 SNR, 100 channels | none specified | not run for this revision on the product build; the layout build in the team simulator tracked 8 of 8 channels (`acq_target +FORMAT=2 +CHANNELS=8 +FOFFSET_MHZ=0`, mean 26,762 symbols), and the double-precision model 64 of 100 at S = 16 (`make algo-acquire-qam64`, example matrix and 99 random unitary channels, PDL up to 3 dB, no offset) | `make acquire-qam64` |
-| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.32 dB (0.04 dB), 16-QAM 17.87 dB against 17.75 dB (0.12 dB), product build | `make accuracy` |
-| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.17 dB (17.15 dB still, 17.32 dB rotating), product build | `make tracking` |
-| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM in both builds in the team simulator (product build: BER 3.50e-3 against the bound 4.39e-3, layout build: 3.20e-3 against 3.62e-3), not run in Verilator on the product build for this revision (known issue) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
-| Cycle slips at dfT = 1e-3 repaired by pilots | | 9 slips corrected over 32 frames, BER 7.2e-3 (bound 1.2e-2), product build; 5 slips, BER 4.2e-3, layout build | `make test` (`acq_slips`) |
-| Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL on the X/Y axes and SNR within their derived bounds; DGD far below (known issue) | `make test` (`monitors`, `monitors_dgd`), `make monitors-long` |
-| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 95.9 % of lines and 94.6 % of branches, layout build 95.9 % and 94.7 %, from the passing runs only, each of the 48 cover points of the test plan hit in both builds | `make coverage` |
-| Formal proofs | every proof decided | 9 of 9 proofs pass, all unbounded (PDR or k-induction), at reduced sizes, and the 8 cover tasks reach all 81 of their covers under the same assumptions | `make formal` |
-| Mutants | each killed, proved equivalent or one of two waived | 38 rows, each test first passing on the unmutated RTL: 30 killed by a failing test or assertion, 6 proved equivalent (13, 15, 21, 28, 30, 33), 2 waived (25, 29) | `make mutants`, `make mutant-proofs` |
-| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -282.0 ps (blind error unit, DPC slot select), layout estimate -29 ps (frequency estimator angle), 3,649,587 cells | `make synth` |
-| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells | `make synth-layout` |
-| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met by all eleven units at the clock period with no margin for jitter: worst setup 5.2 ps (gradient engine, WC), worst hold 10.5 ps (butterfly outputs, BC), 0 DRC violations, 0 unrouted nets | `make pnr` |
-| Routed netlists against the RTL | each proved equal | ten of the eleven units proved equivalent; the carrier recovery ended without an answer, from an arbitrary power-up (no register relation found) and from its reset (14 GB memory budget spent after 86 minutes) (known issue) | `make pnr-equiv` |
-| Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passes from unknown register values in the team simulator, 700 blocks compared with the model, every control output known in every clock after reset (zero delays) | `make gate-smoke` |
+| Centre-tap matrix in tracking | never near singular | 8 \|det\|^2 above the product of the row powers in every clock of SEQ_TRACK of every top-level test and target run; least ratio 0.93 in `make tracking` | `make test`, `make tracking` |
+| Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `format_outage`, `format_tracking`, `commit_lock`, `commit_los`); a next-boundary commit across a loss in which the far end switches is a known issue (`commit_boundary`) | `make test` |
+| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | ACQ16 | `make acquire` |
+| Acquisition of 64-QAM at its BER 1e-3 SNR, 100 channels | none specified | 0 of the first 19 channels (14 still hunting for frame lock, 5 tracking late or with errors), run stopped there; product build | `make acquire-qam64` |
+| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.31 dB (0.06 dB), 16-QAM 17.81 dB against 17.74 dB (0.07 dB), product build, ADAPT.LEAK 13 | `make accuracy` |
+| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.12 dB (17.14 dB still, 17.26 dB rotating), product build, ADAPT.LEAK 13 | `make tracking` |
+| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | ACQBER | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
+| Cycle slips at dfT = 1e-3 repaired by pilots | | `acq_slips` passes in both builds | `make test` |
+| Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL and DGD from the in-band response within the derived bounds in `monitors` and `monitors_dgd`, whose bounds carry a gradient-noise term added after the first measurement; every channel point of `make monitors-long` not run | `make test` |
+| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | COVERAGE | `make coverage` |
+| Formal proofs | every proof decided | FORMAL | `make formal` |
+| Mutants | each killed, proved equivalent or one of two waived | MUTANTS | `make mutants`, `make mutant-proofs` |
+| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -282.0 ps (blind error unit, DPC slot select), layout estimate -29 ps (frequency estimator angle), 3,649,587 cells, on the RTL of the revision before; not run on this revision | `make synth` |
+| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells, on the RTL of the revision before; not run on this revision | `make synth-layout` |
+| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met by all eleven units with no margin for jitter, on the RTL of the revision before; not run on this revision | `make pnr` |
+| Routed netlists against the RTL | each proved equal | ten of the eleven units on the RTL of the revision before; the carrier recovery without an answer (known issue); not run on this revision | `make pnr-equiv` |
+| Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of the revision before; not run on this revision | `make gate-smoke` |
 
-The synthesis figures and the target runs `make acquire`, `make accuracy`
-and `make tracking` are for the RTL of this revision, each from one run, the
-target runs in Verilator, except for the 64-QAM blind gain (a 4-bit
-increment ahead of the gain-shift register of the gradient engine), which
-came after them. Synthesis was not run again for it, and it leaves QPSK and
-16-QAM unchanged.
+The target runs `make acquire`, `make acquire-qam64`, `make accuracy` and
+`make tracking` ran in Verilator on the product build of this revision,
+each once. The adders and carry-save sums of the butterfly, the ingress and
+the carrier recovery now come from one package (`rtl/pkg/wsc_arith_pkg.sv`),
+and each rewritten module was proved equal to its former version by a
+SAT-based equivalence check (the derotator by its functions), outside the
+make targets.
 
 ## Known issues
 
 Every test, cover point and weakness below stands, with its reason, in
 `dv/tests/known_issues.list`.
 
-- Neither build meets 600 MHz in the timing report of synthesis with its
-  150 ps setup margin. The layout build misses by 251.5 ps
-  (gradient increment) with its layout estimate just met, and the product
-  build by 282.0 ps (blind error unit) with its estimate 29 ps short, so
-  synthesis relaxes that build. The worst endpoint of every unit is in
-  section 15 of the microarchitecture. Every unit of the layout build,
-  laid out alone, meets the clock at both corners after routing, with no
-  margin for jitter (the gradient engine keeps 5.2 ps of setup slack).
+- Neither build met 600 MHz in the timing report of synthesis with its
+  150 ps setup margin on the RTL of the revision before (-251.5 ps and
+  -282.0 ps). Synthesis and layout were not run again on this revision,
+  whose monitor, pilot, commit and gradient changes they have not seen.
 - Both builds are far above the cell estimate of the architecture
-  (1,148,422 and 3,649,587 cells against 300,000 and 1.2 million), much
-  of it in the copies of coefficients and samples that keep fan-out off the
-  butterfly multipliers.
-- The layout is taken unit by unit. The nets between units are not laid
-  out, no path across a unit boundary is timed whole, and one port clock
-  latency serves both corners, which makes the port checks pessimistic.
-- The routed netlist of the carrier recovery is not proved equal to its
-  RTL. The equivalence check ended without an answer from an arbitrary
-  power-up and again from its reset, where it spent its 14 GB after 86
-  minutes. The routed netlists of the other ten units are proved.
-- The DGD monitor reads far below the channel DGD (0.009 symbol at one symbol), and
-  PDL at 45 degrees to the X/Y axes reads about half the channel PDL,
-  because CMA never adapts the part of the centre-tap start outside the
-  signal band (`monitors_dgd`).
-- 64-QAM acquisition passes in the team simulator on both builds, but the
-  product build's Verilator run of `acquire_qam64` has not been made for
-  this revision. Without an offset the double-precision model acquires 64
-  of 100 64-QAM channels at S = 16 (`make algo-acquire-qam64`), and the
-  100-channel run of the slice (`make acquire-qam64`) has not been made.
-  The coarse frequency estimate of 64-QAM rests on about two pairs per
-  window and wanders while the outputs are mixed, until the fine estimate
-  takes over.
-- The differential pilot phase check passes below 10.6 degrees, 2.4
-  degrees under the smallest 64-QAM DPC false lock held in a test, and its
-  false-alarm rate is derived, not measured.
-- The phase statistic of the pilot check is measured 9 to 26 percent
-  noisier in tracking than derived, so the QPSK limit (twice
-  PHASE_THRESH) lies only 6.3 measured deviations from its noise at the
-  QPSK BER 1e-3 SNR on the product build, about one false alarm every 14
-  minutes there. The 10-million-symbol run `make phase-alarm` has not
-  been run (`phase_alarm`).
-- A shift epoch that no valid block carries leaves the pilot unit's tracked
-  positions unmoved until the next hunt, and the shift operation has no
-  formal proof.
-- Between frame lock and the first realignment of the frame counter, a
-  format commit lands on the free-running boundary, which is not the
-  received frame start.
+  (1,148,422 and 3,649,587 cells against 300,000 and 1.2 million).
+- The layout is taken unit by unit, with no margin for jitter. The nets
+  between units are not laid out, no path across a unit boundary is timed
+  whole, and one port clock latency serves both corners. The routed
+  netlist of the carrier recovery is not proved equal to its RTL.
+- `.ci/run` does not yet finish within 90 minutes on two cores. A run held
+  to two cores reached the team simulator's tests after 74 minutes.
+- 64-QAM does not acquire on the product build with the reset
+  configuration: `make acquire-qam64` tracked none of its first 19
+  channels, and the double-precision model acquires 64 of 100. The coarse
+  frequency estimate of 64-QAM rests on about two pairs per window.
+  `acquire_qam64` and `phase_alarm` show the same weakness in 64-QAM
+  tracking on the product build.
+- A next-boundary commit that is pending when a loss of signal with frame
+  lock begins waits until lock is lost during the loss, and then applies
+  at the next boundary of the free-running counter, which can be frames
+  after the far end switched (`commit_boundary`). Holding it until the
+  relock instead leaves the slice hunting in the old format when the far
+  end switched during the loss. A target-frame commit is not affected.
+- Over a run of at least 50 switches in tracking, some target-frame
+  commits are not applied (`fmt_run`), and about 30 bit errors in 480,000
+  bits appear over six switches at 35 dB in the layout build
+  (`fmt_pairs`). Neither cause is traced.
+- The pilot phase statistic is 9 to 26 percent noisier in tracking than
+  derived, so the QPSK limit lies 6.3 measured deviations from its noise on
+  the product build, about one false alarm every 14 minutes of QPSK
+  tracking at its BER 1e-3 SNR. `make phase-alarm` has not been run.
+- With ADAPT.LEAK 13 the part of the centre-tap start outside the signal
+  band falls to about half its power by 50,000 symbols at S = 16 (below a
+  tenth at S = 4), and the double-precision model acquires 98 of 100
+  16-QAM channels, the requirement's floor.
+- `make monitors-long` has not been run on this revision, and the product
+  build finds no duplicate-polarization start reached by CMA (`dup_cma`).
 - The frequency bench's coarse pull-in of a 67 MHz step misses the bound
-  of its test after 3,000 clocks once the bench delays the loop by the
-  real pipeline (`freq fine`). The acquisition runs at the top level pull
-  in their offsets.
+  of its test (`freq fine`). The acquisition runs pull in their offsets.
 - The tests `formats_ber`, `cma_qpsk`, `cma_qam16` and `cma_example` run the
   blind path alone, which cannot serve random unitary channels with one
   carrier recovery, and no static DPC false lock in 16-QAM persists for
-  `acq_false_lock` (the 64-QAM one of `dpc_false_lock` does).
+  `acq_false_lock`.
 - Mutants 25 and 29 of `dv/mutants/mutants.tsv` survive their tests and are
   waived with a reason in `dv/mutants/waived.list` and the known-issues
   list.
