@@ -58,6 +58,7 @@ module wsc_tb_scoreboard
   longint unsigned centre_crossings = 0;
   longint unsigned first_crossing = 0;
   real             centre_least = 1.0;
+  string           centre_suspended = "";
 
   initial begin
     model = wsc_dpi_new(S, T);
@@ -178,9 +179,16 @@ module wsc_tb_scoreboard
 
   // The active bank and the sequencer state are read from the model, which
   // the comparison above holds equal to the slice in every clock
+  // A test that loads a set whose main taps lie off the centre tap ends the
+  // check, because the invariant holds for the sets that adaptation reaches
+  function automatic void suspend_centre_check(string reason);
+    centre_suspended = reason;
+  endfunction
+
   function automatic void check_centre();
     logic [31:0] centre[4];
     real         ratio;
+    if (centre_suspended != "") return;
     if (seq_state_e'(wsc_dpi_seq_state(model)) != SEQ_TRACK) return;
     for (int i = 0; i < 4; i++) centre[i] = 32'(wsc_dpi_coef(model, i * T + CENTRE));
     ratio = det_ratio(centre);
@@ -198,6 +206,11 @@ module wsc_tb_scoreboard
   endfunction
 
   function automatic void report_centre();
+    if (centre_suspended != "") begin
+      $display("centre-tap invariant: suspended after %0d clocks in SEQ_TRACK, least ratio %.4f: %s",
+               track_clocks, centre_least, centre_suspended);
+      return;
+    end
     if (track_clocks == 0) return;
     $display("centre-tap invariant: %0d clocks in SEQ_TRACK, least |det|^2 over the row powers %.4f, bound 1/%0d, %0d clocks crossed from clock %0d",
              track_clocks, centre_least, CENTRE_DET_FACTOR, centre_crossings, first_crossing);

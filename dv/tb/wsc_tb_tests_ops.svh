@@ -550,6 +550,7 @@
     wr(REG_EVENT, 32'hFFFF_FFFF);
     wr(REG_CNT_UNLOCK, 32'h0);
     wr(REG_CNT_WRONG, 32'h0);
+    u_sb.suspend_centre_check("the loaded set has both main taps a symbol off the centre tap");
     stage_rows(CENTRE_TAP + 2, 0, CENTRE_TAP + 2, 1);
     wr(REG_COEF_CMD, 32'h1);
     wait_clocks(4);
@@ -614,6 +615,7 @@
     wait_seq(SEQ_TRACK, 2 * ACQUIRE_SYMBOLS / S, "tracking before the loss");
     wait_pilot(PILOT_RESOLVED, PILOT_RESOLVED, 4, "lock before the loss", lock_before);
     expect_reg(REG_GAP_LIMIT + ACTIVE_OFFSET, 32'd64, '1, "short gap limit active");
+    u_sb.suspend_centre_check("the loaded sets have both main taps a symbol off the centre tap");
     stage_rows(CENTRE_TAP + 2, 0, CENTRE_TAP + 2, 1);
     rd(REG_STATUS, status);
     rd(REG_CNT_LOAD, loads);
