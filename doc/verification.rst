@@ -98,7 +98,13 @@ Target               Verilator           Team simulator
                                          the product-build tests of
                                          ``dv/tests/team_product.list``
 ``make regress``     every listed test   every listed test
+                     and the long list   and the long list
 ===================  ==================  ==========================================
+
+The long list, ``dv/tests/long.list``, holds ``fmt_run``, which switches
+the format at least 50 times in tracking. It took 11 minutes at S = 4 in
+Verilator and ran past the runner's limit of 30 minutes per test at
+S = 16, so CI leaves it out.
 
 ``make ci`` runs ``make test`` through its three parts, ``test-models``,
 ``test-verilator`` and ``test-team``. The Verilator runs of both builds
