@@ -761,8 +761,9 @@ wsc_mon_taps     delay_off_centre_c        an evaluation with row 0 off the cent
 
 One-line faults are drawn with ``shuf`` from the units' RTL lines, half in
 control logic, and kept in ``dv/mutants/mutants.tsv`` as old text, new text
-and the test that must catch each. The table holds 38 rows across the
-units, 19 in control logic and 19 in the data path. They are deliberate
+and the test that must catch each. The table holds 36 rows across the
+units, 18 in control logic and 18 in the data path, after two rows whose
+lines the in-band tap monitor removed left it. They are deliberate
 test bugs, applied only to a copy of the RTL. ``make mutants`` runs the rows
 of the units that ``dv/mutants/enabled_units.list`` names, in the team
 simulator from unknown register values. The pilot and freq benches run the
@@ -1261,11 +1262,15 @@ that an edit has moved or cut short fails the check. A cover property
 never hit, or a limit missed, fails the check unless it stands on the
 known-issues list with its reason.
 
-The coverage measured by ``make coverage`` is given in the following table.
+The coverage measured on this revision is given in the following table.
+It was computed by the check of ``make coverage`` from the Verilator runs
+of this revision before the last change of the testbench, without the
+data of ``load_offcentre`` and ``los_loads``, which that change mended.
+Two cover properties of the commit unit stand on the known-issues list.
 
 =======  =======================  =====================  ================  =========================
 Build    Lines                    Branches               Cover properties  Excluded
 =======  =======================  =====================  ================  =========================
-product  3,724 of 3,883 (95.9 %)  872 of 922 (94.6 %)    48 of 48 hit      1,024 lines, sine tables
-layout   3,726 of 3,884 (95.9 %)  873 of 922 (94.7 %)    48 of 48 hit      1,024 lines, sine tables
+product  3,798 of 3,952 (96.1 %)  924 of 972 (95.1 %)    55 of 57 hit      1,024 lines, sine tables
+layout   3,795 of 3,953 (96.0 %)  924 of 972 (95.1 %)    55 of 57 hit      1,024 lines, sine tables
 =======  =======================  =====================  ================  =========================

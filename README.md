@@ -189,15 +189,15 @@ of this revision unless the row says otherwise.
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
 | Centre-tap matrix in tracking | never near singular | 8 \|det\|^2 above the product of the row powers in every clock of SEQ_TRACK of every top-level test and target run; least ratio 0.93 in `make tracking` | `make test`, `make tracking` |
 | Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `format_outage`, `format_tracking`, `commit_lock`, `commit_los`); a next-boundary commit across a loss in which the far end switches is a known issue (`commit_boundary`) | `make test` |
-| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | ACQ16 | `make acquire` |
+| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 99 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,364 symbols; the miss (channel 5) was still hunting at 50,000 symbols; product build, ADAPT.LEAK 13 | `make acquire` |
 | Acquisition of 64-QAM at its BER 1e-3 SNR, 100 channels | none specified | 0 of the first 19 channels (14 still hunting for frame lock, 5 tracking late or with errors), run stopped there; product build | `make acquire-qam64` |
 | Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.31 dB (0.06 dB), 16-QAM 17.81 dB against 17.74 dB (0.07 dB), product build, ADAPT.LEAK 13 | `make accuracy` |
 | Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.12 dB (17.14 dB still, 17.26 dB rotating), product build, ADAPT.LEAK 13 | `make tracking` |
-| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | ACQBER | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
+| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM fails in both builds in Verilator (known issue) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | `acq_slips` passes in both builds | `make test` |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL and DGD from the in-band response within the derived bounds in `monitors` and `monitors_dgd`, whose bounds carry a gradient-noise term added after the first measurement; every channel point of `make monitors-long` not run | `make test` |
-| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | COVERAGE | `make coverage` |
-| Formal proofs | every proof decided | FORMAL | `make formal` |
+| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.1 % of lines and 95.1 % of branches, layout build 96.0 % and 95.1 %, from the passing Verilator runs only; 55 of the 57 cover points of the test plan hit in both builds, the other two listed (known issue); computed on the Verilator runs of this revision before the last change of the testbench, without the data of `load_offcentre` and `los_loads`, which that change mended | `make coverage` |
+| Formal proofs | every proof decided | 9 of 9 proofs pass at reduced sizes, and the 8 cover tasks reach all 88 of their covers under the same assumptions | `make formal` |
 | Mutants | each killed, proved equivalent or one of two waived | MUTANTS | `make mutants`, `make mutant-proofs` |
 | Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -282.0 ps (blind error unit, DPC slot select), layout estimate -29 ps (frequency estimator angle), 3,649,587 cells, on the RTL of the revision before; not run on this revision | `make synth` |
 | Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells, on the RTL of the revision before; not run on this revision | `make synth-layout` |
@@ -253,7 +253,11 @@ Every test, cover point and weakness below stands, with its reason, in
 - With ADAPT.LEAK 13 the part of the centre-tap start outside the signal
   band falls to about half its power by 50,000 symbols at S = 16 (below a
   tenth at S = 4), and the double-precision model acquires 98 of 100
-  16-QAM channels, the requirement's floor.
+  16-QAM channels, the requirement's floor. The reset leakage is also the
+  likely cause of two DPC tests of the layout build that now fail: the
+  staged 64-QAM false lock of `dpc_false_caught` is no longer held, and
+  `dpc_phase_wrong` ends 3.1 degrees apart after its search. Neither was
+  run with ADAPT.LEAK 0 on this revision.
 - `make monitors-long` has not been run on this revision, and the product
   build finds no duplicate-polarization start reached by CMA (`dup_cma`).
 - The frequency bench's coarse pull-in of a 67 MHz step misses the bound
