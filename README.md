@@ -132,6 +132,12 @@ limit) that CI leaves out. Section 1.3 of
 Wainscot-PDM Verification gives what runs where and why the product subset
 reaches every unit and feature.
 
+On the eight cores of this machine, a clean clone of this revision took
+0:50 for `lint`, 0:11 for `elab`, 0:22 for `test-models`, 6:43 for
+`sim-build` and 37:35 for `test-verilator`, which waited 30 minutes for
+`fmt_run` of the product build to reach the runner's limit before that
+test moved to the long list. The rest of that run was not timed whole.
+
 `.ci/run` takes the job count from `nproc`, which counts the cores that the
 run may use. Held to two cores (`taskset -c 0,1`, 2 jobs) in a clean clone
 without a compiler cache, the run does not yet finish within 90 minutes.
