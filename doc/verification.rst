@@ -790,9 +790,11 @@ feedback and with few input bits can instead be proved by a bench in
 ``dv/mutants/proofs`` that drives every input word through both designs in
 Verilator, which is how the false-lock grid is proved.
 
-On this revision the 17 tests of the table pass on the unmutated RTL,
-``make mutants`` kills 30 rows, ``make mutant-proofs`` proves 6 rows
-equivalent (13, 15, 21, 28, 30 and 33), and 2 rows are waived (25 and 29).
+On this revision the 16 tests of the table pass on the unmutated RTL,
+``make mutants`` kills 29 rows, ``make mutant-proofs`` proves 5 rows
+equivalent (13, 15, 21, 28 and 30), and 2 rows are waived (25 and 29).
+Mutants 17 and 18 of the demapper run against ``format_target``, because
+their former test, ``commit_boundary``, fails on the unmutated RTL.
 
 4 Formal proofs
 ===============
