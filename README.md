@@ -249,9 +249,8 @@ Every test, cover point and weakness below stands, with its reason, in
   relock instead leaves the slice hunting in the old format when the far
   end switched during the loss. A target-frame commit is not affected.
 - Over a run of at least 50 switches in tracking, some target-frame
-  commits are not applied (`fmt_run`), and about 30 bit errors in 480,000
-  bits appear over six switches at 35 dB in the layout build
-  (`fmt_pairs`). Neither cause is traced.
+  commits are not applied (`fmt_run`, in `make regress` only). The cause is
+  not traced.
 - The pilot phase statistic is 9 to 26 percent noisier in tracking than
   derived, so the QPSK limit lies 6.3 measured deviations from its noise on
   the product build, about one false alarm every 14 minutes of QPSK
