@@ -24,23 +24,11 @@ module wsc_bf_bank
     output delay_report_t                           delay_o
 );
 
-  typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] coef_set_t;
-
-  localparam int unsigned CENTRE_TAP = (T - 1) / 2;
+  typedef wsc_coef_set#(T)::set_t coef_set_t;
 
   // verilog_format: off
-  localparam logic signed [COEF_W-1:0] COEF_UNITY         = COEF_W'(1 << COEF_FRAC);
   localparam logic signed [COEF_W-1:0] COEF_MOST_NEGATIVE = {1'b1, {(COEF_W - 1) {1'b0}}};
   // verilog_format: on
-
-  function automatic coef_set_t identity_set();
-    coef_set_t coefs;
-    coefs = '0;
-    for (int p = 0; p < NUM_POL; p++) begin
-      coefs[p][p][CENTRE_TAP].re = COEF_UNITY;
-    end
-    return coefs;
-  endfunction
 
   function automatic logic symmetric_set(coef_set_t coefs);
     for (int p = 0; p < NUM_POL; p++) begin
@@ -55,7 +43,7 @@ module wsc_bf_bank
     return 1'b1;
   endfunction
 
-  localparam coef_set_t IDENTITY = identity_set();
+  localparam coef_set_t IDENTITY = wsc_coef_set#(T)::identity();
 
   coef_set_t coef_d, coef_q;
   (* keep *) coef_set_t [COPIES-1:0] coef_copy_q;

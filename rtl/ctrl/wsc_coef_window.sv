@@ -40,20 +40,13 @@ module wsc_coef_window
 );
 
   localparam int unsigned COEF_WORDS = NUM_POL * NUM_POL * T;
-  localparam int unsigned CENTRE_TAP = (T - 1) / 2;
   localparam int unsigned IMAG_LSB = 16;
 
   // Word i of a window is element i of the flattened [p][q][t] set, so
   // i = (2p + q)T + t.
   typedef coef_t [COEF_WORDS-1:0] coef_words_t;
 
-  function automatic coef_words_t identity_set();
-    coef_words_t words;
-    words = '0;
-    words[CENTRE_TAP].re = COEF_W'(1 << COEF_FRAC);
-    words[3*T+CENTRE_TAP].re = COEF_W'(1 << COEF_FRAC);
-    return words;
-  endfunction
+  localparam coef_words_t IDENTITY = wsc_coef_set#(T)::identity();
 
   function automatic logic [APB_DATA_W-1:0] coef_to_word(coef_t coef);
     logic [APB_DATA_W-1:0] word;
@@ -85,7 +78,7 @@ module wsc_coef_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q <= identity_set();
+      stage_q <= IDENTITY;
     end else begin
       stage_q <= stage_d;
     end
@@ -157,7 +150,7 @@ module wsc_coef_window
   end
 
   assign load_pending_o = load_pending_q;
-  assign stage_o        = identity_q ? identity_set() : stage_q;
+  assign stage_o        = identity_q ? IDENTITY : stage_q;
 
   // ===========================================================================
   // Assertions

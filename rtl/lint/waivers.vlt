@@ -17,6 +17,10 @@ lint_off -rule UNUSEDPARAM -file "*wsc_pkg.sv"
 // declarations
 lint_off -rule DECLFILENAME -file "*wsc_arith_pkg.sv" -match "*CLASS name*"
 
+// The shared package gives a coefficient set its tap count through a class
+// of its own, which the same rule takes for a misplaced declaration
+lint_off -rule DECLFILENAME -file "*wsc_pkg.sv" -match "*CLASS name*"
+
 // Several units name a local shift width SHIFT_W, which hides the row shift
 // width of the package. Each unit means its own, and none of them reads the
 // package value.

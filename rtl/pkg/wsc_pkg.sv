@@ -541,4 +541,28 @@ package wsc_pkg;
   localparam int unsigned EV_FREQ_SAT    = 19;
   localparam int unsigned EV_FLS_DONE    = 20;
 
+  // ===========================================================================
+  // Coefficient sets
+  // ===========================================================================
+
+  // A set of T taps per butterfly row and column. The class holds no state
+  // and is never constructed; it gives the set its tap count.
+  virtual class wsc_coef_set #(
+      int unsigned T = TAPS_PRODUCT
+  );
+
+    typedef coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] set_t;
+
+    // Unity at the centre tap of each diagonal entry
+    static function automatic set_t identity();
+      set_t coefs;
+      coefs = '0;
+      for (int p = 0; p < NUM_POL; p++) begin
+        coefs[p][p][(T-1)/2].re = COEF_W'(1 << COEF_FRAC);
+      end
+      return coefs;
+    endfunction
+
+  endclass
+
 endpackage
