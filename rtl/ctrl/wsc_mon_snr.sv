@@ -11,6 +11,8 @@ module wsc_mon_snr
   import wsc_mon_arith_pkg::log_parts_t;
   import wsc_mon_arith_pkg::log_parts;
   import wsc_mon_arith_pkg::log_value;
+  import wsc_mon_arith_pkg::MON_MAG_W;
+  import wsc_mon_arith_pkg::magnitude;
   import wsc_arith_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
@@ -73,14 +75,14 @@ module wsc_mon_snr
   endfunction
 
   // Odd level index n of |y|, limited to the format's outermost level
-  function automatic logic [2:0] level_index(format_e format, logic [Z_W-1:0] magnitude);
+  function automatic logic [2:0] level_index(format_e format, logic [Z_W-1:0] amplitude);
     logic [2:0] n;
     n = 3'd1;
     if (format != FMT_QPSK) begin
-      if (magnitude >= spacing_times(format, 2)) n = 3'd3;
+      if (amplitude >= spacing_times(format, 2)) n = 3'd3;
       if (format == FMT_QAM64) begin
-        if (magnitude >= spacing_times(format, 4)) n = 3'd5;
-        if (magnitude >= spacing_times(format, 6)) n = 3'd7;
+        if (amplitude >= spacing_times(format, 4)) n = 3'd5;
+        if (amplitude >= spacing_times(format, 6)) n = 3'd7;
       end
     end
     return n;
@@ -124,13 +126,13 @@ module wsc_mon_snr
       for (int i = 0; i < MON_SYMBOLS; i++) begin
         for (int d = 0; d < 2; d++) begin
           logic signed [  Z_W-1:0] y;
-          logic        [  Z_W-1:0] magnitude;
+          logic        [  Z_W-1:0] amplitude;
           logic        [      2:0] n;
           logic        [  Z_W-1:0] level;
           y = (d == 0) ? z_sym_i[p][i*S/MON_SYMBOLS].re : z_sym_i[p][i*S/MON_SYMBOLS].im;
-          magnitude = y[Z_W-1] ? Z_W'(-y) : Z_W'(y);
+          amplitude = Z_W'(magnitude(MON_MAG_W'(y)));
           for (int f = 0; f < NUM_FORMATS; f++) begin
-            n = level_index(format_e'(f), magnitude);
+            n = level_index(format_e'(f), amplitude);
             level = level_value(format_e'(f), n);
             format_levels[f][p][2*i+d] = n;
             format_errors[f][p][2*i+d] = y[Z_W-1] ? ERROR_W'($signed(y) + $signed({1'b0, level}))

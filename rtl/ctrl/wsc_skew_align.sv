@@ -6,6 +6,7 @@
 
 module wsc_skew_align
   import wsc_pkg::*;
+  import wsc_mon_arith_pkg::MON_MAG_W;
 #(
     parameter int unsigned T = TAPS_PRODUCT
 ) (
@@ -61,7 +62,7 @@ module wsc_skew_align
 
   assign applied    = (op_ack_i != OP_NONE);
   assign current    = skew_valid_i && (skew_epoch_i == acc_epoch_i);
-  assign magnitude  = skew_i[SKEW_W-1] ? SKEW_W'(-skew_i) : SKEW_W'(skew_i);
+  assign magnitude  = SKEW_W'(wsc_mon_arith_pkg::magnitude(MON_MAG_W'(skew_i)));
   assign act        = hunt_i && current && (32'(magnitude) <= 32'(SHIFT_MAX)) && !shifted_q &&
                       !shift_pending_i && !reinit_pending_i && !freeze_i;
   assign restart_o  = hunt_i && current && ((32'(magnitude) > 32'(SHIFT_MAX)) || shifted_q);
