@@ -1,7 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
 rtl/pkg/wsc_arith_pkg.sv
-rtl/ingress/wsc_phasor_rom.sv
+rtl/pkg/wsc_sine_tables_pkg.sv
 rtl/ingress/wsc_ingress_osc.sv
 rtl/ingress/wsc_ingress_derot.sv
 rtl/ingress/wsc_ingress_csa_tree.sv
@@ -15,7 +15,6 @@ rtl/butterfly/wsc_butterfly.sv
 rtl/adapt/wsc_adapt_pkg.sv
 rtl/adapt/wsc_dpc_pkg.sv
 rtl/adapt/wsc_dpc_tables_pkg.sv
-rtl/adapt/wsc_rotation_rom.sv
 rtl/adapt/wsc_grad_delay.sv
 rtl/adapt/wsc_grad_product.sv
 rtl/adapt/wsc_grad_rotate.sv

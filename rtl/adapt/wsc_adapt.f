@@ -1,10 +1,10 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
 rtl/pkg/wsc_arith_pkg.sv
+rtl/pkg/wsc_sine_tables_pkg.sv
 rtl/adapt/wsc_adapt_pkg.sv
 rtl/adapt/wsc_dpc_pkg.sv
 rtl/adapt/wsc_dpc_tables_pkg.sv
-rtl/adapt/wsc_rotation_rom.sv
 rtl/adapt/wsc_grad_delay.sv
 rtl/adapt/wsc_grad_product.sv
 rtl/adapt/wsc_grad_rotate.sv

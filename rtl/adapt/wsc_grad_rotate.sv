@@ -7,6 +7,7 @@
 module wsc_grad_rotate
   import wsc_pkg::*;
   import wsc_adapt_pkg::*;
+  import wsc_sine_tables_pkg::*;
 #(
     parameter int unsigned T = TAPS_PRODUCT,
     parameter int unsigned TAP_W = $clog2(T)
@@ -86,11 +87,8 @@ module wsc_grad_rotate
     end
   end
 
-  wsc_rotation_rom u_rom (
-      .angle_i({2'b00, angle_q[ROT_ANGLE_W-3:0]}),
-      .cos_o  (falling),
-      .sin_o  (rising)
-  );
+  assign falling = $signed({1'b0, ROTATION_FALLING[angle_q[ROT_ANGLE_W-3:0]]});
+  assign rising  = $signed({1'b0, ROTATION_RISING[angle_q[ROT_ANGLE_W-3:0]]});
 
   assign quadrant = angle_q[ROT_ANGLE_W-1-:2];
 
@@ -257,6 +255,9 @@ module wsc_grad_rotate
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  `WSC_ASSERT_STATIC(g_table_width, ROTATION_SINE_W + 1 == ROT_PHASOR_W)
+  `WSC_ASSERT_STATIC(g_table_depth, SINE_QUARTER_W + 2 == ROT_ANGLE_W)
 
   `WSC_ASSERT(a_start_when_idle, start_i |-> !busy_o, clk_i, rst_ni)
   `WSC_ASSERT(a_tap_in_range, select_run_q |-> (int'(select_tap_q) < T), clk_i, rst_ni)

@@ -1,7 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/wsc_pkg.sv
 rtl/pkg/wsc_arith_pkg.sv
-rtl/ingress/wsc_phasor_rom.sv
+rtl/pkg/wsc_sine_tables_pkg.sv
 rtl/ingress/wsc_ingress_osc.sv
 rtl/ingress/wsc_ingress_derot.sv
 rtl/ingress/wsc_ingress_csa_tree.sv

@@ -6,6 +6,7 @@
 
 module wsc_ingress_osc
   import wsc_pkg::*;
+  import wsc_sine_tables_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
@@ -37,7 +38,7 @@ module wsc_ingress_osc
   logic [2*S-1:0][PHASOR_ADDR_W-1:0] index_d, index_q;
   logic [2*S-1:0][PART_SELECT_W-1:0] part_select_q;
   logic [2*S-1:0][QUADRANT_W-1:0] quadrant_q;
-  logic signed [2*S-1:0][TABLE_PARTS-1:0][PHASOR_W-1:0] rising_part_d, falling_part_d;
+  logic [2*S-1:0][TABLE_PARTS-1:0][MAGNITUDE_W-1:0] rising_part_d, falling_part_d;
   logic [2*S-1:0][TABLE_PARTS-1:0][MAGNITUDE_W-1:0] rising_part_q, falling_part_q;
   logic [2*S-1:0][MAGNITUDE_W-1:0] cos_magnitude_d, neg_sin_magnitude_d;
   logic [2*S-1:0] cos_negative_d, neg_sin_negative_d;
@@ -99,25 +100,21 @@ module wsc_ingress_osc
   // ===========================================================================
 
   // Every part holds the entries of one value of the upper bits of the
-  // quarter-wave step. The table is read in its last quadrant, where both
-  // outputs are the positive rising and falling waves, and the quadrant
-  // fold is a select of magnitude and sign in the next clock.
+  // quarter-wave step. The quadrant fold is a select of magnitude and sign
+  // in the next clock.
   for (genvar n = 0; n < 2 * S; n++) begin : g_rom
     for (genvar part = 0; part < TABLE_PARTS; part++) begin : g_part
-      wsc_phasor_rom u_rom (
-          .index_i  ({QUADRANT_W'(3), PART_SELECT_W'(part), index_q[n][PART_ADDR_W-1:0]}),
-          .cos_o    (rising_part_d[n][part]),
-          .neg_sin_o(falling_part_d[n][part])
-      );
+      logic [SINE_QUARTER_W-1:0] entry;
+      assign entry                   = {PART_SELECT_W'(part), index_q[n][PART_ADDR_W-1:0]};
+      assign rising_part_d[n][part]  = PHASOR_RISING[entry];
+      assign falling_part_d[n][part] = PHASOR_FALLING[entry];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < 2 * S; n++) begin
-      for (int part = 0; part < TABLE_PARTS; part++) begin
-        rising_part_q[n][part]  <= rising_part_d[n][part][MAGNITUDE_W-1:0];
-        falling_part_q[n][part] <= falling_part_d[n][part][MAGNITUDE_W-1:0];
-      end
+      rising_part_q[n]  <= rising_part_d[n];
+      falling_part_q[n] <= falling_part_d[n];
       part_select_q[n] <= index_q[n][PART_ADDR_W+:PART_SELECT_W];
       quadrant_q[n]    <= index_q[n][PHASOR_ADDR_W-1-:QUADRANT_W];
     end
@@ -165,5 +162,7 @@ module wsc_ingress_osc
 
   `WSC_ASSERT_STATIC(g_block_power_of_two, (1 << BLOCK_SHIFT) == 2 * S)
   `WSC_ASSERT_STATIC(g_table_split, PART_ADDR_W + PART_SELECT_W + QUADRANT_W == PHASOR_ADDR_W)
+  `WSC_ASSERT_STATIC(g_table_width, PHASOR_SINE_W == MAGNITUDE_W)
+  `WSC_ASSERT_STATIC(g_table_depth, SINE_QUARTER_W + QUADRANT_W == PHASOR_ADDR_W)
 
 endmodule
