@@ -308,7 +308,10 @@ run that covers it. A finding whose test does not exist yet says so.
        until the first full window of that format. A commit of either kind
        waits while the frame is held, from frame lock until the
        realignment and from a loss of signal until the sequencer next
-       enters SEQ_TRACK, which STATUS.FRAME_HOLD shows.
+       enters SEQ_TRACK or the pilots lock to the frame again and realign
+       the counter, which STATUS.FRAME_HOLD shows. A loss of frame lock
+       during the loss keeps the frame held until the realignment after the
+       relock.
      - Top-level tests ``fmt_search`` (a format commit half a frame into
        a search, which ends at least K blocks after the switch),
        ``fmt_pairs`` (switches in SEQ_TRACK between every ordered pair of
@@ -317,7 +320,9 @@ run that covers it. A finding whose test does not exist yet says so.
        switches between QPSK and 16-QAM at the QPSK BER 1e-3 SNR),
        ``commit_lock`` (commits of both kinds between frame lock and the
        realignment, at several lanes) and ``commit_los`` (a next-boundary
-       commit written during a LOS in SEQ_TRACK). The formal proofs
+       commit written during a LOS in SEQ_TRACK) and ``commit_boundary``
+       (a next-boundary commit pending across a LOS over which the far end
+       switches). The formal proofs
        ``commit_s4`` and ``commit_s16`` include the hold flags.
    * - At finite SNR the equalizer is MMSE, so 3 dB of PDL reads about
        2.4 dB at QPSK's BER 10^-3 point. Forming D as

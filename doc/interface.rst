@@ -400,12 +400,14 @@ another. The frame is held (STATUS.FRAME_HOLD) from frame lock (a LOCK
 event) until the next realignment, and from a declaration of loss of signal
 while frame lock is held until the sequencer next enters SEQ_TRACK, which
 after a loss is the confirmation of lock by the pilots (section 8.1 of the
-microarchitecture). The hold after a loss also ends when frame lock is
-lost, and at a realignment after the loss while the sequencer is not
-working towards lock (section 8.3 of the microarchitecture gives the exact
-rule). When a declaration or a LOCK event falls in the same clock as the
-end of a hold, the hold is kept. Reset and soft reset clear it. A loss of
-signal without frame lock holds nothing.
+microarchitecture). The hold after a loss also ends at a realignment after
+the loss while the sequencer is not working towards lock (section 8.3 of
+the microarchitecture gives the exact rule). When frame lock is lost during
+the hold after a loss, the pilots give no boundary at all, and the frame
+stays held as from frame lock, until the realignment after the next lock.
+When a declaration or a LOCK event falls in the same clock as the end of a
+hold, the hold is kept. Reset and soft reset clear it. A loss of signal
+without frame lock holds nothing.
 
 6.2 Commit
 ----------
@@ -418,8 +420,14 @@ applies at the next boundary. While the frame is held, no commit of either
 kind applies, and a commit waits for the first boundary after the clock in
 which the hold ends, so a next-boundary commit requested during a loss of
 signal applies at the first boundary after the sequencer has confirmed
-lock, and one requested between frame lock and the realignment applies at
-the first received frame start. A commit copies every shadowed register into
+lock or the pilots have locked to the frame again, and one requested
+between frame lock and the realignment applies at the first received frame
+start. A next-boundary commit that is pending when loss of signal is
+declared therefore never lands on a boundary during the loss, also when
+the far end changes format at one of them. The symbols from the change of
+the far end up to the first confirmed boundary after the loss are then
+demapped in the old format, and the commit brings the slice to the new
+format there. A commit copies every shadowed register into
 its active copy at the end of the clock in which the boundary block is on
 the input port. A commit is never applied by a gap or by loss of signal
 alone: it waits for its boundary, however long the input is idle.
@@ -727,9 +735,10 @@ commit pending at frame lock, or requested between  the commit waits for the rea
 lock and the realignment                            first boundary of the realigned counter
 realignment in the clock of a boundary block while  the commit is not due at that block, and it applies at
 the frame is held after lock                        the first boundary of the realigned counter
-commit pending at a loss of signal, or requested    the commit waits until the sequencer enters SEQ_TRACK,
-during it                                           frame lock is lost, or the hold ends at a realignment,
-                                                    and applies at the first boundary after that clock
+commit pending at a loss of signal, or requested    the commit waits until the sequencer enters SEQ_TRACK
+during it                                           or the hold ends at a realignment, and applies at the
+                                                    first boundary after that clock
+frame lock lost during the hold after a loss        the hold stays until the realignment after the next lock
 COMMIT with CANCEL set while the frame is held      the pending commit is dropped, and the hold stays
 LOCK or LOS_SET in the clock a hold ends            the hold stays set
 format commit during a false-lock search            the W_f sums restart at the first pair of the new format

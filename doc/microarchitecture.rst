@@ -987,7 +987,9 @@ column wins over one in the clear column in the same clock.
 ==========  ==============================================  ===============================================
 Flag        Set at the end of a clock with                  Cleared at the end of a clock with
 ==========  ==============================================  ===============================================
-lock hold   a LOCK event of the pilot unit                  a realignment (``frame_align`` valid)
+lock hold   a LOCK event of the pilot unit, or              a realignment (``frame_align`` valid)
+            ``pilot_status.lock`` clear while the loss
+            hold is set
 loss hold   a LOS_SET event while ``pilot_status.lock``     ``pilot_status.lock`` clear, or the sequencer
             is set                                          entering SEQ_TRACK by rule 12 or rule 18 of
                                                             section 8.1, or a realignment while LOS is not
@@ -1005,10 +1007,13 @@ in which the sequencer enters SEQ_TRACK is not yet used, so the commit is
 due at the next boundary. A sequencer that is not working towards lock
 (any state other than SEQ_HUNT, SEQ_TRACK and SEQ_RESUME) gives no such
 confirmation, so there the first realignment after the loss ends the hold.
-When the pilot unit drops frame lock, the pilots give no boundary, and the
-hold ends, so that a commit can still bring the slice to a format that the
-far end changed during the loss. The counter is then stale, and the commit
-follows the stale rule above until the next frame lock. A loss of signal
+When the pilot unit drops frame lock during the loss hold, the pilots give
+no boundary at all, so the loss hold passes to the lock hold, which lasts
+until the realignment after the relock. By then the pilots have found the
+sync words and decoded two consecutive frame numbers after the loss. That
+realignment does not wait for SEQ_TRACK, because a far end that changed
+format during the loss can keep the sequencer from confirming lock until
+the commit has brought the slice to the new format. A loss of signal
 without frame lock holds nothing. While a hold flag is set, a pending
 commit stays pending and readable, a new request replaces it as usual, and
 a cancel drops it. Neither flag changes with a request or a cancel.

@@ -1008,9 +1008,11 @@ property of two clocks compares the clock with the one before.
    * - hold_rule_a
      - commit
      - FRAME_HOLD is the OR of the lock hold, set by a LOCK event and cleared
-       by a realignment, and the loss hold, set by LOS_SET while aligned or
-       locked and cleared by the entry to SEQ_TRACK, a set winning over a
-       clear and soft reset clearing both
+       by a realignment and also set by a loss of lock during the loss
+       hold, and the loss hold, set by LOS_SET while locked and cleared by
+       the entry to SEQ_TRACK, by a loss of lock, or by a realignment
+       without LOS outside the states that wait for lock, a set winning over
+       a clear and soft reset clearing both
    * - format_tag_a
      - commit
      - the boundary block of a commit carries the shadow format

@@ -66,14 +66,16 @@ module wsc_commit_checker
             && (!at_frame_q || (!stale_q && (distance < FRAME_NUM_W'(1 << (FRAME_NUM_W - 1)))));
 
   // Hold flags: from frame lock to the realignment, and from a loss of
-  // signal with lock to the confirmation of lock, the loss of lock or, with
-  // the sequencer not waiting for lock, a realignment
+  // signal with lock to the confirmation of lock or, with the sequencer not
+  // waiting for lock, a realignment; a loss of lock in the loss hold passes
+  // it to the lock hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_wait_q <= 1'b0;
       loss_wait_q <= 1'b0;
     end else begin
-      lock_wait_q <= !soft_reset_i && (ev_lock_i || (lock_wait_q && !frame_align_i.valid));
+      lock_wait_q <= !soft_reset_i && (ev_lock_i || (loss_wait_q && !pilot_lock_i)
+                                       || (lock_wait_q && !frame_align_i.valid));
       loss_wait_q <= !soft_reset_i && ((ev_los_set_i && pilot_lock_i)
                                        || (loss_wait_q && pilot_lock_i && !track_entry_i
                                            && !(frame_align_i.valid && !los_i

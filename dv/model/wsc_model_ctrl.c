@@ -1501,7 +1501,8 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
     int confirmed = next_seq == WSC_SEQ_TRACK && c->seq_state != WSC_SEQ_TRACK;
     int waiting   = c->seq_state == WSC_SEQ_HUNT || c->seq_state == WSC_SEQ_TRACK ||
                     c->seq_state == WSC_SEQ_RESUME;
-    if (events->pilot.lock) {
+    /* A loss of lock in the loss hold passes it to the lock hold */
+    if (events->pilot.lock || (c->loss_hold && !view->pilot.lock)) {
       c->lock_hold = 1;
     } else if (events->align.valid) {
       c->lock_hold = 0;

@@ -76,10 +76,10 @@
     check(status[1] == 1'b1, {what, ": no LOS from a muted link"});
   endtask
 
-  task automatic unmute_and_relock(input string what);
+  task automatic unmute_and_relock(input int unsigned frames, input string what);
     logic [31:0] data;
     wsc_chan_config(link_chan, "mute", 0.0);
-    wait_pilot(PILOT_RESOLVED, PILOT_RESOLVED, 16, {what, ": lock after the LOS"}, data);
+    wait_pilot(PILOT_RESOLVED, PILOT_RESOLVED, frames, {what, ": lock after the LOS"}, data);
     wait_realigned({what, ": after the LOS"});
   endtask
 
@@ -191,7 +191,7 @@
           rd(REG_STATUS, status);
           check(status[2] == 1'b1, {this_switch, ": commit applied by the loss of signal"});
           wait_blocks(4 * FRAME_BLOCKS);
-          unmute_and_relock(this_switch);
+          unmute_and_relock(16, this_switch);
           rd(REG_STATUS, status);
           check(status[2] == 1'b1, {this_switch, ": commit applied before the target frame"});
           rd(REG_FRAME, data);
@@ -211,7 +211,13 @@
             wait_blocks(16);
           end
           wait_blocks(3 * FRAME_BLOCKS);
-          unmute_and_relock(this_switch);
+          rd(REG_STATUS, status);
+          check(status[2] == 1'b1, {this_switch, ": commit applied during the loss of signal"});
+
+          // The slice resumes in the old format, so with a next-boundary
+          // commit its pilot check can fail and acquisition restart before
+          // the pilots confirm a boundary, within the acquisition budget
+          unmute_and_relock(at_frame ? 16 : int'(2 * ACQUIRE_SYMBOLS / FRAME_SYMBOLS), this_switch);
         end
         default: ;
       endcase
@@ -223,11 +229,11 @@
       // The switch block leaves the pipeline L clocks after its commit
       wait_clocks(L + 4);
       if (mode == SWITCH_LOS_SPANNING) begin
-        // A target that passed while the frame number was stale applies at
-        // the first received frame start after the realignment, so the
-        // symbols between the two switches are left out
+        // A commit of either kind pending across the loss applies at the
+        // first received frame start after the relock, so the symbols
+        // between the two switches are left out
         wsc_chan_restart_count(link_chan);
-        if (at_frame) mismatch = wsc_chan_stat(link_chan, "format_mismatch");
+        mismatch = wsc_chan_stat(link_chan, "format_mismatch");
       end
       expect_switch(changes, lane, to, this_switch);
     end

@@ -176,7 +176,9 @@ module wsc_commit
   // A set in the clock of a clear wins
   always_comb begin
     hold_d = hold_q;
-    if (ev_lock_i) begin
+    // A loss of frame lock during the hold after a loss of signal passes it
+    // to the lock hold, so that only the realignment after a relock ends it
+    if (ev_lock_i || (hold_q[HOLD_LOSS] && !pilot_lock_i)) begin
       hold_d[HOLD_LOCK] = 1'b1;
     end else if (frame_align_i.valid) begin
       hold_d[HOLD_LOCK] = 1'b0;
@@ -307,13 +309,16 @@ module wsc_commit
   `WSC_ASSERT(no_commit_in_hold_a, frame_hold_o |-> !commit_apply_o, clk_i, rst_ni)
   `WSC_ASSERT(lock_hold_set_a, ev_lock_i && !soft_reset_i |=> lock_hold_q, clk_i, rst_ni)
   `WSC_ASSERT(lock_hold_clear_a,
-              lock_hold_q && frame_align_i.valid && !ev_lock_i |=> !lock_hold_q, clk_i, rst_ni)
+              lock_hold_q && frame_align_i.valid && !ev_lock_i && !(loss_hold_q && !pilot_lock_i)
+              |=> !lock_hold_q, clk_i, rst_ni)
   `WSC_ASSERT(loss_hold_set_a, ev_los_set_i && pilot_lock_i && !soft_reset_i |=> loss_hold_q,
               clk_i, rst_ni)
   `WSC_ASSERT(loss_hold_clear_a,
               loss_hold_q && !ev_los_set_i && (track_entry_i || !pilot_lock_i) |=> !loss_hold_q,
               clk_i, rst_ni)
   `WSC_ASSERT(loss_hold_only_locked_a, loss_hold_q |-> $past(pilot_lock_i), clk_i, rst_ni)
+  `WSC_ASSERT(unlock_keeps_hold_a, loss_hold_q && !pilot_lock_i && !soft_reset_i |=> lock_hold_q,
+              clk_i, rst_ni)
   `WSC_ASSERT(hold_cleared_in_soft_reset_a, soft_reset_i |=> !frame_hold_o, clk_i, rst_ni)
 
   `WSC_COVER(commit_at_target_c, commit_apply_o && at_frame_q, clk_i, rst_ni)
