@@ -741,8 +741,8 @@ wsc_commit       commit_held_lock_c        a commit due at a boundary held betwe
                                            frame lock and the realignment
 wsc_commit       commit_held_loss_c        a commit due at a boundary held after a
                                            loss of signal with lock
-wsc_commit       commit_after_hold_c       a commit applied in the clock after a
-                                           hold ends
+wsc_commit       commit_after_hold_c       a commit applied after a hold kept it
+                                           from a boundary
 wsc_mon_snr      format_restart_c          the SNR window restarted by a block of
                                            a new format
 wsc_mon_snr      format_split_c            a block whose format changes inside it

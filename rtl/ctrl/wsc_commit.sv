@@ -321,10 +321,25 @@ module wsc_commit
               clk_i, rst_ni)
   `WSC_ASSERT(hold_cleared_in_soft_reset_a, soft_reset_i |=> !frame_hold_o, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // Pending commit that a hold kept from a boundary
+  logic held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else if (soft_reset_i || commit_request_i || commit_cancel_i || commit_apply_o) begin
+      held_q <= 1'b0;
+    end else if (pending_q && boundary && frame_hold_o) begin
+      held_q <= 1'b1;
+    end
+  end
+`endif
+
   `WSC_COVER(commit_at_target_c, commit_apply_o && at_frame_q, clk_i, rst_ni)
   `WSC_COVER(commit_held_lock_c, pending_q && boundary && lock_hold_q, clk_i, rst_ni)
   `WSC_COVER(commit_held_loss_c, pending_q && boundary && loss_hold_q, clk_i, rst_ni)
-  `WSC_COVER(commit_after_hold_c, commit_apply_o && $past(frame_hold_o), clk_i, rst_ni)
+  `WSC_COVER(commit_after_hold_c, commit_apply_o && held_q, clk_i, rst_ni)
   `WSC_COVER(commit_split_c, format_split, clk_i, rst_ni)
   `WSC_COVER(realign_carry_c, frame_align_i.valid && carry, clk_i, rst_ni)
   `WSC_COVER(target_held_stale_c, pending_q && at_frame_q && boundary && stale_q, clk_i, rst_ni)
