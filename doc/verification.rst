@@ -182,8 +182,9 @@ commit_boundary     commits at the next boundary and at a target frame, the
                     emulated transmitter, a next-boundary commit written in
                     the frame before each of its switches, alone, after an
                     input gap longer than ``L`` and with a loss of signal
-                    over the switch, the output format changing only at the
-                    received frame start symbol of every lane
+                    over the switch (the commit waiting for the relock),
+                    the output format changing only at the received frame
+                    start symbol of every lane
 commit_gap          a commit pending over a gap longer than ``L`` and over a
                     loss of signal waits for its frame boundary
 coef_load           staging writes, loads in traffic, in a long gap and in LOS,

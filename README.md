@@ -243,11 +243,11 @@ Every test, cover point and weakness below stands, with its reason, in
   `acquire_qam64` and `phase_alarm` show the same weakness in 64-QAM
   tracking on the product build.
 - A next-boundary commit that is pending when a loss of signal with frame
-  lock begins waits until lock is lost during the loss, and then applies
-  at the next boundary of the free-running counter, which can be frames
-  after the far end switched (`commit_boundary`). Holding it until the
-  relock instead leaves the slice hunting in the old format when the far
-  end switched during the loss. A target-frame commit is not affected.
+  lock begins applies at the first boundary that the pilots confirm after
+  the loss. When the far end switched format during the loss, the slice
+  resumes in the old format, can fail its pilot check and acquire again
+  before that boundary, and demaps the frames up to it in the old format
+  (`commit_boundary`).
 - Over a run of at least 50 switches in tracking, some target-frame
   commits are not applied (`fmt_run`, in `make regress` only). The cause is
   not traced.
