@@ -182,8 +182,9 @@ commit_boundary     commits at the next boundary and at a target frame, the
                     emulated transmitter, a next-boundary commit written in
                     the frame before each of its switches, alone, after an
                     input gap longer than ``L`` and with a loss of signal
-                    over the switch, the output format changing only at the
-                    received frame start symbol of every lane
+                    over the switch (the commit waiting for the relock),
+                    the output format changing only at the received frame
+                    start symbol of every lane
 commit_gap          a commit pending over a gap longer than ``L`` and over a
                     loss of signal waits for its frame boundary
 coef_load           staging writes, loads in traffic, in a long gap and in LOS,
@@ -741,8 +742,8 @@ wsc_commit       commit_held_lock_c        a commit due at a boundary held betwe
                                            frame lock and the realignment
 wsc_commit       commit_held_loss_c        a commit due at a boundary held after a
                                            loss of signal with lock
-wsc_commit       commit_after_hold_c       a commit applied in the clock after a
-                                           hold ends
+wsc_commit       commit_after_hold_c       a commit applied after a hold kept it
+                                           from a boundary
 wsc_mon_snr      format_restart_c          the SNR window restarted by a block of
                                            a new format
 wsc_mon_snr      format_split_c            a block whose format changes inside it
@@ -1008,9 +1009,11 @@ property of two clocks compares the clock with the one before.
    * - hold_rule_a
      - commit
      - FRAME_HOLD is the OR of the lock hold, set by a LOCK event and cleared
-       by a realignment, and the loss hold, set by LOS_SET while aligned or
-       locked and cleared by the entry to SEQ_TRACK, a set winning over a
-       clear and soft reset clearing both
+       by a realignment and also set by a loss of lock during the loss
+       hold, and the loss hold, set by LOS_SET while locked and cleared by
+       the entry to SEQ_TRACK, by a loss of lock, or by a realignment
+       without LOS outside the states that wait for lock, a set winning over
+       a clear and soft reset clearing both
    * - format_tag_a
      - commit
      - the boundary block of a commit carries the shadow format
