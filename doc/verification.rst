@@ -163,7 +163,9 @@ from FREQ_WORD, so that they compare with the double-precision model in its
 blind mode. The lane tests of format_target and commit_boundary move the
 received frame start by one symbol delay per lane. On the product build
 four seeds run four lanes each (``+LANES=4``), and on the layout build one
-run takes all four lanes.
+run takes all four lanes. Every top-level test takes ``+LEAK=n``, which
+writes ADAPT.LEAK after the reset and commits it, so that a test can be run
+with another leakage than the reset value. No list entry uses it.
 
 ==================  ===========================================================
 Test                What it checks

@@ -328,9 +328,15 @@ module tb_top
 
   // Reset, then the identification registers
   task automatic start_test();
+    int leak;
     hard_reset(4);
     expect_reg(REG_ID, ID_VALUE, '1, "ID");
     expect_reg(REG_BUILD, build_value(), '1, "BUILD");
+    if ($value$plusargs("LEAK=%d", leak)) begin
+      wr(REG_ADAPT, {19'h0, 5'(leak), 8'h0}, 4'h2);
+      commit_next();
+      note($sformatf("ADAPT.LEAK %0d written at the start", leak));
+    end
   endtask
 
   // Every block sent has left the pipeline exactly once

@@ -29,6 +29,26 @@
     return $atan2(im, re) / DEGREE;
   endfunction
 
+  // The same for the response at the carrier, the sums over the taps of M00
+  // and M11
+  function automatic real carrier_difference(input logic [31:0] words[]);
+    real a_re = 0.0;
+    real a_im = 0.0;
+    real b_re = 0.0;
+    real b_im = 0.0;
+    real re;
+    real im;
+    for (int t = 0; t < int'(T); t++) begin
+      a_re += real'(coef_field(words[t][11:0]));
+      a_im += real'(coef_field(words[t][27:16]));
+      b_re += real'(coef_field(words[3*T+t][11:0]));
+      b_im += real'(coef_field(words[3*T+t][27:16]));
+    end
+    re = a_re * b_re + a_im * b_im;
+    im = a_im * b_re - a_re * b_im;
+    return $atan2(im, re) / DEGREE;
+  endfunction
+
   // The same, modulo a quarter turn, in [-45, 45)
   function automatic real quarter_difference(input real degrees);
     real value = degrees;
@@ -311,11 +331,17 @@
                    status[15:12], search, u_src.blocks_sent - (limit - 12 * FRAME_BLOCKS)));
     wr(REG_CTRL, 32'hE);
     wait_seq(SEQ_TRACK, 16 * FRAME_BLOCKS, "tracking after the search");
-    read_difference(degrees);
+    begin
+      logic [31:0] words[];
+      snapshot_set(words);
+      degrees = centre_difference(words);
+      note($sformatf("after the search: differential phase at the carrier %.1f degrees",
+                     carrier_difference(words)));
+    end
     rd(REG_PILOT_STAT, pilots);
     rd(REG_CNT_SEQ, data);
-    note($sformatf("after the search: differential phase %.1f degrees, %s, %0d sequencer moves",
-                   degrees, pilot_words(pilots), data));
+    note($sformatf("after the search: differential phase %.1f degrees, phase statistic of the last window %.2f degrees, %s, %0d sequencer moves",
+                   degrees, tb_top.phase_last, pilot_words(pilots), data));
     check(magnitude(quarter_difference(degrees)) < 3.0, $sformatf(
           "differential phase %.1f degrees after the search", degrees));
     check((pilots & (PILOT_RESOLVED | PILOT_WRONG)) == PILOT_RESOLVED,
