@@ -70,7 +70,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 
 .PHONY: ci lint elab test sim-build test-verilator test-team regress coverage formal mutants \
         mutant-proofs clean gain-sweep algo-acquire algo-acquire-qam64 acquire acquire-qam64 \
-        accuracy tracking monitor-accuracy monitors-long leak-sweep dpc-false-lock phase-alarm \
+        accuracy tracking monitor-accuracy monitors-long leak-sweep leak-sweep-qam64 dpc-false-lock phase-alarm \
         durations
 
 # The targets of make ci run one after another, each with all the jobs, and
@@ -263,6 +263,16 @@ leak-sweep: $(BUILD)/bin/run_algo
 	    --leak $$leak --channels 40 --symbols-per-clock 4 --taps 7 | tail -n 4; \
 	  $(PYTHON) dv/algo/acquire_algo.py --binary $(BUILD)/bin/run_algo --jobs $(JOBS) --mu-cma 9 \
 	    --leak $$leak --channels 30 --rotation 5e5 --symbols 250000 | tail -n 4; \
+	done
+
+# The same acquisition of 64-QAM without offset, both sizes, outside CI
+# (about 5 minutes at JOBS=2)
+LEAK_VALUES_QAM64 := 0 13 14 15
+
+leak-sweep-qam64: $(BUILD)/bin/run_algo
+	for leak in $(LEAK_VALUES_QAM64); do \
+	  $(ACQ64) --mu-cma 9 --leak $$leak | tail -n 4; \
+	  $(ACQ64) --mu-cma 9 --leak $$leak --channels 40 --symbols-per-clock 4 --taps 7 | tail -n 4; \
 	done
 
 # Static DPC false locks of the double-precision model: mean DPC error

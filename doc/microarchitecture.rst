@@ -2504,6 +2504,28 @@ model's sweep of the required SNR gave 17.10 dB for 16-QAM and 10.44 dB for
 QPSK at LEAK 13 against 17.08 dB and 10.44 dB without leakage, and a
 tracking penalty at 500 krad/s of 0.11 dB against 0.16 dB.
 
+The leakage of an update is ``2^-l`` of the accumulator in every format,
+while the 64-QAM blind gain is half that of 16-QAM, so LEAK 13 weighs
+twice as much against the 64-QAM blind gradient. ``make leak-sweep-qam64``
+runs the acquisition of 64-QAM without offset in the double-precision model
+at MU_CMA 9, 100 channels at ``S = 16`` and 40 at ``S = 4``. Its results are
+given in the following table.
+
+==========================================  =========  ========  =========  =========
+Figure                                      LEAK 0     LEAK 13   LEAK 14    LEAK 15
+==========================================  =========  ========  =========  =========
+tracking by 50,000 symbols, S = 16          68 of 100  0 of 100  11 of 100  43 of 100
+tracking, S = 4, T = 7                      31 of 40   4 of 40   21 of 40   27 of 40
+least centre-tap ratio in tracking, S = 16  0.0023     none      0.96       0.97
+least centre-tap ratio in tracking, S = 4   0.96       0.97      0.93       0.94
+==========================================  =========  ========  =========  =========
+
+The reset leakage therefore stops blind acquisition of 64-QAM in the model
+at both sizes, and without leakage the least centre-tap ratio in tracking
+at ``S = 16`` lies far below the bound of 1/8. No value of the
+sweep serves 64-QAM, and no acquisition figure is specified for it. The
+case is listed as a known weakness.
+
 14.2 SNR monitor
 ----------------
 
