@@ -236,12 +236,16 @@ Every test, cover point and weakness below stands, with its reason, in
   netlist of the carrier recovery is not proved equal to its RTL.
 - `.ci/run` does not yet finish within 90 minutes on two cores. A run held
   to two cores reached the team simulator's tests after 74 minutes.
-- 64-QAM does not acquire on the product build with the reset
-  configuration: `make acquire-qam64` tracked none of its first 19
-  channels, and the double-precision model acquires 64 of 100. The coarse
+- 64-QAM does not acquire with the reset configuration. ADAPT.LEAK 13,
+  chosen on 16-QAM alone, weighs twice as much against the 64-QAM blind
+  gain: `make leak-sweep-qam64` (double-precision model, 100 channels at
+  S = 16) acquires none with the reset value and 68 with no leakage, and
+  no value of the sweep serves 64-QAM while keeping the centre-tap
+  invariant. `acquire_qam64` on both builds, `dpc_false_caught` (whose
+  staged 64-QAM false lock is not held) and the 64-QAM part of
+  `phase_alarm` fail with the reset value and pass with `+LEAK=0`.
+  `make acquire-qam64` tracked none of its first 19 channels. The coarse
   frequency estimate of 64-QAM rests on about two pairs per window.
-  `acquire_qam64` and `phase_alarm` show the same weakness in 64-QAM
-  tracking on the product build.
 - A next-boundary commit that is pending when a loss of signal with frame
   lock begins applies at the first boundary that the pilots confirm after
   the loss. When the far end switched format during the loss, the slice
@@ -258,11 +262,10 @@ Every test, cover point and weakness below stands, with its reason, in
 - With ADAPT.LEAK 13 the part of the centre-tap start outside the signal
   band falls to about half its power by 50,000 symbols at S = 16 (below a
   tenth at S = 4), and the double-precision model acquires 98 of 100
-  16-QAM channels, the requirement's floor. The reset leakage is also the
-  likely cause of two DPC tests of the layout build that now fail: the
-  staged 64-QAM false lock of `dpc_false_caught` is no longer held, and
-  `dpc_phase_wrong` ends 3.1 degrees apart after its search. Neither was
-  run with ADAPT.LEAK 0 on this revision.
+  16-QAM channels, the requirement's floor. With that leakage
+  `dpc_phase_wrong` on the layout build ends 3.1 degrees apart after its
+  search, above its bound of 3 degrees, and passes with `+LEAK=0`; why the
+  leakage leaves the 16-QAM set a degree off is not traced.
 - `make monitors-long` has not been run on this revision, and the product
   build finds no duplicate-polarization start reached by CMA (`dup_cma`).
 - The frequency bench's coarse pull-in of a 67 MHz step misses the bound
