@@ -150,10 +150,16 @@ $(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(COMMON_TB) 
 	$(VERILATOR) $(VL_FLAGS) -f $(TRACK_F) -f $(FREQ_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_freq -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_freq
 
-$(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMON_TB)
+# The events bench uses neither S nor T, so Verilator writes the same model
+# for both builds. It is compiled once, and each build names it by a link.
+$(BUILD)/vl/events/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMON_TB)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
-	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
+	  --top-module tb_events -Mdir $(dir $@) -o Vtb_events
+
+$(BUILD)/vl/events-%/Vtb_events: $(BUILD)/vl/events/Vtb_events
+	@mkdir -p $(dir $@)
+	ln -sf ../events/Vtb_events $@
 
 $(BUILD)/vl/mon-%/Vtb_mon: $(RTL_SRC) $(wildcard dv/unit/mon/*) $(COMMON_TB) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
