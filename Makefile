@@ -104,13 +104,15 @@ elab-%:
 # once, so they are compiled without optimization, as is the bench's initial
 # process (dv/common/verilator_root.mk). The number of output groups is
 # fixed: by default it follows the job count, and on two cores the two
-# groups of the product build need several GB of memory each.
+# groups of the product build need several GB of memory each. Verilator's
+# run-time library is compiled once for every bench, by the same file.
 VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique --coverage-line --coverage-user \
                 dv/coverage/coverage.vlt \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
                 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
                 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS '-f $(abspath dv/common/verilator_root.mk)' \
+                -MAKEFLAGS VL_RUNTIME_DIR=$(abspath $(BUILD))/vl/runtime \
                 -LDFLAGS -lm
 TB_F         := dv/tb/tb.f
 COMMON_TB    := $(wildcard dv/common/*) dv/coverage/coverage.vlt
