@@ -88,37 +88,45 @@ a note and does not fail the run.
 --------
 
 The test lists ``dv/tests/unit.list`` and ``dv/tests/top.list`` name each
-test with its bench, build and seed. The runs of each make target are given
-in the following table.
+test with its bench, build and seed. The simulation runs of CI
+(``make ci``, which ``.ci/run`` calls) and of ``make regress``, which is
+run by hand and is not part of CI, are given in the following table.
 
-===================  ==================  ==========================================
-Target               Verilator           Team simulator
-===================  ==================  ==========================================
-``make test``        every listed test   every listed test of the layout build, and
-                                         the product-build tests of
-                                         ``dv/tests/team_product.list``
-``make regress``     every listed test   every listed test
-                     and the long list   and the long list
-===================  ==================  ==========================================
+=====================  ===============================  ===============================
+Runs                   CI (``make ci``)                 ``make regress``
+=====================  ===============================  ===============================
+Verilator, product     every listed test                every listed test and the
+build                  (``make test-verilator``)        long list
+Verilator, layout      every listed test                every listed test and the
+build                  (``make test-verilator``)        long list
+team simulator,        the tests of                     every listed test and the
+product build          ``dv/tests/team_product.list``   long list
+                       (``make test-team``)
+team simulator,        every listed test                every listed test and the
+layout build           (``make test-team``)             long list
+mutants                every mutant of section 3 in     none
+                       the team simulator on the
+                       layout build (``make mutants``)
+=====================  ===============================  ===============================
 
 The long list, ``dv/tests/long.list``, holds ``fmt_run``, which switches
 the format at least 50 times in tracking. It took 11 minutes at S = 4 in
 Verilator and ran past the runner's limit of 30 minutes per test at
 S = 16, so CI leaves it out.
 
-``make ci`` runs ``make test`` through its three parts, ``test-models``,
-``test-verilator`` and ``test-team``. The Verilator runs of both builds
-give the coverage of section 6, and the mutants of section 3 run in the
-team simulator on the layout build.
+``make test`` runs the three test targets of CI, ``test-models``,
+``test-verilator`` and ``test-team``. CI also runs the proofs of section 4
+(``make formal``) and the proofs of the equivalent mutants
+(``make mutant-proofs``). The coverage of section 6 is taken from the
+Verilator runs of CI on both builds. Each target of ``make ci`` prints its
+wall and CPU time.
 
-Each target of ``make ci`` prints its wall and CPU time. Held to two
-cores, ``.ci/run`` does not yet finish within 90 minutes. In the last such
-run, the Verilator runs of ``make test-verilator`` took 43 minutes of CPU
-time for the top-level tests of the product build, 18 for those of the
-layout build and 9 for the unit tests. The Verilator builds took 18
-minutes of CPU time in ``make sim-build`` and about 25 in
-``make test-verilator``, which built again what a kill for lack of memory
-had left.
+Before the mutants, each test that a mutant names runs once in the team
+simulator on the unmutated RTL, with the mutant runner's own commands. This
+run is not a repeat of the run of ``make test-team``, which simulates the
+design in two states from random register values, while the mutant runner
+simulates it in four states, and two of these tests (``adapt random 1`` and
+``carrier random 1`` of the layout build) are not in the lists.
 
 The product subset holds the tests that reach each unit and feature at
 S = 16 in the team simulator, as the following table gives. The other
