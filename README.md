@@ -114,7 +114,8 @@ It runs the following targets one after another, each with all the jobs:
 design read whole by synthesis, refusing latches, combinational loops,
 undriven and multiply driven nets, on both builds), `make test-models`
 (the self-tests of the C models), `make sim-build` (the Verilator binary of
-every bench and build, and the C models as one library for the team
+every bench and build, one binary serving both builds of the events bench,
+which uses neither size, and the C models as one library for the team
 simulator), `make test-verilator` (every unit and top-level test of
 `dv/tests/unit.list` and `dv/tests/top.list` in Verilator, with assertions
 on and a random initial state), `make test-team` (the same in the team
@@ -122,41 +123,21 @@ simulator for every test of the layout build and for the product-build
 tests of `dv/tests/team_product.list`), `make coverage` (line, branch and
 cover point coverage of the RTL from the Verilator runs, on both builds),
 `make formal` (the SymbiYosys proofs and cover tasks of `dv/formal`),
-`make mutants` and `make mutant-proofs`. Each target prints a line
+`make mutants` (every mutant of the enabled units in the team simulator on
+the layout build) and `make mutant-proofs` (the equivalence proofs of the
+mutants that survive). Each target prints a line
 `TIME target wall M:SS cpu M:SS` with its wall time and the CPU time of
 the processes it waited for, and `make ci` fails when any of them failed.
-`make test` runs the three test targets, and `make regress` runs every
-test of the lists in both simulators and both builds, with the tests of
-`dv/tests/long.list` (`fmt_run`, which outlasts the runner's 30-minute
-limit) that CI leaves out. Section 1.3 of
+`make test` runs the three test targets. `make regress` is not part of CI
+and is run by hand. It runs every test of the lists in both simulators and
+both builds, the product-build tests outside the subset included, with the
+tests of `dv/tests/long.list` (`fmt_run`, which outlasts the runner's
+30-minute limit) that CI leaves out. Section 1.3 of
 Wainscot-PDM Verification gives what runs where and why the product subset
 reaches every unit and feature.
 
-On the eight cores of this machine, a clean clone of this revision took
-0:50 for `lint`, 0:11 for `elab`, 0:22 for `test-models`, 6:43 for
-`sim-build` and 37:35 for `test-verilator`, which waited 30 minutes for
-`fmt_run` of the product build to reach the runner's limit before that
-test moved to the long list. The rest of that run was not timed whole.
-
 `.ci/run` takes the job count from `nproc`, which counts the cores that the
-run may use. Held to two cores (`taskset -c 0,1`, 2 jobs) in a clean clone
-without a compiler cache, the run does not yet finish within 90 minutes.
-The last such run of this flow was stopped after 74 minutes, at the start
-of `make test-team`, with the times in the following table.
-
-| Target | Wall (min:s) | CPU (min:s) | Note |
-|---|---|---|---|
-| `lint` | 1:50 | 2:29 | |
-| `elab` | 0:09 | 0:13 | |
-| `test-models` | 0:22 | 0:26 | |
-| `sim-build` | 19:39 | 18:09 | failed: the kernel killed the Verilator front end of the product top-level bench for lack of memory, while other jobs shared the machine's 24 GB |
-| `test-verilator` | 50:55 | 94:34 | built the binaries that `sim-build` had left (21 minutes), then ran all 199 tests |
-
-The Verilator runs took 43 minutes of CPU time for the 69 top-level tests
-of the product build, 18 minutes for the 53 of the layout build and 9
-minutes for the 77 unit tests. `make test-team`, `make coverage`,
-`make formal`, `make mutants` and `make mutant-proofs` did not complete in
-that run.
+run may use.
 
 A new test is one line of `dv/tests/top.list` or `dv/tests/unit.list` per
 build, as bench, build, test, seed and plusargs. Each line runs in
