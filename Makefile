@@ -104,13 +104,15 @@ elab-%:
 # once, so they are compiled without optimization, as is the bench's initial
 # process (dv/common/verilator_root.mk). The number of output groups is
 # fixed: by default it follows the job count, and on two cores the two
-# groups of the product build need several GB of memory each.
+# groups of the product build need several GB of memory each. Verilator's
+# run-time library is compiled once for every bench, by the same file.
 VL_FLAGS     := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique --coverage-line --coverage-user \
                 dv/coverage/coverage.vlt \
                 --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 \
                 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
                 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS '-f $(abspath dv/common/verilator_root.mk)' \
+                -MAKEFLAGS VL_RUNTIME_DIR=$(abspath $(BUILD))/vl/runtime \
                 -LDFLAGS -lm
 TB_F         := dv/tb/tb.f
 COMMON_TB    := $(wildcard dv/common/*) dv/coverage/coverage.vlt
@@ -150,10 +152,16 @@ $(BUILD)/vl/freq-%/Vtb_freq: $(RTL_SRC) $(wildcard dv/unit/freq/*) $(COMMON_TB) 
 	$(VERILATOR) $(VL_FLAGS) -f $(TRACK_F) -f $(FREQ_F) $(abspath $(DPI_OBJ)) \
 	  --top-module tb_freq -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_freq
 
-$(BUILD)/vl/events-%/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMON_TB)
+# The events bench uses neither S nor T, so Verilator writes the same model
+# for both builds. It is compiled once, and each build names it by a link.
+$(BUILD)/vl/events/Vtb_events: $(RTL_SRC) $(wildcard dv/unit/events/*) $(COMMON_TB)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_FLAGS) -f $(RTL_F) -f $(EVENTS_F) \
-	  --top-module tb_events -GS=$(S_$*) -GT=$(T_$*) -Mdir $(dir $@) -o Vtb_events
+	  --top-module tb_events -Mdir $(dir $@) -o Vtb_events
+
+$(BUILD)/vl/events-%/Vtb_events: $(BUILD)/vl/events/Vtb_events
+	@mkdir -p $(dir $@)
+	ln -sf ../events/Vtb_events $@
 
 $(BUILD)/vl/mon-%/Vtb_mon: $(RTL_SRC) $(wildcard dv/unit/mon/*) $(COMMON_TB) $(DPI_OBJ)
 	@mkdir -p $(dir $@)
