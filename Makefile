@@ -494,10 +494,10 @@ formal:
 mutants: $(DPI_LIB)
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --jobs $(JOBS) --models='$(TEAM_MODELS)' \
 	  --sim-cmd='$(TEAM_SIM)' --elab-cmd='$(TEAM_SIM_ELAB)' --top-flag='$(TEAM_SIM_TOP)' \
-	  --seed-flag='$(TEAM_SIM_SEED)'
+	  --seed-flag='$(TEAM_SIM_SEED)' $(if $(MUTANTS),--only=$(MUTANTS))
 
 mutant-proofs:
-	$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD) --jobs $(JOBS)
+	$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD) --jobs $(JOBS) $(if $(MUTANTS),--only=$(MUTANTS))
 
 clean:
 	rm -rf $(BUILD)

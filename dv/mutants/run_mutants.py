@@ -236,6 +236,8 @@ def main():
     parser.add_argument("--top-flag", required=True)
     parser.add_argument("--seed-flag", required=True)
     parser.add_argument("--table", default=TABLE, help="mutant table, by default mutants.tsv")
+    parser.add_argument("--only", default="",
+                        help="comma-separated mutant ids to run, by default every row")
     args = parser.parse_args()
 
     enabled = read_words(ENABLED)
@@ -246,6 +248,12 @@ def main():
     rows = [row for row in all_rows if row["unit"] in enabled]
     if not rows:
         sys.exit("no mutant of an enabled unit in the table")
+    if args.only:
+        only = {word.strip() for word in args.only.split(",") if word.strip()}
+        missing = sorted(only - {row["id"] for row in rows})
+        if missing:
+            sys.exit(f"--only: {', '.join(missing)} not a row of an enabled unit in the table")
+        rows = [row for row in rows if row["id"] in only]
     # The copies link dv/ to the repository, so a mutant may touch rtl/ alone
     for row in rows:
         words = row.get("test", "").split(":")
@@ -270,7 +278,7 @@ def main():
     print(f"reference: {len(tests)} tests pass on the unmutated RTL", flush=True)
 
     # Mutants
-    killed = survived = errors = 0
+    killed = survived = errors = listed = excused = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome, note in pool.map(lambda r: run_mutant(args, r), rows):
             label = f"{row['id']:>3} {row['unit']:10} {row['kind']:7} {row['file']}:{row['line']}"
@@ -282,9 +290,11 @@ def main():
                     note = "waived, and the waiver is no longer needed"
             elif outcome == "survived" and row["id"] in equivalent:
                 print(f"EQUIV    {label}  proved by make mutant-proofs: {equivalent[row['id']]}")
+                listed += 1
                 continue
             elif outcome == "survived" and row["id"] in waived:
                 print(f"WAIVED   {label}  {waived[row['id']]}")
+                excused += 1
                 continue
             elif outcome == "survived":
                 survived += 1
@@ -292,7 +302,8 @@ def main():
                 errors += 1
             print(f"{outcome.upper():8} {label} {note}".rstrip(), flush=True)
 
-    print(f"mutants: {killed} killed, {survived} survived, {errors} errors")
+    print(f"mutants: {len(rows)} run, {killed} killed, {listed} equivalent (make mutant-proofs), "
+          f"{excused} waived, {survived} survived, {errors} errors")
     print(f"{killed} passed, {survived + errors} failed")
     sys.exit(1 if survived or errors else 0)
 
