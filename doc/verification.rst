@@ -761,13 +761,24 @@ wsc_mon_taps     delay_off_centre_c        an evaluation with row 0 off the cent
 
 One-line faults are drawn with ``shuf`` from the units' RTL lines, half in
 control logic, and kept in ``dv/mutants/mutants.tsv`` as old text, new text
-and the test that must catch each. The table holds 36 rows across the
-units, 18 in control logic and 18 in the data path, after two rows whose
-lines the in-band tap monitor removed left it. They are deliberate
+and the test that must catch each. The table holds 38 rows across the
+units, 19 in control logic and 19 in the data path. They are deliberate
 test bugs, applied only to a copy of the RTL. ``make mutants`` runs the rows
 of the units that ``dv/mutants/enabled_units.list`` names, in the team
-simulator from unknown register values. The pilot and freq benches run the
-rows of their own units.
+simulator from unknown register values, and ``make mutants MUTANTS=32,33``
+runs the named rows alone. The pilot and freq benches run the rows of their
+own units.
+
+A row follows its line when the line moves. When a rewrite removes the line,
+the row is placed on the line that now does the same job, under its old id.
+Rows 32 and 33 were placed this way on the tap monitor, which now holds the
+centroid evaluation that the skew alignment held before: row 32 on the end
+of the evaluation at its write step, and row 33 on the loop that adds up the
+per-polarization sums and moments. Row 4 was placed on the rewritten
+read-only decode of the register file in the same way. Rows 5, 6, 17, 18,
+24, 34 and 37 run against other tests than the ones first named. Rows 17
+and 18 moved to ``format_target`` because their first test,
+``commit_boundary``, fails on the unmutated RTL.
 
 Before any mutant, ``make mutants`` runs each distinct test of the enabled
 rows once on an unmutated copy of the RTL, with the same build and
@@ -781,20 +792,48 @@ simulator's own build, a simulator crash, a wall-clock time-out, a bench
 that cannot start its test, a failing exit without a failure of the bench,
 or a log with neither verdict. A surviving mutant is proved equivalent, or
 waived with a reason (at most two, each also on the known-issues list as
-``mutant ID``), or it fails the run.
+``mutant ID``), or it fails the run. The run ends with one line of counts.
 
 A surviving mutant is proved equivalent by ``make mutant-proofs``, with the
 proofs listed in ``dv/mutants/equivalent.list``. Each proof compares the
-module that holds the fault with and without it in eqy. A module without
-feedback and with few input bits can instead be proved by a bench in
-``dv/mutants/proofs`` that drives every input word through both designs in
-Verilator, which is how the false-lock grid is proved.
+module that holds the fault with and without it in eqy. A row with a miter
+of its own in ``dv/mutants/proofs`` is proved on that miter instead: yosys
+maps the miter, which drives both copies from the same inputs, to an AIG
+whose registers start at zero, and ABC ``dprove`` must prove its output
+never raised. A module without feedback and with few input bits can
+instead be shown by a bench in ``dv/mutants/proofs`` that drives every
+input word through both designs in Verilator, which is a simulation and not
+a tool proof. Any other answer, a time-out included, fails the run. The
+rows are shown as follows.
 
-On this revision the 16 tests of the table pass on the unmutated RTL,
-``make mutants`` kills 29 rows, ``make mutant-proofs`` proves 5 rows
-equivalent (13, 15, 21, 28 and 30), and 2 rows are waived (25 and 29).
-Mutants 17 and 18 of the demapper run against ``format_target``, because
-their former test, ``commit_boundary``, fails on the unmutated RTL.
+=====  ==========================  ==========================================
+Row    Module                      Proof
+=====  ==========================  ==========================================
+13     ``wsc_blind_error``         eqy
+15     ``wsc_bps_rotate``          eqy
+28     ``wsc_pilot_step``          eqy
+30     ``wsc_dd_error``            eqy
+21     ``wsc_fls_grid``            every input word in Verilator
+33     ``wsc_mon_taps``            miter, ABC dprove
+=====  ==========================  ==========================================
+
+Every register of the tap monitor of row 33 is reset to zero, so the zero
+start of its miter is the reset state. eqy splits the tap monitor into 4133
+partitions, which would take about 100 minutes at the rate measured here.
+The miter route was checked once on row 32, which ``dprove`` reported as
+not equivalent.
+
+The grid of row 21 is equivalent only for the test sets of the constant
+table. A miter that feeds both grids from the table, as the false-lock
+search does, was tried in place of the bench. Yosys took about 9 minutes
+and 10 GB to map it to an AIG of about 280,000 AND nodes, and ``dprove``
+gave no answer within 15 minutes, so row 21 still rests on the bench.
+
+On this revision the 16 tests of the table pass on the unmutated RTL, and
+``make mutants`` runs 38 rows: 30 are killed, 6 survive on the equivalence
+list (13, 15, 21, 28, 30 and 33) and 2 are waived (25 and 29). Row 32 is
+killed by ``skew_dgd`` and row 33 survives it. ``make mutant-proofs``
+proves all six rows of the equivalence list, 21 by its bench.
 
 4 Formal proofs
 ===============
