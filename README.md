@@ -257,4 +257,6 @@ Every test, cover point and weakness below stands, with its reason, in
   `acq_false_lock`.
 - Mutants 25 and 29 of `dv/mutants/mutants.tsv` survive their tests and are
   waived with a reason in `dv/mutants/waived.list` and the known-issues
-  list.
+  list. Mutant 21 is shown equivalent by an exhaustive simulation of every
+  input word of the false-lock grid, not by a tool proof, which gave no
+  answer on its table-fed miter.
