@@ -844,7 +844,9 @@ On this revision the 16 tests of the table pass on the unmutated RTL, and
 ``make mutants`` runs 38 rows: 30 are killed, 6 survive on the equivalence
 list (13, 15, 21, 28, 30 and 33) and 2 are waived (25 and 29). Row 32 is
 killed by ``skew_dgd`` and row 33 survives it. ``make mutant-proofs``
-proves all six rows of the equivalence list, 21 by its bench.
+proves five rows of the equivalence list by a tool and prints SHOWN for
+row 21, whose bench compares every input word in simulation and is not a
+tool proof. The weakness is listed as ``mutant_21_proof``.
 
 4 Formal proofs
 ===============

@@ -120,7 +120,8 @@ def prove_exhaustive(work, jobs, module, bench):
     with open(os.path.join(work, "run.log"), encoding="utf-8") as log:
         text = log.read()
     proved = ran.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return proved, "(every input word)" if proved else "not proved, see " + work
+    return proved, "(equal on every input word in simulation, not a tool proof)" if proved \
+        else "not shown equal, see " + work
 
 
 def run_logged(command, work, log_name):
@@ -249,7 +250,10 @@ def main():
     failed = 0
     for mutant in mutants:
         proved, note = prove(args.build, args.jobs, rows[mutant])
-        print(f"{'PROVED' if proved else 'FAILED':7} mutant {mutant} {note}".rstrip(), flush=True)
+        simulated = os.path.exists(os.path.join(PROOFS, f"tb_mutant_{mutant}.sv")) and \
+            not os.path.exists(os.path.join(PROOFS, f"miter_mutant_{mutant}.sv"))
+        verdict = ("SHOWN" if simulated else "PROVED") if proved else "FAILED"
+        print(f"{verdict:7} mutant {mutant} {note}".rstrip(), flush=True)
         failed += not proved
     sys.exit(1 if failed else 0)
 
