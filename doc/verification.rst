@@ -1319,14 +1319,13 @@ never hit, or a limit missed, fails the check unless it stands on the
 known-issues list with its reason.
 
 The coverage measured on this revision is given in the following table.
-It was computed by the check of ``make coverage`` from the Verilator runs
-of this revision before the last change of the testbench, without the
-data of ``load_offcentre`` and ``los_loads``, which that change mended.
-Two cover properties of the commit unit stand on the known-issues list.
+It was computed by the check of ``make coverage`` in a run of ``.ci/run``
+from a clean clone. The sine tables are now one generated package read by
+their units, and the exclusion list holds no entry.
 
-=======  =======================  =====================  ================  =========================
+=======  =======================  =====================  ================  ========
 Build    Lines                    Branches               Cover properties  Excluded
-=======  =======================  =====================  ================  =========================
-product  3,798 of 3,952 (96.1 %)  924 of 972 (95.1 %)    55 of 57 hit      1,024 lines, sine tables
-layout   3,795 of 3,953 (96.0 %)  924 of 972 (95.1 %)    55 of 57 hit      1,024 lines, sine tables
-=======  =======================  =====================  ================  =========================
+=======  =======================  =====================  ================  ========
+product  3,778 of 3,917 (96.5 %)  923 of 970 (95.2 %)    57 of 57 hit      none
+layout   3,775 of 3,918 (96.4 %)  923 of 970 (95.2 %)    57 of 57 hit      none
+=======  =======================  =====================  ================  ========

@@ -183,7 +183,7 @@ of this revision unless the row says otherwise.
 | BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM fails in both builds in Verilator (known issue) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | `acq_slips` passes in both builds | `make test` |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL and DGD from the in-band response within the derived bounds in `monitors` and `monitors_dgd`, whose bounds carry a gradient-noise term added after the first measurement; every channel point of `make monitors-long` not run | `make test` |
-| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.1 % of lines and 95.1 % of branches, layout build 96.0 % and 95.1 %, from the passing Verilator runs only; 55 of the 57 cover points of the test plan hit in both builds, the other two listed (known issue); computed on the Verilator runs of this revision before the last change of the testbench, without the data of `load_offcentre` and `los_loads`, which that change mended | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.5 % of lines and 95.2 % of branches, layout build 96.4 % and 95.2 %, from the passing Verilator runs only; all 57 cover points of the test plan hit in both builds | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass at reduced sizes, and the 8 cover tasks reach all 88 of their covers under the same assumptions | `make formal` |
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows, rows 32 and 33 back on the tap monitor lines that now end the evaluation and add up the sums; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 13, 15, 28 and 30, ABC dprove proves 33 on its miter, and 21 is still shown by the exhaustive Verilator bench, because the dprove of its table-fed miter gave no answer within 15 minutes | `make mutants`, `make mutant-proofs` |
 | Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -282.0 ps (blind error unit, DPC slot select), layout estimate -29 ps (frequency estimator angle), 3,649,587 cells, on the RTL of the revision before; not run on this revision | `make synth` |
