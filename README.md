@@ -137,7 +137,27 @@ Wainscot-PDM Verification gives what runs where and why the product subset
 reaches every unit and feature.
 
 `.ci/run` takes the job count from `nproc`, which counts the cores that the
-run may use.
+run may use. Held to two cores (`taskset -c 0,1`, so 2 jobs), in a clean
+clone with an empty HOME and no compiler cache, it passed in 72:56 on this
+machine, with the times per target in the following table. The same tree
+took 34:47 on six cores (`taskset -c 2-7`).
+
+| Target | Wall (min:s) | CPU (min:s) |
+|---|---|---|
+| `lint` | 0:32 | 0:49 |
+| `elab` | 0:07 | 0:10 |
+| `test-models` | 0:14 | 0:18 |
+| `sim-build` | 13:01 | 25:50 |
+| `test-verilator` | 25:16 | 50:08 |
+| `test-team` | 18:13 | 36:23 |
+| `coverage` | 0:02 | 0:03 |
+| `formal` | 2:06 | 4:08 |
+| `mutants` | 4:34 | 9:06 |
+| `mutant-proofs` | 8:43 | 14:46 |
+
+The Verilator runs of the top-level and unit tests take the most, then the
+team simulator's runs, which compile the whole design for every test, and
+the Verilator builds.
 
 A new test is one line of `dv/tests/top.list` or `dv/tests/unit.list` per
 build, as bench, build, test, seed and plusargs. Each line runs in
@@ -151,7 +171,8 @@ does not hold starts first.
 The following targets are not part of `make ci`: the target runs
 `make acquire`, `make acquire-qam64`, `make accuracy`, `make tracking` and
 `make phase-alarm`, the monitor sweep `make monitors-long`, the gain sweep
-`make gain-sweep`, the leakage sweep `make leak-sweep`, the 64-QAM
+`make gain-sweep`, the leakage sweeps `make leak-sweep` and
+`make leak-sweep-qam64`, the 64-QAM
 acquisition run `make algo-acquire-qam64` and the false-lock analysis
 `make dpc-false-lock` of the double-precision model, `make synth` and
 `make synth-layout`, which
@@ -215,8 +236,6 @@ Every test, cover point and weakness below stands, with its reason, in
   between units are not laid out, no path across a unit boundary is timed
   whole, and one port clock latency serves both corners. The routed
   netlist of the carrier recovery is not proved equal to its RTL.
-- `.ci/run` does not yet finish within 90 minutes on two cores. A run held
-  to two cores reached the team simulator's tests after 74 minutes.
 - 64-QAM does not acquire with the reset configuration. ADAPT.LEAK 13,
   chosen on 16-QAM alone, weighs twice as much against the 64-QAM blind
   gain: `make leak-sweep-qam64` (double-precision model, 100 channels at
