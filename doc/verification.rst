@@ -788,8 +788,8 @@ of the evaluation at its write step, and row 33 on the loop that adds up the
 per-polarization sums and moments. Row 4 was placed on the rewritten
 read-only decode of the register file in the same way. Rows 5, 6, 17, 18,
 24, 34 and 37 run against other tests than the ones first named. Rows 17
-and 18 moved to ``format_target`` because their first test,
-``commit_boundary``, fails on the unmutated RTL.
+and 18 moved to ``format_target`` while their first test,
+``commit_boundary``, failed on the unmutated RTL of an earlier revision.
 
 Before any mutant, ``make mutants`` runs each distinct test of the enabled
 rows once on an unmutated copy of the RTL, with the same build and

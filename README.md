@@ -196,7 +196,7 @@ of this revision unless the row says otherwise.
 | Butterfly output to updated coefficient in use | at most 16 clocks | CMA and CMA-QAM 15 (`loop_latency` and `adapt loop_timing`), DPC 16 (`adapt dpc`), MDDA 16 (`adapt dd_error`) | `make test` |
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
 | Centre-tap matrix in tracking | never near singular | 8 \|det\|^2 above the product of the row powers in every clock of SEQ_TRACK of every top-level test and target run, except after the software loads of sets off the centre tap in `load_offcentre` and `los_loads`; least ratio 0.93 in `make tracking` | `make test`, `make tracking` |
-| Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `format_outage`, `format_tracking`, `commit_lock`, `commit_los`); a next-boundary commit across a loss in which the far end switches is a known issue (`commit_boundary`) | `make test` |
+| Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `format_outage`, `format_tracking`, `commit_lock`, `commit_los`); a next-boundary commit pending over a loss lands at the first boundary that the pilots confirm after it (`commit_boundary`), so frames that the far end sent in the new format during the loss are demapped in the old one (known issue) | `make test` |
 | Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 99 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,364 symbols; the miss (channel 5) was still hunting at 50,000 symbols; product build, ADAPT.LEAK 13 | `make acquire` |
 | Acquisition of 64-QAM at its BER 1e-3 SNR, 100 channels | none specified | 0 of the first 19 channels (14 still hunting for frame lock, 5 tracking late or with errors), run stopped there; product build | `make acquire-qam64` |
 | Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.31 dB (0.06 dB), 16-QAM 17.81 dB against 17.74 dB (0.07 dB), product build, ADAPT.LEAK 13 | `make accuracy` |
