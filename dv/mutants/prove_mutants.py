@@ -91,17 +91,25 @@ def listed_ids():
     return ids
 
 
-def prove_exhaustive(work, jobs, module, bench):
-    """Build the bench over the design, the renamed mutant and the bench, and
-    run it; it passes only with its own pass line and exit code 0."""
-    gate = os.path.join(work, "gate", module + ".sv")
+def rename_gate(gate, module):
+    """Rename the module of the mutant copy with the suffix _gate, so that it
+    sits beside the original in one design; False if it is not found."""
     with open(gate, encoding="utf-8") as handle:
         text = handle.read()
     renamed = re.sub(rf"^module {module}$", f"module {module}_gate", text, flags=re.M)
     if renamed == text:
-        return False, f"module {module} not found in the mutant copy"
+        return False
     with open(gate, "w", encoding="utf-8") as handle:
         handle.write(renamed)
+    return True
+
+
+def prove_exhaustive(work, jobs, module, bench):
+    """Build the bench over the design, the renamed mutant and the bench, and
+    run it; it passes only with its own pass line and exit code 0."""
+    gate = os.path.join(work, "gate", module + ".sv")
+    if not rename_gate(gate, module):
+        return False, f"module {module} not found in the mutant copy"
     top = os.path.splitext(os.path.basename(bench))[0]
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
              "-Wno-style", "-f", os.path.join(ROOT, FILE_LIST), gate, bench, "--top-module", top,
@@ -139,13 +147,8 @@ def run_logged(command, work, log_name):
 def prove_miter(work, row, module, others, miter):
     """Map the miter to an AIG and prove its output never raised."""
     gate = os.path.join(work, "gate", os.path.basename(row["file"]))
-    with open(gate, encoding="utf-8") as handle:
-        text = handle.read()
-    renamed = re.sub(rf"^module {module}$", f"module {module}_gate", text, flags=re.M)
-    if renamed == text:
+    if not rename_gate(gate, module):
         return False, f"module {module} not found in the mutant copy"
-    with open(gate, "w", encoding="utf-8") as handle:
-        handle.write(renamed)
 
     top = os.path.splitext(os.path.basename(miter))[0]
     gold = os.path.join(work, "gold", os.path.basename(row["file"]))
