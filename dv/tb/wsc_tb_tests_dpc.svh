@@ -16,29 +16,18 @@
   // Sequencer state of the double-precision model in tracking
   localparam real ALGO_SEQ_TRACK = 6.0;
 
-  // Differential phase of the centre taps, arg M00 - arg M11 in degrees, on
-  // an identity channel; the carrier recovery takes the common phase
-  function automatic real centre_difference(input logic [31:0] words[]);
-    int unsigned c = (T - 1) / 2;
-    real a_re = real'(coef_field(words[c][11:0]));
-    real a_im = real'(coef_field(words[c][27:16]));
-    real b_re = real'(coef_field(words[3*T+c][11:0]));
-    real b_im = real'(coef_field(words[3*T+c][27:16]));
-    real re = a_re * b_re + a_im * b_im;
-    real im = a_im * b_re - a_re * b_im;
-    return $atan2(im, re) / DEGREE;
-  endfunction
-
-  // The same for the response at the carrier, the sums over the taps of M00
-  // and M11
-  function automatic real carrier_difference(input logic [31:0] words[]);
+  // Differential phase arg M00 - arg M11 in degrees of the sums over taps
+  // first to last, on an identity channel; the carrier recovery takes the
+  // common phase
+  function automatic real tap_difference(input logic [31:0] words[], input int first,
+                                         input int last);
     real a_re = 0.0;
     real a_im = 0.0;
     real b_re = 0.0;
     real b_im = 0.0;
     real re;
     real im;
-    for (int t = 0; t < int'(T); t++) begin
+    for (int t = first; t <= last; t++) begin
       a_re += real'(coef_field(words[t][11:0]));
       a_im += real'(coef_field(words[t][27:16]));
       b_re += real'(coef_field(words[3*T+t][11:0]));
@@ -47,6 +36,16 @@
     re = a_re * b_re + a_im * b_im;
     im = a_im * b_re - a_re * b_im;
     return $atan2(im, re) / DEGREE;
+  endfunction
+
+  // The centre taps alone
+  function automatic real centre_difference(input logic [31:0] words[]);
+    return tap_difference(words, (T - 1) / 2, (T - 1) / 2);
+  endfunction
+
+  // The response at the carrier, the sums over every tap
+  function automatic real carrier_difference(input logic [31:0] words[]);
+    return tap_difference(words, 0, T - 1);
   endfunction
 
   // The same, modulo a quarter turn, in [-45, 45)
@@ -62,9 +61,16 @@
   endfunction
 
   task automatic read_difference(output real degrees);
+    real carrier;
+    read_differences(degrees, carrier);
+  endtask
+
+  // Centre taps and carrier from one snapshot of the set
+  task automatic read_differences(output real degrees, output real carrier);
     logic [31:0] words[];
     snapshot_set(words);
     degrees = centre_difference(words);
+    carrier = carrier_difference(words);
   endtask
 
   // Staged start with row 1 turned by the angle (degrees) against row 0,
@@ -269,6 +275,7 @@
   // must go on to SEQ_TRACK with clean frames.
   task automatic test_dpc_phase_wrong();
     real             degrees;
+    real             carrier;
     logic [31:0]     data;
     logic [31:0]     pilots;
     logic [31:0]     wrong;
@@ -331,13 +338,8 @@
                    status[15:12], search, u_src.blocks_sent - (limit - 12 * FRAME_BLOCKS)));
     wr(REG_CTRL, 32'hE);
     wait_seq(SEQ_TRACK, 16 * FRAME_BLOCKS, "tracking after the search");
-    begin
-      logic [31:0] words[];
-      snapshot_set(words);
-      degrees = centre_difference(words);
-      note($sformatf("after the search: differential phase at the carrier %.1f degrees",
-                     carrier_difference(words)));
-    end
+    read_differences(degrees, carrier);
+    note($sformatf("after the search: differential phase at the carrier %.1f degrees", carrier));
     rd(REG_PILOT_STAT, pilots);
     rd(REG_CNT_SEQ, data);
     note($sformatf("after the search: differential phase %.1f degrees, phase statistic of the last window %.2f degrees, %s, %0d sequencer moves",

@@ -181,6 +181,7 @@
     int unsigned     hold_frames = (S == 16) ? 8 : 6;
     real             degrees;
     real             held_degrees;
+    real             carrier;
     logic [31:0]     data;
     logic [31:0]     pilots;
     logic [31:0]     wrong;
@@ -211,13 +212,9 @@
     // Hold: DPC adapts, no search
     for (int frame = 0; frame < int'(hold_frames); frame += 2) begin
       wait_blocks(2 * FRAME_BLOCKS);
-      begin
-        logic [31:0] words[];
-        snapshot_set(words);
-        degrees = centre_difference(words);
-        note($sformatf("hold, frame %0d: differential phase %.1f degrees (%.1f at the carrier)",
-                       frame + 2, degrees, carrier_difference(words)));
-      end
+      read_differences(degrees, carrier);
+      note($sformatf("hold, frame %0d: differential phase %.1f degrees (%.1f at the carrier)",
+                     frame + 2, degrees, carrier));
       check(magnitude(quarter_difference(degrees)) > FL64_LEFT, $sformatf(
             "64-QAM left the false lock without a search: %.1f degrees after %0d frames",
             degrees, frame + 2));
