@@ -354,11 +354,30 @@ test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan $(BUILD)/bin/test_fr
 # Synthesis
 # =============================================================================
 
-.PHONY: synth synth-layout
+.PHONY: synth synth-layout synth-unit
 
 synth: $(BUILD)/syn/product/netlist.v
 
 synth-layout: $(BUILD)/syn/layout/netlist.v
+
+# One unit alone, with the port delays of a neighbouring register, for the
+# timing work of that unit: make synth-unit UNIT=wsc_freq_est SIZE=product
+UNIT ?= wsc_ctrl
+SIZE ?= product
+UNIT_S_wsc_false_lock := -
+UNIT_T_wsc_ctrl       := T
+UNIT_T_wsc_butterfly  := T
+UNIT_T_wsc_gradient   := T
+unit_symbols = $(or $(UNIT_S_$(UNIT)),$(S_$(SIZE)))
+unit_taps    = $(if $(UNIT_T_$(UNIT)),$(T_$(SIZE)),-)
+
+synth-unit: $(RTL_SRC) syn/wsc_unit.sdc
+	@mkdir -p $(BUILD)/syn/unit/$(UNIT)-$(SIZE)
+	$(TEAM_SYNTH_RUN) $(BUILD)/syn/unit/$(UNIT)-$(SIZE) $(UNIT) $(unit_symbols) $(unit_taps) \
+	  syn/wsc_unit.sdc $(RTL_F) $(JOBS) $(TEAM_SYNTH_LIBS) > $(BUILD)/syn/unit/$(UNIT)-$(SIZE)/synth.log 2>&1
+	$(TEAM_SYNTH_SUMMARY) $(BUILD)/syn/unit/$(UNIT)-$(SIZE)/synth.log \
+	  > $(BUILD)/syn/unit/$(UNIT)-$(SIZE)/summary.txt
+	cat $(BUILD)/syn/unit/$(UNIT)-$(SIZE)/summary.txt
 
 $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 	@mkdir -p $(dir $@)
