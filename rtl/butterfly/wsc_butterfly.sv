@@ -6,6 +6,7 @@
 
 module wsc_butterfly
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT,
     parameter int unsigned T = TAPS_PRODUCT
@@ -229,23 +230,13 @@ module wsc_butterfly
   // Saturation and output register
   // ===========================================================================
 
-  function automatic logic signed [X_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
-    if (value > X_MAX) begin
-      return X_MAX[X_W-1:0];
-    end
-    if (value < X_MIN) begin
-      return X_MIN[X_W-1:0];
-    end
-    return value[X_W-1:0];
-  endfunction
-
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int k = 0; k < S; k++) begin
-        x_sym_d[p][k].re = saturate(rounded_re[p][k]);
-        x_sym_d[p][k].im = saturate(rounded_im[p][k]);
-        symbol_sat[p][k] = rounded_re[p][k] > X_MAX || rounded_re[p][k] < X_MIN
-                        || rounded_im[p][k] > X_MAX || rounded_im[p][k] < X_MIN;
+        x_sym_d[p][k].re = wsc_saturate#(ROUNDED_W, X_W)::clip(rounded_re[p][k]);
+        x_sym_d[p][k].im = wsc_saturate#(ROUNDED_W, X_W)::clip(rounded_im[p][k]);
+        symbol_sat[p][k] = wsc_saturate#(ROUNDED_W, X_W)::outside(rounded_re[p][k])
+                        || wsc_saturate#(ROUNDED_W, X_W)::outside(rounded_im[p][k]);
       end
     end
     xsat_d = valid_q[BUTTERFLY_LAT-2] && |symbol_sat;

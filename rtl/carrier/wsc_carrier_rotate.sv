@@ -24,7 +24,6 @@ module wsc_carrier_rotate
   localparam int unsigned PRODUCT_W = X_W + ROT_W - 1;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned ROUNDED_W = SUM_W - ROT_SHIFT;
-  localparam logic signed [Z_W-1:0] Z_MAX = Z_W'((1 << (Z_W - 1)) - 1);
 
   typedef wsc_carry_save#(SUM_W, ROT_W)::save_t save_t;
   typedef wsc_carry_save#(SUM_W, ROT_W)::rows_t rows_t;
@@ -64,16 +63,6 @@ module wsc_carrier_rotate
       biased = first.sum + first.carry + second.sum + second.carry + SUM_W'(1 << (ROT_SHIFT - 1));
     end
     return ROUNDED_W'(biased >>> ROT_SHIFT);
-  endfunction
-
-  function automatic logic signed [Z_W-1:0] saturate(logic signed [ROUNDED_W-1:0] rounded);
-    if (rounded > ROUNDED_W'(Z_MAX)) return Z_MAX;
-    if (rounded < -ROUNDED_W'(Z_MAX)) return -Z_MAX;
-    return Z_W'(rounded);
-  endfunction
-
-  function automatic logic outside(logic signed [ROUNDED_W-1:0] rounded);
-    return rounded > ROUNDED_W'(Z_MAX) || rounded < -ROUNDED_W'(Z_MAX);
   endfunction
 
   // ===========================================================================
@@ -128,9 +117,10 @@ module wsc_carrier_rotate
         logic signed [ROUNDED_W-1:0] rounded_re, rounded_im;
         rounded_re   = round_sum(re_cos_q[p][s], im_sin_q[p][s], 1'b0);
         rounded_im   = round_sum(im_cos_q[p][s], re_sin_q[p][s], 1'b1);
-        z_d[p][s].re = saturate(rounded_re);
-        z_d[p][s].im = saturate(rounded_im);
-        sat_d[p][s]  = outside(rounded_re) || outside(rounded_im);
+        z_d[p][s].re = wsc_saturate#(ROUNDED_W, Z_W)::clip(rounded_re);
+        z_d[p][s].im = wsc_saturate#(ROUNDED_W, Z_W)::clip(rounded_im);
+        sat_d[p][s]  = wsc_saturate#(ROUNDED_W, Z_W)::outside(rounded_re) ||
+            wsc_saturate#(ROUNDED_W, Z_W)::outside(rounded_im);
       end
     end
   end

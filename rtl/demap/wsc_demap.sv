@@ -6,6 +6,7 @@
 
 module wsc_demap
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
 ) (
@@ -39,8 +40,6 @@ module wsc_demap
   localparam int unsigned PARTIAL_W = LLR_SCALE_W + LANE_LOW_W + 1;
   localparam int unsigned BITS_PER_DIM = LLR_LANES / 2;
   localparam logic signed [PRODUCT_W-1:0] LLR_HALF = 1 << (LLR_SCALE_SHIFT - 1);
-  localparam logic signed [ROUNDED_W-1:0] LLR_MAX = (1 << (LLR_W - 1)) - 1;
-  localparam logic signed [ROUNDED_W-1:0] LLR_MIN = -LLR_MAX;
 
   // Stage numbers count clocks after the block is in the carrier output register
   localparam int unsigned STAGE_LANE = 2;
@@ -261,13 +260,7 @@ module wsc_demap
   function automatic logic [LLR_W-1:0] quantize(product_t product);
     logic signed [ROUNDED_W-1:0] rounded;
     rounded = ROUNDED_W'((product + LLR_HALF) >>> LLR_SCALE_SHIFT);
-    if (rounded > LLR_MAX) begin
-      return LLR_MAX[LLR_W-1:0];
-    end
-    if (rounded < LLR_MIN) begin
-      return LLR_MIN[LLR_W-1:0];
-    end
-    return rounded[LLR_W-1:0];
+    return wsc_saturate#(ROUNDED_W, LLR_W)::clip(rounded);
   endfunction
 
   always_comb begin

@@ -40,8 +40,6 @@ module wsc_ingress_derot
   localparam int unsigned MAX_ROWS = PART_SCALE_W;
   localparam logic [SCALE_PRODUCT_W-1:0] GAIN_HALF = 1 << (GAIN_SHIFT - 1);
   localparam logic signed [SUM_W-1:0] SAMPLE_HALF = 1 << (SAMPLE_SHIFT - 1);
-  localparam logic signed [ROUNDED_W-1:0] R_MAX = (1 << (SAMPLE_W - 1)) - 1;
-  localparam logic signed [ROUNDED_W-1:0] R_MIN = -R_MAX;
 
   typedef logic signed [SAMPLE_W-1:0] sample_part_t;
 
@@ -300,16 +298,6 @@ module wsc_ingress_derot
     return wsc_adder#(SUM_W)::prefix_add(partial.sum, partial.carry);
   endfunction
 
-  function automatic logic signed [SAMPLE_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
-    if (value > R_MAX) begin
-      return R_MAX[SAMPLE_W-1:0];
-    end
-    if (value < R_MIN) begin
-      return R_MIN[SAMPLE_W-1:0];
-    end
-    return value[SAMPLE_W-1:0];
-  endfunction
-
   always_comb begin
     sat_d = 1'b0;
     for (int p = 0; p < NUM_POL; p++) begin
@@ -319,9 +307,10 @@ module wsc_ingress_derot
                                 SAMPLE_SHIFT);
         rounded_im = ROUNDED_W'(round_sum(product_q[p][n].re_im, product_q[p][n].im_re, 1'b0) >>>
                                 SAMPLE_SHIFT);
-        r_sample_d[p][n].re = saturate(rounded_re);
-        r_sample_d[p][n].im = saturate(rounded_im);
-        if (rounded_re > R_MAX || rounded_re < R_MIN || rounded_im > R_MAX || rounded_im < R_MIN)
+        r_sample_d[p][n].re = wsc_saturate#(ROUNDED_W, SAMPLE_W)::clip(rounded_re);
+        r_sample_d[p][n].im = wsc_saturate#(ROUNDED_W, SAMPLE_W)::clip(rounded_im);
+        if (wsc_saturate#(ROUNDED_W, SAMPLE_W)::outside(rounded_re)
+            || wsc_saturate#(ROUNDED_W, SAMPLE_W)::outside(rounded_im))
         begin
           sat_d = 1'b1;
         end

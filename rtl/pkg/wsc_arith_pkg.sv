@@ -1,5 +1,5 @@
 // =============================================================================
-// wsc_arith_pkg.sv: adders and carry-save sums of the slice
+// wsc_arith_pkg.sv: adders, carry-save sums and saturation
 // =============================================================================
 
 package wsc_arith_pkg;
@@ -119,6 +119,36 @@ package wsc_arith_pkg;
         end
       end
       return '{sum: level[0], carry: level[1]};
+    endfunction
+
+  endclass
+
+  // ===========================================================================
+  // Symmetric saturation
+  // ===========================================================================
+
+  // A signed value of IN_W bits clipped to the symmetric range of OUT_W
+  // bits, -(2^(OUT_W-1) - 1) to 2^(OUT_W-1) - 1. The most negative code is
+  // left out so that a negation never overflows.
+  virtual class wsc_saturate #(
+      int unsigned IN_W  = 16,
+      int unsigned OUT_W = 8
+  );
+
+    localparam logic signed [IN_W-1:0] LIMIT = IN_W'((1 << (OUT_W - 1)) - 1);
+
+    static function automatic logic outside(logic signed [IN_W-1:0] value);
+      return value > LIMIT || value < -LIMIT;
+    endfunction
+
+    static function automatic logic signed [OUT_W-1:0] clip(logic signed [IN_W-1:0] value);
+      if (value > LIMIT) begin
+        return LIMIT[OUT_W-1:0];
+      end
+      if (value < -LIMIT) begin
+        return OUT_W'(-LIMIT);
+      end
+      return value[OUT_W-1:0];
     endfunction
 
   endclass
