@@ -317,7 +317,7 @@ run that covers it. A finding whose test does not exist yet says so.
        ``fmt_pairs`` (switches in SEQ_TRACK between every ordered pair of
        formats with the automatic LLR scale, the first SNR window after
        each switch and no WRONG, restart or bit error), ``fmt_run`` (50
-       switches between QPSK and 16-QAM at the QPSK BER 1e-3 SNR),
+       switches between QPSK and 16-QAM at the 16-QAM BER 1e-3 SNR),
        ``commit_lock`` (commits of both kinds between frame lock and the
        realignment, at several lanes) and ``commit_los`` (a next-boundary
        commit written during a LOS in SEQ_TRACK) and ``commit_boundary``

@@ -398,7 +398,7 @@ fmt_pairs           six format switches in SEQ_TRACK, one for every ordered
                     are noted, and there is no wrong-data event, no change of
                     the sequencer state and no bit error at 35 dB
 fmt_run             50 switches between QPSK and 16-QAM in SEQ_TRACK, one every
-                    two frames, at the SNR of a QPSK BER of 1e-3: no
+                    two frames, at the SNR of a 16-QAM BER of 1e-3: no
                     wrong-data event, no change of the sequencer state and no
                     symbol demapped in another format than sent
 fmt_search          a format switch at a target frame half a frame into a
@@ -438,6 +438,18 @@ skew_rotate         a false-lock rotation applied while the shift is computed,
 
 Every skew test also checks, in every clock, that no shift is applied while
 the skew report holds an epoch other than that of the active bank.
+
+Every top-level test in tracking runs its formats at or above their BER
+1e-3 SNR, the lowest operating SNR for which the phase check of section
+13.5 of the microarchitecture is derived. A run that switches between two
+formats therefore takes the SNR of the higher one, and fmt_run runs at
+16.54 dB. At the QPSK point of 9.80 dB a 16-QAM frame has a BER of about
+6e-2. In the Verilator run of the layout build at that SNR the carrier
+recovery began to slip in the first 16-QAM frame, most 16-QAM frames
+exceeded PILOT.ERR_THRESH, and each WRONG event returned the sequencer to
+SEQ_DPC as specified. Where frame lock was lost too, a target commit
+waited while the frame number was stale and then while the frame was held,
+so it could not apply at its frame.
 
 The dpc tests run on the identity channel with no frequency offset, so
 that the differential phase of the slice can be read from its centre taps.

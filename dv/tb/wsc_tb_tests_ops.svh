@@ -193,9 +193,12 @@
   // ===========================================================================
 
   // RUN_SWITCHES switches between QPSK and 16-QAM in SEQ_TRACK, one every
-  // RUN_SPACING frames, at the SNR of a QPSK BER of 1e-3, each committed for
-  // the transmitter's frame: no wrong-data event, no move of the sequencer,
-  // and every symbol demapped in the format it was sent in
+  // RUN_SPACING frames, each committed for the transmitter's frame: no
+  // wrong-data event, no move of the sequencer, and every symbol demapped in
+  // the format it was sent in.
+  // The link runs at the SNR of a 16-QAM BER of 1e-3, the lowest operating
+  // SNR of the higher format. At the QPSK point the 16-QAM frames cannot be
+  // decoded and fail the pilot check.
   task automatic test_fmt_run();
     logic [31:0]     data;
     logic [31:0]     wrong;
@@ -215,7 +218,7 @@
     link                 = link_default();
     link.format          = 0;
     link.jones           = 1;
-    link.snr_db          = snr_for_ber(0, 1.0e-3);
+    link.snr_db          = snr_for_ber(1, 1.0e-3);
     link.first_frame     = first;
     link.switch_frame    = first_switch;
     link.switch_format   = 1;

@@ -252,9 +252,13 @@ Every test, cover point and weakness below stands, with its reason, in
   resumes in the old format, can fail its pilot check and acquire again
   before that boundary, and demaps the frames up to it in the old format
   (`commit_boundary`).
-- Over a run of at least 50 switches in tracking, some target-frame
-  commits are not applied (`fmt_run`, in `make regress` only). The cause is
-  not traced.
+- A far end that switches to 16-QAM on a link below the 16-QAM BER 1e-3
+  SNR takes the slice out of tracking. At the QPSK point of 9.80 dB the
+  16-QAM frames slip and fail the pilot check, frame lock can be lost, and
+  a target commit back to QPSK then waits for the realignment after the
+  relock, so frames are demapped in the other format. `fmt_run` runs its 50
+  switches at the 16-QAM point and passes in both builds and both
+  simulators.
 - The pilot phase statistic is 9 to 26 percent noisier in tracking than
   derived, so the QPSK limit lies 6.3 measured deviations from its noise on
   the product build, about one false alarm every 14 minutes of QPSK
