@@ -180,7 +180,6 @@ VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top) \
 # =============================================================================
 
 TEST_LISTS   := dv/tests/top.list dv/tests/unit.list
-LONG_LIST    := dv/tests/long.list
 TEAM_SUBSET  := dv/tests/team_product.list
 DURATIONS    := dv/tests/durations.list
 RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
@@ -209,11 +208,10 @@ test-team: $(DPI_LIB)
 
 test: test-models test-verilator test-team
 
-# Every test of the lists in both simulators, with the long tests that CI
-# leaves out
+# Every test of the lists in both simulators, with the product-build tests
+# that the subset of CI leaves out
 regress: test-models $(VL_DONE) $(DPI_LIB)
-	$(RUN_TESTS) --sim verilator --list $(LONG_LIST)
-	$(TEAM_RUN) --list $(TEST_LISTS) $(LONG_LIST)
+	$(TEAM_RUN) --list $(TEST_LISTS)
 
 # Run times of the last runs in each simulator, which order the next ones
 # longest first

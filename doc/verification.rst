@@ -95,24 +95,19 @@ run by hand and is not part of CI, are given in the following table.
 =====================  ===============================  ===============================
 Runs                   CI (``make ci``)                 ``make regress``
 =====================  ===============================  ===============================
-Verilator, product     every listed test                every listed test and the
-build                  (``make test-verilator``)        long list
-Verilator, layout      every listed test                every listed test and the
-build                  (``make test-verilator``)        long list
-team simulator,        the tests of                     every listed test and the
-product build          ``dv/tests/team_product.list``   long list
+Verilator, product     every listed test                every listed test
+build                  (``make test-verilator``)
+Verilator, layout      every listed test                every listed test
+build                  (``make test-verilator``)
+team simulator,        the tests of                     every listed test
+product build          ``dv/tests/team_product.list``
                        (``make test-team``)
-team simulator,        every listed test                every listed test and the
-layout build           (``make test-team``)             long list
+team simulator,        every listed test                every listed test
+layout build           (``make test-team``)
 mutants                every mutant of section 3 in     none
                        the team simulator on the
                        layout build (``make mutants``)
 =====================  ===============================  ===============================
-
-The long list, ``dv/tests/long.list``, holds ``fmt_run``, which switches
-the format at least 50 times in tracking. It took 11 minutes at S = 4 in
-Verilator and ran past the runner's limit of 30 minutes per test at
-S = 16, so CI leaves it out.
 
 ``make test`` runs the three test targets of CI, ``test-models``,
 ``test-verilator`` and ``test-team``. CI also runs the proofs of section 4

@@ -130,17 +130,18 @@ mutants that survive). Each target prints a line
 the processes it waited for, and `make ci` fails when any of them failed.
 `make test` runs the three test targets. `make regress` is not part of CI
 and is run by hand. It runs every test of the lists in both simulators and
-both builds, the product-build tests outside the subset included, with the
-tests of `dv/tests/long.list` (`fmt_run`, which outlasts the runner's
-30-minute limit) that CI leaves out. Section 1.3 of
-Wainscot-PDM Verification gives what runs where and why the product subset
-reaches every unit and feature.
+both builds, the product-build tests outside the subset included. Section
+1.3 of Wainscot-PDM Verification gives what runs where and why the product
+subset reaches every unit and feature.
 
 `.ci/run` takes the job count from `nproc`, which counts the cores that the
 run may use. Held to two cores (`taskset -c 0,1`, so 2 jobs), in a clean
 clone with an empty HOME and no compiler cache, it passed in 72:56 on this
 machine, with the times per target in the following table. The same tree
-took 34:47 on six cores (`taskset -c 2-7`).
+took 34:47 on six cores (`taskset -c 2-7`). These times were taken before
+`fmt_run` joined `dv/tests/top.list`. Its runs took 72 s (layout build) and
+91 s (product build) in Verilator and 46 s (layout build) in the team
+simulator, each started as a single test on this machine.
 
 | Target | Wall (min:s) | CPU (min:s) |
 |---|---|---|
