@@ -180,6 +180,7 @@ VL_BINS := $(foreach b,$(BUILDS),$(BUILD)/vl/top-$(b)/Vtb_top) \
 # =============================================================================
 
 TEST_LISTS   := dv/tests/top.list dv/tests/unit.list
+LONG_LIST    := dv/tests/long.list
 TEAM_SUBSET  := dv/tests/team_product.list
 DURATIONS    := dv/tests/durations.list
 RUN_TESTS    := $(PYTHON) dv/bin/run_tests.py --build $(BUILD) --jobs $(JOBS) \
@@ -209,9 +210,10 @@ test-team: $(DPI_LIB)
 test: test-models test-verilator test-team
 
 # Every test of the lists in both simulators, with the product-build tests
-# that the subset of CI leaves out
+# that the subset of CI leaves out and the long tests
 regress: test-models $(VL_DONE) $(DPI_LIB)
-	$(TEAM_RUN) --list $(TEST_LISTS)
+	$(RUN_TESTS) --sim verilator --list $(LONG_LIST)
+	$(TEAM_RUN) --list $(TEST_LISTS) $(LONG_LIST)
 
 # Run times of the last runs in each simulator, which order the next ones
 # longest first

@@ -109,6 +109,10 @@ mutants                every mutant of section 3 in     none
                        layout build (``make mutants``)
 =====================  ===============================  ===============================
 
+``make regress`` also runs the tests of ``dv/tests/long.list`` in both
+simulators, which CI leaves out because each is long and known to fail
+(fmt_run_low, section 2.1).
+
 ``make test`` runs the three test targets of CI, ``test-models``,
 ``test-verilator`` and ``test-team``. CI also runs the proofs of section 4
 (``make formal``) and the proofs of the equivalent mutants
@@ -396,6 +400,8 @@ fmt_run             50 switches between QPSK and 16-QAM in SEQ_TRACK, one every
                     two frames, at the SNR of a 16-QAM BER of 1e-3: no
                     wrong-data event, no change of the sequencer state and no
                     symbol demapped in another format than sent
+fmt_run_low         fmt_run at the SNR of a QPSK BER of 1e-3, in
+                    ``make regress`` only and on the known-issues list
 fmt_search          a format switch at a target frame half a frame into a
                     false-lock search of two frames of pairs: the search ends
                     at least its pairs after the switch, in 16-QAM, and the
@@ -444,7 +450,8 @@ recovery began to slip in the first 16-QAM frame, most 16-QAM frames
 exceeded PILOT.ERR_THRESH, and each WRONG event returned the sequencer to
 SEQ_DPC as specified. Where frame lock was lost too, a target commit
 waited while the frame number was stale and then while the frame was held,
-so it could not apply at its frame.
+so it could not apply at its frame. That run is kept as fmt_run_low, in
+``make regress`` only, and stays on the known-issues list.
 
 The dpc tests run on the identity channel with no frequency offset, so
 that the differential phase of the slice can be read from its centre taps.

@@ -461,7 +461,8 @@ module tb_top
       "skew_los":         test_skew_los();
       "skew_restart":     test_skew_restart();
       "fmt_pairs":        test_fmt_pairs();
-      "fmt_run":          test_fmt_run();
+      "fmt_run":          test_fmt_run(1);
+      "fmt_run_low":      test_fmt_run(0);
       "fmt_search":       test_fmt_search();
       "commit_lock":      test_commit_lock();
       "commit_los":       test_commit_los();

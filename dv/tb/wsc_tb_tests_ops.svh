@@ -189,17 +189,18 @@
   endtask
 
   // ===========================================================================
-  // fmt_run
+  // fmt_run, fmt_run_low
   // ===========================================================================
 
   // RUN_SWITCHES switches between QPSK and 16-QAM in SEQ_TRACK, one every
   // RUN_SPACING frames, each committed for the transmitter's frame: no
   // wrong-data event, no move of the sequencer, and every symbol demapped in
   // the format it was sent in.
-  // The link runs at the SNR of a 16-QAM BER of 1e-3, the lowest operating
-  // SNR of the higher format. At the QPSK point the 16-QAM frames cannot be
-  // decoded and fail the pilot check.
-  task automatic test_fmt_run();
+  // fmt_run takes the link at the SNR of a 16-QAM BER of 1e-3, the lowest
+  // operating SNR of the higher format. fmt_run_low takes it at the QPSK
+  // point, where the 16-QAM frames cannot be decoded and fail the pilot
+  // check, and is kept on the known-issues list.
+  task automatic test_fmt_run(int unsigned snr_format);
     logic [31:0]     data;
     logic [31:0]     wrong;
     logic [31:0]     moves;
@@ -218,7 +219,7 @@
     link                 = link_default();
     link.format          = 0;
     link.jones           = 1;
-    link.snr_db          = snr_for_ber(1, 1.0e-3);
+    link.snr_db          = snr_for_ber(snr_format, 1.0e-3);
     link.first_frame     = first;
     link.switch_frame    = first_switch;
     link.switch_format   = 1;

@@ -130,7 +130,8 @@ mutants that survive). Each target prints a line
 the processes it waited for, and `make ci` fails when any of them failed.
 `make test` runs the three test targets. `make regress` is not part of CI
 and is run by hand. It runs every test of the lists in both simulators and
-both builds, the product-build tests outside the subset included. Section
+both builds, the product-build tests outside the subset included, and the
+long tests of `dv/tests/long.list`. Section
 1.3 of Wainscot-PDM Verification gives what runs where and why the product
 subset reaches every unit and feature.
 
@@ -257,9 +258,9 @@ Every test, cover point and weakness below stands, with its reason, in
   SNR takes the slice out of tracking. At the QPSK point of 9.80 dB the
   16-QAM frames slip and fail the pilot check, frame lock can be lost, and
   a target commit back to QPSK then waits for the realignment after the
-  relock, so frames are demapped in the other format. `fmt_run` runs its 50
-  switches at the 16-QAM point and passes in both builds and both
-  simulators.
+  relock, so frames are demapped in the other format (`fmt_run_low`, in
+  `make regress` only). `fmt_run` runs its 50 switches at the 16-QAM point
+  and passes in both builds and both simulators.
 - The pilot phase statistic is 9 to 26 percent noisier in tracking than
   derived, so the QPSK limit lies 6.3 measured deviations from its noise on
   the product build, about one false alarm every 14 minutes of QPSK
