@@ -27,6 +27,8 @@ module wsc_fls_grid
   logic [DPC_TEST_MAX-1:0][DPC_ARC_W-1:0] lower_q, upper_q;
   diff_t base_d[DPC_TEST_MAX];
   diff_t base_q[DPC_TEST_MAX];
+  diff_t neg_base_d[DPC_TEST_MAX];
+  diff_t neg_base_q[DPC_TEST_MAX];
 
   logic [FLS_GRID-1:0][DPC_MAG_W-1:0] mag_d, offset_mag, mag_q;
   // Format of the pair once more for every offset, as the select of its
@@ -39,9 +41,12 @@ module wsc_fls_grid
   // Clock p + 2: difference to each test phase of the pair
   // ===========================================================================
 
+  // The negated difference is formed here too, so that the magnitude at a
+  // grid point is a select between two sums with the grid offset.
   always_comb begin
     for (int c = 0; c < DPC_TEST_MAX; c++) begin
-      base_d[c] = diff_t'(angle_i - set_i.phase[c]);
+      base_d[c]     = diff_t'(angle_i - set_i.phase[c]);
+      neg_base_d[c] = diff_t'(set_i.phase[c] - angle_i);
     end
   end
 
@@ -55,7 +60,8 @@ module wsc_fls_grid
   endfunction
 
   always_ff @(posedge clk_i) begin
-    base_q  <= base_d;
+    base_q     <= base_d;
+    neg_base_q <= neg_base_d;
     used_q  <= set_i.used;
     lower_q <= set_i.lower;
     upper_q <= set_i.upper;
@@ -75,13 +81,18 @@ module wsc_fls_grid
       mag_d[g] = '0;
       for (int c = 0; c < DPC_TEST_MAX; c++) begin
         diff_t value;
+        diff_t neg_value;
         logic [DPC_ARC_W-1:0] twice;
         logic [DPC_MAG_W-1:0] magnitude;
         value = {
           base_q[c][DPC_DIFF_W-1:FLS_GRID_STEP_W] + FLS_GRID_W'(g), base_q[c][FLS_GRID_STEP_W-1:0]
         };
+        neg_value = {
+          neg_base_q[c][DPC_DIFF_W-1:FLS_GRID_STEP_W] - FLS_GRID_W'(g),
+          neg_base_q[c][FLS_GRID_STEP_W-1:0]
+        };
         twice = {value, 1'b0};
-        magnitude = value[DPC_DIFF_W-1] ? DPC_MAG_W'(-value) : DPC_MAG_W'(value);
+        magnitude = value[DPC_DIFF_W-1] ? DPC_MAG_W'(neg_value) : DPC_MAG_W'(value);
         if (!value[DPC_DIFF_W-1]) begin
           win[g][c] = used_q[c] && (twice <= upper_q[c]);
         end else begin
