@@ -6,6 +6,7 @@
 
 module wsc_freq_est
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_track_tables_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT
@@ -43,7 +44,6 @@ module wsc_freq_est
   localparam int unsigned WINDOW_COUNT_W = WINDOW_MAX + 2;
   localparam int unsigned COARSE_W = BLOCK_W + WINDOW_MAX;
   localparam int unsigned FINE_W = CARRIER_PHASE_W + WINDOW_MAX;
-  localparam int unsigned SHIFT_W = FREQ_SHIFT_W + 1;
 
   // A is four phase advances per symbol in 2^-16 turn, and the word counts
   // 2^24 per turn per half symbol, so the residual is A * 2^5.
@@ -55,6 +55,10 @@ module wsc_freq_est
   localparam int unsigned FINE_PRE_W = FINE_W + FINE_LSHIFT + 1;
   localparam int unsigned STEP_W = 22;
   localparam int unsigned LOOP_W = PHASE_W + 1;
+  // Every adder of the unit is taken at this width
+  localparam int unsigned ADD_W = COARSE_W;
+
+  typedef wsc_carry_save#(ADD_W, 3)::save_t add_save_t;
 
   // round(2^23 * 200 MHz / 9.6 GBd)
   localparam logic signed [LOOP_W-1:0] FREQ_LIMIT = LOOP_W'(174763);
@@ -63,11 +67,10 @@ module wsc_freq_est
   logic block_valid;
   logic signed [BLOCK_W-1:0] block_re, block_im;
   logic restart;
+  logic [WINDOW_COUNT_W-1:0] window_last;
   logic [WINDOW_COUNT_W-1:0] coarse_count_d, coarse_count_q;
   logic signed [COARSE_W-1:0] coarse_re_d, coarse_re_q, coarse_im_d, coarse_im_q;
   logic coarse_done_d, coarse_done_q;
-  logic signed [COARSE_W-1:0] coarse_res_re_d, coarse_res_re_q;
-  logic signed [COARSE_W-1:0] coarse_res_im_d, coarse_res_im_q;
   logic angle_valid;
   logic signed [FREQ_ANGLE_W-1:0] angle;
 
@@ -83,14 +86,32 @@ module wsc_freq_est
   // Steps and loop
   logic coarse_step_valid_q, fine_step_valid_q;
   logic signed [STEP_W-1:0] coarse_step_d, coarse_step_q, fine_step_d, fine_step_q;
+  logic coarse_round_d, coarse_round_q, fine_round_d, fine_round_q;
   logic step_valid;
   logic signed [STEP_W-1:0] step;
+  logic round;
   logic signed [LOOP_W-1:0] word_sum;
   logic above, below;
   logic signed [LOOP_W-1:0] word_d, word_q;
   logic sat_d, sat_q, event_q;
 
   assign restart = clear_i | hold_i | cfg_commit_i;
+
+  // A window ends on the block that brings its count to 2^WINDOW, which is
+  // the one that finds the count at 2^WINDOW - 1
+  assign window_last = ~({WINDOW_COUNT_W{1'b1}} << cfg_i.freq_window);
+
+  function automatic logic [ADD_W-1:0] add(logic [ADD_W-1:0] a, logic [ADD_W-1:0] b);
+    return wsc_adder#(ADD_W)::prefix_add(a, b);
+  endfunction
+
+  // a + b + c through one row of full adders and the prefix adder
+  function automatic logic [ADD_W-1:0] add_three(logic [ADD_W-1:0] a, logic [ADD_W-1:0] b,
+                                                 logic [ADD_W-1:0] c);
+    add_save_t partial;
+    partial = wsc_carry_save#(ADD_W, 3)::compress(a, b, c);
+    return add(partial.sum, partial.carry);
+  endfunction
 
   // ===========================================================================
   // Coarse path: fourth power, window and angle
@@ -113,53 +134,55 @@ module wsc_freq_est
       .block_im_o   (block_im)
   );
 
+  // The window sum stays in its register for the clock after the last
+  // block, which is clock E, and the next window starts from zero there.
+  // The test of the last block then drives only the count and the done
+  // flag, and the sums need no result register. The sum is taken in every
+  // clock, and restart, done and valid select at the end, so that none of
+  // them drives an adder input.
   always_comb begin
     logic [WINDOW_COUNT_W-1:0] count;
     logic signed [COARSE_W-1:0] sum_re, sum_im;
-    coarse_count_d  = coarse_count_q;
-    coarse_re_d     = coarse_re_q;
-    coarse_im_d     = coarse_im_q;
-    coarse_done_d   = 1'b0;
-    coarse_res_re_d = coarse_res_re_q;
-    coarse_res_im_d = coarse_res_im_q;
-    count           = coarse_count_q + WINDOW_COUNT_W'(1);
-    sum_re          = coarse_re_q + COARSE_W'(block_re);
-    sum_im          = coarse_im_q + COARSE_W'(block_im);
+    coarse_count_d = coarse_count_q;
+    coarse_done_d  = 1'b0;
+    count          = coarse_count_q + WINDOW_COUNT_W'(1);
+    sum_re         = add(coarse_re_q, COARSE_W'(block_re));
+    sum_im         = add(coarse_im_q, COARSE_W'(block_im));
+    coarse_re_d    = coarse_re_q;
+    coarse_im_d    = coarse_im_q;
+    if (restart) begin
+      coarse_re_d = '0;
+      coarse_im_d = '0;
+    end else if (coarse_done_q) begin
+      coarse_re_d = block_valid ? COARSE_W'(block_re) : '0;
+      coarse_im_d = block_valid ? COARSE_W'(block_im) : '0;
+    end else if (block_valid) begin
+      coarse_re_d = sum_re;
+      coarse_im_d = sum_im;
+    end
     if (restart) begin
       coarse_count_d = '0;
-      coarse_re_d    = '0;
-      coarse_im_d    = '0;
     end else if (block_valid) begin
-      if (count == (WINDOW_COUNT_W'(1) << cfg_i.freq_window)) begin
-        coarse_done_d   = 1'b1;
-        coarse_res_re_d = sum_re;
-        coarse_res_im_d = sum_im;
-        coarse_count_d  = '0;
-        coarse_re_d     = '0;
-        coarse_im_d     = '0;
+      if (coarse_count_q == window_last) begin
+        coarse_done_d  = 1'b1;
+        coarse_count_d = '0;
       end else begin
         coarse_count_d = count;
-        coarse_re_d    = sum_re;
-        coarse_im_d    = sum_im;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      coarse_count_q  <= '0;
-      coarse_re_q     <= '0;
-      coarse_im_q     <= '0;
-      coarse_done_q   <= 1'b0;
-      coarse_res_re_q <= '0;
-      coarse_res_im_q <= '0;
+      coarse_count_q <= '0;
+      coarse_re_q    <= '0;
+      coarse_im_q    <= '0;
+      coarse_done_q  <= 1'b0;
     end else begin
-      coarse_count_q  <= coarse_count_d;
-      coarse_re_q     <= coarse_re_d;
-      coarse_im_q     <= coarse_im_d;
-      coarse_done_q   <= coarse_done_d;
-      coarse_res_re_q <= coarse_res_re_d;
-      coarse_res_im_q <= coarse_res_im_d;
+      coarse_count_q <= coarse_count_d;
+      coarse_re_q    <= coarse_re_d;
+      coarse_im_q    <= coarse_im_d;
+      coarse_done_q  <= coarse_done_d;
     end
   end
 
@@ -170,8 +193,8 @@ module wsc_freq_est
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
       .start_i      (coarse_done_q),
-      .sum_re_i     (coarse_res_re_q),
-      .sum_im_i     (coarse_res_im_q),
+      .sum_re_i     (coarse_re_q),
+      .sum_im_i     (coarse_im_q),
       .angle_valid_o(angle_valid),
       .angle_o      (angle)
   );
@@ -194,7 +217,7 @@ module wsc_freq_est
     // The 7-bit difference read as signed is the advance in [-64, 63]
     advance       = phase_i - prev_phase_q;
     count         = fine_count_q + WINDOW_COUNT_W'(1);
-    sum           = fine_sum_q + FINE_W'(signed'(advance));
+    sum           = FINE_W'(add(ADD_W'(fine_sum_q), ADD_W'(signed'(advance))));
     if (restart) begin
       fine_count_d = '0;
       fine_sum_d   = '0;
@@ -203,7 +226,7 @@ module wsc_freq_est
       prev_phase_d = phase_i;
       prev_ok_d    = 1'b1;
       if (prev_ok_q) begin
-        if (count == (WINDOW_COUNT_W'(1) << cfg_i.freq_window)) begin
+        if (fine_count_q == window_last) begin
           fine_done_d   = 1'b1;
           fine_res_d    = sum;
           fine_window_d = cfg_i.freq_window;
@@ -241,35 +264,20 @@ module wsc_freq_est
   // Steps
   // ===========================================================================
 
-  // rnd(v, k) is taken as floor((floor(v / 2^(k-1)) + 1) / 2), so the wide
-  // value is only shifted and the rounding adder stays narrow.
-  function automatic logic signed [STEP_W-1:0] round_coarse(logic signed [COARSE_PRE_W-1:0] value,
-                                                            logic [SHIFT_W-1:0] shift);
-    logic signed [COARSE_PRE_W-1:0] half;
-    if (shift == '0) begin
-      return STEP_W'(value);
-    end
-    half = value >>> (shift - SHIFT_W'(1));
-    return STEP_W'((half + COARSE_PRE_W'(1)) >>> 1);
-  endfunction
-
-  function automatic logic signed [STEP_W-1:0] round_fine(logic signed [FINE_PRE_W-1:0] value,
-                                                          logic [SHIFT_W-1:0] shift);
-    logic signed [FINE_PRE_W-1:0] half;
-    if (shift == '0) begin
-      return STEP_W'(value);
-    end
-    half = value >>> (shift - SHIFT_W'(1));
-    return STEP_W'((half + FINE_PRE_W'(1)) >>> 1);
-  endfunction
-
+  // rnd(v, k) is floor(h / 2) + h[0] with h = floor(2v / 2^k). The step
+  // register holds floor(h / 2) and the round bit h[0], which the loop adds
+  // in its carry-save row, so no adder follows the shifts. The fine shift
+  // by WINDOW + TRACK_SHIFT is taken as two shifts, which is exact.
   always_comb begin
-    coarse_step_d =
-        round_coarse(COARSE_PRE_W'(angle) <<< COARSE_LSHIFT, SHIFT_W'(cfg_i.freq_acq_shift));
-    fine_step_d = round_fine(
-      FINE_PRE_W'(fine_res_q) <<< FINE_LSHIFT,
-      SHIFT_W'(fine_window_q) + SHIFT_W'(cfg_i.freq_track_shift)
-    );
+    logic signed [COARSE_PRE_W:0] coarse_half;
+    logic signed [  FINE_PRE_W:0] fine_half;
+    coarse_half = ((COARSE_PRE_W + 1)'(angle) <<< (COARSE_LSHIFT + 1)) >>> cfg_i.freq_acq_shift;
+    fine_half = (((FINE_PRE_W + 1)'(fine_res_q) <<< (FINE_LSHIFT + 1)) >>> fine_window_q)
+        >>> cfg_i.freq_track_shift;
+    coarse_step_d = STEP_W'(coarse_half >>> 1);
+    coarse_round_d = coarse_half[0];
+    fine_step_d = STEP_W'(fine_half >>> 1);
+    fine_round_d = fine_half[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,8 +291,10 @@ module wsc_freq_est
   end
 
   always_ff @(posedge clk_i) begin
-    coarse_step_q <= coarse_step_d;
-    fine_step_q   <= fine_step_d;
+    coarse_step_q  <= coarse_step_d;
+    coarse_round_q <= coarse_round_d;
+    fine_step_q    <= fine_step_d;
+    fine_round_q   <= fine_round_d;
   end
 
   // ===========================================================================
@@ -293,12 +303,20 @@ module wsc_freq_est
 
   assign step_valid = fine_i ? fine_step_valid_q : coarse_step_valid_q;
   assign step       = fine_i ? fine_step_q : coarse_step_q;
-  assign word_sum   = word_q + LOOP_W'(step);
+  assign round      = fine_i ? fine_round_q : coarse_round_q;
+  assign word_sum   = LOOP_W'(add_three(ADD_W'(word_q), ADD_W'(step), ADD_W'(round)));
 
-  // The limit tests add the limit in the same adder as the step, so they run
-  // beside the sum instead of after it.
-  assign above      = (word_q + LOOP_W'(step) - (FREQ_LIMIT + LOOP_W'(1))) >= 0;
-  assign below      = (word_q + LOOP_W'(step) + FREQ_LIMIT) < 0;
+  // The limit tests sum the word, the step and the limit with the round bit
+  // in carry-save form, so they run beside the sum instead of after it.
+  always_comb begin
+    logic [ADD_W-1:0] above_total, below_total;
+    above_total = add_three(ADD_W'(word_q), ADD_W'(step),
+                            round ? -ADD_W'(FREQ_LIMIT) : -ADD_W'(FREQ_LIMIT + LOOP_W'(1)));
+    below_total = add_three(ADD_W'(word_q), ADD_W'(step),
+                            round ? ADD_W'(FREQ_LIMIT + LOOP_W'(1)) : ADD_W'(FREQ_LIMIT));
+    above = !above_total[ADD_W-1];
+    below = below_total[ADD_W-1];
+  end
 
   always_comb begin
     word_d = word_q;
@@ -346,6 +364,7 @@ module wsc_freq_est
 
   `WSC_ASSERT_STATIC(s_symbols, S >= 4 && S <= 16 && (S & (S - 1)) == 0)
   `WSC_ASSERT_STATIC(s_coarse_width, COARSE_W <= 32)
+  `WSC_ASSERT_STATIC(s_adder_width, ADD_W >= LOOP_W)
   `WSC_ASSERT_STATIC(s_window_field, $bits(cfg_i.freq_window) == WINDOW_W)
   `WSC_ASSERT_STATIC(s_shift_field, $bits(cfg_i.freq_acq_shift) == FREQ_SHIFT_W)
   `WSC_ASSERT_STATIC(s_coarse_shift, COARSE_LSHIFT == 5)
