@@ -30,7 +30,6 @@ module wsc_freq_angle
   localparam int unsigned GAP_W = $clog2(GAP + 1);
   localparam int unsigned SHIFT_W = $clog2(SUM_W) + 2;
   localparam int unsigned SIGN_BITS = SUM_W - 1;
-  localparam int unsigned INDEX_W = $clog2(SIGN_BITS);
   // Copies of the iteration and direction registers, one for the update of
   // each of x, y and z
   localparam int unsigned COPIES = 3;
@@ -48,7 +47,6 @@ module wsc_freq_angle
   logic accept;
 
   logic [SIGN_BITS-1:0] same_sign;
-  logic signed [SHIFT_W-1:0] shift_d, shift_q;
   logic [SIGN_BITS:0] select_d, select_q;
   logic norm_valid_q;
   logic signed [SUM_W-1:0] sum_re_q, sum_im_q;
@@ -90,10 +88,9 @@ module wsc_freq_angle
   // The shift is the index of the highest bit that differs from the sign
   // in either component, plus 2, less the normalized width. The one-hot of
   // that bit, with a last bit for none, selects the normalized vector
-  // directly, because a shifter on the count builds nets of high fan-out.
+  // directly, because a shifter on a count builds nets of high fan-out.
   always_comb begin
     logic [SIGN_BITS-1:0] differ, above;
-    logic [INDEX_W-1:0] index;
     for (int j = 0; j < SIGN_BITS; j++) begin
       same_sign[j] = (sum_re_i[j] == sum_re_i[SUM_W-1]) && (sum_im_i[j] == sum_im_i[SUM_W-1]);
     end
@@ -109,20 +106,10 @@ module wsc_freq_angle
       end
     end
 
-    index = '0;
     for (int j = 0; j < SIGN_BITS; j++) begin
       select_d[j] = differ[j] && (j + 1 == SIGN_BITS || !above[j+1]);
-      if (select_d[j]) begin
-        index |= INDEX_W'(j);
-      end
     end
     select_d[SIGN_BITS] = !above[0];
-
-    if (above[0]) begin
-      shift_d = SHIFT_W'(index) + SHIFT_W'(2) - SHIFT_W'(NORM_W);
-    end else begin
-      shift_d = SHIFT_MIN;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,7 +123,6 @@ module wsc_freq_angle
   end
 
   always_ff @(posedge clk_i) begin
-    shift_q  <= shift_d;
     select_q <= select_d;
     sum_re_q <= sum_re_i;
     sum_im_q <= sum_im_i;
@@ -312,14 +298,42 @@ module wsc_freq_angle
   `WSC_ASSERT(a_sign_kept,
               norm_valid_q |-> (norm_re < 0) == (sum_re_q < 0) && (norm_im < 0) == (sum_im_q < 0),
               clk_i, rst_ni)
-  `WSC_ASSERT(a_shift_range, norm_valid_q |-> (shift_q >= SHIFT_MIN && shift_q <= SHIFT_MAX),
-              clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+  // Reference shift: the sum width less the redundant sign bits of the
+  // worse component, less the normalized width
+  logic signed [SHIFT_W-1:0] check_shift_d, check_shift_q;
+
+  always_comb begin
+    int unsigned redundant;
+    logic found;
+    redundant = 0;
+    found     = 1'b0;
+    for (int j = SUM_W - 2; j >= 0; j--) begin
+      if (!found && same_sign[j]) begin
+        redundant++;
+      end else begin
+        found = 1'b1;
+      end
+    end
+    check_shift_d = SHIFT_W'(SUM_W - NORM_W) - SHIFT_W'(redundant);
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_shift_q <= check_shift_d;
+  end
+
+  `WSC_ASSERT(a_shift_range,
+              norm_valid_q |-> (check_shift_q >= SHIFT_MIN && check_shift_q <= SHIFT_MAX), clk_i,
+              rst_ni)
+  `WSC_ASSERT(
+      a_select_matches,
+      norm_valid_q |-> select_q == (check_shift_q == SHIFT_MIN ? (SIGN_BITS + 1)'(1) << SIGN_BITS : (SIGN_BITS + 1)'(1) << (check_shift_q + SHIFT_W'(NORM_W - 2))),
+      clk_i, rst_ni)
   // The normalized vector fills the width without losing its top bits
   `WSC_ASSERT(
       a_norm_fits,
-      norm_valid_q |-> (SUM_W'(norm_re) == (shift_q >= 0 ? sum_re_q >>> shift_q : sum_re_q <<< (-shift_q)) && SUM_W'(norm_im) == (shift_q >= 0 ? sum_im_q >>> shift_q : sum_im_q <<< (-shift_q))),
+      norm_valid_q |-> (SUM_W'(norm_re) == (check_shift_q >= 0 ? sum_re_q >>> check_shift_q : sum_re_q <<< (-check_shift_q)) && SUM_W'(norm_im) == (check_shift_q >= 0 ? sum_im_q >>> check_shift_q : sum_im_q <<< (-check_shift_q))),
       clk_i, rst_ni)
   `WSC_ASSERT(a_xy_bounded, run_q |-> (x_q >= 0 && x_q < xy_t'(1 << (XY_W - 1)) - xy_t'(1024)),
               clk_i, rst_ni)
