@@ -199,7 +199,10 @@ is the sum over the stages of the flow on 4 threads, without the synthesis
 of the unit, and the memory is the peak of any stage. The units were laid
 out by two runs of ``make pnr`` side by side, each with half of the units
 and an empty ``PNR_LOCK``, beside other work on the machine, and the table
-is the output of ``make pnr-report`` over all of them.
+is the output of ``make pnr-report`` over all of them. The row of
+``wsc_freq_est`` was measured again after the timing work on that unit, by
+``make pnr-unit-wsc_freq_est PNR_CORES=2``, alone under the lock, so its
+run time is on 2 threads.
 
 =================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 Unit                Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DRC  Unrouted Minutes Peak GB
@@ -207,7 +210,7 @@ Unit                Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DR
 ``wsc_dd_error``    17,175  2,042.1  338.4    67.7    880.3    41.1    41.1   0    0        0.4     0.39
 ``wsc_pilot``       16,710  2,382.0  117.5    67.3    659.6    41.9    41.9   0    0        0.4     0.41
 ``wsc_demap``       25,424  3,619.0  538.9    67.2    852.9    38.1    38.1   0    0        0.4     0.49
-``wsc_freq_est``    27,992  3,777.1  162.2    77.3    671.9    42.4    42.4   0    0        1.0     0.49
+``wsc_freq_est``    33,067  4,379.5  347.5    71.5    765.4    46.4    46.4   0    0        3.9     0.53
 ``wsc_ingress``     87,054  11,277.6 169.7    78.7    635.2    27.6    27.6   0    0        1.8     1.08
 ``wsc_ctrl``        58,423  8,005.0  99.3     62.5    460.7    39.1    39.1   0    0        2.2     0.95
 ``wsc_blind_error`` 60,725  8,174.6  132.9    72.8    818.5    38.0    38.0   0    0        2.0     0.89
@@ -238,7 +241,9 @@ an arbitrary power-up the check found no relation between their
 registers, and it is given 14 GB of memory where the others take 8. The
 results are given in the following table, with the number of output bits
 compared, the run time on 4 threads and the peak memory. Two proofs ran
-at a time, beside other work on the machine.
+at a time, beside other work on the machine. The proof of ``wsc_freq_est``
+was run again on its new layout, by ``make pnr-equiv-wsc_freq_est
+PNR_CORES=2``, so its run time is on 2 threads.
 
 ===================  ===========  ========  =======  =======
 Unit                 Result       Outputs   Minutes  Peak GB
@@ -246,7 +251,7 @@ Unit                 Result       Outputs   Minutes  Peak GB
 ``wsc_dd_error``     equivalent   197       0.1      0.67
 ``wsc_pilot``        equivalent   321       0.3      0.77
 ``wsc_demap``        equivalent   306       0.3      1.08
-``wsc_freq_est``     equivalent   26        0.2      1.22
+``wsc_freq_est``     equivalent   26        0.6      1.39
 ``wsc_ingress``      equivalent   1,345     0.8      3.58
 ``wsc_ctrl``         equivalent   1,333     0.7      2.09
 ``wsc_blind_error``  equivalent   241       2.2      4.51
