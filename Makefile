@@ -70,7 +70,7 @@ $(BUILD)/bin/run_algo: dv/algo/run_algo.c $(patsubst dv/%.c,$(BUILD)/obj/%.o,$(C
 
 .PHONY: ci lint elab test sim-build test-verilator test-team regress coverage formal mutants \
         mutant-proofs clean gain-sweep algo-acquire algo-acquire-qam64 acquire acquire-qam64 \
-        accuracy tracking monitor-accuracy monitors-long leak-sweep leak-sweep-qam64 dpc-false-lock phase-alarm \
+        accuracy tracking monitor-accuracy monitors-long leak-sweep leak-sweep-qam64 leak-rules-qam64 dpc-false-lock phase-alarm \
         durations
 
 # The targets of make ci run one after another, each with all the jobs, and
@@ -261,7 +261,7 @@ monitor-accuracy:
 # Acquisition, out-of-band rest of the taps and centre-tap ratio of the
 # double-precision model for each ADAPT.LEAK, both sizes, and with the
 # endless rotation from symbol 50,000 on, outside CI
-LEAK_VALUES  := 0 12 13 14
+LEAK_VALUES  := 0 9 10 11
 
 leak-sweep: $(BUILD)/bin/run_algo
 	for leak in $(LEAK_VALUES); do \
@@ -275,13 +275,25 @@ leak-sweep: $(BUILD)/bin/run_algo
 
 # The same acquisition of 64-QAM without offset, both sizes, outside CI
 # (about 5 minutes at JOBS=2)
-LEAK_VALUES_QAM64 := 0 13 14 15
+LEAK_VALUES_QAM64 := 0 9 10 11
 
 leak-sweep-qam64: $(BUILD)/bin/run_algo
 	for leak in $(LEAK_VALUES_QAM64); do \
 	  $(ACQ64) --mu-cma 9 --leak $$leak | tail -n 4; \
 	  $(ACQ64) --mu-cma 9 --leak $$leak --channels 40 --symbols-per-clock 4 --taps 7 | tail -n 4; \
 	done
+
+# The other leakage rules of the double-precision model on the same 64-QAM
+# channels at S = 16: every tap, the second and the fourth difference, the
+# leakage in MDDA alone and the leakage that follows the gain shift of the
+# mode, outside CI (about 5 minutes at JOBS=2)
+leak-rules-qam64: $(BUILD)/bin/run_algo
+	$(ACQ64) --mu-cma 9 --leak 13 --set leak_rule=1 | tail -n 4
+	$(ACQ64) --mu-cma 9 --leak 13 --set leak_rule=2 | tail -n 4
+	$(ACQ64) --mu-cma 9 --leak 11 --set leak_rule=3 | tail -n 4
+	$(ACQ64) --mu-cma 9 --leak 13 --set leak_rule=3 | tail -n 4
+	$(ACQ64) --mu-cma 9 --leak 13 --set leak_rule=1 --set leak_blind=0 | tail -n 4
+	$(ACQ64) --mu-cma 9 --leak 13 --set leak_rule=1 --set leak_follow=1 | tail -n 4
 
 # Static DPC false locks of the double-precision model: mean DPC error
 # against the differential phase, its zero crossings and staged starts,

@@ -35,7 +35,8 @@ def channel(index, seed, offset_mhz):
     return jones, pdl, offset
 
 
-def run_one(binary, fmt, index, seed, snr, symbols, count_after, offset_mhz, loop, leak, rotation):
+def run_one(binary, fmt, index, seed, snr, symbols, count_after, offset_mhz, loop, leak, rotation,
+            settings):
     jones, pdl, offset = channel(index, seed, offset_mhz)
     command = [binary, "--format", fmt, "--snr", str(snr), "--seed", str(seed * 1000 + index),
                "--symbols", str(symbols), "--jones", str(jones), "--pdl", str(pdl),
@@ -43,6 +44,8 @@ def run_one(binary, fmt, index, seed, snr, symbols, count_after, offset_mhz, loo
                "--S", str(SIZES[0]), "--taps", str(SIZES[1]),
                "--rotation", str(rotation), "--rotation-start", str(count_after),
                "--set", "leak=%d" % leak] + SLICE_DEFAULTS
+    for setting in settings:
+        command += ["--set", setting]
     if loop == "off":
         command += ["--freq", "0"]
     done = subprocess.run(command, capture_output=True, text=True, check=False)
@@ -72,10 +75,12 @@ def main():
     parser.add_argument("--count-after", type=int, default=50000)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--mu-cma", default=MU_CMA)
-    parser.add_argument("--leak", type=int, default=13,
+    parser.add_argument("--leak", type=int, default=10,
                         help="ADAPT.LEAK, 0 for none; the reset value by default")
     parser.add_argument("--rotation", type=float, default=0.0,
                         help="endless polarization rotation in rad/s, from the counted symbols on")
+    parser.add_argument("--set", action="append", default=[], metavar="KEY=VALUE",
+                        help="another setting of the model, after the reset ones")
     parser.add_argument("--symbols-per-clock", type=int, default=16)
     parser.add_argument("--taps", type=int, default=11)
     args = parser.parse_args()
@@ -89,7 +94,7 @@ def main():
         results = list(pool.map(
             lambda i: run_one(args.binary, args.format, i, args.seed, snr, args.symbols,
                               args.count_after, args.offset_mhz, args.freq_loop, args.leak,
-                              args.rotation),
+                              args.rotation, args.set),
             range(args.channels)))
     misses = 0
     settled = []

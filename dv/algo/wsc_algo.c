@@ -40,6 +40,7 @@ typedef struct {
   int       epoch;
   int       has_step;
   int       has_dpc;
+  int       leak_shift;
   double    dpc_step;
   cpx_t     step[2][2][MAX_T];
 } update_t;
@@ -66,6 +67,9 @@ struct wsc_algo {
   /* settings */
   int          mu_shift;
   int          leak;
+  int          leak_rule;
+  int          leak_blind;
+  int          leak_follow;
   int          slot_pattern;
   int          step;
   int          half;
@@ -355,6 +359,7 @@ wsc_algo_t *algo_create(int symbols, int taps) {
   m->last_index     = 16;
   m->dpc_shift        = 6;
   m->dd_shift         = 8;
+  m->leak_blind       = 1;
   m->fls_pairs        = 128;
   m->fls_margin       = 256;
   m->freq_blocks      = 16;
@@ -399,6 +404,7 @@ typedef struct {
 
 static const algo_setting_t algo_settings[] = {
   {"mu_shift", 0, 16},         {"leak", 0, 31},           {"slot", 0, 0xFFFF},
+  {"leak_rule", 0, 3},         {"leak_blind", 0, 1},      {"leak_follow", 0, 1},
   {"step", 0, 15},             {"half", 0, 4},            {"adapt_en", 0, 1},
   {"agc_en", 0, 1},            {"agc_target", 0, 65535},  {"agc_shift", 0, 15},
   {"agc_window", 0, 7},        {"freq_word", -8388608, 8388607},
@@ -539,6 +545,9 @@ void algo_set(wsc_algo_t *m, const char *key, double value) {
   v = (int)value;
   if (!strcmp(key, "mu_shift")) m->mu_shift = v;
   if (!strcmp(key, "leak")) m->leak = v;
+  if (!strcmp(key, "leak_rule")) m->leak_rule = v;
+  if (!strcmp(key, "leak_blind")) m->leak_blind = v;
+  if (!strcmp(key, "leak_follow")) m->leak_follow = v;
   if (!strcmp(key, "slot")) {
     m->slot_pattern = v;
     load_slots(m);
@@ -730,14 +739,78 @@ static void ingress(wsc_algo_t *m, const int *in_re, const int *in_im, cpx_t r[2
  * Butterfly and CMA-QAM
  * ============================================================================ */
 
+/* 2*a[t] - a[t-1] - a[t+1] with the end taps mirrored, zero at DC */
+static void second_difference(const cpx_t *a, int taps, cpx_t *d) {
+  int t;
+  for (t = 0; t < taps; t++) {
+    cpx_t before = t > 0 ? a[t - 1] : a[t];
+    cpx_t after  = t < taps - 1 ? a[t + 1] : a[t];
+    d[t].re = 2.0 * a[t].re - before.re - after.re;
+    d[t].im = 2.0 * a[t].im - before.im - after.im;
+  }
+}
+
+/* Leakage of one tap row at 2^-l. Rule 0, the slice's: the projection P of
+ * the row on w[t] = C(T-1, t) * (-1)^(t-c), the (T-1)-th difference along t,
+ * taken off as w[t] * P / 2^N with 2^N the power of two from the peak weight
+ * times the sum of the weights up. Rules 1 to 3 are diagnostics: every tap,
+ * the second difference and the fourth difference (mirrored ends), scaled to
+ * 2^-l at the symbol rate. */
+static void leak_row(const wsc_algo_t *m, const cpx_t *a, double leak, cpx_t *drain) {
+  cpx_t once[MAX_T];
+  cpx_t twice[MAX_T];
+  int   t;
+  if (m->leak_rule == 0) {
+    double weight[MAX_T];
+    double norm  = 1.0;
+    double peak  = 0.0;
+    double total = 0.0;
+    cpx_t  proj  = {0.0, 0.0};
+    for (t = 0; t < m->taps; t++) {
+      double c = 1.0;
+      int    j;
+      for (j = 0; j < t; j++) {
+        c = c * (double)(m->taps - 1 - j) / (double)(j + 1);
+      }
+      weight[t] = ((t - (m->taps - 1) / 2) % 2 ? -1.0 : 1.0) * c;
+      peak      = c > peak ? c : peak;
+      total += c;
+      proj.re += weight[t] * a[t].re;
+      proj.im += weight[t] * a[t].im;
+    }
+    while (norm < peak * total) {
+      norm *= 2.0;
+    }
+    for (t = 0; t < m->taps; t++) {
+      drain[t].re = leak * weight[t] * proj.re / norm;
+      drain[t].im = leak * weight[t] * proj.im / norm;
+    }
+    return;
+  }
+  second_difference(a, m->taps, once);
+  second_difference(once, m->taps, twice);
+  for (t = 0; t < m->taps; t++) {
+    const cpx_t *b     = m->leak_rule == 1 ? &a[t] : m->leak_rule == 2 ? &once[t] : &twice[t];
+    double       scale = m->leak_rule == 1 ? leak : m->leak_rule == 2 ? leak / 4.0 : leak / 16.0;
+    drain[t].re = scale * b->re;
+    drain[t].im = scale * b->im;
+  }
+}
+
 static void updates_apply_due(wsc_algo_t *m) {
   while (m->update_count > 0 &&
          m->update_queue[m->update_head].apply_clock <= m->clock) {
     const update_t *u = &m->update_queue[m->update_head];
-    double          leak = m->leak ? pow(2.0, -m->leak) : 0.0;
+    double          leak = u->leak_shift ? pow(2.0, -u->leak_shift) : 0.0;
+    cpx_t           drain[2][2][MAX_T];
     int             p;
     int             q;
     int             t;
+    for (p = 0; p < 2; p++) {
+      for (q = 0; q < 2; q++) {
+        leak_row(m, m->acc[p][q], leak, drain[p][q]);
+      }
+    }
     if (u->epoch == m->epoch) {
       for (p = 0; p < 2; p++) {
         /* DPC row term -j*g*dphi/2 on row 0 and +j*g*dphi/2 on row 1, (9) */
@@ -749,8 +822,8 @@ static void updates_apply_due(wsc_algo_t *m) {
             d.re = -turn * a->im;
             d.im = turn * a->re;
             if (u->has_step) {
-              d.re += u->step[p][q][t].re - leak * a->re;
-              d.im += u->step[p][q][t].im - leak * a->im;
+              d.re += u->step[p][q][t].re - drain[p][q][t].re;
+              d.im += u->step[p][q][t].im - drain[p][q][t].im;
             }
             a->re += d.re;
             a->im += d.im;
@@ -930,6 +1003,9 @@ static void blind_update(wsc_algo_t *m, cpx_t r[2][MAX_T + 2 * MAX_S], cpx_t x[2
 
   u           = update_push(m, m->update_clocks);
   u->has_step = 1;
+  /* the diagnostic leak_follow moves the leakage with the gain shift */
+  u->leak_shift = !m->leak_blind || !m->leak ? 0 : m->leak_follow ? m->leak + shift - m->mu_shift
+                                                                  : m->leak;
   for (i = 0; i < 4; i++) {
     int k = m->slot[i] % m->symbols;
     for (p = 0; p < 2; p++) {
@@ -999,6 +1075,7 @@ static void dd_update(wsc_algo_t *m, const look_t *slot, cpx_t r[2][MAX_T + 2 * 
 
   u           = update_push(m, m->dd_clocks);
   u->has_step = 1;
+  u->leak_shift = !m->leak ? 0 : m->leak_follow ? m->leak + m->dd_shift - m->mu_shift : m->leak;
   for (i = 0; i < 4; i++) {
     int k = m->slot[i] % m->symbols;
     for (p = 0; p < 2; p++) {

@@ -72,7 +72,19 @@ void        wsc_algo_free(wsc_algo_t *model);
  *   mu_shift      10       CMA-QAM gain 2^-mu_shift, 0 to 16 (ADAPT.MU_CMA);
  *                          64-QAM blocks take one more shift up to 12, as
  *                          in the slice
- *   leak          0        leakage 2^-leak, 0 none (ADAPT.LEAK)
+ *   leak          0        leakage 2^-leak, 0 none (ADAPT.LEAK): each tap row
+ *                          loses 2^-leak * w[t] * P / 2^N per update, with P
+ *                          the sum of w[t] times the taps, w[t] =
+ *                          C(T-1, t) * (-1)^(t-c) and 2^N the power of two
+ *                          at or above C(T-1, c) * 2^(T-1), so that only the
+ *                          mode near the symbol rate decays
+ *   leak_rule     0        0 the rule above; diagnostics: 1 2^-leak of every
+ *                          tap, 2 the second and 3 the fourth difference
+ *                          along t with mirrored ends, each 2^-leak at the
+ *                          symbol rate
+ *   leak_blind    1        0 leaks in MDDA only (diagnostic)
+ *   leak_follow   0        1 moves the leakage shift with the gain shift of
+ *                          the mode against MU_CMA (diagnostic)
  *   slot          0xC840   four 4-bit slot indices (PATTERN.SLOT); for S = 4
  *                          the default is 0x3210
  *   step          1        slot advance per block (PATTERN.STEP); 0 for S = 4
@@ -151,7 +163,8 @@ void        wsc_algo_free(wsc_algo_t *model);
  *
  * The model differs from the slice where the slice is not specified yet: the
  * pilot hunt of the sequencer is not modelled, the frequency estimator works
- * on doubles and the false-lock rotation is exact.
+ * on doubles and the false-lock rotation is exact. The leakage is taken from
+ * the accumulators of the update itself, not of six clocks before.
  */
 void wsc_algo_config(wsc_algo_t *model, const char *key, double value);
 
