@@ -287,7 +287,7 @@ DGD             19:16    EPOCH         0                         low four bits o
 DGD             31       VALID         0                         estimate present
 FORMAT          1:0      FORMAT        1                         0 QPSK, 1 16-QAM, 2 64-QAM
 ADAPT           3:0      MU_CMA        9                         CMA and CMA-QAM gain 2^-MU_CMA, 2 to 12 (64-QAM: 2^-(MU_CMA+1))
-ADAPT           12:8     LEAK          13                        leakage 2^-LEAK, 0 is none
+ADAPT           12:8     LEAK          10                        out-of-band leakage 2^-LEAK, 0 is none
 PATTERN         15:0     SLOT          0xC840 (S=4: 0x3210)      four 4-bit slot indices, slot 0 in 3:0
 PATTERN         19:16    STEP          1 (S=4: 0)                slot advance per block
 BPS             2:0      HALF          2                         window of 2*HALF+1 groups, 0 to 4

@@ -19,6 +19,7 @@ rtl/adapt/wsc_grad_delay.sv
 rtl/adapt/wsc_grad_product.sv
 rtl/adapt/wsc_grad_rotate.sv
 rtl/adapt/wsc_grad_dpc.sv
+rtl/adapt/wsc_grad_leak.sv
 rtl/adapt/wsc_grad_increment.sv
 rtl/adapt/wsc_grad_accum.sv
 rtl/adapt/wsc_gradient.sv

@@ -316,7 +316,7 @@
 #define WSC_GAINS_MU_DD_STABLE_MIN   8u
 #define WSC_ADAPT_LEAK_SHIFT         8u
 #define WSC_ADAPT_LEAK_MASK          0x00001F00u
-#define WSC_ADAPT_LEAK_RESET         13u
+#define WSC_ADAPT_LEAK_RESET         10u
 
 /* PATTERN */
 #define WSC_PATTERN_SLOT_SHIFT(i)    (4u * (i))
@@ -467,7 +467,7 @@
 #define WSC_EVENT_MASK_RESET         0x00000000u
 #define WSC_AGC_GAIN_RESET           0x01000100u
 #define WSC_FORMAT_RESET             0x00000001u
-#define WSC_ADAPT_RESET              0x00000D09u
+#define WSC_ADAPT_RESET              0x00000A09u
 #define WSC_PATTERN_RESET_S16        0x0001C840u
 #define WSC_PATTERN_RESET_S4         0x00003210u
 #define WSC_BPS_RESET                0x00000002u

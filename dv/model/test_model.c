@@ -2639,17 +2639,20 @@ static void test_grad_dpc_and_source(void)
   CHECK_EQ("DD update of clock 13 dropped", wsc_grad_updates(stage), 2);
   wsc_grad_free(stage);
 
-  /* Leakage from the accumulators three clocks before each update: a load
-   * of L = 2^20 at clock 0, leak 1 and zero errors held from clock 5 give
-   * updates at the end of 9, 10, ... and L/2, 0, -L/2, -L, -5L/4 held from
-   * clock 10 on */
+  /* Leakage from the out-of-band mode of the accumulators six clocks before
+   * each update: a load of L = 2^20 on the centre tap at clock 0, leak 1 and
+   * zero errors held from clock 5 give updates at the end of 9, 10, ... The
+   * projection is 252 L, its level 252 L / 2^18 = 1008, and tap t drains
+   * C(10, t) * 1008 / 2 with the sign of (-1)^(t-5), so the centre falls by
+   * 127008, taps 4 and 0 rise by 105840 and 504 in every update up
+   * to the end of 15, the last that still takes the loaded set, and the sum
+   * of the taps stays L */
   stage = wsc_grad_new(16, 11);
   if (stage == NULL) {
     CHECK_EQ("grad stage", 0, 1);
     return;
   }
-  for (clock = 0; clock < 15; clock++) {
-    static const int expected[5] = {1 << 19, 0, -(1 << 19), -(1 << 20), -(5 << 18)};
+  for (clock = 0; clock < 16; clock++) {
     grad_idle_inputs(&in, 16);
     in.cfg.leak = 1;
     if (clock == 0) {
@@ -2664,12 +2667,22 @@ static void test_grad_dpc_and_source(void)
     if (clock == 8) {
       CHECK_EQ("leak not before the first update", wsc_grad_acc(stage, 0, 0, 5).re, 1 << 20);
     }
-    if (clock >= 9 && clock <= 13) {
-      CHECK_EQ("leak of the accumulator three clocks earlier", wsc_grad_acc(stage, 0, 0, 5).re,
-               expected[clock - 9]);
+    if (clock >= 9) {
+      int64_t sum = 0;
+      int     t;
+      for (t = 0; t < 11; t++) {
+        sum += wsc_grad_acc(stage, 0, 0, t).re;
+      }
+      CHECK_EQ("leak of the centre tap", wsc_grad_acc(stage, 0, 0, 5).re,
+               (1 << 20) - 127008 * (clock - 8));
+      CHECK_EQ("leak of the tap beside the centre", wsc_grad_acc(stage, 0, 0, 4).re,
+               105840 * (clock - 8));
+      CHECK_EQ("leak of the first tap", wsc_grad_acc(stage, 0, 0, 0).re, 504 * (clock - 8));
+      CHECK_EQ("leakage keeps the tap sum", sum, 1 << 20);
+      CHECK_EQ("no leak into the other column", wsc_grad_acc(stage, 0, 1, 5).re, 0);
     }
   }
-  CHECK_EQ("an update in every clock from 9", wsc_grad_updates(stage), 6);
+  CHECK_EQ("an update in every clock from 9", wsc_grad_updates(stage), 7);
   wsc_grad_free(stage);
 
   /* The gain shift is taken three clocks before the update: errors held at

@@ -89,6 +89,15 @@ struct wsc_grad {
   /* Leakage setting of the previous clock */
   int             leak_q;
 
+  /* Leakage source: the projection of each tap row on the alternating
+   * binomial weights, held twice, and the drain of every tap */
+  int64_t         proj1_re[WSC_NUM_POL][WSC_NUM_POL];
+  int64_t         proj1_im[WSC_NUM_POL][WSC_NUM_POL];
+  int64_t         proj2_re[WSC_NUM_POL][WSC_NUM_POL];
+  int64_t         proj2_im[WSC_NUM_POL][WSC_NUM_POL];
+  int64_t         drain_re[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+  int64_t         drain_im[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+
   /* DPC term: a = floor(A3 / 2^10) held at c + 1 with MU_DPC, d at c + 2 */
   term_t          a_q;
   term_t          d_q;
@@ -151,6 +160,30 @@ wsc_cplx_t wsc_acc_to_coef(wsc_cplx_t acc)
 int64_t wsc_dpc_row_term(int dphi, int64_t acc, int mu_dpc)
 {
   return wsc_sat(wsc_rnd((int64_t)dphi * wsc_floor_pow2(acc, 10), mu_dpc), 26);
+}
+
+/* Weight of tap t: C(T-1, t) with the sign of (-1)^(t-c) */
+static int64_t leak_weight(int taps, int t)
+{
+  int64_t value = 1;
+  int j;
+
+  for (j = 0; j < t; j++) {
+    value = value * (taps - 1 - j) / (j + 1);
+  }
+  return ((t - (taps - 1) / 2) % 2) != 0 ? -value : value;
+}
+
+/* (T - 1) + ceil(log2 C(T-1, c)): 18 at T = 11, 11 at T = 7 */
+static int leak_norm_shift(int taps)
+{
+  int64_t peak = leak_weight(taps, (taps - 1) / 2);
+  int shift = taps - 1;
+
+  while (((int64_t)1 << (shift - (taps - 1))) < peak) {
+    shift++;
+  }
+  return shift;
 }
 
 static int64_t leak_of(int64_t a, int l)
@@ -451,8 +484,9 @@ static void block_gradient(const wsc_grad_t *s, const wsc_grad_in_t *in, int sou
   }
 }
 
-/* leak(A3) of the accumulators held now, three clocks before the update,
- * with the gain shift held now and the leakage held a clock before */
+/* leak(D) of the drain held now, which comes from the accumulators held six
+ * clocks before the update, with the gain shift held now and the leakage
+ * held a clock before */
 static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *gr, term_t *g)
 {
   int p;
@@ -474,14 +508,42 @@ static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *g
   for (p = 0; p < WSC_NUM_POL; p++) {
     for (q = 0; q < WSC_NUM_POL; q++) {
       for (t = 0; t < s->taps; t++) {
-        g->leak_re[p][q][t] = leak_of(s->acc[p][q][t].re, s->leak_q);
-        g->leak_im[p][q][t] = leak_of(s->acc[p][q][t].im, s->leak_q);
+        g->leak_re[p][q][t] = leak_of(s->drain_re[p][q][t], s->leak_q);
+        g->leak_im[p][q][t] = leak_of(s->drain_im[p][q][t], s->leak_q);
       }
     }
   }
 }
 
-/* G = Gr * 2^(12 - m) - leak(A3) */
+/* The three registers of the leakage source, from the accumulators held
+ * now: D = w * floor(P / 2^N) and P = sum of w * A over the taps of a row */
+static void drain_step(wsc_grad_t *s)
+{
+  int shift = leak_norm_shift(s->taps);
+  int p;
+  int q;
+  int t;
+
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      int64_t sum_re = 0;
+      int64_t sum_im = 0;
+      for (t = 0; t < s->taps; t++) {
+        int64_t w = leak_weight(s->taps, t);
+        s->drain_re[p][q][t] = w * wsc_floor_pow2(s->proj2_re[p][q], shift);
+        s->drain_im[p][q][t] = w * wsc_floor_pow2(s->proj2_im[p][q], shift);
+        sum_re += w * s->acc[p][q][t].re;
+        sum_im += w * s->acc[p][q][t].im;
+      }
+      s->proj2_re[p][q] = s->proj1_re[p][q];
+      s->proj2_im[p][q] = s->proj1_im[p][q];
+      s->proj1_re[p][q] = sum_re;
+      s->proj1_im[p][q] = sum_im;
+    }
+  }
+}
+
+/* G = Gr * 2^(12 - m) - leak(D) */
 static void scale_gradient(const wsc_grad_t *s, const term_t *gr, term_t *g)
 {
   int p;
@@ -629,6 +691,12 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
   if (!in->rst_n) {
     grad_reset(s);
     s->leak_q      = 0;
+    memset(s->proj1_re, 0, sizeof(s->proj1_re));
+    memset(s->proj1_im, 0, sizeof(s->proj1_im));
+    memset(s->proj2_re, 0, sizeof(s->proj2_re));
+    memset(s->proj2_im, 0, sizeof(s->proj2_im));
+    memset(s->drain_re, 0, sizeof(s->drain_re));
+    memset(s->drain_im, 0, sizeof(s->drain_im));
     s->updates     = 0;
     s->sat_updates = 0;
     wsc_grad_held(s, out);
@@ -672,6 +740,7 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
     gr_new.valid = 0;
   }
   take_leak(s, &in->cfg, &s->gr1_q, &gr_leak);
+  drain_step(s);
   scale_gradient(s, &s->gr2_q, &g_new);
   dpc_capture(s, in, &a_new);
   dpc_round(s, &s->a_q, &d_new);

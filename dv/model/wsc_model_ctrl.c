@@ -65,7 +65,7 @@ uint32_t wsc_ctrl_shadow_reset(int index, int symbols)
 
   switch (index) {
     case 0:  return 1u;
-    case 1:  return 9u | (13u << 8);
+    case 1:  return 9u | (10u << 8);
     case 2:  return symbols == 16 ? 0x1C840u : 0x03210u;
     case 3:  return 2u;
     case 4:  return 32u | (32u << 8);

@@ -20,7 +20,7 @@
       0:       return '{REG_CTRL, 32'h0000_000F, 32'h0000_0006};
       1:       return '{REG_EVENT_MASK, 32'h001F_FFFF, 32'h0000_0000};
       2:       return '{REG_FORMAT, 32'h0000_0003, 32'h0000_0001};
-      3:       return '{REG_ADAPT, 32'h0000_1F0F, 32'h0000_0D09};
+      3:       return '{REG_ADAPT, 32'h0000_1F0F, 32'h0000_0A09};
       4:       return '{REG_PATTERN, 32'h000F_FFFF, pattern_reset(S)};
       5:       return '{REG_BPS, 32'h0000_0007, 32'h0000_0002};
       6:       return '{REG_LLR_SCALE, 32'h0000_FFFF, 32'h0000_2020};

@@ -92,6 +92,8 @@ module wsc_gradient
 
   logic [MU_SHIFT_W-1:0] mu_blind;
 
+  acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] drain;
+
   logic inc_valid;
   inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc;
   acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc;
@@ -238,6 +240,22 @@ module wsc_gradient
   );
 
   // ===========================================================================
+  // Leakage source
+  // ===========================================================================
+
+  // The increment takes 2^-LEAK of the drain, the out-of-band mode of each
+  // tap row, instead of the accumulators themselves, so that the leakage
+  // leaves the signal band alone
+  wsc_grad_leak #(
+      .T(T)
+  ) u_leak (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .acc_i  (acc),
+      .drain_o(drain)
+  );
+
+  // ===========================================================================
   // Gain shift, leakage and increment
   // ===========================================================================
 
@@ -262,7 +280,7 @@ module wsc_gradient
       .dpc_valid_i (dpc_term_valid),
       .dpc_epoch_i (dpc_term_epoch),
       .dpc_term_i  (dpc_term),
-      .acc_i       (acc),
+      .acc_i       (drain),
       .epoch_i     (acc_epoch_o),
       .epoch_step_i(epoch_step),
       .inc_valid_o (inc_valid),

@@ -297,7 +297,7 @@ module wsc_apb_regs
   function automatic logic [APB_DATA_W-1:0] shadow_reset(int unsigned index);
     unique case (index)
       W_FORMAT:    return 32'h0000_0001;
-      W_ADAPT:     return 32'h0000_0D09;
+      W_ADAPT:     return 32'h0000_0A09;
       W_PATTERN:   return {12'h000, SLOT_STEP_RESET, SLOT_RESET};
       W_BPS:       return 32'h0000_0002;
       W_LLR_SCALE: return 32'h0000_2020;

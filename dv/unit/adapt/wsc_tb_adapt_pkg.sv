@@ -199,6 +199,25 @@ package wsc_tb_adapt_pkg;
     return (v > top) || (v < -top);
   endfunction
 
+  // Leakage source of tap t of a row of taps accumulators: the weight
+  // C(taps-1, t) * (-1)^(t-c) times floor(P / 2^N), with P the sum of the
+  // weights times the row and 2^N the power of two at or above
+  // C(taps-1, c) * 2^(taps-1)
+  function automatic longint leak_weight(int taps, int t);
+    longint value = 1;
+    for (int j = 0; j < t; j++) value = value * (taps - 1 - j) / (j + 1);
+    return ((t - (taps - 1) / 2) % 2 != 0) ? -value : value;
+  endfunction
+
+  function automatic longint drain_of(longint row[], int taps, int t);
+    longint proj = 0;
+    longint peak = leak_weight(taps, (taps - 1) / 2);
+    int shift = taps - 1;
+    while ((longint'(1) <<< (shift - (taps - 1))) < peak) shift++;
+    for (int k = 0; k < taps; k++) proj += leak_weight(taps, k) * row[k];
+    return leak_weight(taps, t) * (proj >>> shift);
+  endfunction
+
   // a / 2^l truncated toward zero, zero for l = 0
   function automatic longint leak_of(longint a, int l);
     longint step;

@@ -95,11 +95,19 @@ task automatic timing_case(input int m, input int l, input gate_e gate, input bi
     changed = 0;
     for (int p = 0; p < pols; p++) begin
       for (int q = 0; q < pols; q++) begin
+        longint row_re[] = new[taps];
+        longint row_im[] = new[taps];
         for (int t = 0; t < taps; t++) begin
-          longint a_re = longint'(start[p][q][t].re) <<< ACC_TO_COEF;
-          longint a_im = longint'(start[p][q][t].im) <<< ACC_TO_COEF;
-          longint n_re = a_re - leak_of(a_re, l) + (g_re[p][q][t] <<< (GRAD_SHIFT_BASE - m));
-          longint n_im = a_im - leak_of(a_im, l) + (g_im[p][q][t] <<< (GRAD_SHIFT_BASE - m));
+          row_re[t] = longint'(start[p][q][t].re) <<< ACC_TO_COEF;
+          row_im[t] = longint'(start[p][q][t].im) <<< ACC_TO_COEF;
+        end
+        for (int t = 0; t < taps; t++) begin
+          longint a_re = row_re[t];
+          longint a_im = row_im[t];
+          longint n_re = a_re - leak_of(drain_of(row_re, taps, t), l) +
+              (g_re[p][q][t] <<< (GRAD_SHIFT_BASE - m));
+          longint n_im = a_im - leak_of(drain_of(row_im, taps, t), l) +
+              (g_im[p][q][t] <<< (GRAD_SHIFT_BASE - m));
           expect_sat |= clamps(n_re, ACC_W) | clamps(n_im, ACC_W);
           expected[p][q][t].re = COEF_W'(sat(rnd(sat(n_re, ACC_W), ACC_TO_COEF), COEF_W));
           expected[p][q][t].im = COEF_W'(sat(rnd(sat(n_im, ACC_W), ACC_TO_COEF), COEF_W));
