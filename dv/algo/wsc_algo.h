@@ -164,7 +164,7 @@ void        wsc_algo_free(wsc_algo_t *model);
  * The model differs from the slice where the slice is not specified yet: the
  * pilot hunt of the sequencer is not modelled, the frequency estimator works
  * on doubles and the false-lock rotation is exact. The leakage is taken from
- * the accumulators of the update itself, not of six clocks before.
+ * the accumulators of the update itself, not of seven clocks before.
  */
 void wsc_algo_config(wsc_algo_t *model, const char *key, double value);
 

@@ -2639,20 +2639,20 @@ static void test_grad_dpc_and_source(void)
   CHECK_EQ("DD update of clock 13 dropped", wsc_grad_updates(stage), 2);
   wsc_grad_free(stage);
 
-  /* Leakage from the out-of-band mode of the accumulators six clocks before
-   * each update: a load of L = 2^20 on the centre tap at clock 0, leak 1 and
+  /* Leakage from the out-of-band mode of the accumulators seven clocks
+   * before each update: a load of L = 2^20 on the centre tap at clock 0, leak 1 and
    * zero errors held from clock 5 give updates at the end of 9, 10, ... The
    * projection is 252 L, its level 252 L / 2^18 = 1008, and tap t drains
    * C(10, t) * 1008 / 2 with the sign of (-1)^(t-5), so the centre falls by
    * 127008, taps 4 and 0 rise by 105840 and 504 in every update up
-   * to the end of 15, the last that still takes the loaded set, and the sum
+   * to the end of 16, the last that still takes the loaded set, and the sum
    * of the taps stays L */
   stage = wsc_grad_new(16, 11);
   if (stage == NULL) {
     CHECK_EQ("grad stage", 0, 1);
     return;
   }
-  for (clock = 0; clock < 16; clock++) {
+  for (clock = 0; clock < 17; clock++) {
     grad_idle_inputs(&in, 16);
     in.cfg.leak = 1;
     if (clock == 0) {
@@ -2682,7 +2682,7 @@ static void test_grad_dpc_and_source(void)
       CHECK_EQ("no leak into the other column", wsc_grad_acc(stage, 0, 1, 5).re, 0);
     }
   }
-  CHECK_EQ("an update in every clock from 9", wsc_grad_updates(stage), 7);
+  CHECK_EQ("an update in every clock from 9", wsc_grad_updates(stage), 8);
   wsc_grad_free(stage);
 
   /* The gain shift is taken three clocks before the update: errors held at

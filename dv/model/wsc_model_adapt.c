@@ -90,11 +90,13 @@ struct wsc_grad {
   int             leak_q;
 
   /* Leakage source: the projection of each tap row on the alternating
-   * binomial weights, held twice, and the drain of every tap */
+   * binomial weights, held twice, and the drain of every tap, held twice */
   int64_t         proj1_re[WSC_NUM_POL][WSC_NUM_POL];
   int64_t         proj1_im[WSC_NUM_POL][WSC_NUM_POL];
   int64_t         proj2_re[WSC_NUM_POL][WSC_NUM_POL];
   int64_t         proj2_im[WSC_NUM_POL][WSC_NUM_POL];
+  int64_t         part_re[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
+  int64_t         part_im[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int64_t         drain_re[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
   int64_t         drain_im[WSC_NUM_POL][WSC_NUM_POL][WSC_MAX_TAPS];
 
@@ -484,8 +486,8 @@ static void block_gradient(const wsc_grad_t *s, const wsc_grad_in_t *in, int sou
   }
 }
 
-/* leak(D) of the drain held now, which comes from the accumulators held six
- * clocks before the update, with the gain shift held now and the leakage
+/* leak(D) of the drain held now, which comes from the accumulators held
+ * seven clocks before the update, with the gain shift held now and the leakage
  * held a clock before */
 static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *gr, term_t *g)
 {
@@ -515,8 +517,9 @@ static void take_leak(const wsc_grad_t *s, const wsc_cfg_t *cfg, const term_t *g
   }
 }
 
-/* The three registers of the leakage source, from the accumulators held
- * now: D = w * floor(P / 2^N) and P = sum of w * A over the taps of a row */
+/* The four registers of the leakage source, from the accumulators held
+ * now: D = w * floor(P / 2^N), held twice, and P = sum of w * A over the
+ * taps of a row, held twice */
 static void drain_step(wsc_grad_t *s)
 {
   int shift = leak_norm_shift(s->taps);
@@ -530,8 +533,10 @@ static void drain_step(wsc_grad_t *s)
       int64_t sum_im = 0;
       for (t = 0; t < s->taps; t++) {
         int64_t w = leak_weight(s->taps, t);
-        s->drain_re[p][q][t] = w * wsc_floor_pow2(s->proj2_re[p][q], shift);
-        s->drain_im[p][q][t] = w * wsc_floor_pow2(s->proj2_im[p][q], shift);
+        s->drain_re[p][q][t] = s->part_re[p][q][t];
+        s->drain_im[p][q][t] = s->part_im[p][q][t];
+        s->part_re[p][q][t]  = w * wsc_floor_pow2(s->proj2_re[p][q], shift);
+        s->part_im[p][q][t]  = w * wsc_floor_pow2(s->proj2_im[p][q], shift);
         sum_re += w * s->acc[p][q][t].re;
         sum_im += w * s->acc[p][q][t].im;
       }
@@ -695,6 +700,8 @@ void wsc_grad_step(wsc_grad_t *stage, const wsc_grad_in_t *in, wsc_grad_out_t *o
     memset(s->proj1_im, 0, sizeof(s->proj1_im));
     memset(s->proj2_re, 0, sizeof(s->proj2_re));
     memset(s->proj2_im, 0, sizeof(s->proj2_im));
+    memset(s->part_re, 0, sizeof(s->part_re));
+    memset(s->part_im, 0, sizeof(s->part_im));
     memset(s->drain_re, 0, sizeof(s->drain_re));
     memset(s->drain_im, 0, sizeof(s->drain_im));
     s->updates     = 0;

@@ -72,11 +72,19 @@ module wsc_grad_leak
     logic signed [PROJ_W-1:0] im;
   } proj_t;
 
-  typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
+  typedef struct packed {
+    drain_save_t re;
+    drain_save_t im;
+  } drain_pair_t;
+
+  // Taps t and T-1-t share a weight, so the drain is formed for the taps up
+  // to the centre and mirrored
+  localparam int unsigned HALF = CENTRE + 1;
 
   proj_pair_t [NUM_POL-1:0][NUM_POL-1:0] save_d, save_q;
   proj_t [NUM_POL-1:0][NUM_POL-1:0] proj_d, proj_q;
-  acc_set_t drain_d, drain_q;
+  drain_pair_t [NUM_POL-1:0][NUM_POL-1:0][HALF-1:0] part_d, part_q;
+  acc_t [NUM_POL-1:0][NUM_POL-1:0][HALF-1:0] drain_d, drain_q;
 
   // ===========================================================================
   // Projection in carry-save form
@@ -134,11 +142,10 @@ module wsc_grad_leak
   // Drain: the weight of each tap times the normalized projection
   // ===========================================================================
 
-  function automatic logic signed [ACC_W-1:0] drain_of(logic signed [LEVEL_W-1:0] level, int unsigned t);
+  function automatic drain_save_t drain_of(logic signed [LEVEL_W-1:0] level, int unsigned t);
     drain_rows_t rows;
     int unsigned count;
     logic signed [ACC_W-1:0] value;
-    drain_save_t partial;
     rows  = '0;
     count = 0;
     value = ACC_W'(level);
@@ -149,16 +156,28 @@ module wsc_grad_leak
       end
     end
     rows[count] = weight_negative(t) ? ACC_W'(count) : '0;
-    partial = wsc_carry_save#(ACC_W, DRAIN_ROWS)::tree(rows, count + 1);
-    return wsc_adder#(ACC_W)::prefix_add(partial.sum, partial.carry);
+    return wsc_carry_save#(ACC_W, DRAIN_ROWS)::tree(rows, count + 1);
   endfunction
 
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
-        for (int t = 0; t < T; t++) begin
-          drain_d[p][q][t].re = drain_of(LEVEL_W'(proj_q[p][q].re >>> NORM_SHIFT), t);
-          drain_d[p][q][t].im = drain_of(LEVEL_W'(proj_q[p][q].im >>> NORM_SHIFT), t);
+        for (int t = 0; t < HALF; t++) begin
+          part_d[p][q][t].re = drain_of(LEVEL_W'(proj_q[p][q].re >>> NORM_SHIFT), t);
+          part_d[p][q][t].im = drain_of(LEVEL_W'(proj_q[p][q].im >>> NORM_SHIFT), t);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < HALF; t++) begin
+          drain_d[p][q][t].re = wsc_adder#(ACC_W)::prefix_add(part_q[p][q][t].re.sum,
+                                                              part_q[p][q][t].re.carry);
+          drain_d[p][q][t].im = wsc_adder#(ACC_W)::prefix_add(part_q[p][q][t].im.sum,
+                                                              part_q[p][q][t].im.carry);
         end
       end
     end
@@ -173,15 +192,25 @@ module wsc_grad_leak
     if (!rst_ni) begin
       save_q  <= '0;
       proj_q  <= '0;
+      part_q  <= '0;
       drain_q <= '0;
     end else begin
       save_q  <= save_d;
       proj_q  <= proj_d;
+      part_q  <= part_d;
       drain_q <= drain_d;
     end
   end
 
-  assign drain_o = drain_q;
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          drain_o[p][q][t] = drain_q[p][q][t < HALF ? t : T - 1 - t];
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -241,12 +270,12 @@ module wsc_grad_leak
       `WSC_ASSERT(a_proj_sum,
                   !($past(rst_ni, 1) && $past(rst_ni, 2)) ||
                   (proj_q[p][q] == $past(proj_reference_now[p][q], 2)), clk_i, rst_ni)
-      for (genvar t = 0; t < T; t++) begin : g_tap_check
+      for (genvar t = 0; t < HALF; t++) begin : g_tap_check
         `WSC_ASSERT(a_drain_product,
-                    !$past(rst_ni) ||
-                    (drain_q[p][q][t].re == drain_reference($past(proj_q[p][q].re), t) &&
-                     drain_q[p][q][t].im == drain_reference($past(proj_q[p][q].im), t)), clk_i,
-                    rst_ni)
+                    !($past(rst_ni, 1) && $past(rst_ni, 2)) ||
+                    (drain_q[p][q][t].re == drain_reference($past(proj_q[p][q].re, 2), t) &&
+                     drain_q[p][q][t].im == drain_reference($past(proj_q[p][q].im, 2), t)),
+                    clk_i, rst_ni)
         `WSC_ASSERT(a_drain_no_wrap,
                     drain_q[p][q][t].re != ACC_WRAP && drain_q[p][q][t].im != ACC_WRAP, clk_i,
                     rst_ni)
