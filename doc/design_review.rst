@@ -253,7 +253,10 @@ run that covers it. A finding whose test does not exist yet says so.
        ``Re(h1_p*h0_p^H)/|h0_p|^2``, from the sums ``H0`` and ``H1`` of the
        tap monitor, which serves both. ADAPT.LEAK has a non-zero reset
        value, chosen by measurement so that the part outside the signal
-       band decays while the accuracy and tracking targets hold. The
+       band decays while the accuracy and tracking targets hold, and the
+       leakage takes only the out-of-band mode of each tap row, the
+       (T-1)-th difference along the taps, so that it leaves the signal
+       band to the gradient in every format. The
        testbench checks the centre-tap invariant, ``8*|det|^2 > P0*P1``,
        in every clock of SEQ_TRACK.
      - The invariant check of the scoreboard in every top-level test that

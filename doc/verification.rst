@@ -1126,8 +1126,8 @@ property of two clocks compares the clock with the one before.
        and saturated symmetrically
    * - leak_exact_a
      - increment_sat
-     - the leakage is the accumulator divided by 2^LEAK, truncated toward
-       zero, and zero for a LEAK of 0
+     - the leakage is the drain of the accumulator divided by 2^LEAK,
+       truncated toward zero, and zero for a LEAK of 0
    * - net_exact_a
      - increment_sat
      - the shifted gradient less the leakage is computed without a wrap
@@ -1254,9 +1254,10 @@ runs of this revision                          (skew_shift), bound 1/8, never   
                                                crossed
 =============================================  ====================================  ==================
 
-The monitor figures of this revision were measured on the layout build in
-the team simulator: the CI points by ``monitors`` and ``monitors_dgd`` with
-ADAPT.LEAK at its reset value of 13, and the points of the same tests with
+The monitor figures above were measured on the layout build in the team
+simulator before the leakage took the out-of-band mode alone: the CI points
+by ``monitors`` and ``monitors_dgd`` with the former leakage of 2^-13 of
+every accumulator, and the points of the same tests with
 ``+MON_FULL=1`` (the runs that ``make monitors-long`` makes in Verilator)
 with ADAPT.LEAK at 0, before its reset value changed, up to the 16-QAM
 points. Neither was run in Verilator, and the full set not on the product
@@ -1270,10 +1271,28 @@ symbol, lie within them too. The known-issues list keeps these tests until
 they pass in Verilator as well.
 
 The acquisition, accuracy and tracking figures above were measured on the
-RTL before the in-band tap monitor and the reset leakage of 13, and ``make
-acquire``, ``make accuracy`` and ``make tracking`` were not run on this
-revision. The double-precision model with the same leakage is given in
-section 14.1 of the microarchitecture (``make leak-sweep``).
+RTL before the in-band tap monitor and before the leakage took the
+out-of-band mode alone, and ``make acquire``, ``make accuracy`` and ``make
+tracking`` were not run on this revision. The double-precision model with
+the same leakage is given in section 14.1 of the microarchitecture (``make
+leak-sweep`` and ``make leak-sweep-qam64``).
+
+With the leakage of the out-of-band mode, these top-level tests were run in
+Verilator on both builds: acquire_easy, monitors, monitors_dgd, the dpc
+tests, phase_alarm (whole, and its 64-QAM part with ``+ALARM_FORMAT=2``),
+acquire_qam64 and the skew tests, with the unit tests of the gradient
+engine. Every one passes except dpc_false_caught on the layout build, whose
+staged 64-QAM false lock returns to the true lock within four frames (a
+known issue). acquire_qam64 reaches SEQ_TRACK after 26,160 symbols with a
+BER of 3.25e-3 against its bound of 3.43e-3 on the layout build, and after
+27,920 symbols with 3.31e-3 against 3.96e-3 on the product build. The
+product run of monitors_dgd reads 1.181 symbol for 1 symbol of DGD at
+45 degrees against its bound of 1.214 (1.164 with ``+LEAK=0``). The least
+centre-tap ratio in SEQ_TRACK of the layout runs is 0.885 (monitors). Of
+these tests, the team simulator ran the layout build's acquire_easy,
+dpc_phase_wrong, dpc_false_caught, phase_alarm (both), acquire_qam64 and
+skew_shift and the adapt loop_timing and random tests, with the same
+outcomes, and nothing else of the product build or of ``make test``.
 
 The target runs ran once each on the RTL of the revision before, in
 Verilator on the product build, and not in the team simulator or on the

@@ -54,7 +54,8 @@ later. An 800G-class DSP instantiates it eight times per receiver.
   recovery inside the adaptation loop.
 - Gradient engine with four selected symbols per block by a programmable
   pattern, a gain per mode from 2^-2 to 2^-12 (the blind gain one step
-  lower in 64-QAM), leakage of 2^-13 at reset, symmetric saturation
+  lower in 64-QAM), leakage of the out-of-band mode of each tap row
+  (2^-10 at reset), symmetric saturation
   everywhere, and atomic coefficient operations (load, re-initialization
   with the first row centred, rotation, and a shift of each row by its own
   even number of T/2 positions) with 6-bit epochs, cancellation and a
@@ -171,8 +172,8 @@ does not hold starts first.
 The following targets are not part of `make ci`: the target runs
 `make acquire`, `make acquire-qam64`, `make accuracy`, `make tracking` and
 `make phase-alarm`, the monitor sweep `make monitors-long`, the gain sweep
-`make gain-sweep`, the leakage sweeps `make leak-sweep` and
-`make leak-sweep-qam64`, the 64-QAM
+`make gain-sweep`, the leakage sweeps `make leak-sweep`,
+`make leak-sweep-qam64` and `make leak-rules-qam64`, the 64-QAM
 acquisition run `make algo-acquire-qam64` and the false-lock analysis
 `make dpc-false-lock` of the double-precision model, `make synth` and
 `make synth-layout`, which
@@ -197,11 +198,11 @@ of this revision unless the row says otherwise.
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
 | Centre-tap matrix in tracking | never near singular | 8 \|det\|^2 above the product of the row powers in every clock of SEQ_TRACK of every top-level test and target run, except after the software loads of sets off the centre tap in `load_offcentre` and `los_loads`; least ratio 0.93 in `make tracking` | `make test`, `make tracking` |
 | Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `format_outage`, `format_tracking`, `commit_lock`, `commit_los`); a next-boundary commit pending over a loss lands at the first boundary that the pilots confirm after it (`commit_boundary`), so frames that the far end sent in the new format during the loss are demapped in the old one (known issue) | `make test` |
-| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 99 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,364 symbols; the miss (channel 5) was still hunting at 50,000 symbols; product build, ADAPT.LEAK 13 | `make acquire` |
-| Acquisition of 64-QAM at its BER 1e-3 SNR, 100 channels | none specified | 0 of the first 19 channels (14 still hunting for frame lock, 5 tracking late or with errors), run stopped there; product build | `make acquire-qam64` |
-| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.31 dB (0.06 dB), 16-QAM 17.81 dB against 17.74 dB (0.07 dB), product build, ADAPT.LEAK 13 | `make accuracy` |
-| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.12 dB (17.14 dB still, 17.26 dB rotating), product build, ADAPT.LEAK 13 | `make tracking` |
-| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM fails in both builds in Verilator (known issue) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
+| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 99 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,364 symbols; the miss (channel 5) was still hunting at 50,000 symbols; product build, former leakage of 2^-13 of every accumulator, not run with the present leakage | `make acquire` |
+| Acquisition of 64-QAM at its BER 1e-3 SNR, 100 channels | none specified | 0 of the first 19 channels (14 still hunting for frame lock, 5 tracking late or with errors), run stopped there; product build, former leakage of 2^-13 of every accumulator; not run with the present leakage | `make acquire-qam64` |
+| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.31 dB (0.06 dB), 16-QAM 17.81 dB against 17.74 dB (0.07 dB), product build, former leakage of 2^-13 of every accumulator, not run with the present leakage | `make accuracy` |
+| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.12 dB (17.14 dB still, 17.26 dB rotating), product build, former leakage of 2^-13 of every accumulator, not run with the present leakage | `make tracking` |
+| BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM in both builds in Verilator with the present leakage (layout 3.25e-3 against the bound 3.43e-3, product 3.31e-3 against 3.96e-3) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | `acq_slips` passes in both builds | `make test` |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL and DGD from the in-band response within the derived bounds in `monitors` and `monitors_dgd`, whose bounds carry a gradient-noise term added after the first measurement; every channel point of `make monitors-long` not run | `make test` |
 | Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.5 % of lines and 95.2 % of branches, layout build 96.4 % and 95.2 %, from the passing Verilator runs only; all 57 cover points of the test plan hit in both builds | `make coverage` |
@@ -236,16 +237,14 @@ Every test, cover point and weakness below stands, with its reason, in
   between units are not laid out, no path across a unit boundary is timed
   whole, and one port clock latency serves both corners. The routed
   netlist of the carrier recovery is not proved equal to its RTL.
-- 64-QAM does not acquire with the reset configuration. ADAPT.LEAK 13,
-  chosen on 16-QAM alone, weighs twice as much against the 64-QAM blind
-  gain: `make leak-sweep-qam64` (double-precision model, 100 channels at
-  S = 16) acquires none with the reset value and 68 with no leakage, and
-  no value of the sweep serves 64-QAM while keeping the centre-tap
-  invariant. `acquire_qam64` on both builds, `dpc_false_caught` (whose
-  staged 64-QAM false lock is not held) and the 64-QAM part of
-  `phase_alarm` fail with the reset value and pass with `+LEAK=0`.
-  `make acquire-qam64` tracked none of its first 19 channels. The coarse
-  frequency estimate of 64-QAM rests on about two pairs per window.
+- 64-QAM acquisition is not specified and not complete. With the reset
+  leakage, which takes only the out-of-band mode of each tap row,
+  `make leak-sweep-qam64` (double-precision model, no offset) acquires 74
+  of 100 channels at S = 16 and 32 of 40 at S = 4, against 68 and 31
+  without leakage. The former leakage of 2^-13 of every accumulator
+  acquired none, because the weak 64-QAM blind gradient could not hold
+  the gain and the upper signal band against it. The coarse frequency
+  estimate of 64-QAM rests on about two pairs per window.
 - A next-boundary commit that is pending when a loss of signal with frame
   lock begins applies at the first boundary that the pilots confirm after
   the loss. When the far end switched format during the loss, the slice
@@ -259,13 +258,15 @@ Every test, cover point and weakness below stands, with its reason, in
   derived, so the QPSK limit lies 6.3 measured deviations from its noise on
   the product build, about one false alarm every 14 minutes of QPSK
   tracking at its BER 1e-3 SNR. `make phase-alarm` has not been run.
-- With ADAPT.LEAK 13 the part of the centre-tap start outside the signal
-  band falls to about half its power by 50,000 symbols at S = 16 (below a
-  tenth at S = 4), and the double-precision model acquires 98 of 100
-  16-QAM channels, the requirement's floor. With that leakage
-  `dpc_phase_wrong` on the layout build ends 3.1 degrees apart after its
-  search, above its bound of 3 degrees, and passes with `+LEAK=0`; why the
-  leakage leaves the 16-QAM set a degree off is not traced.
+- With the reset leakage the part of the centre-tap start outside the
+  signal band falls below a tenth of its power by symbol 15,840 at S = 16
+  and 6,964 at S = 4 (medians of `make leak-sweep`, 16-QAM). At S = 4 the
+  response at the symbol rate then settles near a quarter, because the
+  seven taps hold modes near the symbol rate that do not leak; the least
+  centre-tap ratio in tracking stays above 0.89 in the sweeps. The staged
+  64-QAM false lock of `dpc_false_caught` on the layout build returns to
+  the true lock within four frames with the reset leakage and is held
+  with `+LEAK=0`.
 - `make monitors-long` has not been run on this revision, and the product
   build finds no duplicate-polarization start reached by CMA (`dup_cma`).
 - The frequency bench's coarse pull-in of a 67 MHz step misses the bound
