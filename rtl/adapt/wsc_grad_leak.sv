@@ -23,7 +23,7 @@ module wsc_grad_leak
 
   // Tap t weighs C(T-1, t) with the sign of (-1)^(t-c), so the projection is
   // the (T-1)-th difference of the taps: zero at DC and at every low-order
-  // slope, and all but a thousandth of its energy outside the signal band
+  // slope, and nearly all of its energy outside the signal band
   localparam int unsigned CENTRE = (T - 1) / 2;
 
   function automatic int unsigned binomial(int unsigned n, int unsigned k);
@@ -57,10 +57,17 @@ module wsc_grad_leak
   localparam int unsigned PROJ_ROWS = projection_rows();
   localparam int unsigned DRAIN_ROWS = WEIGHT_W + 1;
 
+  // Both sums take the one width of the projection, because the formal
+  // reader fails on two specializations of a class function in a module;
+  // the drain keeps its low ACC_W bits, which a sum modulo 2^ACC_W leaves
+  // exact
   typedef wsc_carry_save#(PROJ_W, PROJ_ROWS)::save_t proj_save_t;
   typedef wsc_carry_save#(PROJ_W, PROJ_ROWS)::rows_t proj_rows_t;
-  typedef wsc_carry_save#(ACC_W, DRAIN_ROWS)::save_t drain_save_t;
-  typedef wsc_carry_save#(ACC_W, DRAIN_ROWS)::rows_t drain_rows_t;
+
+  typedef struct packed {
+    logic [ACC_W-1:0] sum;
+    logic [ACC_W-1:0] carry;
+  } drain_save_t;
 
   typedef struct packed {
     proj_save_t re;
@@ -143,20 +150,22 @@ module wsc_grad_leak
   // ===========================================================================
 
   function automatic drain_save_t drain_of(logic signed [LEVEL_W-1:0] level, int unsigned t);
-    drain_rows_t rows;
+    proj_rows_t rows;
     int unsigned count;
-    logic signed [ACC_W-1:0] value;
+    logic signed [PROJ_W-1:0] value;
+    proj_save_t partial;
     rows  = '0;
     count = 0;
-    value = ACC_W'(level);
+    value = PROJ_W'(level);
     for (int unsigned k = 0; k < WEIGHT_W; k++) begin
       if ((binomial(T - 1, t) & (1 << k)) != 0) begin
         rows[count] = weight_negative(t) ? ~(value <<< k) : (value <<< k);
         count = count + 1;
       end
     end
-    rows[count] = weight_negative(t) ? ACC_W'(count) : '0;
-    return wsc_carry_save#(ACC_W, DRAIN_ROWS)::tree(rows, count + 1);
+    rows[count] = weight_negative(t) ? PROJ_W'(count) : '0;
+    partial = wsc_carry_save#(PROJ_W, PROJ_ROWS)::tree(rows, count + 1);
+    return '{sum: partial.sum[ACC_W-1:0], carry: partial.carry[ACC_W-1:0]};
   endfunction
 
   always_comb begin
@@ -174,10 +183,10 @@ module wsc_grad_leak
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < HALF; t++) begin
-          drain_d[p][q][t].re = wsc_adder#(ACC_W)::prefix_add(part_q[p][q][t].re.sum,
-                                                              part_q[p][q][t].re.carry);
-          drain_d[p][q][t].im = wsc_adder#(ACC_W)::prefix_add(part_q[p][q][t].im.sum,
-                                                              part_q[p][q][t].im.carry);
+          drain_d[p][q][t].re = ACC_W'(wsc_adder#(PROJ_W)::prefix_add(
+              PROJ_W'(part_q[p][q][t].re.sum), PROJ_W'(part_q[p][q][t].re.carry)));
+          drain_d[p][q][t].im = ACC_W'(wsc_adder#(PROJ_W)::prefix_add(
+              PROJ_W'(part_q[p][q][t].im.sum), PROJ_W'(part_q[p][q][t].im.carry)));
         end
       end
     end
@@ -230,7 +239,7 @@ module wsc_grad_leak
   `WSC_ASSERT_STATIC(g_taps_odd, T >= 5 && T % 2 == 1 && T <= 11)
   `WSC_ASSERT_STATIC(g_dc_free, weight_sum() == 0)
   `WSC_ASSERT_STATIC(g_peak_not_pow2, (1 << $clog2(WEIGHT_PEAK)) != WEIGHT_PEAK)
-  `WSC_ASSERT_STATIC(g_rows_fit, DRAIN_ROWS >= 2 && PROJ_ROWS >= 3)
+  `WSC_ASSERT_STATIC(g_rows_fit, DRAIN_ROWS >= 2 && PROJ_ROWS >= DRAIN_ROWS)
 
 `ifndef SYNTHESIS
   // Plain products and sums, against which the carry-save forms are checked
