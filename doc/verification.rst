@@ -1293,6 +1293,10 @@ these tests, the team simulator ran the layout build's acquire_easy,
 dpc_phase_wrong, dpc_false_caught, phase_alarm (both), acquire_qam64 and
 skew_shift and the adapt loop_timing and random tests, with the same
 outcomes, and nothing else of the product build or of ``make test``.
+``make acquire`` tracks 98 of 100 16-QAM channels within 50,000 symbols
+on the product build in Verilator (mean 29,353 symbols, least centre-tap
+ratio 0.949), the requirement's floor, and ``make acquire-qam64`` 42 of
+100 64-QAM channels (a known weakness, no figure is specified).
 
 The target runs ran once each on the RTL of the revision before, in
 Verilator on the product build, and not in the team simulator or on the
