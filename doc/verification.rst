@@ -1272,8 +1272,8 @@ they pass in Verilator as well.
 
 The acquisition, accuracy and tracking figures above were measured on the
 RTL before the in-band tap monitor and before the leakage took the
-out-of-band mode alone, and ``make acquire``, ``make accuracy`` and ``make
-tracking`` were not run on this revision. The double-precision model with
+out-of-band mode alone, and ``make accuracy`` and ``make tracking`` were not
+run on this revision (``make acquire`` is given below). The double-precision model with
 the same leakage is given in section 14.1 of the microarchitecture (``make
 leak-sweep`` and ``make leak-sweep-qam64``).
 
