@@ -42,9 +42,24 @@ package wsc_mon_arith_pkg;
   // Magnitude and leading one
   // ===========================================================================
 
+  // Negation when negative is set. A negation keeps the bits up to the
+  // lowest set one and inverts those above it, so each bit takes an OR of
+  // the bits below in place of the ripple-carry chain that synthesis builds
+  // for a minus sign.
+  function automatic logic [MON_MAG_W-1:0] negate_if(logic [MON_MAG_W-1:0] value, logic negative);
+    logic [MON_MAG_W-1:0] any_set;
+    any_set = value;
+    for (int span = 1; span < MON_MAG_W; span = 2 * span) begin
+      for (int i = MON_MAG_W - 1; i >= span; i--) begin
+        any_set[i] = any_set[i] | any_set[i-span];
+      end
+    end
+    return value ^ ({any_set[MON_MAG_W-2:0], 1'b0} & {MON_MAG_W{negative}});
+  endfunction
+
   // The most negative value of a width keeps its bit pattern, as at that width
   function automatic logic [MON_MAG_W-1:0] magnitude(logic signed [MON_MAG_W-1:0] value);
-    return value[MON_MAG_W-1] ? MON_MAG_W'(-value) : MON_MAG_W'(value);
+    return negate_if(value, value[MON_MAG_W-1]);
   endfunction
 
   function automatic logic [MON_MSB_W-1:0] msb_of(logic [MON_MAG_W-1:0] value);

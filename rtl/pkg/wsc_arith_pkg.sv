@@ -32,6 +32,25 @@ package wsc_arith_pkg;
       return a ^ b ^ {generate_bits[W-2:0], 1'b0};
     endfunction
 
+    // a - b as a + ~b + 1, with the carry into bit 0 taken into its
+    // generate bit
+    static function automatic logic [W-1:0] prefix_subtract(logic [W-1:0] a, logic [W-1:0] b);
+      logic [W-1:0] inverted;
+      logic [W-1:0] generate_bits;
+      logic [W-1:0] propagate_bits;
+      inverted          = ~b;
+      generate_bits     = a & inverted;
+      propagate_bits    = a ^ inverted;
+      generate_bits[0]  = generate_bits[0] | propagate_bits[0];
+      for (int span = 1; span < W; span = 2 * span) begin
+        for (int i = W - 1; i >= span; i--) begin
+          generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+          propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+        end
+      end
+      return a ^ inverted ^ {generate_bits[W-2:0], 1'b1};
+    endfunction
+
     // Carry select at LOW_W: the upper part is summed for both carries of
     // the lower part
     static function automatic logic [W-1:0] select_add(logic [W-1:0] a, logic [W-1:0] b);
@@ -119,6 +138,44 @@ package wsc_arith_pkg;
         end
       end
       return '{sum: level[0], carry: level[1]};
+    endfunction
+
+  endclass
+
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+
+  // Signed product as one row of a per bit of b, summed in carry-save form
+  // and one parallel-prefix carry chain. Synthesis ends a product written
+  // with a star in a ripple-carry adder, which misses the clock at 16 bits.
+  // The sign bit of b has negative weight, so its row enters as ~row + 1.
+  virtual class wsc_multiplier #(
+      int unsigned A_W = 16,
+      int unsigned B_W = 16,
+      int unsigned W   = A_W + B_W
+  );
+
+    typedef logic [B_W:0][W-1:0] rows_t;
+    typedef wsc_carry_save#(W, B_W + 1)::save_t save_t;
+
+    // The product in carry-save form, for a unit that registers it there
+    // and adds the two rows in its next stage
+    static function automatic save_t partial(logic signed [A_W-1:0] a, logic signed [B_W-1:0] b);
+      rows_t rows;
+      for (int j = 0; j < B_W; j++) begin
+        rows[j] = b[j] ? W'(a) << j : '0;
+      end
+      rows[B_W-1] = ~rows[B_W-1];
+      rows[B_W]   = W'(1);
+      return wsc_carry_save#(W, B_W + 1)::tree(rows, B_W + 1);
+    endfunction
+
+    static function automatic logic signed [W-1:0] product(logic signed [A_W-1:0] a,
+                                                           logic signed [B_W-1:0] b);
+      save_t rows;
+      rows = partial(a, b);
+      return wsc_adder#(W)::prefix_add(rows.sum, rows.carry);
     endfunction
 
   endclass
