@@ -182,6 +182,7 @@ struct wsc_pilot {
   jrec_t          j4;
   jrec_t          j5;
   jrec_t          j6;
+  jrec_t          j7;
   int             wrong_data;
   int             phase_ok;
 };
@@ -881,22 +882,23 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
   memset(&rec, 0, sizeof(rec));
   hunt_now = u->hunt;
 
-  /* J6: decision of the window result of four clocks ago */
-  if (u->j6.clear) {
+  /* J7: decision of the window result of five clocks ago */
+  if (u->j7.clear) {
     u->wrong_data = 0;
     u->phase_ok   = 0;
   }
-  if (u->j6.valid) {
-    int phase_bad = u->j6.excess > u->j6.limit;
+  if (u->j7.valid) {
+    int phase_bad = u->j7.excess > u->j7.limit;
 
-    u->wrong_data = u->j6.err_bad || phase_bad;
+    u->wrong_data = u->j7.err_bad || phase_bad;
     u->phase_ok   = !phase_bad;
     if (u->wrong_data) {
       next.events.wrong = 1;
     }
   }
 
-  /* J5: threshold products */
+  /* J6: threshold products */
+  u->j7 = u->j6;
   u->j6 = u->j5;
   if (u->j6.valid) {
     u->j6.limit  = u->j6.scale * u->j6.dot;

@@ -7,6 +7,7 @@
 module wsc_pilot_check
   import wsc_pkg::*;
   import wsc_pilot_pkg::*;
+  import wsc_arith_pkg::*;
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -43,20 +44,13 @@ module wsc_pilot_check
   localparam int unsigned PRODUCT_W = 2 * OPERAND_W;
   localparam int unsigned CROSS_W = PRODUCT_W + 1;
   localparam int unsigned BYTE_W = 8;
-  localparam int unsigned PART_W = OPERAND_W + BYTE_W + 1;
-  localparam int unsigned SCALE_LOW_W = 5;
-  localparam int unsigned SCALE_HIGH_W = THRESH_W + 1 - SCALE_LOW_W;
-  localparam int unsigned LIMIT_LOW_W = CROSS_W + SCALE_LOW_W + 1;
-  localparam int unsigned LIMIT_HIGH_W = CROSS_W + SCALE_HIGH_W + 1;
-  localparam int unsigned LIMIT_W = CROSS_W + THRESH_W + 2;
+  localparam int unsigned LIMIT_W = CROSS_W + THRESH_W + 3;
   localparam int unsigned KNOWN_PILOTS = FRAME_PILOTS - NUMBER_PILOTS;
 
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [OPERAND_W-1:0] operand_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CROSS_W-1:0] cross_t;
-  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [LIMIT_W-1:0] limit_t;
 
   // ===========================================================================
@@ -179,8 +173,8 @@ module wsc_pilot_check
 
       if (term_pilot_q) begin
         for (int o = 0; o < NUM_POL; o++) begin
-          diff_sum_d[o] = diff_sum_d[o] + SUM_W'(diff_q[o]);
-          span_sum_d[o] = span_sum_d[o] + SUM_W'(span_q[o]);
+          diff_sum_d[o] = wsc_adder#(SUM_W)::prefix_add(diff_sum_d[o], SUM_W'(diff_q[o]));
+          span_sum_d[o] = wsc_adder#(SUM_W)::prefix_add(span_sum_d[o], SUM_W'(span_q[o]));
         end
         errors_d = errors_d + ERRORS_W'(term_errors_q);
       end
@@ -238,12 +232,15 @@ module wsc_pilot_check
   format_e product_format_q;
   logic [ERRORS_W-1:0] product_errors_q;
 
-  // Each product is formed as two parts, split at the low byte of its second
-  // operand, and the next stage adds them into its own sums. A whole
-  // 16-by-16 product does not fit in the clock.
+  // Each product is formed in carry-save form as two halves, split at the
+  // low byte of its second operand, and the next stage adds the four rows.
+  // A whole 16-by-16 product does not fit in the clock.
+  typedef wsc_multiplier#(OPERAND_W, BYTE_W + 1, CROSS_W)::save_t low_save_t;
+  typedef wsc_multiplier#(OPERAND_W, BYTE_W, CROSS_W)::save_t high_save_t;
+
   typedef struct packed {
-    part_t low;
-    part_t high;
+    low_save_t  low;
+    high_save_t high;
   } parts_t;
 
   parts_t cross_first_d, cross_first_q;
@@ -253,13 +250,18 @@ module wsc_pilot_check
 
   function automatic parts_t split_product(operand_t x, operand_t y);
     parts_t parts;
-    parts.low  = PART_W'(x * $signed({1'b0, y[BYTE_W-1:0]}));
-    parts.high = PART_W'(x * $signed(y[OPERAND_W-1:BYTE_W]));
+    parts.low  = wsc_multiplier#(OPERAND_W, BYTE_W + 1, CROSS_W)::partial(x, {1'b0, y[BYTE_W-1:0]});
+    parts.high = wsc_multiplier#(OPERAND_W, BYTE_W, CROSS_W)::partial(x, y[OPERAND_W-1:BYTE_W]);
     return parts;
   endfunction
 
   function automatic cross_t whole(parts_t parts);
-    return cross_t'(parts.low) + (cross_t'(parts.high) <<< BYTE_W);
+    logic [3:0][CROSS_W-1:0] rows;
+    wsc_carry_save#(CROSS_W, 4)::save_t partial;
+    rows    = {parts.high.carry << BYTE_W, parts.high.sum << BYTE_W, parts.low.carry,
+               parts.low.sum};
+    partial = wsc_carry_save#(CROSS_W, 4)::tree(rows, 4);
+    return wsc_adder#(CROSS_W)::prefix_add(partial.sum, partial.carry);
   endfunction
 
   always_comb begin
@@ -302,24 +304,17 @@ module wsc_pilot_check
   end
 
   // ===========================================================================
-  // Cross and dot terms
+  // Whole products and thresholds
   // ===========================================================================
 
-  logic cross_judge_q;
-  logic cross_wipe_q;
-  logic cross_error_bad_q;
+  logic whole_judge_q;
+  logic whole_wipe_q;
+  logic whole_error_bad_q;
   logic [THRESH_W:0] scale_d, scale_q;
-  cross_t cross_up, cross_down;
-  cross_t cross_d, cross_q;
-  cross_t dot_d, dot_q;
-
-  // Both differences in parallel, so the magnitude is a select
-  always_comb begin
-    cross_up   = whole(cross_first_q) - whole(cross_second_q);
-    cross_down = whole(cross_second_q) - whole(cross_first_q);
-    cross_d    = cross_up < 0 ? cross_down : cross_up;
-    dot_d      = whole(dot_span_q) + whole(dot_diff_q);
-  end
+  cross_t cross_first_whole_q;
+  cross_t cross_second_whole_q;
+  cross_t dot_span_whole_q;
+  cross_t dot_diff_whole_q;
 
   // QPSK pilots are the noisiest and QPSK has no DPC false lock short of a
   // quarter turn, so its limit is twice the threshold. The format is that
@@ -327,6 +322,47 @@ module wsc_pilot_check
   always_comb begin
     scale_d = (product_format_q == FMT_QPSK) ? {cfg_i.pilot_phase_thresh, 1'b0}
                                              : {1'b0, cfg_i.pilot_phase_thresh};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_judge_q     <= 1'b0;
+      whole_wipe_q      <= 1'b0;
+      whole_error_bad_q <= 1'b0;
+    end else if (clear_i) begin
+      whole_judge_q     <= 1'b0;
+      whole_wipe_q      <= 1'b0;
+      whole_error_bad_q <= 1'b0;
+    end else begin
+      whole_judge_q     <= product_judge_q;
+      whole_wipe_q      <= product_wipe_q;
+      whole_error_bad_q <= THRESH_W'(product_errors_q) > cfg_i.pilot_err_thresh;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cross_first_whole_q  <= whole(cross_first_q);
+    cross_second_whole_q <= whole(cross_second_q);
+    dot_span_whole_q     <= whole(dot_span_q);
+    dot_diff_whole_q     <= whole(dot_diff_q);
+    scale_q              <= scale_d;
+  end
+
+  // ===========================================================================
+  // Cross and dot terms
+  // ===========================================================================
+
+  logic cross_judge_q;
+  logic cross_wipe_q;
+  logic cross_error_bad_q;
+  logic [THRESH_W:0] cross_scale_q;
+  cross_t cross_d, cross_q;
+  cross_t dot_d, dot_q;
+
+  // The cross term keeps its sign, and the compare tests both signs
+  always_comb begin
+    cross_d = wsc_adder#(CROSS_W)::prefix_subtract(cross_first_whole_q, cross_second_whole_q);
+    dot_d   = wsc_adder#(CROSS_W)::prefix_add(dot_span_whole_q, dot_diff_whole_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,16 +375,16 @@ module wsc_pilot_check
       cross_wipe_q      <= 1'b0;
       cross_error_bad_q <= 1'b0;
     end else begin
-      cross_judge_q     <= product_judge_q;
-      cross_wipe_q      <= product_wipe_q;
-      cross_error_bad_q <= THRESH_W'(product_errors_q) > cfg_i.pilot_err_thresh;
+      cross_judge_q     <= whole_judge_q;
+      cross_wipe_q      <= whole_wipe_q;
+      cross_error_bad_q <= whole_error_bad_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cross_q <= cross_d;
-    dot_q   <= dot_d;
-    scale_q <= scale_d;
+    cross_q       <= cross_d;
+    dot_q         <= dot_d;
+    cross_scale_q <= scale_q;
   end
 
   // ===========================================================================
@@ -358,27 +394,17 @@ module wsc_pilot_check
   logic compare_judge_q;
   logic compare_wipe_q;
   logic error_bad_q;
-  // The limit is kept as two products, by the low and the high bits of the
-  // scale, and the compare adds them
-  logic signed [LIMIT_LOW_W-1:0] limit_low_d, limit_low_q;
-  logic signed [LIMIT_HIGH_W-1:0] limit_high_d, limit_high_q;
+
+  // The limit L * u is kept in carry-save form, and the compare adds it to
+  // the negated excess
+  typedef wsc_multiplier#(CROSS_W, THRESH_W + 2, LIMIT_W)::save_t limit_save_t;
+
+  limit_save_t limit_d, limit_q;
   limit_t excess_d, excess_q;
 
-  // Both factors are widened in signed variables of the product width
-  // first, so that a negative dot term is sign-extended in every tool
-  logic signed [LIMIT_LOW_W-1:0] dot_low;
-  logic signed [LIMIT_LOW_W-1:0] scale_low;
-  logic signed [LIMIT_HIGH_W-1:0] dot_high;
-  logic signed [LIMIT_HIGH_W-1:0] scale_high;
-
   always_comb begin
-    dot_low      = {{(LIMIT_LOW_W - CROSS_W) {dot_q[CROSS_W-1]}}, dot_q};
-    dot_high     = {{(LIMIT_HIGH_W - CROSS_W) {dot_q[CROSS_W-1]}}, dot_q};
-    scale_low    = {{(LIMIT_LOW_W - SCALE_LOW_W) {1'b0}}, scale_q[SCALE_LOW_W-1:0]};
-    scale_high   = {{(LIMIT_HIGH_W - SCALE_HIGH_W) {1'b0}}, scale_q[THRESH_W:SCALE_LOW_W]};
-    limit_low_d  = scale_low * dot_low;
-    limit_high_d = scale_high * dot_high;
-    excess_d     = limit_t'(cross_q) <<< PHASE_SHIFT;
+    limit_d  = wsc_multiplier#(CROSS_W, THRESH_W + 2, LIMIT_W)::partial(dot_q, {1'b0, cross_scale_q});
+    excess_d = limit_t'(cross_q) <<< PHASE_SHIFT;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -398,9 +424,8 @@ module wsc_pilot_check
   end
 
   always_ff @(posedge clk_i) begin
-    limit_low_q  <= limit_low_d;
-    limit_high_q <= limit_high_d;
-    excess_q     <= excess_d;
+    limit_q  <= limit_d;
+    excess_q <= excess_d;
   end
 
   // ===========================================================================
@@ -413,14 +438,24 @@ module wsc_pilot_check
   logic ev_wrong_d, ev_wrong_q;
 
   limit_t limit_sum;
+  limit_t margin_above;
+  limit_t margin_below;
+
+  // |v| * 128 > limit when limit - v * 128 or limit + v * 128 is negative.
+  // LIMIT_W holds both sums.
+  function automatic limit_t limit_plus(limit_save_t limit, limit_t term, logic carry_in);
+    logic [3:0][LIMIT_W-1:0] rows;
+    wsc_carry_save#(LIMIT_W, 4)::save_t partial;
+    rows    = {LIMIT_W'(carry_in), term, limit.carry, limit.sum};
+    partial = wsc_carry_save#(LIMIT_W, 4)::tree(rows, 4);
+    return wsc_adder#(LIMIT_W)::prefix_add(partial.sum, partial.carry);
+  endfunction
 
   always_comb begin
-    limit_t limit_low;
-    limit_t limit_high;
-    limit_low    = {{(LIMIT_W - LIMIT_LOW_W) {limit_low_q[LIMIT_LOW_W-1]}}, limit_low_q};
-    limit_high   = {{(LIMIT_W - LIMIT_HIGH_W) {limit_high_q[LIMIT_HIGH_W-1]}}, limit_high_q};
-    limit_sum    = limit_low + (limit_high <<< SCALE_LOW_W);
-    phase_bad    = excess_q > limit_sum;
+    limit_sum    = wsc_adder#(LIMIT_W)::prefix_add(limit_q.sum, limit_q.carry);
+    margin_above = limit_plus(limit_q, ~excess_q, 1'b1);
+    margin_below = limit_plus(limit_q, excess_q, 1'b0);
+    phase_bad    = margin_above[LIMIT_W-1] || margin_below[LIMIT_W-1];
 
     wrong_data_d = wrong_data_q;
     phase_ok_d   = phase_ok_q;
@@ -477,8 +512,11 @@ module wsc_pilot_check
   `WSC_ASSERT(a_mixed_incomplete, term_valid_q && !term_start_q && term_format_last_q != format_q
               |=> !complete_q, clk_i, rst_ni)
   `WSC_ASSERT(a_wrong_event, ev_wrong_q |-> wrong_data_q, clk_i, rst_ni)
-  `WSC_ASSERT(a_cross_positive, cross_judge_q |-> cross_q >= 0, clk_i, rst_ni)
-  `WSC_ASSERT(a_limit_sign, compare_judge_q |-> (limit_sum < 0) == ($past(dot_q) < 0 && $past(scale_q) != '0),
-              clk_i, rst_ni)
+  `WSC_ASSERT(a_phase_exact, compare_judge_q |-> phase_bad == ((excess_q < 0 ? -excess_q : excess_q)
+              > limit_sum), clk_i, rst_ni)
+  `WSC_ASSERT(a_limit_sign, compare_judge_q |-> (limit_sum < 0) == ($past(dot_q) < 0 &&
+              $past(cross_scale_q) != '0), clk_i, rst_ni)
+  `WSC_ASSERT(a_limit_exact, compare_judge_q |-> limit_sum == $past(limit_t'(dot_q) *
+              limit_t'({1'b0, cross_scale_q})), clk_i, rst_ni)
 
 endmodule
