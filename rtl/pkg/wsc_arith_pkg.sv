@@ -38,10 +38,10 @@ package wsc_arith_pkg;
       logic [W-1:0] inverted;
       logic [W-1:0] generate_bits;
       logic [W-1:0] propagate_bits;
-      inverted          = ~b;
-      generate_bits     = a & inverted;
-      propagate_bits    = a ^ inverted;
-      generate_bits[0]  = generate_bits[0] | propagate_bits[0];
+      inverted         = ~b;
+      generate_bits    = a & inverted;
+      propagate_bits   = a ^ inverted;
+      generate_bits[0] = generate_bits[0] | propagate_bits[0];
       for (int span = 1; span < W; span = 2 * span) begin
         for (int i = W - 1; i >= span; i--) begin
           generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
@@ -149,7 +149,10 @@ package wsc_arith_pkg;
   // Signed product as one row of a per bit of b, summed in carry-save form
   // and one parallel-prefix carry chain. Synthesis ends a product written
   // with a star in a ripple-carry adder, which misses the clock at 16 bits.
-  // The sign bit of b has negative weight, so its row enters as ~row + 1.
+  // Each row is kept to the width of a with the sign bit of its multiple
+  // inverted, and one constant row makes up for the inversions, so that no
+  // row is sign-extended. The sign bit of b has negative weight, so its row
+  // inverts the other bits instead.
   virtual class wsc_multiplier #(
       int unsigned A_W = 16,
       int unsigned B_W = 16,
@@ -159,15 +162,25 @@ package wsc_arith_pkg;
     typedef logic [B_W:0][W-1:0] rows_t;
     typedef wsc_carry_save#(W, B_W + 1)::save_t save_t;
 
+    // -2^(A_W-1) * (2^B_W - 1) + 2^(B_W-1), modulo 2^W
+    localparam logic [W-1:0] CORRECTION = W'((W'(1) << (B_W - 1)) -
+                                             (((W'(1) << B_W) - W'(1)) << (A_W - 1)));
+
     // The product in carry-save form, for a unit that registers it there
     // and adds the two rows in its next stage
     static function automatic save_t partial(logic signed [A_W-1:0] a, logic signed [B_W-1:0] b);
-      rows_t rows;
+      rows_t          rows;
+      logic [A_W-1:0] multiple;
       for (int j = 0; j < B_W; j++) begin
-        rows[j] = b[j] ? W'(a) << j : '0;
+        multiple = b[j] ? a : '0;
+        if (j < B_W - 1) begin
+          multiple[A_W-1] = ~multiple[A_W-1];
+        end else begin
+          multiple[A_W-2:0] = ~multiple[A_W-2:0];
+        end
+        rows[j] = W'(multiple) << j;
       end
-      rows[B_W-1] = ~rows[B_W-1];
-      rows[B_W]   = W'(1);
+      rows[B_W] = CORRECTION;
       return wsc_carry_save#(W, B_W + 1)::tree(rows, B_W + 1);
     endfunction
 
@@ -176,6 +189,31 @@ package wsc_arith_pkg;
       save_t rows;
       rows = partial(a, b);
       return wsc_adder#(W)::prefix_add(rows.sum, rows.carry);
+    endfunction
+
+  endclass
+
+  // Square of an unsigned value: the bits on the diagonal in one row, and
+  // each product of two different bits once, doubled, so that no partial
+  // product appears twice. Summed in carry-save form like a product.
+  virtual class wsc_squarer #(
+      int unsigned A_W = 8,
+      int unsigned W   = 2 * A_W
+  );
+
+    typedef logic [A_W-1:0][W-1:0] rows_t;
+    typedef wsc_carry_save#(W, A_W)::save_t save_t;
+
+    static function automatic save_t partial(logic [A_W-1:0] a);
+      rows_t rows;
+      rows = '0;
+      for (int i = 0; i < A_W; i++) begin
+        rows[0][2*i] = a[i];
+      end
+      for (int i = 0; i + 1 < A_W; i++) begin
+        rows[i+1] = a[i] ? W'(a >> (i + 1)) << (2 * i + 2) : '0;
+      end
+      return wsc_carry_save#(W, A_W)::tree(rows, A_W);
     endfunction
 
   endclass
