@@ -257,9 +257,8 @@ module wsc_pilot_check
 
   function automatic cross_t whole(parts_t parts);
     logic [3:0][CROSS_W-1:0] rows;
-    wsc_carry_save#(CROSS_W, 4)::save_t partial;
-    rows    = {parts.high.carry << BYTE_W, parts.high.sum << BYTE_W, parts.low.carry,
-               parts.low.sum};
+    wsc_carry_save #(CROSS_W, 4)::save_t partial;
+    rows = {parts.high.carry << BYTE_W, parts.high.sum << BYTE_W, parts.low.carry, parts.low.sum};
     partial = wsc_carry_save#(CROSS_W, 4)::tree(rows, 4);
     return wsc_adder#(CROSS_W)::prefix_add(partial.sum, partial.carry);
   endfunction
@@ -403,7 +402,8 @@ module wsc_pilot_check
   limit_t excess_d, excess_q;
 
   always_comb begin
-    limit_d  = wsc_multiplier#(CROSS_W, THRESH_W + 2, LIMIT_W)::partial(dot_q, {1'b0, cross_scale_q});
+    limit_d =
+        wsc_multiplier#(CROSS_W, THRESH_W + 2, LIMIT_W)::partial(dot_q, {1'b0, cross_scale_q});
     excess_d = limit_t'(cross_q) <<< PHASE_SHIFT;
   end
 
@@ -445,7 +445,7 @@ module wsc_pilot_check
   // LIMIT_W holds both sums.
   function automatic limit_t limit_plus(limit_save_t limit, limit_t term, logic carry_in);
     logic [3:0][LIMIT_W-1:0] rows;
-    wsc_carry_save#(LIMIT_W, 4)::save_t partial;
+    wsc_carry_save #(LIMIT_W, 4)::save_t partial;
     rows    = {LIMIT_W'(carry_in), term, limit.carry, limit.sum};
     partial = wsc_carry_save#(LIMIT_W, 4)::tree(rows, 4);
     return wsc_adder#(LIMIT_W)::prefix_add(partial.sum, partial.carry);
@@ -512,11 +512,16 @@ module wsc_pilot_check
   `WSC_ASSERT(a_mixed_incomplete, term_valid_q && !term_start_q && term_format_last_q != format_q
               |=> !complete_q, clk_i, rst_ni)
   `WSC_ASSERT(a_wrong_event, ev_wrong_q |-> wrong_data_q, clk_i, rst_ni)
-  `WSC_ASSERT(a_phase_exact, compare_judge_q |-> phase_bad == ((excess_q < 0 ? -excess_q : excess_q)
-              > limit_sum), clk_i, rst_ni)
-  `WSC_ASSERT(a_limit_sign, compare_judge_q |-> (limit_sum < 0) == ($past(dot_q) < 0 &&
-              $past(cross_scale_q) != '0), clk_i, rst_ni)
-  `WSC_ASSERT(a_limit_exact, compare_judge_q |-> limit_sum == $past(limit_t'(dot_q) *
-              limit_t'({1'b0, cross_scale_q})), clk_i, rst_ni)
+  `WSC_ASSERT(a_phase_exact,
+              compare_judge_q |-> phase_bad == ((excess_q < 0 ? -excess_q : excess_q) > limit_sum),
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_limit_sign,
+              compare_judge_q |->
+                  (limit_sum < 0) == ($past(dot_q) < 0 && $past(cross_scale_q) != '0),
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_limit_exact,
+              compare_judge_q |->
+                  limit_sum == $past(limit_t'(dot_q) * limit_t'({1'b0, cross_scale_q})),
+              clk_i, rst_ni)
 
 endmodule
