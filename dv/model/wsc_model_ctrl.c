@@ -379,7 +379,8 @@ static void datapath_reset(wsc_ctrl_t *c)
   c->sing_prev_epoch = 0;
   c->sing_power      = 0;
   c->sing_ref        = 0;
-  for (i = 0; i < 4; i++) {
+  c->sing_fraction   = 0;
+  for (i = 0; i < WSC_SNR_ADD_DELAY; i++) {
     c->snr_rec_valid[i] = 0;
   }
   for (i = 0; i < WSC_NUM_POL; i++) {
@@ -990,10 +991,12 @@ static int sing_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
     c->sing_age++;
     if (!sing_en || epoch != c->sing_epoch) {
       c->sing_busy = 0;
-    } else if (c->sing_age == 24) {
+    } else if (c->sing_age == WSC_SING_DECIDE) {
       decided      = 1;
-      low          = c->sing_power <= (int64_t)drive->cfg.sing_fraction * c->sing_ref * 512;
+      low          = c->sing_power <= (int64_t)c->sing_fraction * c->sing_ref * 512;
       c->sing_busy = 0;
+    } else if (c->sing_age == WSC_SING_FRACTION) {
+      c->sing_fraction = drive->cfg.sing_fraction;
     }
   } else if (sing_en && (view->bank_epoch & (WSC_EPOCH_MODULO - 1)) == epoch) {
     wsc_cplx_t m[WSC_NUM_POL][WSC_NUM_POL];
@@ -1051,7 +1054,7 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
   int i;
 
   if (drive->clear) {
-    for (i = 0; i < 4; i++) {
+    for (i = 0; i < WSC_SNR_ADD_DELAY; i++) {
       c->snr_rec_valid[i] = 0;
     }
     for (p = 0; p < WSC_NUM_POL; p++) {
@@ -1068,7 +1071,6 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
     return;
   }
 
-  /* Result of a window that ended two clocks ago */
   /* Result of the window that ended WSC_SNR_RESULT_DELAY clocks ago */
   {
     int last = WSC_SNR_RESULT_DELAY - 1;
@@ -1089,20 +1091,20 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
     c->snr_result_valid[0] = 0;
   }
 
-  /* The record of the block held three clocks ago is added now; the first
-   * block of a new format restarts the window */
-  if (c->snr_rec_valid[2]) {
-    if (c->snr_rec_format[2] != c->snr_last_format) {
+  /* The record of the block held WSC_SNR_ADD_DELAY clocks ago is added
+   * now; the first block of a new format restarts the window */
+  if (c->snr_rec_valid[WSC_SNR_ADD_DELAY - 1]) {
+    if (c->snr_rec_format[WSC_SNR_ADD_DELAY - 1] != c->snr_last_format) {
       for (p = 0; p < WSC_NUM_POL; p++) {
         c->snr_err[p] = 0;
         c->snr_pow[p] = 0;
       }
       c->snr_count = 0u;
     }
-    c->snr_last_format = c->snr_rec_format[2];
+    c->snr_last_format = c->snr_rec_format[WSC_SNR_ADD_DELAY - 1];
     for (p = 0; p < WSC_NUM_POL; p++) {
-      c->snr_err[p] += c->snr_rec_err[2][p];
-      c->snr_pow[p] += c->snr_rec_pow[2][p];
+      c->snr_err[p] += c->snr_rec_err[WSC_SNR_ADD_DELAY - 1][p];
+      c->snr_pow[p] += c->snr_rec_pow[WSC_SNR_ADD_DELAY - 1][p];
     }
     c->snr_count++;
     if (c->snr_count >= (1u << drive->cfg.snr_window)) {
@@ -1116,7 +1118,7 @@ static void snr_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_
       c->snr_count         = 0u;
     }
   }
-  for (i = 2; i > 0; i--) {
+  for (i = WSC_SNR_ADD_DELAY - 1; i > 0; i--) {
     c->snr_rec_valid[i]  = c->snr_rec_valid[i - 1];
     c->snr_rec_format[i] = c->snr_rec_format[i - 1];
     for (p = 0; p < WSC_NUM_POL; p++) {
@@ -1178,7 +1180,7 @@ static int tap_step(wsc_ctrl_t *c, const wsc_ctrl_view_t *view, const wsc_ctrl_d
   }
   if (c->tap_busy) {
     c->tap_age++;
-    if (c->tap_age == c->taps + 112) {
+    if (c->tap_age == c->taps + WSC_TAP_WRITE) {
       c->tap_busy         = 0;
       c->tap_valid        = c->tap_next.valid;
       c->pdl              = c->tap_next.pdl;

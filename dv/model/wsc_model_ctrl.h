@@ -95,7 +95,18 @@ extern "C" {
 
 /* Clocks from the accumulation of the last block of an SNR window to the
  * clock that holds its result */
-#define WSC_SNR_RESULT_DELAY 4
+#define WSC_SNR_RESULT_DELAY 6
+
+/* Clocks from the input register of the SNR monitor to the window sums */
+#define WSC_SNR_ADD_DELAY 6
+
+/* Clocks after the copy, beyond T, at which the tap monitor writes */
+#define WSC_TAP_WRITE 116
+
+/* Clocks after the copy at which the singularity check takes SING.FRACTION
+ * and decides */
+#define WSC_SING_FRACTION 28
+#define WSC_SING_DECIDE   32
 
 /* Event flag bits */
 enum {
@@ -341,14 +352,15 @@ typedef struct {
   int      sing_prev_epoch;
   int64_t  sing_power;
   int64_t  sing_ref;
+  int      sing_fraction;
 
   /* SNR monitor: block powers by clock of arrival, window sums, result
    * stage */
-  int      snr_rec_valid[4];
-  int      snr_rec_format[4];
+  int      snr_rec_valid[WSC_SNR_ADD_DELAY];
+  int      snr_rec_format[WSC_SNR_ADD_DELAY];
   int      snr_last_format;
-  int64_t  snr_rec_err[4][WSC_NUM_POL];
-  int64_t  snr_rec_pow[4][WSC_NUM_POL];
+  int64_t  snr_rec_err[WSC_SNR_ADD_DELAY][WSC_NUM_POL];
+  int64_t  snr_rec_pow[WSC_SNR_ADD_DELAY][WSC_NUM_POL];
   int64_t  snr_err[WSC_NUM_POL];
   int64_t  snr_pow[WSC_NUM_POL];
   uint32_t snr_count;

@@ -410,7 +410,7 @@
   localparam int DGD_HIGH[2][5] = '{'{154, 384, 629, 881, 1149}, '{309, 537, 880, 958, 1214}};
   localparam real SNR_EXPECTED[3] = '{10.16, 16.53, 22.43};
   localparam real SNR_BOUND = 0.40;
-  localparam int unsigned MON_EVAL_CLOCKS = T + 113;
+  localparam int unsigned MON_EVAL_CLOCKS = T + 117;
 
   // Mean PDL and DGD readings of four evaluations in tracking, after the
   // full acquisition from the centre tap at the format's BER 1e-3 SNR. The

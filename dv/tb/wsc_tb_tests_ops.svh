@@ -10,6 +10,9 @@
   localparam int unsigned PAIR_SWITCH_FORMATS[6] = '{1, 2, 0, 2, 1, 0};
   localparam int unsigned PAIR_SPACING = 3;
   localparam int unsigned PAIR_WINDOW = 5;
+  // Clocks from the slice output of a block to the SNR write of the window
+  // that it ends
+  localparam int unsigned SNR_OUTPUT_LAG = 7;
   localparam int unsigned RUN_SWITCHES = 50;
   localparam int unsigned RUN_SPACING = 2;
   localparam int unsigned HOLD_LOADS = 128;
@@ -161,12 +164,12 @@
       out_clock = cycle;
       expect_switch(changes, lane, to, what);
       writes = snr_writes;
-      while ((snr_writes == writes || snr_write_clock <= out_clock + 1) &&
+      while ((snr_writes == writes || snr_write_clock < out_clock + SNR_OUTPUT_LAG) &&
              cycle < out_clock + 4 * FRAME_BLOCKS) begin
         @(negedge clk);
       end
       check_eq({what, ": clock of the first SNR result after the switch at the output"},
-               snr_write_clock - out_clock, (64'd1 << PAIR_WINDOW) + 1);
+               snr_write_clock - out_clock, (64'd1 << PAIR_WINDOW) - 1 + SNR_OUTPUT_LAG);
       @(posedge clk);
       rd(REG_SNR, data);
       note($sformatf("%s: first full window SNR %0d and %0d quarter dB, scales %0d and %0d", what,

@@ -35,27 +35,31 @@ module wsc_mon_taps
   // Step of each phase, in clocks after the copy
   localparam int unsigned STEP_SLOPE = T + 1;
   localparam int unsigned STEP_CUT_S_OR = T + 2;
-  localparam int unsigned STEP_CUT_S = T + 3;
-  localparam int unsigned STEP_GAIN = T + 4;
-  localparam int unsigned STEP_CUT_H_OR = T + 22;
-  localparam int unsigned STEP_CUT_H = T + 23;
-  localparam int unsigned STEP_MAIN = T + 24;
-  localparam int unsigned STEP_QUOT = T + 42;
-  localparam int unsigned STEP_CUT_B_OR = T + 90;
-  localparam int unsigned STEP_CUT_B = T + 91;
-  localparam int unsigned STEP_TERMS = T + 92;
-  localparam int unsigned STEP_DPROD = T + 92;
-  localparam int unsigned STEP_YPROD = T + 99;
-  localparam int unsigned STEP_DFORM = T + 101;
-  localparam int unsigned STEP_RPROD = T + 101;
-  localparam int unsigned STEP_CUT_D_OR = T + 102;
-  localparam int unsigned STEP_CUT_D = T + 103;
-  localparam int unsigned STEP_ZPROD = T + 104;
-  localparam int unsigned STEP_PARTS = T + 108;
-  localparam int unsigned STEP_LOG = T + 109;
-  localparam int unsigned STEP_RATIO = T + 110;
-  localparam int unsigned STEP_TABLE = T + 111;
-  localparam int unsigned STEP_WRITE = T + 112;
+  localparam int unsigned STEP_CUT_S_SHIFT = T + 3;
+  localparam int unsigned STEP_CUT_S = T + 4;
+  localparam int unsigned STEP_GAIN = T + 5;
+  localparam int unsigned STEP_CUT_H_OR = T + 23;
+  localparam int unsigned STEP_CUT_H_SHIFT = T + 24;
+  localparam int unsigned STEP_CUT_H = T + 25;
+  localparam int unsigned STEP_MAIN = T + 26;
+  localparam int unsigned STEP_QUOT = T + 44;
+  localparam int unsigned STEP_CUT_B_OR = T + 92;
+  localparam int unsigned STEP_CUT_B_SHIFT = T + 93;
+  localparam int unsigned STEP_CUT_B = T + 94;
+  localparam int unsigned STEP_TERMS = T + 95;
+  localparam int unsigned STEP_DPROD = T + 95;
+  localparam int unsigned STEP_YPROD = T + 102;
+  localparam int unsigned STEP_DFORM = T + 104;
+  localparam int unsigned STEP_RPROD = T + 104;
+  localparam int unsigned STEP_CUT_D_OR = T + 105;
+  localparam int unsigned STEP_CUT_D_SHIFT = T + 106;
+  localparam int unsigned STEP_CUT_D = T + 107;
+  localparam int unsigned STEP_ZPROD = T + 108;
+  localparam int unsigned STEP_PARTS = T + 112;
+  localparam int unsigned STEP_LOG = T + 113;
+  localparam int unsigned STEP_RATIO = T + 114;
+  localparam int unsigned STEP_TABLE = T + 115;
+  localparam int unsigned STEP_WRITE = T + 116;
   localparam int unsigned STEP_W = $clog2(STEP_WRITE + 1);
 
   localparam int unsigned GAIN_PRODUCTS = 16;
@@ -64,7 +68,6 @@ module wsc_mon_taps
 
   localparam int unsigned OPERAND_A_W = 17;
   localparam int unsigned MUL_W = 16;
-  localparam int unsigned PROD_W = OPERAND_A_W + MUL_W;
   localparam int unsigned TAP_SUM_W = COEF_W + 4;
   localparam int unsigned MOMENT_W = COEF_W + 8;
   localparam int unsigned SLOPE_W = COEF_W + 6;
@@ -87,6 +90,7 @@ module wsc_mon_taps
   typedef logic signed [FORM_W-1:0] form_t;
   typedef logic signed [QUOT_W-1:0] quot_t;
   typedef logic signed [ROW_DELAY_W-1:0] delay_t;
+  typedef wsc_multiplier#(OPERAND_A_W, MUL_W, TERM_W)::save_t product_save_t;
 
   // Entries [row][column][component], component 0 the real part
   typedef operand_t [NUM_POL-1:0][NUM_POL-1:0][1:0] matrix_t;
@@ -143,9 +147,10 @@ module wsc_mon_taps
   assign start = !busy_q && !clear_i;
   assign write = busy_q && !clear_i && (32'(step_q) == STEP_WRITE);
 
-  function automatic logic at_step(logic [STEP_W-1:0] step, int unsigned value);
-    return 32'(step) == value;
-  endfunction
+  // One bit per step, set while the evaluation is in it, so that each
+  // step's registers load from a flop and not from a decode of the count
+  logic [STEP_WRITE:0] phase_q;
+  logic                summing_q;
 
   function automatic logic in_steps(logic [STEP_W-1:0] step, int unsigned first,
                                     int unsigned count);
@@ -174,6 +179,23 @@ module wsc_mon_taps
     end
   end
 
+  // Steps 1 to T, in which the copy moves up and the running sums add
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q   <= '0;
+      summing_q <= 1'b0;
+    end else if (clear_i || write) begin
+      phase_q   <= '0;
+      summing_q <= 1'b0;
+    end else if (start) begin
+      phase_q   <= (STEP_WRITE + 1)'(2);
+      summing_q <= 1'b1;
+    end else begin
+      phase_q   <= phase_q << 1;
+      summing_q <= summing_q && !phase_q[T];
+    end
+  end
+
   // The copy moves up one tap per step, so the tap being summed always sits
   // at the top and no tap select is needed
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,7 +203,7 @@ module wsc_mon_taps
       bank_q <= '0;
     end else if (start) begin
       bank_q <= active_coef_i;
-    end else if (busy_q && (32'(step_q) <= T)) begin
+    end else if (summing_q) begin
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
           for (int t = T - 1; t > 0; t--) begin
@@ -216,7 +238,7 @@ module wsc_mon_taps
     end else if (start) begin
       sum_q    <= '0;
       moment_q <= '0;
-    end else if (busy_q && (32'(step_q) <= T)) begin
+    end else if (summing_q) begin
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
           sum_q[p][q][0]    <= sum_q[p][q][0] + TAP_SUM_W'(bank_q[p][q][T-1].re);
@@ -225,7 +247,7 @@ module wsc_mon_taps
           moment_q[p][q][1] <= moment_q[p][q][1] + MOMENT_W'(sum_q[p][q][1]);
         end
       end
-    end else if (busy_q && at_step(step_q, STEP_SLOPE)) begin
+    end else if (busy_q && phase_q[STEP_SLOPE]) begin
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
           for (int c = 0; c < 2; c++) begin
@@ -242,7 +264,8 @@ module wsc_mon_taps
   // Cuts
   // ===========================================================================
 
-  // Each cut takes two steps: the OR of the magnitudes, then the shift. A
+  // Each cut takes three steps: the OR of the magnitudes, the shift, then
+  // the cut values. A
   // set is packed into 16 wide values, [matrix][row][column][component]
   // for the matrices.
   localparam int unsigned CUT_N = 16;
@@ -291,6 +314,8 @@ module wsc_mon_taps
 
   logic    [MON_MAG_W-1:0] cut_s_or_q;
   logic    [MON_MAG_W-1:0] cut_h_or_q;
+  logic    [  SHIFT_W-1:0] cut_s_shift_q;
+  logic    [  SHIFT_W-1:0] cut_h_shift_q;
   matrix_t                 response_cut_q;
   matrix_t                 slope_cut_q;
   matrix_t                 h0_q;
@@ -300,22 +325,30 @@ module wsc_mon_taps
     if (!rst_ni) begin
       cut_s_or_q     <= '0;
       cut_h_or_q     <= '0;
+      cut_s_shift_q  <= '0;
+      cut_h_shift_q  <= '0;
       response_cut_q <= '0;
       slope_cut_q    <= '0;
       h0_q           <= '0;
       h1_q           <= '0;
     end else if (busy_q) begin
-      if (at_step(step_q, STEP_CUT_S_OR)) begin
+      if (phase_q[STEP_CUT_S_OR]) begin
         cut_s_or_q <= magnitude_or(sums_wide);
       end
-      if (at_step(step_q, STEP_CUT_S)) begin
-        {slope_cut_q, response_cut_q} <= cut_values(sums_wide, cut_shift(cut_s_or_q, 14));
+      if (phase_q[STEP_CUT_S_SHIFT]) begin
+        cut_s_shift_q <= cut_shift(cut_s_or_q, 14);
       end
-      if (at_step(step_q, STEP_CUT_H_OR)) begin
+      if (phase_q[STEP_CUT_S]) begin
+        {slope_cut_q, response_cut_q} <= cut_values(sums_wide, cut_s_shift_q);
+      end
+      if (phase_q[STEP_CUT_H_OR]) begin
         cut_h_or_q <= magnitude_or(gained_wide);
       end
-      if (at_step(step_q, STEP_CUT_H)) begin
-        {h1_q, h0_q} <= cut_values(gained_wide, cut_shift(cut_h_or_q, 14));
+      if (phase_q[STEP_CUT_H_SHIFT]) begin
+        cut_h_shift_q <= cut_shift(cut_h_or_q, 14);
+      end
+      if (phase_q[STEP_CUT_H]) begin
+        {h1_q, h0_q} <= cut_values(gained_wide, cut_h_shift_q);
       end
     end
   end
@@ -437,7 +470,7 @@ module wsc_mon_taps
   operand_a_t               operand_a_q;
   operand_t                 operand_b_q;
   plan_t                    plan_q;
-  logic signed [PROD_W-1:0] product_q;
+  product_save_t            product_q;
   plan_t                    product_plan_q;
 
   // The plan of each main product is decoded a clock ahead
@@ -526,7 +559,7 @@ module wsc_mon_taps
     end else begin
       operand_a_q <= operand_a_d;
       operand_b_q <= operand_b_d;
-      product_q   <= operand_a_q * operand_b_q;
+      product_q   <= wsc_multiplier#(OPERAND_A_W, MUL_W, TERM_W)::partial(operand_a_q, operand_b_q);
 
       // A soft reset drops the products in flight, so none of them reaches
       // the sums of the next evaluation
@@ -545,6 +578,9 @@ module wsc_mon_taps
   // ===========================================================================
 
   acc_t [ACCS-1:0] acc_q;
+  gained_t         gained_product;
+
+  assign gained_product = GAINED_W'(wsc_adder#(TERM_W)::prefix_add(product_q.sum, product_q.carry));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -553,13 +589,15 @@ module wsc_mon_taps
     end else if (start || clear_i) begin
       acc_q <= '0;
     end else begin
+      wsc_carry_save #(TERM_W, 3)::save_t acc_save;
       if (product_plan_q.gain) begin
         gained_q[product_plan_q.gain_index[3]][product_plan_q.gain_index[2]]
-            [product_plan_q.gain_index[1]][product_plan_q.gain_index[0]] <= GAINED_W'(product_q);
+            [product_plan_q.gain_index[1]][product_plan_q.gain_index[0]] <= gained_product;
       end
       for (int i = 0; i < ACCS; i++) begin
         if (product_plan_q.targets[i]) begin
-          acc_q[i] <= wsc_adder#(TERM_W)::select_add(acc_q[i], TERM_W'(product_q));
+          acc_save = wsc_carry_save#(TERM_W, 3)::compress(acc_q[i], product_q.sum, product_q.carry);
+          acc_q[i] <= wsc_adder#(TERM_W)::prefix_add(acc_save.sum, acc_save.carry);
         end
       end
     end
@@ -583,14 +621,14 @@ module wsc_mon_taps
       power_q <= '0;
       count_q <= '0;
       delay_q <= '0;
-    end else if (busy_q && at_step(step_q, STEP_QUOT)) begin
+    end else if (busy_q && phase_q[STEP_QUOT]) begin
       for (int p = 0; p < NUM_POL; p++) begin
         quot_t moment;
         quot_t power;
         moment = QUOT_W'(acc_q[int'(ACC_N0)+p]) <<< 2;
         power  = QUOT_W'(acc_q[int'(ACC_R0)+p]);
         power_q[p] <= power;
-        above_q[p] <= moment - power;
+        above_q[p] <= wsc_adder#(TERM_W)::prefix_subtract(moment, power);
         below_q[p] <= moment;
         count_q[p] <= '0;
       end
@@ -598,10 +636,10 @@ module wsc_mon_taps
       for (int p = 0; p < NUM_POL; p++) begin
         count_q[p] <= count_q[p] + CANDIDATE_W'(!above_q[p][QUOT_W-1])
                     + CANDIDATE_W'(!below_q[p][QUOT_W-1]);
-        above_q[p] <= wsc_adder#(TERM_W)::select_add(above_q[p], -power_q[p]);
-        below_q[p] <= wsc_adder#(TERM_W)::select_add(below_q[p], power_q[p]);
+        above_q[p] <= wsc_adder#(TERM_W)::prefix_subtract(above_q[p], power_q[p]);
+        below_q[p] <= wsc_adder#(TERM_W)::prefix_add(below_q[p], power_q[p]);
       end
-    end else if (busy_q && at_step(step_q, STEP_QUOT + QUARTERS + 1)) begin
+    end else if (busy_q && phase_q[STEP_QUOT+QUARTERS+1]) begin
       for (int p = 0; p < NUM_POL; p++) begin
         delay_q[p] <= (power_q[p] == '0) ? '0 :
             ROW_DELAY_W'($signed({1'b0, count_q[p]}) - $signed((CANDIDATE_W + 1)'(QUARTERS)));
@@ -619,6 +657,7 @@ module wsc_mon_taps
   logic     [MON_MAG_W-1:0] det_or_q;
   logic     [MON_MAG_W-1:0] gram_or_q;
   logic     [MON_MAG_W-1:0] d_or_q;
+  logic     [  SHIFT_W-1:0] gram_shift_q;
   logic     [  SHIFT_W-1:0] dgd_shift_q;
   logic     [  SHIFT_W-1:0] det_shift_q;
   logic     [  SHIFT_W-1:0] d_shift_q;
@@ -658,6 +697,7 @@ module wsc_mon_taps
       det_or_q    <= '0;
       gram_or_q   <= '0;
       d_or_q      <= '0;
+      gram_shift_q <= '0;
       dgd_shift_q <= '0;
       det_shift_q <= '0;
       d_shift_q   <= '0;
@@ -669,37 +709,46 @@ module wsc_mon_taps
       d_form_q    <= '0;
       d_cut_q     <= '0;
     end else if (busy_q) begin
-      if (at_step(step_q, STEP_CUT_B_OR)) begin
+      if (phase_q[STEP_CUT_B_OR]) begin
         dgd_or_q  <= magnitude_or(dgd_wide);
         det_or_q  <= magnitude_or(det_wide);
         gram_or_q <= magnitude_or(gram_wide);
       end
-      if (at_step(step_q, STEP_CUT_B)) begin
-        dgd_shift_q <= cut_shift(dgd_or_q, 13);
-        det_shift_q <= cut_shift(det_or_q, 14);
+      if (phase_q[STEP_CUT_B_SHIFT]) begin
+        dgd_shift_q  <= cut_shift(dgd_or_q, 13);
+        det_shift_q  <= cut_shift(det_or_q, 14);
+        gram_shift_q <= cut_shift(gram_or_q, 13);
+      end
+      if (phase_q[STEP_CUT_B]) begin
         for (int i = 0; i < CUT_N; i++) begin
-          if (i < 6) dgd_terms_q[i] <= cut_value(dgd_wide[i], cut_shift(dgd_or_q, 13));
-          if (i < 2) det_cut_q[i] <= cut_value(det_wide[i], cut_shift(det_or_q, 14));
-          if (i < 4) gram_cut_q[i] <= cut_value(gram_wide[i], cut_shift(gram_or_q, 13));
+          if (i < 6) dgd_terms_q[i] <= cut_value(dgd_wide[i], dgd_shift_q);
+          if (i < 2) det_cut_q[i] <= cut_value(det_wide[i], det_shift_q);
+          if (i < 4) gram_cut_q[i] <= cut_value(gram_wide[i], gram_shift_q);
         end
       end
-      if (at_step(step_q, STEP_TERMS)) begin
+      if (phase_q[STEP_TERMS]) begin
         s2_q           <= MUL_W'(gram_cut_q[0] + gram_cut_q[1]);
         pdl_terms_q[0] <= gram_cut_q[0] - gram_cut_q[1];
         pdl_terms_q[1] <= gram_cut_q[2] <<< 1;
         pdl_terms_q[2] <= gram_cut_q[3] <<< 1;
       end
-      if (at_step(step_q, STEP_DFORM)) begin
-        d_form_q[0] <= FORM_W'(acc_q[ACC_SQUARE_RE]) + (FORM_W'(acc_q[ACC_CROSS_RE]) <<< 2);
-        d_form_q[1] <= (FORM_W'(acc_q[ACC_SQUARE_IM]) <<< 1) + (FORM_W'(acc_q[ACC_CROSS_IM]) <<< 2);
+      if (phase_q[STEP_DFORM]) begin
+        d_form_q[0] <= FORM_W'(wsc_adder#(TERM_W)::prefix_add(
+            acc_q[ACC_SQUARE_RE], acc_q[ACC_CROSS_RE] <<< 2
+        ));
+        d_form_q[1] <= FORM_W'(wsc_adder#(TERM_W)::prefix_add(
+            acc_q[ACC_SQUARE_IM] <<< 1, acc_q[ACC_CROSS_IM] <<< 2
+        ));
       end
-      if (at_step(step_q, STEP_CUT_D_OR)) begin
+      if (phase_q[STEP_CUT_D_OR]) begin
         d_or_q <= magnitude_or(d_wide);
       end
-      if (at_step(step_q, STEP_CUT_D)) begin
-        d_shift_q  <= cut_shift(d_or_q, 14);
-        d_cut_q[0] <= cut_value(d_wide[0], cut_shift(d_or_q, 14));
-        d_cut_q[1] <= cut_value(d_wide[1], cut_shift(d_or_q, 14));
+      if (phase_q[STEP_CUT_D_SHIFT]) begin
+        d_shift_q <= cut_shift(d_or_q, 14);
+      end
+      if (phase_q[STEP_CUT_D]) begin
+        d_cut_q[0] <= cut_value(d_wide[0], d_shift_q);
+        d_cut_q[1] <= cut_value(d_wide[1], d_shift_q);
       end
     end
   end
@@ -727,7 +776,7 @@ module wsc_mon_taps
       pdl_code_q  <= '0;
       dgd_code_q  <= '0;
     end else if (busy_q) begin
-      if (at_step(step_q, STEP_PARTS)) begin
+      if (phase_q[STEP_PARTS]) begin
         logic [3:0][MON_LOG_IN_W-1:0] values;
         values[0] = MON_LOG_IN_W'(s2_q);
         values[1] = MON_LOG_IN_W'(unsigned'(acc_q[ACC_R2]));
@@ -738,12 +787,12 @@ module wsc_mon_taps
           zero_q[i]  <= (values[i] == '0);
         end
       end
-      if (at_step(step_q, STEP_LOG)) begin
+      if (phase_q[STEP_LOG]) begin
         for (int i = 0; i < 4; i++) begin
           log_q[i] <= log_value(parts_q[i]);
         end
       end
-      if (at_step(step_q, STEP_RATIO)) begin
+      if (phase_q[STEP_RATIO]) begin
         logic signed [RATIO_W-1:0] twice;
         pdl_ratio_q <= RATIO_W'({log_q[0], 1'b0}) - RATIO_W'(log_q[1]);
         twice = RATIO_W'(1792) + RATIO_W'(log_q[2]) - RATIO_W'({log_q[3], 1'b0})
@@ -751,7 +800,7 @@ module wsc_mon_taps
               + RATIO_W'({d_shift_q, 7'd0});
         dgd_ratio_q <= twice >>> 1;
       end
-      if (at_step(step_q, STEP_TABLE)) begin
+      if (phase_q[STEP_TABLE]) begin
         if (zero_q[1]) begin
           pdl_code_q <= '0;
         end else if (pdl_ratio_q < 0) begin
@@ -834,7 +883,11 @@ module wsc_mon_taps
     end
   end
 
-  `WSC_ASSERT(step_range_a, busy_q |-> (step_q >= 1) && (32'(step_q) <= STEP_WRITE), clk_i, rst_ni)
+  // The phase check also bounds the step by STEP_WRITE
+  `WSC_ASSERT(step_range_a, busy_q |-> (step_q != '0), clk_i, rst_ni)
+  `WSC_ASSERT(summing_step_a, summing_q == (busy_q && (32'(step_q) <= T)), clk_i, rst_ni)
+  `WSC_ASSERT(phase_step_a, phase_q == (busy_q ? (STEP_WRITE + 1)'(1) << step_q : '0), clk_i,
+              rst_ni)
   `WSC_ASSERT(one_destination_a, !(product_plan_q.gain && (product_plan_q.targets != '0)), clk_i,
               rst_ni)
   `WSC_ASSERT(powers_positive_a, !powers_negative, clk_i, rst_ni)

@@ -125,9 +125,15 @@ module wsc_skew_align
   // Choice of the shifts
   // ===========================================================================
 
+  localparam int unsigned CANDIDATES = 2 * SHIFT_MAX + 1;
+
   logic signed [COST_W-1:0] delay[NUM_POL];
   logic signed [SHIFT_W-1:0] best_centre;
   logic signed [NUM_POL-1:0][SHIFT_W-1:0] best_split;
+  logic signed [CANDIDATES-1:0][COST_W-1:0] centre_cost_q;
+  logic signed [CANDIDATES-1:0][COST_W-1:0] split_cost_q;
+  logic signed [CANDIDATES-1:0][SHIFT_W-1:0] split_other_q;
+  logic        [CANDIDATES-1:0]             split_valid_q;
 
   function automatic logic signed [COST_W-1:0] distance(logic signed [COST_W-1:0] delay_value,
                                                         int shift);
@@ -136,8 +142,8 @@ module wsc_skew_align
     return offset < 0 ? -offset : offset;
   endfunction
 
-  // Candidates in ascending shift of row 1 (row 0 for the centring); the
-  // first smallest cost wins
+  // Candidates in ascending shift of row 1 (row 0 for the centring), with
+  // the costs registered a clock before; the first smallest cost wins
   always_comb begin
     logic signed [COST_W-1:0] best_cost;
     logic found;
@@ -152,7 +158,7 @@ module wsc_skew_align
     found = 1'b0;
     for (int s = -SHIFT_MAX; s <= SHIFT_MAX; s++) begin
       logic signed [COST_W-1:0] cost;
-      cost = distance(delay[0], s);
+      cost = centre_cost_q[s+SHIFT_MAX];
       if (!found || cost < best_cost) begin
         best_centre = SHIFT_W'(s);
         best_cost = cost;
@@ -164,14 +170,12 @@ module wsc_skew_align
     best_cost = '0;
     found = 1'b0;
     for (int s = -SHIFT_MAX; s <= SHIFT_MAX; s++) begin
-      int other;
       logic signed [COST_W-1:0] cost;
-      cost  = '0;
-      other = s + int'(skew_q);
-      if (other >= -SHIFT_MAX && other <= SHIFT_MAX) begin
-        cost = distance(delay[0], other) + distance(delay[1], s);
+      cost = '0;
+      if (split_valid_q[s+SHIFT_MAX]) begin
+        cost = split_cost_q[s+SHIFT_MAX];
         if (!found || cost < best_cost) begin
-          best_split[0] = SHIFT_W'(other);
+          best_split[0] = split_other_q[s+SHIFT_MAX];
           best_split[1] = SHIFT_W'(s);
           best_cost = cost;
           found = 1'b1;
@@ -180,10 +184,40 @@ module wsc_skew_align
     end
   end
 
+  // Costs and choice are registered every clock. The row delays are
+  // written long before the evaluation ends and the skew is held from the
+  // start of the job, so the registers hold the choice of the decision
+  // clock. A split candidate whose other shift lies outside the range is
+  // marked and skipped by the choice.
+  logic signed [SHIFT_W-1:0]              best_centre_q;
+  logic signed [NUM_POL-1:0][SHIFT_W-1:0] best_split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      centre_cost_q <= '0;
+      split_cost_q  <= '0;
+      split_other_q <= '0;
+      split_valid_q <= '0;
+      best_centre_q <= '0;
+      best_split_q  <= '0;
+    end else begin
+      for (int s = -SHIFT_MAX; s <= SHIFT_MAX; s++) begin
+        int other;
+        other = s + int'(skew_q);
+        centre_cost_q[s+SHIFT_MAX] <= distance(delay[0], s);
+        split_cost_q[s+SHIFT_MAX]  <= distance(delay[0], other) + distance(delay[1], s);
+        split_other_q[s+SHIFT_MAX] <= SHIFT_W'(other);
+        split_valid_q[s+SHIFT_MAX] <= (other >= -SHIFT_MAX) && (other <= SHIFT_MAX);
+      end
+      best_centre_q <= best_centre;
+      best_split_q  <= best_split;
+    end
+  end
+
   assign centre_done_o  = last && !split_q;
-  assign centre_shift_o = best_centre;
+  assign centre_shift_o = best_centre_q;
   assign shift_req_o    = last && split_q && !reinit_pending_i && !freeze_i && !soft_reset_i;
-  assign shift_o        = best_split;
+  assign shift_o        = best_split_q;
 
   // ===========================================================================
   // Count of applied shifts
@@ -220,5 +254,10 @@ module wsc_skew_align
   `WSC_ASSERT(a_delay_range, last |-> (int'(delay[0]) >= -QUARTERS) && (int'(delay[0]) <= QUARTERS)
               && (int'(delay[1]) >= -QUARTERS) && (int'(delay[1]) <= QUARTERS), clk_i, rst_ni)
   `WSC_ASSERT(a_armed_busy, armed_q |-> busy_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_choice_current,
+              last |-> (best_split_q == best_split) && (best_centre_q == best_centre), clk_i,
+              rst_ni)
+  `WSC_ASSERT(a_choice_inputs_settled, last |-> (row_delay_i == $past(row_delay_i, 2)
+                                       ) && (skew_q == $past(skew_q, 2)), clk_i, rst_ni)
 
 endmodule

@@ -20,7 +20,7 @@ module tb_mon
   );
 
   localparam int unsigned CENTRE = (T - 1) / 2;
-  localparam int unsigned EVAL_CLOCKS = T + 113;
+  localparam int unsigned EVAL_CLOCKS = T + 117;
   localparam int unsigned COEF_MAX = 2047;
 
   // ===========================================================================
@@ -73,7 +73,7 @@ module tb_mon
 
   // The schedule follows the specification alone: an evaluation copies the
   // inputs in the first clock after reset or after a clock with clear_i
-  // high, writes at the end of its clock T + 112 and the next one copies in
+  // high, writes at the end of its clock T + 116 and the next one copies in
   // the clock after that. eval_start_o and eval_done_o are checked against
   // this schedule.
   typedef struct {
@@ -190,7 +190,7 @@ module tb_mon
                                      cycle - copy_clock));
       end
 
-      if (running && !clear && cycle == copy_clock + T + 112) begin
+      if (running && !clear && cycle == copy_clock + T + 116) begin
         check(eval_done, $sformatf("eval_done_o low in the write clock of %s", pending.what));
         if (delay_value(row_delay[0]) != pending.delay[0] ||
             delay_value(row_delay[1]) != pending.delay[1]) begin
