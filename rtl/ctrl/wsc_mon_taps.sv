@@ -589,14 +589,17 @@ module wsc_mon_taps
     end else if (start || clear_i) begin
       acc_q <= '0;
     end else begin
-      wsc_carry_save #(TERM_W, 3)::save_t acc_save;
+      product_save_t acc_save;
       if (product_plan_q.gain) begin
         gained_q[product_plan_q.gain_index[3]][product_plan_q.gain_index[2]]
             [product_plan_q.gain_index[1]][product_plan_q.gain_index[0]] <= gained_product;
       end
       for (int i = 0; i < ACCS; i++) begin
         if (product_plan_q.targets[i]) begin
-          acc_save = wsc_carry_save#(TERM_W, 3)::compress(acc_q[i], product_q.sum, product_q.carry);
+          // The specialization of the product's own rows, because the formal
+          // tools' reader fails on two specializations of one function here
+          acc_save = wsc_carry_save#(TERM_W, MUL_W + 1)::compress(acc_q[i], product_q.sum,
+                                                                  product_q.carry);
           acc_q[i] <= wsc_adder#(TERM_W)::prefix_add(acc_save.sum, acc_save.carry);
         end
       end
