@@ -7,6 +7,10 @@
   // ===========================================================================
 
   localparam logic [31:0] STATUS_SEQ_MASK = 32'h0000_F000;
+  // Clocks from the copy of the singularity check to its decision, and from
+  // the copy of the tap monitor to its write (microarchitecture 14.1, 14.3)
+  localparam int unsigned SING_DECIDE_CLOCKS = 32;
+  localparam int unsigned TAP_WRITE_CLOCKS = T + 116;
 
   function automatic logic [31:0] seq_field(input seq_state_e state);
     return 32'(state) << STATUS_SEQ_SHIFT;
@@ -320,10 +324,11 @@
     // Rotation and re-initialization raised in the same clock: a staged set
     // whose row 1 is row 0 turned by 28 degrees is singular and holds a
     // false lock of 16-QAM. With adaptation on, the fourth low check of the
-    // set declares the singularity in clock u + 102 after its load in u
-    // (copies at u + 3, u + 28, u + 53, u + 78, microarchitecture 14.1), and
-    // the search is started so that its request falls in that clock. The
-    // re-initialization is applied and the rotation cancelled.
+    // set declares the singularity in clock u + 3 + 3 * (D + 1) + D after its
+    // load in u, with D the clocks from a copy to its decision (first copy
+    // at u + 3, microarchitecture 14.1), and the search is started so that
+    // its request falls in that clock. The re-initialization is applied and
+    // the rotation cancelled.
     hard_reset(4);
     wr(REG_CTRL, 32'h6);
     wr(REG_ACQ_CMA, 32'hFFFF_0000);
@@ -349,7 +354,7 @@
     start_clock = cycle + 4;
     wait_until_clock(start_clock - 1);
     apb.transfer_now(1'b1, REG_COEF_CMD, 32'h1, 4'hF, data, err);
-    wait_until_clock(start_clock + 1 + 102 - done_offset - 1);
+    wait_until_clock(start_clock + 1 + 4 * SING_DECIDE_CLOCKS + 6 - done_offset - 1);
     apb.transfer_now(1'b1, REG_FLS_CMD, 32'h1, 4'hF, data, err);
 
     // Clocks in which the two flags are first held, from the model's EVENT
@@ -366,10 +371,11 @@
     check(singular_clock != 0 && singular_clock == done_clock,
           "singularity and rotation request not raised in the same clock");
     // The re-initialization waits for the centring of row 0, which the
-    // control unit knows at most 2T + 225 clocks after the request, and
-    // holds the rotation back until then. The check can declare the set
-    // again in that time, and each declaration is counted.
-    wait_clocks(2 * T + 232);
+    // control unit knows at most two tap-monitor evaluations and a clock
+    // after the request, and holds the rotation back until then. The check
+    // can declare the set again in that time, and each declaration is
+    // counted.
+    wait_clocks(2 * TAP_WRITE_CLOCKS + 8);
     rd(REG_FLS_CMD, data);
     note($sformatf("FLS_CMD 0x%08h after the search that meets the singularity", data));
     expect_reg(REG_CNT_REINIT, 32'h1, '1, "re-initialization applied");
@@ -410,7 +416,7 @@
   localparam int DGD_HIGH[2][5] = '{'{154, 384, 629, 881, 1149}, '{309, 537, 880, 958, 1214}};
   localparam real SNR_EXPECTED[3] = '{10.16, 16.53, 22.43};
   localparam real SNR_BOUND = 0.40;
-  localparam int unsigned MON_EVAL_CLOCKS = T + 117;
+  localparam int unsigned MON_EVAL_CLOCKS = TAP_WRITE_CLOCKS + 1;
 
   // Mean PDL and DGD readings of four evaluations in tracking, after the
   // full acquisition from the centre tap at the format's BER 1e-3 SNR. The

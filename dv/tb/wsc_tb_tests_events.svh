@@ -160,7 +160,9 @@
     wr(REG_CTRL, 32'hF);
     wait_clocks(4);
     wr(REG_CTRL, 32'hE);
-    send_blocks(300);
+    // Four low checks, then the centring of row 0, which waits at most two
+    // evaluations of the tap monitor
+    send_blocks(4 * (SING_DECIDE_CLOCKS + 1) + 2 * (TAP_WRITE_CLOCKS + 1) + 16);
     wait_clocks(L);
     check_event(EV_SINGULAR, 1, "SINGULAR");
     check_event(EV_REINIT, 1, "REINIT");
