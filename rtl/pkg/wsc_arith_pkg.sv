@@ -1,5 +1,5 @@
 // =============================================================================
-// wsc_arith_pkg.sv: adders and carry-save sums of the slice
+// wsc_arith_pkg.sv: adders, carry-save sums and products of the slice
 // =============================================================================
 
 package wsc_arith_pkg;
@@ -30,6 +30,20 @@ package wsc_arith_pkg;
         end
       end
       return a ^ b ^ {generate_bits[W-2:0], 1'b0};
+    endfunction
+
+    // Two's complement negation. A bit flips when any bit below it is set,
+    // and the or of the bits below is a parallel prefix, since synthesis
+    // builds a chain for a minus sign.
+    static function automatic logic [W-1:0] negate(logic [W-1:0] value);
+      logic [W-1:0] below;
+      below = {value[W-2:0], 1'b0};
+      for (int span = 1; span < W; span = 2 * span) begin
+        for (int i = W - 1; i >= span; i--) begin
+          below[i] = below[i] | below[i-span];
+        end
+      end
+      return value ^ below;
     endfunction
 
     // Carry select at LOW_W: the upper part is summed for both carries of
@@ -91,6 +105,16 @@ package wsc_arith_pkg;
     // group, with the rows left over moved down. Rows from count on must be
     // zero.
     static function automatic save_t tree(rows_t rows, int unsigned count);
+      // Rows past the first two are zero after the reduction
+      /* verilator lint_off UNUSEDSIGNAL */
+      rows_t level;
+      /* verilator lint_on UNUSEDSIGNAL */
+      level = reduce(rows, count, 2);
+      return '{sum: level[0], carry: level[1]};
+    endfunction
+
+    // The same levels, until no more than limit rows are left
+    static function automatic rows_t reduce(rows_t rows, int unsigned count, int unsigned limit);
       rows_t level;
       rows_t next;
       int unsigned remaining;
@@ -99,7 +123,7 @@ package wsc_arith_pkg;
       level     = rows;
       remaining = count;
       for (int depth = 0; depth < ROWS; depth++) begin
-        if (remaining > 2) begin
+        if (remaining > limit) begin
           groups = remaining / 3;
           next   = '0;
           for (int g = 0; g < ROWS / 3; g++) begin
@@ -118,7 +142,135 @@ package wsc_arith_pkg;
           level     = next;
         end
       end
-      return '{sum: level[0], carry: level[1]};
+      return level;
+    endfunction
+
+    // Symmetric saturation of sum + carry to [-limit, limit]. Both limits
+    // are compared in carry-save form, beside the sum, so the clamp is
+    // known as soon as the sum. The value must lie more than limit inside
+    // the range of W bits.
+    typedef struct packed {
+      logic [W-1:0] value;
+      logic         above;
+      logic         below;
+    } clamp_t;
+
+    static function automatic clamp_t clamp(logic [W-1:0] sum, logic [W-1:0] carry,
+                                            logic [W-1:0] limit);
+      save_t above_rows;
+      save_t below_rows;
+      logic [W-1:0] plain;
+      logic [W-1:0] above_sum;
+      logic [W-1:0] below_sum;
+      clamp_t result;
+      above_rows = compress(sum, carry, ~limit);
+      below_rows = compress(sum, carry, limit);
+      plain = wsc_adder#(W)::prefix_add(sum, carry);
+      above_sum = wsc_adder#(W)::prefix_add(above_rows.sum, above_rows.carry);
+      below_sum = wsc_adder#(W)::prefix_add(below_rows.sum, below_rows.carry);
+      result.above = !above_sum[W-1];
+      result.below = below_sum[W-1];
+      if (result.above) begin
+        result.value = limit;
+      end else if (result.below) begin
+        result.value = -limit;
+      end else begin
+        result.value = plain;
+      end
+      return result;
+    endfunction
+
+  endclass
+
+  // ===========================================================================
+  // Radix-4 Booth products
+  // ===========================================================================
+
+  // Rows of a product by a W-bit multiplier, the ones of the negations
+  // included
+  function automatic int unsigned booth_rows(int unsigned width);
+    return (width + 1) / 2 + 1;
+  endfunction
+
+  // A digit of a recoded multiplier, in -2 to 2
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } booth_digit_t;
+
+  // A signed W-bit multiplier is recoded into (W + 1) / 2 digits, ahead of
+  // a multiplicand of M bits that arrives late. Each digit selects a row of
+  // M + 1 bits, complemented when negative, and the ones that complete the
+  // negations form one more row. A row carries its sign bit inverted in
+  // place of its sign extension, and the constant of offset() restores the
+  // extensions, once for every product of a sum. All rows are taken modulo
+  // 2^P.
+  virtual class wsc_booth #(
+      int unsigned W = 8,
+      int unsigned M = 8,
+      int unsigned P = W + M
+  );
+
+    localparam int unsigned ROWS = booth_rows(W);
+    localparam int unsigned DIGITS = ROWS - 1;
+
+    typedef booth_digit_t [DIGITS-1:0] digits_t;
+    typedef logic [ROWS-1:0][P-1:0] rows_t;
+
+    static function automatic digits_t recode(logic [W-1:0] multiplier);
+      logic [2*DIGITS:0] extended;
+      logic [2:0] group;
+      digits_t digits;
+      extended = {{(2 * DIGITS + 1 - W) {multiplier[W-1]}}, multiplier} << 1;
+      for (int k = 0; k < DIGITS; k++) begin
+        group = extended[2*k+:3];
+        digits[k].negative = group[2] && !(group[1] && group[0]);
+        digits[k].one      = group[1] ^ group[0];
+        digits[k].two      = (group == 3'b100) || (group == 3'b011);
+      end
+      return digits;
+    endfunction
+
+    // Digits of the negated multiplier
+    static function automatic digits_t negate(digits_t digits);
+      digits_t negated;
+      negated = digits;
+      for (int k = 0; k < DIGITS; k++) begin
+        negated[k].negative = !digits[k].negative && (digits[k].one || digits[k].two);
+      end
+      return negated;
+    endfunction
+
+    static function automatic rows_t rows(digits_t digits, logic [M-1:0] multiplicand);
+      logic [M:0] single;
+      logic [M:0] magnitude;
+      logic [M:0] selected;
+      rows_t result;
+      single = {multiplicand[M-1], multiplicand};
+      result = '0;
+      for (int k = 0; k < DIGITS; k++) begin
+        magnitude = digits[k].two ? single << 1 : (digits[k].one ? single : '0);
+        selected = digits[k].negative ? ~magnitude : magnitude;
+        result[k] = P'({!selected[M], selected[M-1:0]}) << (2 * k);
+        result[DIGITS][2*k] = digits[k].negative;
+      end
+      return result;
+    endfunction
+
+    // The sign extensions of the rows of count products
+    static function automatic logic [P-1:0] offset(int unsigned count);
+      logic [P-1:0] extensions;
+      logic [P-1:0] total;
+      extensions = '0;
+      for (int k = 0; k < DIGITS; k++) begin
+        extensions = extensions + (P'(1) << (M + 2 * k));
+      end
+      total = '0;
+      for (int unsigned product = 0; product < count; product++) begin
+        total = total - extensions;
+      end
+      return total;
     endfunction
 
   endclass
