@@ -20,7 +20,7 @@ cover: depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top wsc_fv_accum wsc_pkg.sv wsc_adapt_pkg.sv wsc_sine_tables_pkg.sv wsc_grad_rotate.sv wsc_grad_accum.sv wsc_accum_sat_checker.sv wsc_rotate_sat_checker.sv wsc_fv_accum.sv
+read_slang -DFORMAL --unroll-limit=1000000 --top wsc_fv_accum wsc_pkg.sv wsc_arith_pkg.sv wsc_adapt_pkg.sv wsc_sine_tables_pkg.sv wsc_grad_rotate.sv wsc_grad_accum.sv wsc_accum_sat_checker.sv wsc_rotate_sat_checker.sv wsc_fv_accum.sv
 prep -top wsc_fv_accum
 memory_map
 opt -fast
@@ -28,6 +28,7 @@ opt -fast
 [files]
 ../../rtl/include/wsc_assert.svh
 ../../rtl/pkg/wsc_pkg.sv
+../../rtl/pkg/wsc_arith_pkg.sv
 ../../rtl/adapt/wsc_adapt_pkg.sv
 ../../rtl/pkg/wsc_sine_tables_pkg.sv
 ../../rtl/adapt/wsc_grad_rotate.sv

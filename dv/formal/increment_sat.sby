@@ -20,7 +20,7 @@ cover: depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top wsc_fv_increment wsc_pkg.sv wsc_adapt_pkg.sv wsc_grad_increment.sv wsc_increment_sat_checker.sv wsc_fv_increment.sv
+read_slang -DFORMAL --unroll-limit=1000000 --top wsc_fv_increment wsc_pkg.sv wsc_arith_pkg.sv wsc_adapt_pkg.sv wsc_grad_increment.sv wsc_increment_sat_checker.sv wsc_fv_increment.sv
 prep -top wsc_fv_increment
 memory_map
 opt -fast
@@ -28,6 +28,7 @@ opt -fast
 [files]
 ../../rtl/include/wsc_assert.svh
 ../../rtl/pkg/wsc_pkg.sv
+../../rtl/pkg/wsc_arith_pkg.sv
 ../../rtl/adapt/wsc_adapt_pkg.sv
 ../../rtl/adapt/wsc_grad_increment.sv
 wsc_increment_sat_checker.sv

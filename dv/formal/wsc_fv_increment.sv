@@ -77,9 +77,9 @@ module wsc_fv_increment
       // Saturated gain shifts and leakage of either sign
       shift_high_c: cover (grad_valid && (u_increment.shifted[0][0][0].re == GS_MAX));
       shift_low_c: cover (grad_valid && (u_increment.shifted[0][0][0].im == -GS_MAX));
-      leak_up_c: cover ((u_increment.leak_shift_q[0][0][0][0] != '0)
+      leak_up_c: cover ((u_increment.leak_shift_q[0][0][0][0][0] != '0)
                         && (acc[0][0][0].re < 0) && (u_increment.leak_d[0][0][0].re != '0));
-      leak_down_c: cover ((u_increment.leak_shift_q[0][0][0][1] != '0)
+      leak_down_c: cover ((u_increment.leak_shift_q[0][0][0][1][0] != '0)
                           && (acc[0][0][0].im > 0) && (u_increment.leak_d[0][0][0].im != '0));
 
       // Saturated increments and the epoch of each term

@@ -7,6 +7,7 @@
 package wsc_adapt_pkg;
 
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
 
   // ===========================================================================
   // Timing, in clocks after the butterfly output clock of a block
@@ -89,13 +90,13 @@ package wsc_adapt_pkg;
     logic signed [GRAD_W-1:0] im;
   } grad_t;
 
-  // The four real products of e * conj(R)
+  // A sample of R recoded as the multiplier of the gradient products
+  localparam int unsigned SAMPLE_DIGITS = booth_rows(SAMPLE_W) - 1;
+
   typedef struct packed {
-    logic signed [GRAD_PROD_W-1:0] re_re;
-    logic signed [GRAD_PROD_W-1:0] im_im;
-    logic signed [GRAD_PROD_W-1:0] im_re;
-    logic signed [GRAD_PROD_W-1:0] re_im;
-  } grad_prod_t;
+    booth_digit_t [SAMPLE_DIGITS-1:0] re;
+    booth_digit_t [SAMPLE_DIGITS-1:0] im;
+  } sample_digits_t;
 
   typedef struct packed {
     logic signed [GS_W-1:0] re;
@@ -180,16 +181,9 @@ package wsc_adapt_pkg;
     return value[ACC_W-1:0];
   endfunction
 
+  // Only the most negative code has no negation in ACC_W bits
   function automatic logic signed [ACC_W-1:0] sat_negate(logic signed [ACC_W-1:0] value);
-    logic signed [ACC_W:0] negated;
-    negated = -(ACC_W + 1)'(value);
-    if (negated > (ACC_W + 1)'(ACC_MAX)) begin
-      return ACC_MAX;
-    end
-    if (negated < (ACC_W + 1)'(ACC_MIN)) begin
-      return ACC_MIN;
-    end
-    return negated[ACC_W-1:0];
+    return (value == ACC_WRAP) ? ACC_MAX : wsc_adder#(ACC_W)::negate(value);
   endfunction
 
   function automatic logic signed [COEF_W-1:0] sat_coef(logic signed [COEF_W-1:0] value);

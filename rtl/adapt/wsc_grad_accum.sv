@@ -6,6 +6,7 @@
 
 module wsc_grad_accum
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_adapt_pkg::*;
   import wsc_pkg::SHIFT_W;
 #(
@@ -108,6 +109,7 @@ module wsc_grad_accum
   localparam coef_set_t COEF_IDENTITY = coef_of(ACC_IDENTITY);
 
   acc_set_t acc_d, acc_q;
+  acc_set_t acc_operated;
   // Copy of the upper accumulator bits for the DPC products, which keeps
   // their multipliers off the fanout of the accumulators
   (* keep *) dpc_acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_top_q;
@@ -187,43 +189,21 @@ module wsc_grad_accum
   // Update: acc + inc, with the increment formed a clock earlier
   // ===========================================================================
 
-  // The low part of the sum selects one of two upper parts computed for
-  // either carry, and each upper part gives its own clamp flags, so that the
-  // carry of the low part is the last input of the saturation.
-  localparam int unsigned LOW_W = ACC_W / 2;
-  localparam int unsigned HIGH_W = UPDATE_W - LOW_W;
-  localparam logic signed [HIGH_W-1:0] HIGH_LIMIT = HIGH_W'(1 << (ACC_W - 1 - LOW_W));
-
+  // Both limits are compared in carry-save form beside the sum, so the
+  // clamp is ready with the sum
   typedef struct packed {
     logic signed [ACC_W-1:0] value;
     logic                    clamped;
   } sum_t;
 
-  function automatic sum_t saturated_sum(logic signed [ACC_W-1:0] acc, logic signed [INC_W-1:0] inc);
-    logic [LOW_W:0] low;
-    logic signed [HIGH_W-1:0] high[2];
-    logic [1:0] above;
-    logic [1:0] below;
-    logic [1:0] at_limit;
-    logic carry;
+  function automatic sum_t saturated_sum(logic signed [ACC_W-1:0] acc,
+                                         logic signed [INC_W-1:0] inc);
+    wsc_carry_save#(UPDATE_W, 3)::clamp_t clamp;
     sum_t sum;
-    low = {1'b0, acc[LOW_W-1:0]} + {1'b0, inc[LOW_W-1:0]};
-    carry = low[LOW_W];
-    for (int c = 0; c < 2; c++) begin
-      high[c] = HIGH_W'($signed(acc[ACC_W-1:LOW_W])) + HIGH_W'($signed(inc[INC_W-1:LOW_W])) +
-          HIGH_W'(c);
-      above[c] = high[c] >= HIGH_LIMIT;
-      below[c] = high[c] < -HIGH_LIMIT;
-      at_limit[c] = high[c] == -HIGH_LIMIT;
-    end
-    sum.clamped = above[carry] || below[carry] || (at_limit[carry] && low[LOW_W-1:0] == '0);
-    if (above[carry]) begin
-      sum.value = ACC_MAX;
-    end else if (sum.clamped) begin
-      sum.value = ACC_MIN;
-    end else begin
-      sum.value = {high[carry][ACC_W-LOW_W-1:0], low[LOW_W-1:0]};
-    end
+    clamp = wsc_carry_save#(UPDATE_W, 3)::clamp(UPDATE_W'(acc), UPDATE_W'(inc),
+                                                 UPDATE_W'(ACC_MAX));
+    sum.value   = clamp.value[ACC_W-1:0];
+    sum.clamped = clamp.above || clamp.below;
     return sum;
   endfunction
 
@@ -265,32 +245,33 @@ module wsc_grad_accum
   assign centred = shifted_row(acc_q[0], centre_shift_i);
   assign centred_negated = shifted_row(negated, centre_shift_i);
 
+  // The update is selected last, because its sum is the latest input
   always_comb begin
-    acc_d = acc_q;
+    acc_operated = acc_q;
     unique case (op_apply)
       OP_LOAD: begin
         for (int p = 0; p < NUM_POL; p++) begin
           for (int q = 0; q < NUM_POL; q++) begin
             for (int t = 0; t < T; t++) begin
-              acc_d[p][q][t].re = ACC_W'(sat_coef(stage_i[p][q][t].re)) <<< ACC_TO_COEF;
-              acc_d[p][q][t].im = ACC_W'(sat_coef(stage_i[p][q][t].im)) <<< ACC_TO_COEF;
+              acc_operated[p][q][t].re = ACC_W'(sat_coef(stage_i[p][q][t].re)) <<< ACC_TO_COEF;
+              acc_operated[p][q][t].im = ACC_W'(sat_coef(stage_i[p][q][t].im)) <<< ACC_TO_COEF;
             end
           end
         end
       end
       // Row 0 is centred, and row 1 becomes its orthogonal complement
       OP_REINIT: begin
-        acc_d[0] = centred;
+        acc_operated[0] = centred;
         for (int t = 0; t < T; t++) begin
-          acc_d[1][0][t].re = centred_negated[1][T-1-t].re;
-          acc_d[1][0][t].im = centred[1][T-1-t].im;
-          acc_d[1][1][t].re = centred[0][T-1-t].re;
-          acc_d[1][1][t].im = centred_negated[0][T-1-t].im;
+          acc_operated[1][0][t].re = centred_negated[1][T-1-t].re;
+          acc_operated[1][0][t].im = centred[1][T-1-t].im;
+          acc_operated[1][1][t].re = centred[0][T-1-t].re;
+          acc_operated[1][1][t].im = centred_negated[0][T-1-t].im;
         end
       end
       OP_SHIFT: begin
         for (int p = 0; p < NUM_POL; p++) begin
-          acc_d[p] = shifted_row(acc_q[p], shift_i[p]);
+          acc_operated[p] = shifted_row(acc_q[p], shift_i[p]);
         end
       end
       OP_ROTATE: begin
@@ -299,15 +280,15 @@ module wsc_grad_accum
         if (rotate_write) begin
           for (int p = 0; p < NUM_POL; p++) begin
             for (int q = 0; q < NUM_POL; q++) begin
-              acc_d[p][q][rotate_tap] = rotate_acc[p][q];
+              acc_operated[p][q][rotate_tap] = rotate_acc[p][q];
             end
           end
-        end else if (update_en) begin
-          acc_d = updated;
         end
       end
     endcase
   end
+
+  assign acc_d = update_en ? updated : acc_operated;
 
   assign epoch_d = (op_apply != OP_NONE) ? epoch_q + 1'b1 : epoch_q;
 

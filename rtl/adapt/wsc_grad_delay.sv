@@ -6,6 +6,7 @@
 
 module wsc_grad_delay
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_adapt_pkg::*;
 #(
     parameter int unsigned S = SYMBOLS_PRODUCT,
@@ -20,7 +21,7 @@ module wsc_grad_delay
     input  logic    [NUM_SELECTED-1:0][      SLOT_W-1:0]                     slot_i,
     input  logic                                                             source_dd_i,
     output logic                                                             window_valid_o,
-    output sample_t [     NUM_POL-1:0][NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_o
+    output sample_digits_t [NUM_POL-1:0][NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_o
 );
 
   localparam int unsigned HISTORY = T - 2;
@@ -38,6 +39,7 @@ module wsc_grad_delay
   typedef logic [NUM_SELECTED-1:0][SLOT_W-1:0] slots_t;
   typedef sample_t [NUM_POL-1:0][HISTORY-1:0] history_t;
   typedef sample_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_t;
+  typedef sample_digits_t [NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window_digits_t;
 
   logic [BLOCK_STAGES-1:0] block_valid_q;
   block_t block_q[BLOCK_STAGES];
@@ -52,8 +54,9 @@ module wsc_grad_delay
 
   logic window_valid_q;
   window_t window_d;
+  window_digits_t window_digits;
   // One copy of the window per error row, each feeding half of the products
-  (* keep *) window_t [NUM_POL-1:0] window_q;
+  (* keep *) window_digits_t [NUM_POL-1:0] window_q;
 
   // ===========================================================================
   // Block and slot delay lines
@@ -145,6 +148,20 @@ module wsc_grad_delay
 
   assign window_d = source_dd_i ? tap_window[1] : tap_window[0];
 
+  // The window is held recoded, as the multiplier of its products
+  always_comb begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          window_digits[i][q][t].re = wsc_booth#(SAMPLE_W, ERR_W, GRAD_W)::recode(
+              window_d[i][q][t].re);
+          window_digits[i][q][t].im = wsc_booth#(SAMPLE_W, ERR_W, GRAD_W)::recode(
+              window_d[i][q][t].im);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_valid_q <= 1'b0;
@@ -155,7 +172,7 @@ module wsc_grad_delay
 
   always_ff @(posedge clk_i) begin
     if (tap_valid[source_dd_i]) begin
-      window_q <= {NUM_POL{window_d}};
+      window_q <= {NUM_POL{window_digits}};
     end
   end
 

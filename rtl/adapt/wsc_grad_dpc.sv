@@ -6,6 +6,7 @@
 
 module wsc_grad_dpc
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_adapt_pkg::*;
 #(
     parameter int unsigned T = TAPS_PRODUCT
@@ -23,41 +24,69 @@ module wsc_grad_dpc
     output acc_t        [     NUM_POL-1:0][NUM_POL-1:0][T-1:0] term_o
 );
 
-  // The product is formed as two partial products, one for each half of the
-  // accumulator bits, so that the late phase difference meets a short
-  // multiplier; the halves are joined in the rounding adder
-  localparam int unsigned LOW_W = DPC_A_W / 2;
-  localparam int unsigned HIGH_W = DPC_A_W - LOW_W;
-  localparam int unsigned HIGH_PROD_W = DPC_SUM_W + HIGH_W;
-  localparam int unsigned LOW_PROD_W = DPC_SUM_W + LOW_W + 1;
+  // The accumulator bits are recoded from their register while the late
+  // phase difference is on its way. The product, its sign extensions and
+  // its rounding offset are summed in carry-save form at the width of the
+  // rounding, and the next clock ends the sum.
+  localparam int unsigned PRODUCT_ROWS = booth_rows(DPC_A_W);
+  localparam int unsigned SUM_ROWS = PRODUCT_ROWS + 1;
+
+  typedef wsc_booth#(DPC_A_W, DPC_SUM_W, DPC_RND_W)::digits_t digits_t;
+  typedef wsc_carry_save#(DPC_RND_W, SUM_ROWS)::rows_t rows_t;
+  typedef wsc_carry_save#(DPC_RND_W, SUM_ROWS)::save_t save_t;
+  typedef logic signed [DPC_RND_W-1:0] offset_t;
+
+  localparam offset_t EXTENSIONS = wsc_booth#(DPC_A_W, DPC_SUM_W, DPC_RND_W)::offset(1);
 
   typedef struct packed {
-    logic signed [HIGH_PROD_W-1:0] re_high;
-    logic signed [LOW_PROD_W-1:0]  re_low;
-    logic signed [HIGH_PROD_W-1:0] im_high;
-    logic signed [LOW_PROD_W-1:0]  im_low;
+    save_t re;
+    save_t im;
   } part_t;
 
   typedef part_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] part_set_t;
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] term_set_t;
-  typedef logic signed [DPC_RND_W-1:0] offset_t;
+
+  // A term after the upper half of its rounding shift and its sign, with
+  // the clamps of the whole term decided ahead from the rows of its sum.
+  // The lower bits of the shift and both clamps are copied for each group
+  // of the bits that they move.
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUP_W = (ACC_W + GROUPS - 1) / GROUPS;
+
+  typedef struct packed {
+    offset_t                  value;
+    logic [GROUPS-1:0]        above;
+    logic [GROUPS-1:0]        below;
+  } rounded_t;
+
+  typedef struct packed {
+    rounded_t re;
+    rounded_t im;
+  } rounded_pair_t;
+
+  typedef rounded_pair_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] rounded_set_t;
+
+  localparam int unsigned FINE_W = 2;
+  localparam logic [MU_SHIFT_W-1:0] COARSE_MASK = ~MU_SHIFT_W'((1 << FINE_W) - 1);
 
   logic prod_valid_q;
   logic [EPOCH_W-1:0] prod_epoch_q;
-  part_set_t part_q;
+  offset_t offset_plain;
+  offset_t offset_negated;
+  part_set_t part_d, part_q;
 
-  // Rounding of MU_DPC, decoded in the clock of the products and copied
-  // for every row and column
-  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][MU_SHIFT_W-1:0] mu_q;
-  (* keep *) offset_t [NUM_POL-1:0][NUM_POL-1:0] half_q;
-  (* keep *) offset_t [NUM_POL-1:0][NUM_POL-1:0] half_neg_q;
+  // MU_DPC of the clock of the products, copied for every term
+  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][MU_SHIFT_W-1:0] mu_q;
 
   logic term_valid_q;
   logic [EPOCH_W-1:0] term_epoch_q;
-  term_set_t term_d, term_q;
+  rounded_set_t term_d, term_q;
+  // Lower bits of MU_DPC, for the rest of the shift in the next clock
+  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][GROUPS-1:0][FINE_W-1:0] fine_q;
+  term_set_t term;
 
   // ===========================================================================
-  // Partial products of dphi and floor(A / 2^10)
+  // Products of dphi and floor(A / 2^10)
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,70 +99,110 @@ module wsc_grad_dpc
     end
   end
 
+  // rnd(v, m) = (v + h) >> m and -rnd(v, m) = (h' - v) >> m, with
+  // h = 2^(m-1) and h' = 2^(m-1) - 1, both zero for m = 0. The negated term
+  // is ~((v + ~h') >> m), so both offsets are known from MU_DPC alone and
+  // join the rows of the product.
+  always_comb begin
+    offset_plain   = EXTENSIONS;
+    offset_negated = EXTENSIONS - offset_t'(1);
+    if (mu_i != '0) begin
+      offset_plain   = EXTENSIONS + (offset_t'(1) <<< (mu_i - 1'b1));
+      offset_negated = EXTENSIONS - (offset_t'(1) <<< (mu_i - 1'b1));
+    end
+  end
+
+  function automatic save_t product_of(logic signed [DPC_A_W-1:0] top, offset_t offset);
+    digits_t digits;
+    rows_t rows;
+    digits = wsc_booth#(DPC_A_W, DPC_SUM_W, DPC_RND_W)::recode(top);
+    rows = {offset, wsc_booth#(DPC_A_W, DPC_SUM_W, DPC_RND_W)::rows(digits, dpc_phase_i)};
+    return wsc_carry_save#(DPC_RND_W, SUM_ROWS)::tree(rows, SUM_ROWS);
+  endfunction
+
+  // Row 0 takes d(A.im) and -d(A.re), row 1 -d(A.im) and d(A.re)
+  always_comb begin
+    for (int q = 0; q < NUM_POL; q++) begin
+      for (int t = 0; t < T; t++) begin
+        part_d[0][q][t].im = product_of(acc_top_i[0][q][t].im, offset_plain);
+        part_d[0][q][t].re = product_of(acc_top_i[0][q][t].re, offset_negated);
+        part_d[1][q][t].im = product_of(acc_top_i[1][q][t].im, offset_negated);
+        part_d[1][q][t].re = product_of(acc_top_i[1][q][t].re, offset_plain);
+      end
+    end
+  end
+
   // Taken in every clock and read only when valid
   always_ff @(posedge clk_i) begin
     prod_epoch_q <= dpc_epoch_i;
-    for (int p = 0; p < NUM_POL; p++) begin
-      for (int q = 0; q < NUM_POL; q++) begin
-        for (int t = 0; t < T; t++) begin
-          part_q[p][q][t].re_high <=
-              dpc_phase_i * $signed(acc_top_i[p][q][t].re[DPC_A_W-1-:HIGH_W]);
-          part_q[p][q][t].re_low <=
-              dpc_phase_i * $signed({1'b0, acc_top_i[p][q][t].re[LOW_W-1:0]});
-          part_q[p][q][t].im_high <=
-              dpc_phase_i * $signed(acc_top_i[p][q][t].im[DPC_A_W-1-:HIGH_W]);
-          part_q[p][q][t].im_low <=
-              dpc_phase_i * $signed({1'b0, acc_top_i[p][q][t].im[LOW_W-1:0]});
-        end
-      end
-    end
+    part_q       <= part_d;
   end
 
   // ===========================================================================
   // Rounding by MU_DPC and the row signs
   // ===========================================================================
 
-  // rnd(v, m) = (v + h) >> m and -rnd(v, m) = (h' - v) >> m, with
-  // h = 2^(m-1) and h' = 2^(m-1) - 1, both zero for m = 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mu_q       <= '0;
-      half_q     <= '0;
-      half_neg_q <= '0;
+      mu_q <= '0;
     end else begin
-      for (int p = 0; p < NUM_POL; p++) begin
-        for (int q = 0; q < NUM_POL; q++) begin
-          mu_q[p][q]       <= mu_i;
-          half_q[p][q]     <= (mu_i == '0) ? '0 : offset_t'(1) <<< (mu_i - 1'b1);
-          half_neg_q[p][q] <= (mu_i == '0) ? '0 : (offset_t'(1) <<< (mu_i - 1'b1)) - 1'b1;
-        end
-      end
+      mu_q <= {(NUM_POL * NUM_POL * T * 2) {mu_i}};
     end
   end
 
-  // sat(+-rnd(v, mu), 26) of v = high * 2^LOW_W + low
-  function automatic logic signed [ACC_W-1:0] round_term(
-      logic signed [HIGH_PROD_W-1:0] high, logic signed [LOW_PROD_W-1:0] low, logic negate,
-      offset_t half, offset_t half_neg, logic [MU_SHIFT_W-1:0] shift);
-    offset_t value;
+  // With v + h (or v + ~h') as s, the term is s >> mu (or ~(s >> mu)), and
+  // sat(., 26) clamps it above when s reaches 2^(25+mu) (or falls below
+  // -2^(25+mu)) and below when s falls below (1 - 2^25) * 2^mu (or reaches
+  // (2^25 - 1) * 2^mu). The limits are compared in carry-save form beside
+  // the sum. No term saturates from mu = 4 on, where |s| < 2^29, so the
+  // limits of mu = 4 serve for every larger mu and stay in range.
+  localparam int unsigned CLAMP_SHIFT_MAX = 4;
+
+  function automatic offset_t limit_of(offset_t base, logic [MU_SHIFT_W-1:0] shift);
+    int unsigned scale;
+    scale = (shift > MU_SHIFT_W'(CLAMP_SHIFT_MAX)) ? CLAMP_SHIFT_MAX : int'(shift);
+    return base <<< scale;
+  endfunction
+
+  function automatic logic at_least(save_t part, offset_t limit);
+    save_t rows;
+    offset_t difference;
+    rows = wsc_carry_save#(DPC_RND_W, SUM_ROWS)::compress(part.sum, part.carry, -limit);
+    difference = wsc_adder#(DPC_RND_W)::prefix_add(rows.sum, rows.carry);
+    return !difference[DPC_RND_W-1];
+  endfunction
+
+  function automatic rounded_t round_term(save_t part, logic negate, logic [MU_SHIFT_W-1:0] shift);
+    localparam offset_t HIGH = offset_t'(1) <<< (ACC_W - 1);
     offset_t sum;
-    value = (offset_t'(high) <<< LOW_W) + offset_t'(low);
-    sum = negate ? half_neg - value : value + half;
-    return sat_dpc(sum >>> shift);
+    rounded_t rounded;
+    offset_t coarse;
+    logic above;
+    logic below;
+    sum = wsc_adder#(DPC_RND_W)::prefix_add(part.sum, part.carry);
+    coarse = sum >>> (shift & COARSE_MASK);
+    if (negate) begin
+      rounded.value = ~coarse;
+      above = !at_least(part, limit_of(-HIGH, shift));
+      below = at_least(part, limit_of(HIGH - offset_t'(1), shift));
+    end else begin
+      rounded.value = coarse;
+      above = at_least(part, limit_of(HIGH, shift));
+      below = !at_least(part, limit_of(offset_t'(1) - HIGH, shift));
+    end
+    rounded.above = {GROUPS{above}};
+    rounded.below = {GROUPS{below}};
+    return rounded;
   endfunction
 
   // Row 0 turns by -j*g*dphi/2 and row 1 by +j*g*dphi/2
   always_comb begin
     for (int q = 0; q < NUM_POL; q++) begin
       for (int t = 0; t < T; t++) begin
-        term_d[0][q][t].re = round_term(part_q[0][q][t].im_high, part_q[0][q][t].im_low, 1'b0,
-                                        half_q[0][q], half_neg_q[0][q], mu_q[0][q]);
-        term_d[0][q][t].im = round_term(part_q[0][q][t].re_high, part_q[0][q][t].re_low, 1'b1,
-                                        half_q[0][q], half_neg_q[0][q], mu_q[0][q]);
-        term_d[1][q][t].re = round_term(part_q[1][q][t].im_high, part_q[1][q][t].im_low, 1'b1,
-                                        half_q[1][q], half_neg_q[1][q], mu_q[1][q]);
-        term_d[1][q][t].im = round_term(part_q[1][q][t].re_high, part_q[1][q][t].re_low, 1'b0,
-                                        half_q[1][q], half_neg_q[1][q], mu_q[1][q]);
+        term_d[0][q][t].re = round_term(part_q[0][q][t].im, 1'b0, mu_q[0][q][t][0]);
+        term_d[0][q][t].im = round_term(part_q[0][q][t].re, 1'b1, mu_q[0][q][t][1]);
+        term_d[1][q][t].re = round_term(part_q[1][q][t].im, 1'b1, mu_q[1][q][t][0]);
+        term_d[1][q][t].im = round_term(part_q[1][q][t].re, 1'b0, mu_q[1][q][t][1]);
       end
     end
   end
@@ -141,11 +210,61 @@ module wsc_grad_dpc
   always_ff @(posedge clk_i) begin
     term_epoch_q <= prod_epoch_q;
     term_q       <= term_d;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          for (int c = 0; c < 2; c++) begin
+            fine_q[p][q][t][c] <= {GROUPS{mu_q[p][q][t][c][FINE_W-1:0]}};
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rest of the shift, sign and clamp, in the clock of the increment
+  // ===========================================================================
+
+  // ~(s >> m) is (~s) >> m, so the sign taken ahead holds for the rest of
+  // the shift
+  function automatic logic signed [ACC_W-1:0] term_of(rounded_t rounded,
+                                                      logic [GROUPS-1:0][FINE_W-1:0] shift);
+    // Each copy gives its own group of the bits of a whole shift
+    /* verilator lint_off UNUSEDSIGNAL */
+    offset_t shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [ACC_W-1:0] term_bits;
+    for (int g = 0; g < GROUPS; g++) begin
+      shifted = rounded.value >>> shift[g];
+      for (int b = 0; b < GROUP_W; b++) begin
+        if (g * GROUP_W + b < ACC_W) begin
+          if (rounded.above[g]) begin
+            term_bits[g*GROUP_W+b] = ACC_MAX[g*GROUP_W+b];
+          end else if (rounded.below[g]) begin
+            term_bits[g*GROUP_W+b] = ACC_MIN[g*GROUP_W+b];
+          end else begin
+            term_bits[g*GROUP_W+b] = shifted[g*GROUP_W+b];
+          end
+        end
+      end
+    end
+    return term_bits;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int t = 0; t < T; t++) begin
+          term[p][q][t].re = term_of(term_q[p][q][t].re, fine_q[p][q][t][0]);
+          term[p][q][t].im = term_of(term_q[p][q][t].im, fine_q[p][q][t][1]);
+        end
+      end
+    end
   end
 
   assign term_valid_o = term_valid_q;
   assign term_epoch_o = term_epoch_q;
-  assign term_o       = term_q;
+  assign term_o       = term;
 
   // ===========================================================================
   // Assertions
@@ -159,8 +278,8 @@ module wsc_grad_dpc
     for (genvar q = 0; q < NUM_POL; q++) begin : g_col_check
       for (genvar t = 0; t < T; t++) begin : g_tap_check
         `WSC_ASSERT(a_term_no_wrap,
-                    prod_valid_q |-> (term_d[p][q][t].re != ACC_WRAP &&
-                                      term_d[p][q][t].im != ACC_WRAP), clk_i, rst_ni)
+                    term_valid_q |-> (term[p][q][t].re != ACC_WRAP &&
+                                      term[p][q][t].im != ACC_WRAP), clk_i, rst_ni)
       end
     end
   end

@@ -6,6 +6,7 @@
 
 module wsc_grad_increment
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_adapt_pkg::*;
 #(
     parameter int unsigned T = TAPS_PRODUCT
@@ -31,32 +32,49 @@ module wsc_grad_increment
 );
 
   typedef shifted_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] shifted_set_t;
-  typedef net_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] net_set_t;
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_set_t;
   typedef inc_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_set_t;
 
   typedef logic [wsc_adapt_pkg::SHIFT_W-1:0] gain_shift_t;
 
-  // Copies of the gain shift and the leakage, one per accumulator
-  (* keep *) gain_shift_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0] shift_q;
-  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][LEAK_W-1:0] leak_shift_q;
+  // Copies of the gain shift and the leakage for every accumulator, one for
+  // each group of the bits that they move, so that no copy drives a whole
+  // shifter
+  localparam int unsigned GROUPS = 4;
+
+  typedef gain_shift_t [GROUPS-1:0] shift_copies_t;
+  typedef logic [GROUPS-1:0][LEAK_W-1:0] leak_copies_t;
+
+  (* keep *) shift_copies_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0] shift_q;
+  (* keep *) leak_copies_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0] leak_shift_q;
 
   // The leakage is held as its floor and the step toward zero, which the
-  // subtraction of the next clock takes as its carry
+  // negation of the next clock takes as its carry
   acc_set_t leak_floor_d, leak_floor_q;
   logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0] leak_step_d, leak_step_q;
   acc_set_t leak_d;
 
   logic shift_valid_q;
   logic [EPOCH_W-1:0] shift_epoch_q;
-  shifted_set_t shifted;
-  net_set_t net_d, net_q;
+  shifted_set_t shifted, shifted_q;
+  acc_set_t leak_neg_d, leak_neg_q;
 
   logic [EPOCH_W-1:0] epoch_after;
   logic grad_counts;
   logic dpc_counts;
   logic inc_valid_d, inc_valid_q;
   inc_set_t inc_d, inc_q;
+
+  // Every sum of this unit is formed in carry-save form at one width
+  typedef wsc_carry_save#(INC_SUM_W, 3)::save_t save_t;
+  typedef wsc_carry_save#(INC_SUM_W, 3)::clamp_t clamp_t;
+  typedef logic [INC_SUM_W-1:0] sum_word_t;
+
+  function automatic sum_word_t sum_of(sum_word_t a, sum_word_t b, sum_word_t c);
+    save_t rows;
+    rows = wsc_carry_save#(INC_SUM_W, 3)::compress(a, b, c);
+    return wsc_adder#(INC_SUM_W)::prefix_add(rows.sum, rows.carry);
+  endfunction
 
   // ===========================================================================
   // Leakage, from the accumulators of the clock that sums the products
@@ -68,17 +86,33 @@ module wsc_grad_increment
     if (!rst_ni) begin
       leak_shift_q <= '0;
     end else begin
-      leak_shift_q <= {(NUM_POL * NUM_POL * T * 2) {leak_i}};
+      leak_shift_q <= {(NUM_POL * NUM_POL * T * 2 * GROUPS) {leak_i}};
     end
   end
 
   // a / 2^l truncated toward zero is floor(a / 2^l) plus one step for a
   // negative a with a remainder, and zero for l = 0
+  localparam int unsigned LEAK_GROUP_W = (ACC_W + GROUPS - 1) / GROUPS;
+
   function automatic logic signed [ACC_W-1:0] leak_floor(logic signed [ACC_W-1:0] value,
-                                                         logic [LEAK_W-1:0] leak_shift);
+                                                         leak_copies_t leak_shift);
+    // Each copy gives its own group of the bits of a whole shift
+    /* verilator lint_off UNUSEDSIGNAL */
     logic signed [ACC_W-1:0] floor_part;
-    floor_part = value >>> leak_shift;
-    return (leak_shift == '0) ? '0 : floor_part;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [ACC_W-1:0] floor_bits;
+    for (int g = 0; g < GROUPS; g++) begin
+      floor_part = value >>> leak_shift[g];
+      if (leak_shift[g] == '0) begin
+        floor_part = '0;
+      end
+      for (int b = 0; b < LEAK_GROUP_W; b++) begin
+        if (g * LEAK_GROUP_W + b < ACC_W) begin
+          floor_bits[g*LEAK_GROUP_W+b] = floor_part[g*LEAK_GROUP_W+b];
+        end
+      end
+    end
+    return floor_bits;
   endfunction
 
   function automatic logic leak_step(logic signed [ACC_W-1:0] value,
@@ -94,8 +128,8 @@ module wsc_grad_increment
         for (int t = 0; t < T; t++) begin
           leak_floor_d[p][q][t].re = leak_floor(acc_i[p][q][t].re, leak_shift_q[p][q][t][0]);
           leak_floor_d[p][q][t].im = leak_floor(acc_i[p][q][t].im, leak_shift_q[p][q][t][1]);
-          leak_step_d[p][q][t][0] = leak_step(acc_i[p][q][t].re, leak_shift_q[p][q][t][0]);
-          leak_step_d[p][q][t][1] = leak_step(acc_i[p][q][t].im, leak_shift_q[p][q][t][1]);
+          leak_step_d[p][q][t][0] = leak_step(acc_i[p][q][t].re, leak_shift_q[p][q][t][0][0]);
+          leak_step_d[p][q][t][1] = leak_step(acc_i[p][q][t].im, leak_shift_q[p][q][t][1][0]);
           leak_d[p][q][t].re = leak_floor_d[p][q][t].re + ACC_W'(leak_step_d[p][q][t][0]);
           leak_d[p][q][t].im = leak_floor_d[p][q][t].im + ACC_W'(leak_step_d[p][q][t][1]);
         end
@@ -110,7 +144,7 @@ module wsc_grad_increment
   end
 
   // ===========================================================================
-  // Gain shift less the leakage, a clock ahead of the increment
+  // Gain shift, and the leakage negated, a clock ahead of the increment
   // ===========================================================================
 
   function automatic logic [wsc_adapt_pkg::SHIFT_W-1:0] shift_of(logic [MU_SHIFT_W-1:0] mu);
@@ -124,48 +158,50 @@ module wsc_grad_increment
     if (!rst_ni) begin
       shift_q <= '0;
     end else begin
-      shift_q <= {(NUM_POL * NUM_POL * T * 2) {sum_dd_i ? shift_of(mu_dd_i) : shift_of(mu_cma_i)}};
+      shift_q <= {(NUM_POL * NUM_POL * T * 2 * GROUPS) {
+                  sum_dd_i ? shift_of(mu_dd_i) : shift_of(mu_cma_i)}};
     end
   end
 
-  // The leakage is taken off the shifted gradient and off both limits in
-  // parallel, so that the saturation only selects the difference; with
-  // ~f = -f - 1, x - (f + step) is x + ~f + !step
-  function automatic logic signed [NET_W-1:0] net_of(logic signed [GRAD_W-1:0] grad,
-                                                   gain_shift_t shift,
-                                                   logic signed [ACC_W-1:0] floor_part,
-                                                   logic step);
+  // sat(Gr * 2^shift, GS_W), with the limits read from the bits that the
+  // shift moves past GS_W
+  localparam int unsigned SHIFT_GROUP_W = (SHIFTED_W + GROUPS - 1) / GROUPS;
+
+  function automatic logic signed [GS_W-1:0] shifted_of(logic signed [GRAD_W-1:0] grad,
+                                                      shift_copies_t shift);
+    // Each copy gives its own group of the bits of a whole shift
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [SHIFTED_W-1:0] part;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic signed [SHIFTED_W-1:0] wide;
-    logic signed [NET_W-1:0] inverse;
-    logic signed [NET_W-1:0] carry;
-    logic signed [NET_W-1:0] plain;
-    logic signed [NET_W-1:0] upper;
-    logic signed [NET_W-1:0] lower;
-    wide    = SHIFTED_W'(grad) <<< shift;
-    inverse = ~NET_W'(floor_part);
-    carry   = NET_W'(!step);
-    plain   = NET_W'($signed(wide[GS_W-1:0])) + inverse + carry;
-    upper   = NET_W'(GS_MAX) + inverse + carry;
-    lower   = -NET_W'(GS_MAX) + inverse + carry;
-    if (wide > SHIFTED_W'(GS_MAX)) begin
-      return upper;
+    logic beyond;
+    for (int g = 0; g < GROUPS; g++) begin
+      part = SHIFTED_W'(grad) <<< shift[g];
+      for (int b = 0; b < SHIFT_GROUP_W; b++) begin
+        if (g * SHIFT_GROUP_W + b < SHIFTED_W) begin
+          wide[g*SHIFT_GROUP_W+b] = part[g*SHIFT_GROUP_W+b];
+        end
+      end
     end
-    if (wide < -SHIFTED_W'(GS_MAX)) begin
-      return lower;
+    beyond = (wide[SHIFTED_W-1:GS_W-1] != {(SHIFTED_W - GS_W + 1) {wide[SHIFTED_W-1]}}) ||
+        (wide[SHIFTED_W-1] && wide[GS_W-2:0] == '0);
+    if (beyond) begin
+      return wide[SHIFTED_W-1] ? -GS_MAX : GS_MAX;
     end
-    return plain;
+    return wide[GS_W-1:0];
   endfunction
 
+  // With ~f = -f - 1, -(f + step) is ~f + !step
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
-          shifted[p][q][t].re = sat_shifted(SHIFTED_W'(grad_i[p][q][t].re) <<< shift_q[p][q][t][0]);
-          shifted[p][q][t].im = sat_shifted(SHIFTED_W'(grad_i[p][q][t].im) <<< shift_q[p][q][t][1]);
-          net_d[p][q][t].re = net_of(grad_i[p][q][t].re, shift_q[p][q][t][0],
-                                     leak_floor_q[p][q][t].re, leak_step_q[p][q][t][0]);
-          net_d[p][q][t].im = net_of(grad_i[p][q][t].im, shift_q[p][q][t][1],
-                                     leak_floor_q[p][q][t].im, leak_step_q[p][q][t][1]);
+          shifted[p][q][t].re = shifted_of(grad_i[p][q][t].re, shift_q[p][q][t][0]);
+          shifted[p][q][t].im = shifted_of(grad_i[p][q][t].im, shift_q[p][q][t][1]);
+          leak_neg_d[p][q][t].re = ACC_W'(sum_of(~INC_SUM_W'(leak_floor_q[p][q][t].re),
+                                                 INC_SUM_W'(!leak_step_q[p][q][t][0]), '0));
+          leak_neg_d[p][q][t].im = ACC_W'(sum_of(~INC_SUM_W'(leak_floor_q[p][q][t].im),
+                                                 INC_SUM_W'(!leak_step_q[p][q][t][1]), '0));
         end
       end
     end
@@ -182,7 +218,8 @@ module wsc_grad_increment
   // Taken in every clock and read only when valid
   always_ff @(posedge clk_i) begin
     shift_epoch_q <= grad_epoch_i;
-    net_q         <= net_d;
+    shifted_q     <= shifted;
+    leak_neg_q    <= leak_neg_d;
   end
 
   // ===========================================================================
@@ -198,6 +235,22 @@ module wsc_grad_increment
       (epoch_step_i ? (dpc_epoch_i == epoch_after) : (dpc_epoch_i == epoch_i));
   assign inc_valid_d = (grad_counts || dpc_counts) && !clear_i;
 
+  // sat(G + D, INC_W) and sat(G, INC_W), with G = S - leak(A3), summed in
+  // carry-save form and clamped from that form
+  function automatic logic signed [INC_W-1:0] increment_of(logic signed [GS_W-1:0] shifted_part,
+                                                         logic signed [ACC_W-1:0] leak_neg,
+                                                         logic signed [ACC_W-1:0] dpc);
+    save_t rows;
+    // The value alone is taken, since its clamp flags are not counted
+    /* verilator lint_off UNUSEDSIGNAL */
+    clamp_t sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    rows = wsc_carry_save#(INC_SUM_W, 3)::compress(INC_SUM_W'(shifted_part), INC_SUM_W'(leak_neg),
+                                                    INC_SUM_W'(dpc));
+    sum = wsc_carry_save#(INC_SUM_W, 3)::clamp(rows.sum, rows.carry, INC_SUM_W'(INC_MAX));
+    return sum.value[INC_W-1:0];
+  endfunction
+
   // The sum of both terms and each term alone are formed ahead, and the
   // late counts select one of them
   always_comb begin
@@ -207,10 +260,12 @@ module wsc_grad_increment
           inc_t both;
           inc_t grad_only;
           inc_t dpc_only;
-          both.re = sat_increment(INC_SUM_W'(net_q[p][q][t].re) + INC_SUM_W'(dpc_term_i[p][q][t].re));
-          both.im = sat_increment(INC_SUM_W'(net_q[p][q][t].im) + INC_SUM_W'(dpc_term_i[p][q][t].im));
-          grad_only.re = sat_increment(INC_SUM_W'(net_q[p][q][t].re));
-          grad_only.im = sat_increment(INC_SUM_W'(net_q[p][q][t].im));
+          both.re = increment_of(shifted_q[p][q][t].re, leak_neg_q[p][q][t].re,
+                                 dpc_term_i[p][q][t].re);
+          both.im = increment_of(shifted_q[p][q][t].im, leak_neg_q[p][q][t].im,
+                                 dpc_term_i[p][q][t].im);
+          grad_only.re = increment_of(shifted_q[p][q][t].re, leak_neg_q[p][q][t].re, '0);
+          grad_only.im = increment_of(shifted_q[p][q][t].im, leak_neg_q[p][q][t].im, '0);
           dpc_only.re = INC_W'(dpc_term_i[p][q][t].re);
           dpc_only.im = INC_W'(dpc_term_i[p][q][t].im);
           inc_d[p][q][t] = !grad_counts ? dpc_only : dpc_counts ? both : grad_only;

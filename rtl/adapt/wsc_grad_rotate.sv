@@ -6,6 +6,7 @@
 
 module wsc_grad_rotate
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_adapt_pkg::*;
   import wsc_sine_tables_pkg::*;
 #(
@@ -27,36 +28,43 @@ module wsc_grad_rotate
 
   typedef acc_t [NUM_POL-1:0][NUM_POL-1:0] column_t;
 
-  // Each accumulator component is split into a signed high part and an
-  // unsigned low part, and each part is multiplied by the magnitude of the
-  // cosine or sine; the signs of the quadrant are applied when the partial
-  // products are joined
-  localparam int unsigned LOW_W = ACC_W / 2;
-  localparam int unsigned HIGH_W = ACC_W - LOW_W;
-  localparam int unsigned HIGH_PROD_W = HIGH_W + ROT_PHASOR_W;
-  localparam int unsigned LOW_PROD_W = LOW_W + 1 + ROT_PHASOR_W;
+  // The cosine and sine are recoded with the signs of the quadrant in the
+  // clock that reads the table, and each product is kept in carry-save
+  // form, at the width of the rounding, until the clock after
+  localparam int unsigned PRODUCT_ROWS = booth_rows(ROT_PHASOR_W);
+  localparam int unsigned SUM_ROWS = PRODUCT_ROWS + 1;
+
+  typedef wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::digits_t digits_t;
+  typedef wsc_carry_save#(ROT_SUM_W, SUM_ROWS)::save_t save_t;
+  typedef logic [ROT_SUM_W-1:0] sum_word_t;
+
+  localparam sum_word_t EXTENSIONS = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::offset(1);
+
+  // One copy of each digit per product
+  typedef struct packed {
+    digits_t re_cos;
+    digits_t im_sin;
+    digits_t re_sin;
+    digits_t im_cos;
+  } phasor_digits_t;
 
   typedef struct packed {
-    logic signed [HIGH_PROD_W-1:0] high;
-    logic signed [LOW_PROD_W-1:0]  low;
-  } part_t;
-
-  typedef struct packed {
-    part_t re_cos;
-    part_t im_sin;
-    part_t re_sin;
-    part_t im_cos;
+    save_t re_cos;
+    save_t im_sin;
+    save_t re_sin;
+    save_t im_cos;
   } part_set_t;
 
-  logic [ROT_ANGLE_W-1:0] angle_q;
-  logic [1:0] quadrant;
+  localparam int unsigned INDEX_W = ROT_ANGLE_W - 2;
+  localparam int unsigned UPPER_W = ROTATION_SINE_W / 2;
+
+  logic [1:0] quadrant_q;
+  // One copy of the table index for each table and each half of its word
+  (* keep *) logic [1:0][1:0][INDEX_W-1:0] index_q;
   logic signed [ROT_PHASOR_W-1:0] falling, rising;
-  // One copy of the magnitudes per row and column, each feeding its own
-  // eight multipliers
-  (* keep *) rot_phasor_t [NUM_POL-1:0][NUM_POL-1:0] magnitude_q;
-  logic cos_negative_q;
-  logic sin_negative_q;
-  logic [1:0] part_negative_q;
+  digits_t cos_digits, sin_digits;
+  // One copy of the phasor per multiplier
+  (* keep *) phasor_digits_t [NUM_POL-1:0][NUM_POL-1:0] phasor_q;
 
   logic select_run_q;
   logic [TAP_W-1:0] select_tap_q;
@@ -83,26 +91,42 @@ module wsc_grad_rotate
   // its first quadrant only, which gives both magnitudes.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      angle_q <= angle_i;
+      quadrant_q <= angle_i[ROT_ANGLE_W-1-:2];
+      index_q    <= {4{angle_i[INDEX_W-1:0]}};
     end
   end
 
-  assign falling = $signed({1'b0, ROTATION_FALLING[angle_q[ROT_ANGLE_W-3:0]]});
-  assign rising  = $signed({1'b0, ROTATION_RISING[angle_q[ROT_ANGLE_W-3:0]]});
-
-  assign quadrant = angle_q[ROT_ANGLE_W-1-:2];
+  assign falling = $signed({1'b0,
+      ROTATION_FALLING[index_q[0][1]][ROTATION_SINE_W-1-:UPPER_W],
+      ROTATION_FALLING[index_q[0][0]][ROTATION_SINE_W-UPPER_W-1:0]});
+  assign rising = $signed({1'b0,
+      ROTATION_RISING[index_q[1][1]][ROTATION_SINE_W-1-:UPPER_W],
+      ROTATION_RISING[index_q[1][0]][ROTATION_SINE_W-UPPER_W-1:0]});
 
   // Quadrant fold: (c, s) = (f, r), (-r, f), (-f, -r), (r, -f)
+  always_comb begin
+    cos_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::recode(
+        quadrant_q[0] ? rising : falling);
+    sin_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::recode(
+        quadrant_q[0] ? falling : rising);
+    if (quadrant_q[0] ^ quadrant_q[1]) begin
+      cos_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::negate(cos_digits);
+    end
+    if (quadrant_q[1]) begin
+      sin_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::negate(sin_digits);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (select_run_q) begin
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
-          magnitude_q[p][q].cos <= quadrant[0] ? rising : falling;
-          magnitude_q[p][q].sin <= quadrant[0] ? falling : rising;
+          phasor_q[p][q].re_cos <= cos_digits;
+          phasor_q[p][q].im_sin <= sin_digits;
+          phasor_q[p][q].re_sin <= sin_digits;
+          phasor_q[p][q].im_cos <= cos_digits;
         end
       end
-      cos_negative_q <= quadrant[0] ^ quadrant[1];
-      sin_negative_q <= quadrant[1];
     end
   end
 
@@ -170,66 +194,68 @@ module wsc_grad_rotate
     end
   end
 
-  // Partial products
-  function automatic part_t part_of(logic signed [ACC_W-1:0] value,
-                                    logic signed [ROT_PHASOR_W-1:0] magnitude);
-    part_t part;
-    part.high = $signed(value[ACC_W-1-:HIGH_W]) * magnitude;
-    part.low  = $signed({1'b0, value[LOW_W-1:0]}) * magnitude;
-    return part;
+  // Products in carry-save form
+  function automatic save_t product_of(digits_t digits, logic signed [ACC_W-1:0] value);
+    return wsc_carry_save#(ROT_SUM_W, SUM_ROWS)::tree(
+        {EXTENSIONS, wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::rows(digits, value)}, SUM_ROWS);
   endfunction
 
   always_ff @(posedge clk_i) begin
     if (operand_valid_q) begin
-      part_negative_q <= {sin_negative_q, cos_negative_q};
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
-          part_q[p][q].re_cos <= part_of(operand_q[p][q].re, magnitude_q[p][q].cos);
-          part_q[p][q].im_sin <= part_of(operand_q[p][q].im, magnitude_q[p][q].sin);
-          part_q[p][q].re_sin <= part_of(operand_q[p][q].re, magnitude_q[p][q].sin);
-          part_q[p][q].im_cos <= part_of(operand_q[p][q].im, magnitude_q[p][q].cos);
+          part_q[p][q].re_cos <= product_of(phasor_q[p][q].re_cos, operand_q[p][q].re);
+          part_q[p][q].im_sin <= product_of(phasor_q[p][q].im_sin, operand_q[p][q].im);
+          part_q[p][q].re_sin <= product_of(phasor_q[p][q].re_sin, operand_q[p][q].re);
+          part_q[p][q].im_cos <= product_of(phasor_q[p][q].im_cos, operand_q[p][q].im);
         end
       end
     end
   end
 
-  // Products with the signs of the quadrant
-  function automatic logic signed [ROT_PROD_W-1:0] joined(part_t part, logic negative);
-    logic signed [ROT_PROD_W-1:0] high;
-    logic signed [ROT_PROD_W-1:0] low;
-    high = ROT_PROD_W'(part.high) <<< LOW_W;
-    low  = ROT_PROD_W'(part.low);
-    return negative ? -high - low : high + low;
+  // Carry chains of the products
+  function automatic logic signed [ROT_PROD_W-1:0] joined(save_t part);
+    return ROT_PROD_W'(wsc_adder#(ROT_SUM_W)::prefix_add(part.sum, part.carry));
   endfunction
 
   always_ff @(posedge clk_i) begin
     if (part_valid_q) begin
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
-          prod_q[p][q].re_cos <= joined(part_q[p][q].re_cos, part_negative_q[0]);
-          prod_q[p][q].im_sin <= joined(part_q[p][q].im_sin, part_negative_q[1]);
-          prod_q[p][q].re_sin <= joined(part_q[p][q].re_sin, part_negative_q[1]);
-          prod_q[p][q].im_cos <= joined(part_q[p][q].im_cos, part_negative_q[0]);
+          prod_q[p][q].re_cos <= joined(part_q[p][q].re_cos);
+          prod_q[p][q].im_sin <= joined(part_q[p][q].im_sin);
+          prod_q[p][q].re_sin <= joined(part_q[p][q].re_sin);
+          prod_q[p][q].im_cos <= joined(part_q[p][q].im_cos);
         end
       end
     end
   end
 
-  // Row 0 turns by (rc, rs) and row 1 by (rc, -rs)
-  function automatic logic signed [ROT_RND_W-1:0] round_rotation(logic signed [ROT_SUM_W-1:0] sum);
-    return ROT_RND_W'((ROT_SUM_W + 1)'(sum) + (ROT_SUM_W + 1)'(1 << (ROT_FRAC - 1)) >>> ROT_FRAC);
+  // Row 0 turns by (rc, rs) and row 1 by (rc, -rs); a - b is a + ~b + 1,
+  // and the one joins the rounding offset
+  localparam sum_word_t HALF = sum_word_t'(1) << (ROT_FRAC - 1);
+
+  function automatic logic signed [ROT_RND_W-1:0] round_rotation(
+      logic signed [ROT_PROD_W-1:0] first, logic signed [ROT_PROD_W-1:0] second, logic subtract);
+    save_t rows;
+    sum_word_t sum;
+    if (subtract) begin
+      rows = wsc_carry_save#(ROT_SUM_W, SUM_ROWS)::compress(
+          ROT_SUM_W'(first), ~ROT_SUM_W'(second), HALF + 1'b1);
+    end else begin
+      rows = wsc_carry_save#(ROT_SUM_W, SUM_ROWS)::compress(
+          ROT_SUM_W'(first), ROT_SUM_W'(second), HALF);
+    end
+    sum = wsc_adder#(ROT_SUM_W)::prefix_add(rows.sum, rows.carry);
+    return ROT_RND_W'($signed(sum) >>> ROT_FRAC);
   endfunction
 
   always_comb begin
     for (int q = 0; q < NUM_POL; q++) begin
-      round_d[0][q].re =
-          round_rotation(ROT_SUM_W'(prod_q[0][q].re_cos) - ROT_SUM_W'(prod_q[0][q].im_sin));
-      round_d[0][q].im =
-          round_rotation(ROT_SUM_W'(prod_q[0][q].re_sin) + ROT_SUM_W'(prod_q[0][q].im_cos));
-      round_d[1][q].re =
-          round_rotation(ROT_SUM_W'(prod_q[1][q].re_cos) + ROT_SUM_W'(prod_q[1][q].im_sin));
-      round_d[1][q].im =
-          round_rotation(ROT_SUM_W'(prod_q[1][q].im_cos) - ROT_SUM_W'(prod_q[1][q].re_sin));
+      round_d[0][q].re = round_rotation(prod_q[0][q].re_cos, prod_q[0][q].im_sin, 1'b1);
+      round_d[0][q].im = round_rotation(prod_q[0][q].re_sin, prod_q[0][q].im_cos, 1'b0);
+      round_d[1][q].re = round_rotation(prod_q[1][q].re_cos, prod_q[1][q].im_sin, 1'b0);
+      round_d[1][q].im = round_rotation(prod_q[1][q].im_cos, prod_q[1][q].re_sin, 1'b1);
     end
   end
 
@@ -257,6 +283,7 @@ module wsc_grad_rotate
   // ===========================================================================
 
   `WSC_ASSERT_STATIC(g_table_width, ROTATION_SINE_W + 1 == ROT_PHASOR_W)
+  `WSC_ASSERT_STATIC(g_round_fits, ROT_SUM_W > ROT_PROD_W)
   `WSC_ASSERT_STATIC(g_table_depth, SINE_QUARTER_W + 2 == ROT_ANGLE_W)
 
   `WSC_ASSERT(a_start_when_idle, start_i |-> !busy_o, clk_i, rst_ni)

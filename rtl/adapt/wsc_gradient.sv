@@ -70,16 +70,16 @@ module wsc_gradient
   logic source_valid;
   logic source_discard;
   logic take_valid;
-  // One copy of the source per tap of every product group, each selecting
-  // its own errors, so that neither the select nor a selected error fans
-  // out into many products
-  localparam int unsigned TAKE_COPIES = NUM_POL * NUM_POL * T * NUM_SELECTED;
-  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0] take_dd_q;
-  err_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0] take_err;
+  // One copy of the source per component of every error at every tap, for
+  // the real and for the imaginary sum, each selecting its own error, so
+  // that neither the select nor a selected error fans out into many rows
+  localparam int unsigned TAKE_COPIES = NUM_POL * NUM_POL * T * NUM_SELECTED * 4;
+  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0][1:0][1:0] take_dd_q;
+  err_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0][NUM_SELECTED-1:0][1:0] take_err;
   logic [EPOCH_W-1:0] take_epoch;
 
   logic window_valid;
-  sample_t [NUM_POL-1:0][NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window;
+  sample_digits_t [NUM_POL-1:0][NUM_SELECTED-1:0][NUM_POL-1:0][T-1:0] window;
 
   logic grad_valid;
   logic [EPOCH_W-1:0] grad_epoch;
@@ -167,7 +167,12 @@ module wsc_gradient
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
           for (int i = 0; i < NUM_SELECTED; i++) begin
-            take_err[p][q][t][i] = take_dd_q[p][q][t][i] ? dd_err_i[p][i] : e_i[p][i];
+            for (int sum = 0; sum < 2; sum++) begin
+              take_err[p][q][t][i][sum].re =
+                  take_dd_q[p][q][t][i][sum][0] ? dd_err_i[p][i].re : e_i[p][i].re;
+              take_err[p][q][t][i][sum].im =
+                  take_dd_q[p][q][t][i][sum][1] ? dd_err_i[p][i].im : e_i[p][i].im;
+            end
           end
         end
       end
