@@ -198,12 +198,12 @@ module wsc_grad_accum
 
   function automatic sum_t saturated_sum(logic signed [ACC_W-1:0] acc,
                                          logic signed [INC_W-1:0] inc);
-    wsc_carry_save#(UPDATE_W, 3)::clamp_t clamp;
+    wsc_carry_save#(UPDATE_W, 3)::clamp_t limited;
     sum_t sum;
-    clamp = wsc_carry_save#(UPDATE_W, 3)::clamp(UPDATE_W'(acc), UPDATE_W'(inc),
-                                                 UPDATE_W'(ACC_MAX));
-    sum.value   = clamp.value[ACC_W-1:0];
-    sum.clamped = clamp.above || clamp.below;
+    limited = wsc_carry_save#(UPDATE_W, 3)::clamp(UPDATE_W'(acc), UPDATE_W'(inc),
+                                                   UPDATE_W'(ACC_MAX));
+    sum.value   = limited.value[ACC_W-1:0];
+    sum.clamped = limited.above || limited.below;
     return sum;
   endfunction
 

@@ -148,7 +148,10 @@ package wsc_arith_pkg;
     // Symmetric saturation of sum + carry to [-limit, limit]. Both limits
     // are compared in carry-save form, beside the sum, so the clamp is
     // known as soon as the sum. The value must lie more than limit inside
-    // the range of W bits.
+    // the range of W bits. The rows and carry chains are written out here,
+    // because the formal tools' reader names the variables of a function
+    // by its class alone, so a design that used compress or prefix_add at
+    // another width could not call them through this function as well.
     typedef struct packed {
       logic [W-1:0] value;
       logic         above;
@@ -157,25 +160,39 @@ package wsc_arith_pkg;
 
     static function automatic clamp_t clamp(logic [W-1:0] sum, logic [W-1:0] carry,
                                             logic [W-1:0] limit);
-      save_t above_rows;
-      save_t below_rows;
-      logic [W-1:0] plain;
-      logic [W-1:0] above_sum;
-      logic [W-1:0] below_sum;
+      logic [2:0][W-1:0] first;
+      logic [2:0][W-1:0] second;
+      logic [2:0][W-1:0] generate_bits;
+      logic [2:0][W-1:0] propagate_bits;
+      logic [2:0][W-1:0] total;
       clamp_t result;
-      above_rows = compress(sum, carry, ~limit);
-      below_rows = compress(sum, carry, limit);
-      plain = wsc_adder#(W)::prefix_add(sum, carry);
-      above_sum = wsc_adder#(W)::prefix_add(above_rows.sum, above_rows.carry);
-      below_sum = wsc_adder#(W)::prefix_add(below_rows.sum, below_rows.carry);
-      result.above = !above_sum[W-1];
-      result.below = below_sum[W-1];
+      // Sum, sum - limit - 1 and sum + limit
+      first[0]  = sum;
+      second[0] = carry;
+      first[1]  = sum ^ carry ^ ~limit;
+      second[1] = ((sum & carry) | (sum & ~limit) | (carry & ~limit)) << 1;
+      first[2]  = sum ^ carry ^ limit;
+      second[2] = ((sum & carry) | (sum & limit) | (carry & limit)) << 1;
+      for (int row = 0; row < 3; row++) begin
+        generate_bits[row]  = first[row] & second[row];
+        propagate_bits[row] = first[row] ^ second[row];
+        for (int span = 1; span < W; span = 2 * span) begin
+          for (int i = W - 1; i >= span; i--) begin
+            generate_bits[row][i] = generate_bits[row][i] |
+                (propagate_bits[row][i] & generate_bits[row][i-span]);
+            propagate_bits[row][i] = propagate_bits[row][i] & propagate_bits[row][i-span];
+          end
+        end
+        total[row] = first[row] ^ second[row] ^ {generate_bits[row][W-2:0], 1'b0};
+      end
+      result.above = !total[1][W-1];
+      result.below = total[2][W-1];
       if (result.above) begin
         result.value = limit;
       end else if (result.below) begin
         result.value = -limit;
       end else begin
-        result.value = plain;
+        result.value = total[0];
       end
       return result;
     endfunction
