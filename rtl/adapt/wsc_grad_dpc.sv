@@ -75,12 +75,15 @@ module wsc_grad_dpc
   offset_t offset_negated;
   part_set_t part_d, part_q;
 
-  // MU_DPC of the clock of the products, copied for every term
-  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][MU_SHIFT_W-1:0] mu_q;
+  // MU_DPC of the clock of the products, copied for every term and for the
+  // limits and each group of the bits of its shift
+  (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][GROUPS:0][MU_SHIFT_W-1:0] mu_q;
 
   logic term_valid_q;
   logic [EPOCH_W-1:0] term_epoch_q;
-  rounded_set_t term_d, term_q;
+  rounded_set_t term_d;
+  // Kept whole, so that the copies of the clamps stay apart
+  (* keep *) rounded_set_t term_q;
   // Lower bits of MU_DPC, for the rest of the shift in the next clock
   (* keep *) logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0][1:0][GROUPS-1:0][FINE_W-1:0] fine_q;
   term_set_t term;
@@ -146,7 +149,7 @@ module wsc_grad_dpc
     if (!rst_ni) begin
       mu_q <= '0;
     end else begin
-      mu_q <= {(NUM_POL * NUM_POL * T * 2) {mu_i}};
+      mu_q <= {(NUM_POL * NUM_POL * T * 2 * (GROUPS + 1)) {mu_i}};
     end
   end
 
@@ -172,23 +175,36 @@ module wsc_grad_dpc
     return !difference[DPC_RND_W-1];
   endfunction
 
-  function automatic rounded_t round_term(save_t part, logic negate, logic [MU_SHIFT_W-1:0] shift);
+  function automatic rounded_t round_term(save_t part, logic negate,
+                                         logic [GROUPS:0][MU_SHIFT_W-1:0] shift);
     localparam offset_t HIGH = offset_t'(1) <<< (ACC_W - 1);
+    localparam int unsigned VALUE_GROUP_W = (DPC_RND_W + GROUPS - 1) / GROUPS;
     offset_t sum;
-    rounded_t rounded;
+    // Each copy gives its own group of the bits of a whole shift
+    /* verilator lint_off UNUSEDSIGNAL */
     offset_t coarse;
+    /* verilator lint_on UNUSEDSIGNAL */
+    offset_t coarse_bits;
+    rounded_t rounded;
     logic above;
     logic below;
     sum = wsc_adder#(DPC_RND_W)::prefix_add(part.sum, part.carry);
-    coarse = sum >>> (shift & COARSE_MASK);
+    for (int g = 0; g < GROUPS; g++) begin
+      coarse = sum >>> (shift[g] & COARSE_MASK);
+      for (int b = 0; b < VALUE_GROUP_W; b++) begin
+        if (g * VALUE_GROUP_W + b < DPC_RND_W) begin
+          coarse_bits[g*VALUE_GROUP_W+b] = coarse[g*VALUE_GROUP_W+b];
+        end
+      end
+    end
     if (negate) begin
-      rounded.value = ~coarse;
-      above = !at_least(part, limit_of(-HIGH, shift));
-      below = at_least(part, limit_of(HIGH - offset_t'(1), shift));
+      rounded.value = ~coarse_bits;
+      above = !at_least(part, limit_of(-HIGH, shift[GROUPS]));
+      below = at_least(part, limit_of(HIGH - offset_t'(1), shift[GROUPS]));
     end else begin
-      rounded.value = coarse;
-      above = at_least(part, limit_of(HIGH, shift));
-      below = !at_least(part, limit_of(offset_t'(1) - HIGH, shift));
+      rounded.value = coarse_bits;
+      above = at_least(part, limit_of(HIGH, shift[GROUPS]));
+      below = !at_least(part, limit_of(offset_t'(1) - HIGH, shift[GROUPS]));
     end
     rounded.above = {GROUPS{above}};
     rounded.below = {GROUPS{below}};
@@ -214,7 +230,7 @@ module wsc_grad_dpc
       for (int q = 0; q < NUM_POL; q++) begin
         for (int t = 0; t < T; t++) begin
           for (int c = 0; c < 2; c++) begin
-            fine_q[p][q][t][c] <= {GROUPS{mu_q[p][q][t][c][FINE_W-1:0]}};
+            fine_q[p][q][t][c] <= {GROUPS{mu_q[p][q][t][c][GROUPS][FINE_W-1:0]}};
           end
         end
       end

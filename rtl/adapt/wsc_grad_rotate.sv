@@ -31,14 +31,17 @@ module wsc_grad_rotate
   // The cosine and sine are recoded with the signs of the quadrant in the
   // clock that reads the table, and each product is kept in carry-save
   // form, at the width of the rounding, until the clock after
+  // Every sum is taken one bit wider than the difference of two products,
+  // so that the rounding offset never carries out of it
   localparam int unsigned PRODUCT_ROWS = booth_rows(ROT_PHASOR_W);
   localparam int unsigned SUM_ROWS = PRODUCT_ROWS + 1;
+  localparam int unsigned WORK_W = ROT_SUM_W + 1;
 
-  typedef wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::digits_t digits_t;
-  typedef wsc_carry_save#(ROT_SUM_W, SUM_ROWS)::save_t save_t;
-  typedef logic [ROT_SUM_W-1:0] sum_word_t;
+  typedef wsc_booth#(ROT_PHASOR_W, ACC_W, WORK_W)::digits_t digits_t;
+  typedef wsc_carry_save#(WORK_W, SUM_ROWS)::save_t save_t;
+  typedef logic [WORK_W-1:0] sum_word_t;
 
-  localparam sum_word_t EXTENSIONS = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::offset(1);
+  localparam sum_word_t EXTENSIONS = wsc_booth#(ROT_PHASOR_W, ACC_W, WORK_W)::offset(1);
 
   // One copy of each digit per product
   typedef struct packed {
@@ -105,15 +108,15 @@ module wsc_grad_rotate
 
   // Quadrant fold: (c, s) = (f, r), (-r, f), (-f, -r), (r, -f)
   always_comb begin
-    cos_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::recode(
+    cos_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, WORK_W)::recode(
         quadrant_q[0] ? rising : falling);
-    sin_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::recode(
+    sin_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, WORK_W)::recode(
         quadrant_q[0] ? falling : rising);
     if (quadrant_q[0] ^ quadrant_q[1]) begin
-      cos_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::negate(cos_digits);
+      cos_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, WORK_W)::negate(cos_digits);
     end
     if (quadrant_q[1]) begin
-      sin_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::negate(sin_digits);
+      sin_digits = wsc_booth#(ROT_PHASOR_W, ACC_W, WORK_W)::negate(sin_digits);
     end
   end
 
@@ -196,8 +199,8 @@ module wsc_grad_rotate
 
   // Products in carry-save form
   function automatic save_t product_of(digits_t digits, logic signed [ACC_W-1:0] value);
-    return wsc_carry_save#(ROT_SUM_W, SUM_ROWS)::tree(
-        {EXTENSIONS, wsc_booth#(ROT_PHASOR_W, ACC_W, ROT_SUM_W)::rows(digits, value)}, SUM_ROWS);
+    return wsc_carry_save#(WORK_W, SUM_ROWS)::tree(
+        {EXTENSIONS, wsc_booth#(ROT_PHASOR_W, ACC_W, WORK_W)::rows(digits, value)}, SUM_ROWS);
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -215,7 +218,7 @@ module wsc_grad_rotate
 
   // Carry chains of the products
   function automatic logic signed [ROT_PROD_W-1:0] joined(save_t part);
-    return ROT_PROD_W'(wsc_adder#(ROT_SUM_W)::prefix_add(part.sum, part.carry));
+    return ROT_PROD_W'(wsc_adder#(WORK_W)::prefix_add(part.sum, part.carry));
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -240,13 +243,13 @@ module wsc_grad_rotate
     save_t rows;
     sum_word_t sum;
     if (subtract) begin
-      rows = wsc_carry_save#(ROT_SUM_W, SUM_ROWS)::compress(
-          ROT_SUM_W'(first), ~ROT_SUM_W'(second), HALF + 1'b1);
+      rows = wsc_carry_save#(WORK_W, SUM_ROWS)::compress(
+          WORK_W'(first), ~WORK_W'(second), HALF + 1'b1);
     end else begin
-      rows = wsc_carry_save#(ROT_SUM_W, SUM_ROWS)::compress(
-          ROT_SUM_W'(first), ROT_SUM_W'(second), HALF);
+      rows = wsc_carry_save#(WORK_W, SUM_ROWS)::compress(
+          WORK_W'(first), WORK_W'(second), HALF);
     end
-    sum = wsc_adder#(ROT_SUM_W)::prefix_add(rows.sum, rows.carry);
+    sum = wsc_adder#(WORK_W)::prefix_add(rows.sum, rows.carry);
     return ROT_RND_W'($signed(sum) >>> ROT_FRAC);
   endfunction
 
