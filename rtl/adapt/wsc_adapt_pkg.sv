@@ -104,11 +104,6 @@ package wsc_adapt_pkg;
   } shifted_t;
 
   typedef struct packed {
-    logic signed [NET_W-1:0] re;
-    logic signed [NET_W-1:0] im;
-  } net_t;
-
-  typedef struct packed {
     logic signed [INC_W-1:0] re;
     logic signed [INC_W-1:0] im;
   } inc_t;
@@ -140,36 +135,6 @@ package wsc_adapt_pkg;
   // ===========================================================================
   // Symmetric saturation
   // ===========================================================================
-
-  function automatic logic signed [GS_W-1:0] sat_shifted(logic signed [SHIFTED_W-1:0] value);
-    if (value > SHIFTED_W'(GS_MAX)) begin
-      return GS_MAX;
-    end
-    if (value < -SHIFTED_W'(GS_MAX)) begin
-      return -GS_MAX;
-    end
-    return value[GS_W-1:0];
-  endfunction
-
-  function automatic logic signed [INC_W-1:0] sat_increment(logic signed [INC_SUM_W-1:0] value);
-    if (value > INC_SUM_W'(INC_MAX)) begin
-      return INC_MAX;
-    end
-    if (value < -INC_SUM_W'(INC_MAX)) begin
-      return -INC_MAX;
-    end
-    return value[INC_W-1:0];
-  endfunction
-
-  function automatic logic signed [ACC_W-1:0] sat_dpc(logic signed [DPC_RND_W-1:0] value);
-    if (value > DPC_RND_W'(ACC_MAX)) begin
-      return ACC_MAX;
-    end
-    if (value < DPC_RND_W'(ACC_MIN)) begin
-      return ACC_MIN;
-    end
-    return value[ACC_W-1:0];
-  endfunction
 
   function automatic logic signed [ACC_W-1:0] sat_rotation(logic signed [ROT_RND_W-1:0] value);
     if (value > ROT_RND_W'(ACC_MAX)) begin
