@@ -54,9 +54,9 @@ module wsc_grad_dpc
   localparam int unsigned GROUP_W = (ACC_W + GROUPS - 1) / GROUPS;
 
   typedef struct packed {
-    offset_t                  value;
-    logic [GROUPS-1:0]        above;
-    logic [GROUPS-1:0]        below;
+    offset_t           value;
+    logic [GROUPS-1:0] above;
+    logic [GROUPS-1:0] below;
   } rounded_t;
 
   typedef struct packed {
