@@ -7,6 +7,7 @@
 package wsc_adapt_pkg;
 
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
 
   // ===========================================================================
   // Timing, in clocks after the butterfly output clock of a block
@@ -89,23 +90,18 @@ package wsc_adapt_pkg;
     logic signed [GRAD_W-1:0] im;
   } grad_t;
 
-  // The four real products of e * conj(R)
+  // A sample of R recoded as the multiplier of the gradient products
+  localparam int unsigned SAMPLE_DIGITS = booth_rows(SAMPLE_W) - 1;
+
   typedef struct packed {
-    logic signed [GRAD_PROD_W-1:0] re_re;
-    logic signed [GRAD_PROD_W-1:0] im_im;
-    logic signed [GRAD_PROD_W-1:0] im_re;
-    logic signed [GRAD_PROD_W-1:0] re_im;
-  } grad_prod_t;
+    booth_digit_t [SAMPLE_DIGITS-1:0] re;
+    booth_digit_t [SAMPLE_DIGITS-1:0] im;
+  } sample_digits_t;
 
   typedef struct packed {
     logic signed [GS_W-1:0] re;
     logic signed [GS_W-1:0] im;
   } shifted_t;
-
-  typedef struct packed {
-    logic signed [NET_W-1:0] re;
-    logic signed [NET_W-1:0] im;
-  } net_t;
 
   typedef struct packed {
     logic signed [INC_W-1:0] re;
@@ -140,36 +136,6 @@ package wsc_adapt_pkg;
   // Symmetric saturation
   // ===========================================================================
 
-  function automatic logic signed [GS_W-1:0] sat_shifted(logic signed [SHIFTED_W-1:0] value);
-    if (value > SHIFTED_W'(GS_MAX)) begin
-      return GS_MAX;
-    end
-    if (value < -SHIFTED_W'(GS_MAX)) begin
-      return -GS_MAX;
-    end
-    return value[GS_W-1:0];
-  endfunction
-
-  function automatic logic signed [INC_W-1:0] sat_increment(logic signed [INC_SUM_W-1:0] value);
-    if (value > INC_SUM_W'(INC_MAX)) begin
-      return INC_MAX;
-    end
-    if (value < -INC_SUM_W'(INC_MAX)) begin
-      return -INC_MAX;
-    end
-    return value[INC_W-1:0];
-  endfunction
-
-  function automatic logic signed [ACC_W-1:0] sat_dpc(logic signed [DPC_RND_W-1:0] value);
-    if (value > DPC_RND_W'(ACC_MAX)) begin
-      return ACC_MAX;
-    end
-    if (value < DPC_RND_W'(ACC_MIN)) begin
-      return ACC_MIN;
-    end
-    return value[ACC_W-1:0];
-  endfunction
-
   function automatic logic signed [ACC_W-1:0] sat_rotation(logic signed [ROT_RND_W-1:0] value);
     if (value > ROT_RND_W'(ACC_MAX)) begin
       return ACC_MAX;
@@ -180,16 +146,9 @@ package wsc_adapt_pkg;
     return value[ACC_W-1:0];
   endfunction
 
+  // Only the most negative code has no negation in ACC_W bits
   function automatic logic signed [ACC_W-1:0] sat_negate(logic signed [ACC_W-1:0] value);
-    logic signed [ACC_W:0] negated;
-    negated = -(ACC_W + 1)'(value);
-    if (negated > (ACC_W + 1)'(ACC_MAX)) begin
-      return ACC_MAX;
-    end
-    if (negated < (ACC_W + 1)'(ACC_MIN)) begin
-      return ACC_MIN;
-    end
-    return negated[ACC_W-1:0];
+    return (value == ACC_WRAP) ? ACC_MAX : wsc_adder#(ACC_W)::negate(value);
   endfunction
 
   function automatic logic signed [COEF_W-1:0] sat_coef(logic signed [COEF_W-1:0] value);
