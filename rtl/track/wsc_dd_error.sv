@@ -64,17 +64,17 @@ module wsc_dd_error
 
   // Level indices of each group of four phases, at the lower phase bits
   decisions_t [PHASE_GROUPS-1:0] group_dec_q;
-  logic [BPS_PHASE_W-1:0] phase_q;
 
   // Group of the short estimate, one-hot, copied for every index read
   (* keep *) logic [NUM_POL-1:0][NUM_SELECTED-1:0][1:0][PHASE_GROUPS-1:0] group_hot_q;
 
   index_t index_re, index_im;
-  // Row of each selected symbol, one copy for each table read of clock 7
-  (* keep *) logic [NUM_POL-1:0][NUM_SELECTED-1:0][3:0] row_q;
-  // Rows of the block's format (0) and of the previous format (1)
+  // Rows of the block's format (0) and of the previous format (1), then the
+  // row of each selected symbol
   entry_t row_cos[2][LEVELS_MAX];
   entry_t row_sin[2][LEVELS_MAX];
+  entry_t row_cos_q[NUM_SELECTED][LEVELS_MAX];
+  entry_t row_sin_q[NUM_SELECTED][LEVELS_MAX];
 
   logic signed [POINT_W-1:0] point_re_d[NUM_POL][NUM_SELECTED];
   logic signed [POINT_W-1:0] point_im_d[NUM_POL][NUM_SELECTED];
@@ -164,11 +164,24 @@ module wsc_dd_error
         end
       end
     end
-    phase_q <= short_phase_i;
-    for (int p = 0; p < NUM_POL; p++) begin
-      for (int i = 0; i < NUM_SELECTED; i++) begin
-        row_q[p][i] <= {4{prev_q[CLK_SHORT][i]}};
-      end
+  end
+
+  // The table rows are read at the phase port in clock 6, which leaves
+  // time for the read, so that clock 7 holds only the index select and one
+  // addition.
+  always_comb begin
+    for (int n = 0; n < LEVELS_MAX; n++) begin
+      row_cos[0][n] = table_cos(format_q[CLK_SHORT], n, short_phase_i);
+      row_sin[0][n] = table_sin(format_q[CLK_SHORT], n, short_phase_i);
+      row_cos[1][n] = table_cos(format_prev_q[CLK_SHORT], n, short_phase_i);
+      row_sin[1][n] = table_sin(format_prev_q[CLK_SHORT], n, short_phase_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      row_cos_q[i] <= row_cos[prev_q[CLK_SHORT][i]];
+      row_sin_q[i] <= row_sin[prev_q[CLK_SHORT][i]];
     end
   end
 
@@ -184,12 +197,6 @@ module wsc_dd_error
         end
       end
     end
-    for (int n = 0; n < LEVELS_MAX; n++) begin
-      row_cos[0][n] = table_cos(format_q[CLK_ROW], n, phase_q);
-      row_sin[0][n] = table_sin(format_q[CLK_ROW], n, phase_q);
-      row_cos[1][n] = table_cos(format_prev_q[CLK_ROW], n, phase_q);
-      row_sin[1][n] = table_sin(format_prev_q[CLK_ROW], n, phase_q);
-    end
   end
 
   // ===========================================================================
@@ -199,10 +206,10 @@ module wsc_dd_error
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        point_re_d[p][i] = POINT_W'(row_cos[row_q[p][i][0]][index_re[p][i]]) -
-            POINT_W'(row_sin[row_q[p][i][1]][index_im[p][i]]);
-        point_im_d[p][i] = POINT_W'(row_sin[row_q[p][i][2]][index_re[p][i]]) +
-            POINT_W'(row_cos[row_q[p][i][3]][index_im[p][i]]);
+        point_re_d[p][i] = POINT_W'(row_cos_q[i][index_re[p][i]]) -
+            POINT_W'(row_sin_q[i][index_im[p][i]]);
+        point_im_d[p][i] = POINT_W'(row_sin_q[i][index_re[p][i]]) +
+            POINT_W'(row_cos_q[i][index_im[p][i]]);
       end
     end
   end
