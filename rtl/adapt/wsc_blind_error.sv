@@ -6,6 +6,7 @@
 
 module wsc_blind_error
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_adapt_pkg::*;
   import wsc_dpc_pkg::*;
   import wsc_dpc_tables_pkg::*;
@@ -52,8 +53,14 @@ module wsc_blind_error
   localparam logic [DPC_WEIGHT_W-1:0] WEIGHT_MAX = '1;
   localparam logic [DPC_WEIGHT_W-1:0] WEIGHT_ONE = DPC_WEIGHT_W'(DPC_WEIGHT_ONE);
   localparam int unsigned TERM_SUM_W = DPC_TERM_W - DPC_WEIGHT_FRAC + 2;
-  localparam int unsigned X_LOW_W = X_W / 2;
-  localparam int unsigned DOT_PART_W = X_W + X_LOW_W + 2;
+  // One width for every sum and product of the unit, which holds the
+  // rounding of a product of two ring powers
+  localparam int unsigned SUM_W = DPC_POWER_PROD_W + 2;
+  localparam int unsigned SELECT_LOW_W = 13;
+  localparam int unsigned PRODUCT_ROWS = 2 * X_W + 1;
+
+  typedef wsc_carry_save#(SUM_W, PRODUCT_ROWS)::rows_t rows_t;
+  typedef wsc_carry_save#(SUM_W, PRODUCT_ROWS)::save_t save_t;
 
   typedef xsym_t [NUM_POL-1:0][NUM_SELECTED-1:0] pick_t;
   typedef logic [RING_MAX-1:0][RING_W-1:0] rings_t;
@@ -80,9 +87,15 @@ module wsc_blind_error
 
   pick_t pick_1_q, pick_2_q, pick_3_q, pick_4_q, pick_5_q, pick_6_q;
   rings_t rings_1_q[2], rings_2_q[2], rings_3_q[2], rings_4_q[2], rings_5_q[2];
-  logic [RING_W-1:0] modulus_1_q[2], modulus_2_q[2], modulus_3_q[2];
+  logic [RING_W-1:0] modulus_1_q[2], modulus_2_q[2];
 
-  logic [NUM_POL-1:0][NUM_SELECTED-1:0][SQUARE_W-1:0] square_re_q, square_im_q;
+  // Ring powers and modulus of each selected symbol's format
+  rings_t ring_3_q[NUM_SELECTED];
+  logic [RING_W-1:0] modulus_3_q[NUM_SELECTED];
+
+  // Products are held as sum and carry, [0] and [1], and added in the
+  // clock that reads them
+  logic [NUM_POL-1:0][NUM_SELECTED-1:0][1:0][POWER_W-1:0] power_save_q;
   logic [NUM_POL-1:0][NUM_SELECTED-1:0][POWER_W-1:0] power_x_q;
 
   logic signed [DIFF_W-1:0] diff_d[NUM_POL][NUM_SELECTED][RING_MAX];
@@ -98,11 +111,11 @@ module wsc_blind_error
   logic signed [DELTA_P_W-1:0] cma_cand_q[NUM_POL][NUM_SELECTED];
   logic [NUM_POL-1:0][NUM_SELECTED-1:0][RING_MAX-1:0] win_d, win_q;
 
-  logic signed [ DELTA_P_W-1:0] delta_d  [NUM_POL][NUM_SELECTED];
-  logic signed [ DELTA_P_W-1:0] delta_q  [NUM_POL][NUM_SELECTED];
+  logic signed [DELTA_P_W-1:0] delta_d[NUM_POL][NUM_SELECTED];
+  logic signed [DELTA_P_W-1:0] delta_q[NUM_POL][NUM_SELECTED];
 
-  logic signed [ERR_PROD_W-1:0] prod_re_q[NUM_POL][NUM_SELECTED];
-  logic signed [ERR_PROD_W-1:0] prod_im_q[NUM_POL][NUM_SELECTED];
+  logic [1:0][ERR_PROD_W:0] prod_re_q[NUM_POL][NUM_SELECTED];
+  logic [1:0][ERR_PROD_W:0] prod_im_q[NUM_POL][NUM_SELECTED];
 
   err_t [NUM_POL-1:0][NUM_SELECTED-1:0] err_d, err_q;
 
@@ -111,7 +124,7 @@ module wsc_blind_error
 
   logic [NUM_SELECTED-1:0][DPC_ANGLE_W-1:0] angle;
   logic signed [DPC_DIFF_W-1:0] dphi[NUM_SELECTED];
-  logic [DPC_POWER_PROD_W-1:0] power_prod_q[NUM_SELECTED];
+  logic [1:0][DPC_POWER_PROD_W:0] power_prod_q[NUM_SELECTED];
   logic [DPC_WEIGHT_W-1:0] weight_d[NUM_SELECTED];
   logic [DPC_WEIGHT_W-1:0] weight_q[NUM_SELECTED];
   logic signed [DPC_TERM_W-1:0] term_q[NUM_SELECTED];
@@ -119,19 +132,105 @@ module wsc_blind_error
 
   pair_t pair_q;
 
-  // Symbols of every slot and the slot of each pair, registered at the
-  // port, then the dot products of X1*conj(X2) of every slot, in parts by
-  // the upper and lower bits of X2, and the slot of each pair as one-hot
-  // copies, one for each part
-  xsym_t [NUM_POL-1:0][S-1:0] x_sym_1_q;
-  logic [NUM_SELECTED-1:0][SLOT_W-1:0] slot_1_q;
-  logic signed [DOT_PART_W-1:0] slot_re_high_q[S];
-  logic signed [DOT_PART_W-1:0] slot_re_low_q[S];
-  logic signed [DOT_PART_W-1:0] slot_im_high_q[S];
-  logic signed [DOT_PART_W-1:0] slot_im_low_q[S];
-  (* keep *) logic [NUM_SELECTED-1:0][3:0][S-1:0] slot_hot_q;
+  // Selected symbols for the products of X1*conj(X2), a copy for each part,
+  // then the real and imaginary parts of each pair
+  (* keep *) pick_t pair_1_q[2];
+  logic [1:0][CORDIC_DOT_W-1:0] dot_re_q[NUM_SELECTED];
+  logic [1:0][CORDIC_DOT_W-1:0] dot_im_q[NUM_SELECTED];
   logic signed [CORDIC_DOT_W-1:0] dot_re[NUM_SELECTED];
   logic signed [CORDIC_DOT_W-1:0] dot_im[NUM_SELECTED];
+
+  // ===========================================================================
+  // Arithmetic
+  // ===========================================================================
+
+  // Products are summed as rows in carry-save form and end in one
+  // parallel-prefix carry chain, in the clock after the rows, because
+  // synthesis ends a product or a sum in a ripple-carry adder that misses
+  // the clock. The ring differences and their compares take carry-select
+  // adders. Every call takes the one width SUM_W, which the formal tools'
+  // reader needs.
+  function automatic logic [SUM_W-1:0] add(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b);
+    return wsc_adder#(SUM_W)::prefix_add(a, b);
+  endfunction
+
+  // The one of the negation enters as a carry into a bit below the operands
+  function automatic logic [SUM_W-2:0] subtract(logic [SUM_W-2:0] a, logic [SUM_W-2:0] b);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SUM_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    total = wsc_adder#(SUM_W, SELECT_LOW_W)::select_add({a, 1'b1}, {~b, 1'b1});
+    return total[SUM_W-1:1];
+  endfunction
+
+  // a <= b is the sign of a - b - 1
+  function automatic logic at_most(logic [MAG_W-1:0] a, logic [MAG_W-1:0] b);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SUM_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    total = wsc_adder#(SUM_W, SELECT_LOW_W)::select_add(SUM_W'({1'b0, a}), SUM_W'({1'b1, ~b}));
+    return total[MAG_W];
+  endfunction
+
+  // Rows of a*b from row first on. The row of the top bit of b weighs
+  // negative, or every other row does for a subtracted product, and such a
+  // row enters as ~row + 1, with its one counted in ones.
+  function automatic void product_rows(
+      input logic signed [X_W-1:0] a, input logic signed [X_W-1:0] b, input logic negate,
+      input int unsigned first, inout rows_t rows, inout logic [SUM_W-1:0] ones);
+    for (int j = 0; j < X_W; j++) begin
+      logic [SUM_W-1:0] row;
+      row = b[j] ? SUM_W'(a) << j : '0;
+      if ((j == X_W - 1) != negate) begin
+        row  = ~row;
+        ones = ones + 1'b1;
+      end
+      rows[first+j] = row;
+    end
+  endfunction
+
+  function automatic save_t multiply(logic signed [X_W-1:0] a, logic signed [X_W-1:0] b);
+    rows_t rows;
+    logic [SUM_W-1:0] ones;
+    rows = '0;
+    ones = '0;
+    product_rows(a, b, 1'b0, 0, rows, ones);
+    rows[X_W] = ones;
+    return wsc_carry_save#(SUM_W, PRODUCT_ROWS)::tree(rows, X_W + 1);
+  endfunction
+
+  // a*b + c*d, or a*b - c*d
+  function automatic save_t dot(logic signed [X_W-1:0] a, logic signed [X_W-1:0] b,
+                                logic signed [X_W-1:0] c, logic signed [X_W-1:0] d,
+                                logic difference);
+    rows_t rows;
+    logic [SUM_W-1:0] ones;
+    rows = '0;
+    ones = '0;
+    product_rows(a, b, 1'b0, 0, rows, ones);
+    product_rows(c, d, difference, X_W, rows, ones);
+    rows[2*X_W] = ones;
+    return wsc_carry_save#(SUM_W, PRODUCT_ROWS)::tree(rows, PRODUCT_ROWS);
+  endfunction
+
+  // Product of two unsigned ring powers
+  function automatic save_t power_product(logic [RING_W-1:0] a, logic [RING_W-1:0] b);
+    rows_t rows;
+    rows = '0;
+    for (int j = 0; j < RING_W; j++) begin
+      rows[j] = b[j] ? SUM_W'(a) << j : '0;
+    end
+    return wsc_carry_save#(SUM_W, PRODUCT_ROWS)::tree(rows, RING_W);
+  endfunction
+
+  // A product held as sum and carry, rounded at bit shift with the half
+  // added in, as the bits from shift up to width
+  function automatic logic [SUM_W-1:0] round_save(logic [SUM_W-1:0] sum, logic [SUM_W-1:0] carry,
+                                                  int unsigned shift);
+    save_t biased;
+    biased = wsc_carry_save#(SUM_W, PRODUCT_ROWS)::compress(sum, carry, SUM_W'(1) << (shift - 1));
+    return add(biased.sum, biased.carry) >> shift;
+  endfunction
 
   // ===========================================================================
   // Valid and epoch pipeline
@@ -178,7 +277,7 @@ module wsc_blind_error
 
   always_comb begin
     for (int i = 0; i < NUM_SELECTED; i++) begin
-      select_format[i] = prev_q[6][i] ? format_prev_q[6] : format_q[6];
+      select_format[i] = prev_q[5][i] ? format_prev_q[5] : format_q[5];
     end
   end
 
@@ -233,19 +332,22 @@ module wsc_blind_error
 
   always_ff @(posedge clk_i) begin
     pick_1_q    <= pick;
+    pair_1_q    <= '{pick, pick};
     rings_1_q   <= rings;
     modulus_1_q <= modulus;
   end
 
   // ===========================================================================
-  // Clock 1: squares
+  // Clock 1: sum of the squares
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        square_re_q[p][i] <= SQUARE_W'(pick_1_q[p][i].re * pick_1_q[p][i].re);
-        square_im_q[p][i] <= SQUARE_W'(pick_1_q[p][i].im * pick_1_q[p][i].im);
+        save_t square;
+        square =
+            dot(pick_1_q[p][i].re, pick_1_q[p][i].re, pick_1_q[p][i].im, pick_1_q[p][i].im, 1'b0);
+        power_save_q[p][i] <= {POWER_W'(square.carry), POWER_W'(square.sum)};
       end
     end
     pick_2_q    <= pick_1_q;
@@ -254,18 +356,27 @@ module wsc_blind_error
   end
 
   // ===========================================================================
-  // Clock 2: power of the symbol
+  // Clock 2: power of the symbol, ring powers of its format
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        power_x_q[p][i] <= POWER_W'(square_re_q[p][i]) + POWER_W'(square_im_q[p][i]);
+        power_x_q[p][i] <=
+            POWER_W'(add(SUM_W'(power_save_q[p][i][0]), SUM_W'(power_save_q[p][i][1])));
       end
     end
-    pick_3_q    <= pick_2_q;
-    rings_3_q   <= rings_2_q;
-    modulus_3_q <= modulus_2_q;
+    pick_3_q  <= pick_2_q;
+    rings_3_q <= rings_2_q;
+  end
+
+  // The format of each selected symbol picks its rings a clock ahead of
+  // the differences
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NUM_SELECTED; i++) begin
+      ring_3_q[i]    <= rings_2_q[prev_q[2][i]];
+      modulus_3_q[i] <= modulus_2_q[prev_q[2][i]];
+    end
   end
 
   // ===========================================================================
@@ -277,15 +388,16 @@ module wsc_blind_error
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        logic signed [DIFF_W-1:0] power;
-        power = DIFF_W'(power_x_q[p][i]);
+        logic [SUM_W-2:0] power;
+        power = (SUM_W - 1)'(power_x_q[p][i]);
         for (int h = 0; h < RING_MAX; h++) begin
-          logic signed [DIFF_W-1:0] ring;
-          ring = DIFF_W'(rings_3_q[prev_q[3][i]][h]);
-          diff_d[p][i][h] = ring - power;
-          mag_d[p][i][h] = diff_d[p][i][h][DIFF_W-1] ? MAG_W'(power - ring) : MAG_W'(diff_d[p][i][h]);
+          logic [SUM_W-2:0] ring;
+          ring = (SUM_W - 1)'(ring_3_q[i][h]);
+          diff_d[p][i][h] = DIFF_W'(subtract(ring, power));
+          mag_d[p][i][h] = diff_d[p][i][h][DIFF_W-1] ? MAG_W'(subtract(power, ring)) :
+              MAG_W'(diff_d[p][i][h]);
         end
-        cma_diff_d[p][i] = DIFF_W'(modulus_3_q[prev_q[3][i]]) - power;
+        cma_diff_d[p][i] = DIFF_W'(subtract((SUM_W - 1)'(modulus_3_q[i]), power));
       end
     end
   end
@@ -317,19 +429,27 @@ module wsc_blind_error
 
   // Ring h wins when it is strictly nearer than every lower ring and no
   // farther than every higher ring, which gives the lowest ring on a tie.
+  // One compare serves each pair of rings.
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
+        logic [RING_MAX-1:0] enabled;
+        logic [RING_MAX-1:0][RING_MAX-1:0] no_farther;
+        enabled    = ring_en_q[4][prev_q[4][i]];
+        no_farther = '0;
+        for (int j = 0; j < RING_MAX; j++) begin
+          for (int h = j + 1; h < RING_MAX; h++) begin
+            no_farther[j][h] = at_most(mag_q[p][i][j], mag_q[p][i][h]);
+          end
+        end
         for (int h = 0; h < RING_MAX; h++) begin
           logic win;
-          logic [RING_MAX-1:0] enabled;
-          enabled = ring_en_q[4][prev_q[4][i]];
           win = enabled[h];
           for (int j = 0; j < RING_MAX; j++) begin
-            if (j < h && enabled[j] && mag_q[p][i][j] <= mag_q[p][i][h]) begin
+            if (j < h && enabled[j] && no_farther[j][h]) begin
               win = 1'b0;
             end
-            if (j > h && enabled[j] && mag_q[p][i][j] < mag_q[p][i][h]) begin
+            if (j > h && enabled[j] && !no_farther[h][j]) begin
               win = 1'b0;
             end
           end
@@ -385,8 +505,11 @@ module wsc_blind_error
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int i = 0; i < NUM_SELECTED; i++) begin
-        prod_re_q[p][i] <= delta_q[p][i] * pick_6_q[p][i].re;
-        prod_im_q[p][i] <= delta_q[p][i] * pick_6_q[p][i].im;
+        save_t product_re, product_im;
+        product_re = multiply(pick_6_q[p][i].re, delta_q[p][i]);
+        product_im = multiply(pick_6_q[p][i].im, delta_q[p][i]);
+        prod_re_q[p][i] <= {(ERR_PROD_W + 1)'(product_re.carry), (ERR_PROD_W + 1)'(product_re.sum)};
+        prod_im_q[p][i] <= {(ERR_PROD_W + 1)'(product_im.carry), (ERR_PROD_W + 1)'(product_im.sum)};
       end
     end
   end
@@ -395,10 +518,11 @@ module wsc_blind_error
   // Clock 7: rounding and saturation of e
   // ===========================================================================
 
-  function automatic logic signed [ERR_W-1:0] round_err(logic signed [ERR_PROD_W-1:0] product);
+  // The product of ERR_PROD_W bits is exact in the ERR_PROD_W + 1 bits of
+  // sum and carry, which also hold its rounding
+  function automatic logic signed [ERR_W-1:0] round_err(logic [1:0][ERR_PROD_W:0] product);
     logic signed [ERR_RND_W-1:0] rounded;
-    rounded = ERR_RND_W'((ERR_PROD_W + 1)'(product) + (ERR_PROD_W + 1)'(1 << (ERR_SHIFT - 1)) >>>
-                         ERR_SHIFT);
+    rounded = ERR_RND_W'(round_save(SUM_W'(product[0]), SUM_W'(product[1]), ERR_SHIFT));
     if (rounded > ERR_MAX) begin
       return ERR_MAX[ERR_W-1:0];
     end
@@ -426,60 +550,32 @@ module wsc_blind_error
   assign e_epoch_o = epoch_q[BLIND_LAT];
 
   // ===========================================================================
-  // DPC: angle of each pair, clocks 0 to 6
+  // DPC: angle of each pair, clocks 1 to 6
   // ===========================================================================
 
-  // The symbols are registered before the products, because the input
-  // delay of the butterfly output and a product do not fit one clock.
+  // Clock 1: X1*conj(X2) of each pair, from the selected symbols of both
+  // polarizations, added in clock 2
   always_ff @(posedge clk_i) begin
-    x_sym_1_q <= x_sym_i;
     for (int i = 0; i < NUM_SELECTED; i++) begin
-      slot_1_q[i] <= sel_slot_i[i][SLOT_W-1:0];
+      save_t re, im;
+      re = dot(pair_1_q[0][0][i].re, pair_1_q[0][1][i].re, pair_1_q[0][0][i].im,
+               pair_1_q[0][1][i].im, 1'b0);
+      im = dot(pair_1_q[1][0][i].im, pair_1_q[1][1][i].re, pair_1_q[1][0][i].re,
+               pair_1_q[1][1][i].im, 1'b1);
+      dot_re_q[i] <= {CORDIC_DOT_W'(re.carry), CORDIC_DOT_W'(re.sum)};
+      dot_im_q[i] <= {CORDIC_DOT_W'(im.carry), CORDIC_DOT_W'(im.sum)};
     end
   end
 
-  // Clock 1: dot products of every slot, ahead of the slot select, because
-  // the select and a product do not fit one clock together. Each is split
-  // at bit X_LOW_W of X2, and the parts are added after the select.
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < S; s++) begin
-      logic signed [X_W-X_LOW_W-1:0] re_high, im_high;
-      logic signed [X_LOW_W:0] re_low, im_low;
-      re_high = x_sym_1_q[1][s].re[X_W-1:X_LOW_W];
-      im_high = x_sym_1_q[1][s].im[X_W-1:X_LOW_W];
-      re_low  = {1'b0, x_sym_1_q[1][s].re[X_LOW_W-1:0]};
-      im_low  = {1'b0, x_sym_1_q[1][s].im[X_LOW_W-1:0]};
-      slot_re_high_q[s] <= x_sym_1_q[0][s].re * re_high + x_sym_1_q[0][s].im * im_high;
-      slot_re_low_q[s]  <= x_sym_1_q[0][s].re * re_low + x_sym_1_q[0][s].im * im_low;
-      slot_im_high_q[s] <= x_sym_1_q[0][s].im * re_high - x_sym_1_q[0][s].re * im_high;
-      slot_im_low_q[s]  <= x_sym_1_q[0][s].im * re_low - x_sym_1_q[0][s].re * im_low;
-    end
-    for (int i = 0; i < NUM_SELECTED; i++) begin
-      for (int c = 0; c < 4; c++) begin
-        slot_hot_q[i][c] <= S'(1) << slot_1_q[i];
-      end
-    end
-  end
-
-  // Clock 2: dot products of the selected slots
   always_comb begin
     for (int i = 0; i < NUM_SELECTED; i++) begin
-      logic signed [DOT_PART_W-1:0] re_high, re_low, im_high, im_low;
-      re_high = '0;
-      re_low  = '0;
-      im_high = '0;
-      im_low  = '0;
-      for (int s = 0; s < S; s++) begin
-        re_high |= slot_hot_q[i][0][s] ? slot_re_high_q[s] : '0;
-        re_low |= slot_hot_q[i][1][s] ? slot_re_low_q[s] : '0;
-        im_high |= slot_hot_q[i][2][s] ? slot_im_high_q[s] : '0;
-        im_low |= slot_hot_q[i][3][s] ? slot_im_low_q[s] : '0;
-      end
-      dot_re[i] = (CORDIC_DOT_W'(re_high) <<< X_LOW_W) + CORDIC_DOT_W'(re_low);
-      dot_im[i] = (CORDIC_DOT_W'(im_high) <<< X_LOW_W) + CORDIC_DOT_W'(im_low);
+      dot_re[i] = CORDIC_DOT_W'(add(SUM_W'(dot_re_q[i][0]), SUM_W'(dot_re_q[i][1])));
+      dot_im[i] = CORDIC_DOT_W'(add(SUM_W'(dot_im_q[i][0]), SUM_W'(dot_im_q[i][1])));
     end
   end
 
+  // The test phases are addressed by the classes of clock 5, a clock ahead
+  // of their read
   for (genvar i = 0; i < NUM_SELECTED; i++) begin : g_pair
     wsc_dpc_cordic u_cordic (
         .clk_i   (clk_i),
@@ -493,10 +589,10 @@ module wsc_blind_error
     wsc_dpc_select u_select (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .valid_i  (valid_q[6]),
+        .valid_i  (valid_q[5]),
         .format_i (select_format[i]),
-        .class_1_i(class_6_q[0][i]),
-        .class_2_i(class_6_q[1][i]),
+        .class_1_i(class_d[0][i]),
+        .class_2_i(class_d[1][i]),
         .angle_i  (angle[i][DPC_DIFF_W-1:0]),
         .diff_o   (dphi[i])
     );
@@ -506,11 +602,11 @@ module wsc_blind_error
   // DPC: weights, clocks 6 and 7
   // ===========================================================================
 
-  function automatic logic [DPC_WEIGHT_W-1:0] round_weight(logic [DPC_POWER_PROD_W-1:0] product);
+  // The product of two ring powers and its rounding fit the
+  // DPC_POWER_PROD_W + 1 bits of sum and carry
+  function automatic logic [DPC_WEIGHT_W-1:0] round_weight(logic [1:0][DPC_POWER_PROD_W:0] product);
     logic [WEIGHT_RND_W-1:0] rounded;
-    rounded = WEIGHT_RND_W'(((DPC_POWER_PROD_W + 1)'(product) +
-                             (DPC_POWER_PROD_W + 1)'(1 << (DPC_WEIGHT_SHIFT - 1))) >>
-                            DPC_WEIGHT_SHIFT);
+    rounded = WEIGHT_RND_W'(round_save(SUM_W'(product[0]), SUM_W'(product[1]), DPC_WEIGHT_SHIFT));
     if (rounded > WEIGHT_RND_W'(WEIGHT_MAX)) begin
       return WEIGHT_MAX;
     end
@@ -519,7 +615,11 @@ module wsc_blind_error
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_SELECTED; i++) begin
-      power_prod_q[i] <= power_q[0][i] * power_q[1][i];
+      save_t product;
+      product = power_product(power_q[0][i], power_q[1][i]);
+      power_prod_q[i] <= {
+        (DPC_POWER_PROD_W + 1)'(product.carry), (DPC_POWER_PROD_W + 1)'(product.sum)
+      };
     end
     class_7_q <= class_6_q;
   end
@@ -585,7 +685,9 @@ module wsc_blind_error
   `WSC_ASSERT_STATIC(g_symbols_pow2, S >= NUM_SELECTED && S <= 16 && (1 << SLOT_W) == S)
   `WSC_ASSERT_STATIC(g_pair_lat, BLIND_PAIR_LAT == BLIND_LAT)
   `WSC_ASSERT_STATIC(g_sum_width, DPC_SUM_W >= TERM_SUM_W - 1)
-  `WSC_ASSERT_STATIC(g_dot_parts, 2 * X_LOW_W == X_W && DOT_PART_W >= X_W + X_LOW_W + 2)
+  `WSC_ASSERT_STATIC(g_sum_fits,
+                     DPC_POWER_PROD_W + 1 < SUM_W && ERR_PROD_W + 1 < SUM_W && DIFF_W < SUM_W - 1)
+  `WSC_ASSERT_STATIC(g_product_operands, DELTA_P_W == X_W && 2 * RING_W <= SUM_W)
 
 `ifndef SYNTHESIS
   logic [BLIND_DPC_LAT:1] clear_seen_q;

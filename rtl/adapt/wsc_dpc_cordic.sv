@@ -6,6 +6,7 @@
 
 module wsc_dpc_cordic
   import wsc_pkg::*;
+  import wsc_arith_pkg::*;
   import wsc_dpc_pkg::*;
   import wsc_dpc_tables_pkg::*;
 (
@@ -27,11 +28,6 @@ module wsc_dpc_cordic
 
   localparam zangle_t Z_START_POS = zangle_t'((1 << (CORDIC_ANGLE_W - 2)) + CORDIC_ROUND);
   localparam zangle_t Z_START_NEG = zangle_t'((3 << (CORDIC_ANGLE_W - 2)) + CORDIC_ROUND);
-  localparam logic signed [CORDIC_DOT_W-1:0] IN_MAX = CORDIC_DOT_W'((1 << (CORDIC_IN_W - 1)) - 1);
-  localparam logic signed [CORDIC_DOT_W-1:0] IN_MIN = -IN_MAX - 1'b1;
-  localparam logic signed [CORDIC_DOT_W-1:0] MID_MAX =
-      CORDIC_DOT_W'((1 << (CORDIC_IN_W + CORDIC_SHIFT_1 - 1)) - 1);
-  localparam logic signed [CORDIC_DOT_W-1:0] MID_MIN = -MID_MAX - 1'b1;
 
   logic signed [CORDIC_IN_W-1:0] in_re, in_im;
   state_t x0_d, y0_d, x0_q, y0_q;
@@ -51,17 +47,45 @@ module wsc_dpc_cordic
   // Helpers
   // ===========================================================================
 
+  // a + b or a - b by a parallel-prefix carry chain, with the one of the
+  // negation as the carry into a bit below the operands. Synthesis builds
+  // a ripple-carry adder for a plus sign, and two steps of those miss the
+  // clock.
+  function automatic state_t add_sub(state_t a, state_t b, logic subtract);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CORDIC_W:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    total = wsc_adder#(CORDIC_W + 1)::prefix_add({a, 1'b1}, {subtract ? ~b : b, subtract});
+    return total[CORDIC_W:1];
+  endfunction
+
   // One vectoring step: rotate toward y = 0
   function automatic void step(input state_t x, input state_t y, input int unsigned i,
                                output state_t x_next, output state_t y_next, output logic up);
-    up = !y[CORDIC_W-1];
-    if (up) begin
-      x_next = x + (y >>> i);
-      y_next = y - (x >>> i);
-    end else begin
-      x_next = x - (y >>> i);
-      y_next = y + (x >>> i);
-    end
+    up     = !y[CORDIC_W-1];
+    x_next = add_sub(x, y >>> i, !up);
+    y_next = add_sub(y, x >>> i, up);
+  endfunction
+
+  // The second step of a clock starts from sums that are still settling,
+  // so both of its directions are summed and the sign of y picks one
+  function automatic void late_step(input state_t x, input state_t y, input int unsigned i,
+                                    output state_t x_next, output state_t y_next, output logic up);
+    state_t x_up, y_up, x_down, y_down;
+    x_up   = add_sub(x, y >>> i, 1'b0);
+    y_up   = add_sub(y, x >>> i, 1'b1);
+    x_down = add_sub(x, y >>> i, 1'b1);
+    y_down = add_sub(y, x >>> i, 1'b0);
+    up     = !y[CORDIC_W-1];
+    x_next = up ? x_up : x_down;
+    y_next = up ? y_up : y_down;
+  endfunction
+
+  // v lies in [-2^(bits-1), 2^(bits-1)) when its bits from bits-1 up agree
+  function automatic logic fits(logic signed [CORDIC_DOT_W-1:0] v, int unsigned bits);
+    logic signed [CORDIC_DOT_W-1:0] top;
+    top = v >>> (bits - 1);
+    return top == '0 || top == '1;
   endfunction
 
   // Sum of +-AT_i over the steps first..first+count-1, by direction bits
@@ -76,14 +100,22 @@ module wsc_dpc_cordic
   endfunction
 
   // The angle path adds one of the constant turns of a clock to the angle,
-  // with every candidate formed in parallel with the x/y steps.
+  // with every candidate formed in parallel with the x/y steps. The last
+  // direction settles last, so it picks last.
   function automatic zangle_t advance(input zangle_t z, input int unsigned first,
                                       input int unsigned count, input logic [2:0] dirs);
     zangle_t candidate[8];
+    zangle_t early[2];
     for (int unsigned c = 0; c < 8; c++) begin
       candidate[c] = z + turn(first, count, 3'(c));
     end
-    return candidate[dirs];
+    for (int unsigned last = 0; last < 2; last++) begin
+      logic [2:0] index;
+      index = dirs;
+      index[count-1] = last[0];
+      early[last] = candidate[index];
+    end
+    return early[dirs[count-1]];
   endfunction
 
   // ===========================================================================
@@ -91,11 +123,14 @@ module wsc_dpc_cordic
   // ===========================================================================
 
   always_comb begin
-    if (dot_re_i >= IN_MIN && dot_re_i <= IN_MAX && dot_im_i >= IN_MIN && dot_im_i <= IN_MAX) begin
+    logic narrow, middle;
+    narrow = fits(dot_re_i, CORDIC_IN_W) && fits(dot_im_i, CORDIC_IN_W);
+    middle = fits(dot_re_i, CORDIC_IN_W + CORDIC_SHIFT_1) &&
+        fits(dot_im_i, CORDIC_IN_W + CORDIC_SHIFT_1);
+    if (narrow) begin
       in_re = dot_re_i[CORDIC_IN_W-1:0];
       in_im = dot_im_i[CORDIC_IN_W-1:0];
-    end else if (dot_re_i >= MID_MIN && dot_re_i <= MID_MAX && dot_im_i >= MID_MIN &&
-                 dot_im_i <= MID_MAX) begin
+    end else if (middle) begin
       in_re = dot_re_i[CORDIC_IN_W+CORDIC_SHIFT_1-1:CORDIC_SHIFT_1];
       in_im = dot_im_i[CORDIC_IN_W+CORDIC_SHIFT_1-1:CORDIC_SHIFT_1];
     end else begin
@@ -132,17 +167,17 @@ module wsc_dpc_cordic
     z0   = upper_q ? Z_START_POS : Z_START_NEG;
     dirs = '0;
     step(x0_q, y0_q, 0, x_mid, y_mid, dirs[0]);
-    step(x_mid, y_mid, 1, x2_d, y2_d, dirs[1]);
+    late_step(x_mid, y_mid, 1, x2_d, y2_d, dirs[1]);
     z2_d = advance(z0, 0, 2, dirs);
 
     dirs = '0;
     step(x2_q, y2_q, 2, x_mid, y_mid, dirs[0]);
-    step(x_mid, y_mid, 3, x4_d, y4_d, dirs[1]);
+    late_step(x_mid, y_mid, 3, x4_d, y4_d, dirs[1]);
     z4_d = advance(z2_q, 2, 2, dirs);
 
     dirs = '0;
     step(x4_q, y4_q, 4, x_mid, y_mid, dirs[0]);
-    step(x_mid, y_mid, 5, x6_d, y6_d, dirs[1]);
+    late_step(x_mid, y_mid, 5, x6_d, y6_d, dirs[1]);
     z6_d = advance(z4_q, 4, 2, dirs);
   end
 
@@ -163,16 +198,17 @@ module wsc_dpc_cordic
   // ===========================================================================
 
   always_comb begin
-    state_t x_mid, y_mid, y_last;
+    state_t x_mid, y_mid, y_up, y_down;
     logic [2:0] dirs;
 
-    // Only the sign of the last y is needed
+    // Only the sign of the last y is needed, for both directions of step 7
     dirs = '0;
     step(x6_q, y6_q, 6, x_mid, y_mid, dirs[0]);
     dirs[1] = !y_mid[CORDIC_W-1];
-    y_last = dirs[1] ? y_mid - (x_mid >>> 7) : y_mid + (x_mid >>> 7);
-    dirs[2] = !y_last[CORDIC_W-1];
-    z9 = advance(z6_q, 6, 3, dirs);
+    y_up    = add_sub(y_mid, x_mid >>> 7, 1'b1);
+    y_down  = add_sub(y_mid, x_mid >>> 7, 1'b0);
+    dirs[2] = dirs[1] ? !y_up[CORDIC_W-1] : !y_down[CORDIC_W-1];
+    z9      = advance(z6_q, 6, 3, dirs);
   end
 
   always_ff @(posedge clk_i) begin
