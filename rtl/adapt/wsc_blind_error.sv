@@ -172,30 +172,33 @@ module wsc_blind_error
     return total[MAG_W];
   endfunction
 
-  // Rows of a*b from row first on. The row of the top bit of b weighs
-  // negative, or every other row does for a subtracted product, and such a
-  // row enters as ~row + 1, with its one counted in ones.
-  function automatic void product_rows(
-      input logic signed [X_W-1:0] a, input logic signed [X_W-1:0] b, input logic negate,
-      input int unsigned first, inout rows_t rows, inout logic [SUM_W-1:0] ones);
+  // Rows of a*b from row first on, the other rows zero. The row of the top
+  // bit of b weighs negative, or every other row does for a subtracted
+  // product, and such a row enters as ~row + 1, with its one added by
+  // product_ones.
+  function automatic rows_t product_rows(logic signed [X_W-1:0] a, logic signed [X_W-1:0] b,
+                                         logic negate, int unsigned first);
+    rows_t rows;
+    rows = '0;
     for (int j = 0; j < X_W; j++) begin
       logic [SUM_W-1:0] row;
       row = b[j] ? SUM_W'(a) << j : '0;
       if ((j == X_W - 1) != negate) begin
-        row  = ~row;
-        ones = ones + 1'b1;
+        row = ~row;
       end
       rows[first+j] = row;
     end
+    return rows;
+  endfunction
+
+  function automatic logic [SUM_W-1:0] product_ones(logic negate);
+    return negate ? SUM_W'(X_W - 1) : SUM_W'(1);
   endfunction
 
   function automatic save_t multiply(logic signed [X_W-1:0] a, logic signed [X_W-1:0] b);
     rows_t rows;
-    logic [SUM_W-1:0] ones;
-    rows = '0;
-    ones = '0;
-    product_rows(a, b, 1'b0, 0, rows, ones);
-    rows[X_W] = ones;
+    rows      = product_rows(a, b, 1'b0, 0);
+    rows[X_W] = product_ones(1'b0);
     return wsc_carry_save#(SUM_W, PRODUCT_ROWS)::tree(rows, X_W + 1);
   endfunction
 
@@ -204,12 +207,8 @@ module wsc_blind_error
                                 logic signed [X_W-1:0] c, logic signed [X_W-1:0] d,
                                 logic difference);
     rows_t rows;
-    logic [SUM_W-1:0] ones;
-    rows = '0;
-    ones = '0;
-    product_rows(a, b, 1'b0, 0, rows, ones);
-    product_rows(c, d, difference, X_W, rows, ones);
-    rows[2*X_W] = ones;
+    rows = product_rows(a, b, 1'b0, 0) | product_rows(c, d, difference, X_W);
+    rows[2*X_W] = product_ones(1'b0) + product_ones(difference);
     return wsc_carry_save#(SUM_W, PRODUCT_ROWS)::tree(rows, PRODUCT_ROWS);
   endfunction
 
