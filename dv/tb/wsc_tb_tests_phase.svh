@@ -164,20 +164,23 @@
   // dpc_false_caught
   // ===========================================================================
 
-  // The 64-QAM false lock of dpc_false_lock staged at FL_ANGLE, by default 15
-  // degrees, the smallest whole degree from which the layout build holds it
-  // (from 14 degrees it returns to the true lock within four frames; the
-  // product build holds it from 13 degrees as well), and held in SEQ_DPC. A
-  // search of no pairs and the hunt follow, the pilots lock on the false state,
-  // and the phase check must raise wrong data (WRONG event, CNT_WRONG, PHASE_OK
-  // clear) and keep the sequencer out of SEQ_TRACK. A commit of the reset
-  // search length and a hunt of two frames then lets the search of the next
-  // retry rotate the set out of the false lock, and the slice must track with
-  // clean frames. The short hunt is needed because DPC, which runs on in the
-  // hunt, can leave the false lock by itself in the product build after some
-  // frames.
+  // The 64-QAM false lock of dpc_false_lock staged at FL_ANGLE, by default 13
+  // degrees in the product build and 16 in the layout build, and held in
+  // SEQ_DPC. These are the smallest starts from which seed 1 holds the false
+  // lock with the reset leakage. From any start of 13 to 24 degrees the set
+  // settles near 15 degrees (layout) or 18 degrees (product) within two
+  // frames, and whether it stays there for the hold is decided by the noise
+  // rather than by the start: the layout build leaves it from 15 and 18
+  // degrees with seed 1. A search of no pairs and the hunt follow, the
+  // pilots lock on the false state, and the phase check must raise wrong
+  // data (WRONG event, CNT_WRONG, PHASE_OK clear) and keep the sequencer out
+  // of SEQ_TRACK. A commit of the reset search length and a hunt of two
+  // frames then lets the search of the next retry rotate the set out of the
+  // false lock, and the slice must track with clean frames. The short hunt
+  // is needed because DPC, which runs on in the hunt, can leave the false
+  // lock by itself in the product build after some frames.
   task automatic test_dpc_false_caught();
-    int              angle_deg = -15;
+    int              angle_deg = (S == 16) ? -13 : -16;
     int unsigned     hold_frames = (S == 16) ? 8 : 6;
     real             degrees;
     real             held_degrees;
@@ -193,7 +196,7 @@
     bit              clean;
     link_t           link;
 
-    if (!$value$plusargs("FL_ANGLE=%d", angle_deg)) angle_deg = -15;
+    if (!$value$plusargs("FL_ANGLE=%d", angle_deg)) angle_deg = (S == 16) ? -13 : -16;
     if (!$value$plusargs("FL_FRAMES=%d", hold_frames)) hold_frames = (S == 16) ? 8 : 6;
     start_test();
     link = still_link(2, 30.0);

@@ -269,10 +269,13 @@ Every test, cover point and weakness below stands, with its reason, in
   and 6,964 at S = 4 (medians of `make leak-sweep`, 16-QAM). At S = 4 the
   response at the symbol rate then settles near a quarter, because the
   seven taps hold modes near the symbol rate that do not leak; the least
-  centre-tap ratio in tracking stays above 0.89 in the sweeps. The staged
-  64-QAM false lock of `dpc_false_caught` on the layout build returns to
-  the true lock within four frames with the reset leakage and is held
-  with `+LEAK=0`.
+  centre-tap ratio in tracking stays above 0.89 in the sweeps.
+- The staged 64-QAM false lock of `dpc_false_caught` is held near 15
+  degrees (layout build) or 18 degrees (product build) whatever the start,
+  and whether it lasts the hold of the test depends on the noise of the
+  seed. In the layout build seed 1 leaves it from 15 and 18 degrees and
+  seed 3 from every start of 15 to 24 degrees. The test starts at 16 degrees in the
+  layout build and 13 degrees in the product build.
 - `make monitors-long` has not been run on this revision, and the product
   build finds no duplicate-polarization start reached by CMA (`dup_cma`).
 - The frequency bench's coarse pull-in of a 67 MHz step misses the bound
