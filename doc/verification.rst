@@ -836,7 +836,7 @@ rows are shown as follows.
 =====  ==========================  ==========================================
 Row    Module                      Proof
 =====  ==========================  ==========================================
-13     ``wsc_blind_error``         eqy
+13     ``wsc_arith_pkg``           every value in Verilator
 15     ``wsc_bps_rotate``          eqy
 28     ``wsc_pilot_step``          eqy
 30     ``wsc_dd_error``            eqy
@@ -850,6 +850,19 @@ partitions, which would take about 100 minutes at the rate measured here.
 The miter route was checked once on row 32, which ``dprove`` reported as
 not equivalent.
 
+Row 13 is the compare of the symmetric saturation, which the blind error
+unit took from its own rounding of the ring difference when that moved to
+the arithmetic package, so the row now names the package line that does
+its job for every unit. Its bench drives every value of every input width
+from 8 to 22 bits through the package and its mutant copy, at every output
+width from 4 to 16 bits below it, which holds every pair of widths that a
+unit uses. The mutant copy renames the package and its classes, because
+Verilator takes two classes of one name and specialization for one. eqy had
+proved the row on the blind error unit before, and timed out after 1800 s
+with 4 of 1,115 partitions proved on its carry-save products, and the
+formal reader cannot take one class function at two widths in one design,
+so no miter of the package could be read either.
+
 The grid of row 21 is equivalent only for the test sets of the constant
 table. A miter that feeds both grids from the table, as the false-lock
 search does, was tried in place of the bench. Yosys took about 9 minutes
@@ -860,9 +873,10 @@ On this revision the 16 tests of the table pass on the unmutated RTL, and
 ``make mutants`` runs 38 rows: 30 are killed, 6 survive on the equivalence
 list (13, 15, 21, 28, 30 and 33) and 2 are waived (25 and 29). Row 32 is
 killed by ``skew_dgd`` and row 33 survives it. ``make mutant-proofs``
-proves five rows of the equivalence list by a tool and prints SHOWN for
-row 21, whose bench compares every input word in simulation and is not a
-tool proof. The weakness is listed as ``mutant_21_proof``.
+proves four rows of the equivalence list by a tool and prints SHOWN for
+rows 13 and 21, whose benches compare every input in simulation and are not
+tool proofs. The weaknesses are listed as ``mutant_13_proof`` and
+``mutant_21_proof``.
 
 4 Formal proofs
 ===============

@@ -92,11 +92,17 @@ def listed_ids():
 
 
 def rename_gate(gate, module):
-    """Rename the module of the mutant copy with the suffix _gate, so that it
-    sits beside the original in one design; False if it is not found."""
+    """Rename the module or package of the mutant copy with the suffix _gate,
+    so that it sits beside the original in one design; False if it is not
+    found."""
     with open(gate, encoding="utf-8") as handle:
         text = handle.read()
-    renamed = re.sub(rf"^module {module}$", f"module {module}_gate", text, flags=re.M)
+    renamed = re.sub(rf"^(module|package) {module}(;?)$", rf"\1 {module}_gate\2", text,
+                     flags=re.M)
+    # The classes of a package copy are renamed too, because a simulator may
+    # take two classes of one name and specialization for one
+    for name in re.findall(r"^\s*(?:virtual\s+)?class\s+(\w+)", text, flags=re.M):
+        renamed = re.sub(rf"\b{name}\b", f"{name}_gate", renamed)
     if renamed == text:
         return False
     with open(gate, "w", encoding="utf-8") as handle:

@@ -42,10 +42,6 @@ module wsc_blind_error
 );
 
   localparam int unsigned SLOT_W = $clog2(S);
-  localparam logic signed [DELTA_RND_W-1:0] DELTA_MAX = DELTA_RND_W'((1 << (DELTA_P_W - 1)) - 1);
-  localparam logic signed [DELTA_RND_W-1:0] DELTA_MIN = -DELTA_MAX;
-  localparam logic signed [ERR_RND_W-1:0] ERR_MAX = ERR_RND_W'((1 << (ERR_W - 1)) - 1);
-  localparam logic signed [ERR_RND_W-1:0] ERR_MIN = -ERR_MAX;
   localparam logic [X_W-1:0] X_WRAP = {1'b1, (X_W - 1)'(0)};
   localparam logic [DELTA_P_W-1:0] DELTA_WRAP = {1'b1, (DELTA_P_W - 1)'(0)};
   localparam logic [ERR_W-1:0] ERR_WRAP = {1'b1, (ERR_W - 1)'(0)};
@@ -417,13 +413,7 @@ module wsc_blind_error
     logic signed [DELTA_RND_W-1:0] rounded;
     rounded = DELTA_RND_W'((DIFF_W + 1)'(diff) + (DIFF_W + 1)'(1 << (DELTA_RND_SHIFT - 1)) >>>
                            DELTA_RND_SHIFT);
-    if (rounded > DELTA_MAX) begin
-      return DELTA_MAX[DELTA_P_W-1:0];
-    end
-    if (rounded < DELTA_MIN) begin
-      return DELTA_MIN[DELTA_P_W-1:0];
-    end
-    return rounded[DELTA_P_W-1:0];
+    return wsc_saturate#(DELTA_RND_W, DELTA_P_W)::clip(rounded);
   endfunction
 
   // Ring h wins when it is strictly nearer than every lower ring and no
@@ -522,13 +512,7 @@ module wsc_blind_error
   function automatic logic signed [ERR_W-1:0] round_err(logic [1:0][ERR_PROD_W:0] product);
     logic signed [ERR_RND_W-1:0] rounded;
     rounded = ERR_RND_W'(round_save(SUM_W'(product[0]), SUM_W'(product[1]), ERR_SHIFT));
-    if (rounded > ERR_MAX) begin
-      return ERR_MAX[ERR_W-1:0];
-    end
-    if (rounded < ERR_MIN) begin
-      return ERR_MIN[ERR_W-1:0];
-    end
-    return rounded[ERR_W-1:0];
+    return wsc_saturate#(ERR_RND_W, ERR_W)::clip(rounded);
   endfunction
 
   always_comb begin

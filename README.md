@@ -209,7 +209,7 @@ of this revision unless the row says otherwise.
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL and DGD from the in-band response within the derived bounds in `monitors` and `monitors_dgd`, whose bounds carry a gradient-noise term added after the first measurement; every channel point of `make monitors-long` not run | `make test` |
 | Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.5 % of lines and 95.2 % of branches, layout build 96.4 % and 95.2 %, from the passing Verilator runs only; all 57 cover points of the test plan hit in both builds | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass at reduced sizes, and the 8 cover tasks reach all 88 of their covers under the same assumptions | `make formal` |
-| Mutants | each killed, proved equivalent or one of two waived | 38 rows, rows 32 and 33 back on the tap monitor lines that now end the evaluation and add up the sums; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 13, 15, 28 and 30, ABC dprove proves 33 on its miter, and 21 is still shown by the exhaustive Verilator bench, because the dprove of its table-fed miter gave no answer within 15 minutes | `make mutants`, `make mutant-proofs` |
+| Mutants | each killed, proved equivalent or one of two waived | 38 rows, row 13 on the saturation compare of the arithmetic package, which the blind error unit now uses; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 15, 28 and 30, ABC dprove proves 33 on its miter, and 13 and 21 are shown by exhaustive Verilator benches, not by a tool proof | `make mutants`, `make mutant-proofs` |
 | Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -282.0 ps (blind error unit, DPC slot select), layout estimate -29 ps (frequency estimator angle), 3,649,587 cells, on the RTL of the revision before; not run on this revision | `make synth` |
 | Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells, on the RTL of the revision before; not run on this revision | `make synth-layout` |
 | Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met by all eleven units with no margin for jitter, on the RTL of the revision before; not run on this revision | `make pnr` |
@@ -286,6 +286,9 @@ Every test, cover point and weakness below stands, with its reason, in
   `acq_false_lock`.
 - Mutants 25 and 29 of `dv/mutants/mutants.tsv` survive their tests and are
   waived with a reason in `dv/mutants/waived.list` and the known-issues
-  list. Mutant 21 is shown equivalent by an exhaustive simulation of every
-  input word of the false-lock grid, not by a tool proof, which gave no
-  answer on its table-fed miter.
+  list. Mutants 21 and 13 are shown equivalent by exhaustive simulations,
+  of every input word of the false-lock grid and of every value of the
+  package saturation at the widths the units use, not by a tool proof:
+  the tools gave no answer on the grid's table-fed miter, eqy timed out on
+  the blind error unit, and the formal reader cannot take the saturation
+  class at two widths in one design.
