@@ -229,10 +229,11 @@ make targets.
 Every test, cover point and weakness below stands, with its reason, in
 `dv/tests/known_issues.list`.
 
-- Neither build met 600 MHz in the timing report of synthesis with its
-  150 ps setup margin on the RTL of the revision before (-251.5 ps and
-  -282.0 ps). Synthesis and layout were not run again on this revision,
-  whose monitor, pilot, commit and gradient changes they have not seen.
+- Neither build meets 600 MHz in the timing report of synthesis with its
+  150 ps setup margin: `make synth-layout` gives -218.7 ps and `make synth`
+  -178.7 ps, both on the CORDIC of the DPC pairs in the blind error unit,
+  while the estimates of both meet the clock (51 ps and 29 ps). The DPC
+  loop is at its 16 clocks, so that CORDIC cannot take a clock more.
 - Both builds are far above the cell estimate of the architecture
   (1,148,422 and 3,649,587 cells against 300,000 and 1.2 million).
 - The layout is taken unit by unit, with no margin for jitter. The nets
