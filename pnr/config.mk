@@ -36,13 +36,16 @@ export PLACE_DENSITY     = 0.70
 
 # Every failing endpoint is repaired, not only the worst tenth
 export TNS_END_PERCENT   = 100
-export SETUP_SLACK_MARGIN = 0
+# Setup is repaired to 20 ps, because detailed routing took up to 1.6 ps
+# from the setup slack that the repair had left on the output paths of a
+# unit
+export SETUP_SLACK_MARGIN = 20
 # Hold is repaired to 50 ps, because detailed routing took up to 42 ps from
 # the hold slack that the repair had left on the output paths of a unit
 export HOLD_SLACK_MARGIN = 50
 
 # The repair of the clock tree stage runs in tree_latency.tcl, once the
-# ports are timed against the built tree
+# tree is padded to its target and the ports count from it
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # -----------------------------------------------------------------------------

@@ -3,13 +3,13 @@
 # =============================================================================
 
 # The release of the asynchronous reset is timed from the clock tree on,
-# once placement has buffered the reset tree. The clock tree step writes
-# these delays into its SDC, which every later step reads.
-set reset_max 400
-set reset_min 50
+# once placement has buffered the reset tree, with the delays of the data
+# inputs. The clock tree step writes them into its SDC, which every later
+# step reads.
+source [file join [file dirname [info script]] sdc_values.tcl]
 
-set_input_delay -clock clk_ports -max $reset_max [get_ports rst_ni]
-set_input_delay -clock clk_ports -min $reset_min [get_ports rst_ni]
+set_input_delay -clock clk -max [sdc_value input_max] [get_ports rst_ni]
+set_input_delay -clock clk -min [sdc_value input_min] [get_ports rst_ni]
 
 # Port paths on ideal clocks
 source [file join [file dirname [info script]] port_slack.tcl]
