@@ -400,7 +400,7 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 # under a lock of their own. The flow gets none of this make's command line,
 # whose variables would override its own.
 
-.PHONY: pnr pnr-synth pnr-units pnr-report pnr-top pnr-equiv gate-smoke
+.PHONY: pnr pnr-synth pnr-units pnr-report pnr-top pnr-outputs pnr-equiv gate-smoke
 
 HEAVY_LOCK    ?= flock /tmp/wsc_heavy.lock
 PNR_LOCK      ?= flock /tmp/wsc_pnr.lock
@@ -487,13 +487,24 @@ $(PNR_NETLIST): $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
 	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
 	  > $(dir $@)synth.log 2>&1
 
-# The slice around the units, synthesized with every unit a black box
+# The slice around the units, synthesized with every unit a black box, and
+# the outputs of every unit
 pnr-top: $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
 	@mkdir -p $(PNR_DIR)/top
 	$(TEAM_LAYOUT_TOP_SYNTH) $(PNR_DIR)/top wsc_slice $(S_layout) $(T_layout) \
 	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
 	  > $(PNR_DIR)/top/synth.log 2>&1
-	$(PYTHON) pnr/top_check.py $(PNR_DIR)/top/netlist.v wsc_slice $(PNR_ALL_UNITS)
+	status=0; \
+	$(PYTHON) pnr/top_check.py $(PNR_DIR)/top/netlist.v wsc_slice $(PNR_ALL_UNITS) || status=1; \
+	$(MAKE) --no-print-directory BUILD=$(BUILD) pnr-outputs || status=1; \
+	exit $$status
+
+# Every output bit of every unit, synthesized alone, from a register
+PNR_UNIT_NETLISTS := $(foreach unit,$(PNR_ALL_UNITS),$(PNR_DIR)/unit/$(unit)/syn/netlist.v)
+
+pnr-outputs: $(PNR_UNIT_NETLISTS)
+	$(PYTHON) pnr/output_check.py $(addprefix --liberty ,$(TEAM_SYNTH_LIBS)) \
+	  $(foreach unit,$(PNR_ALL_UNITS),$(unit)=$(PNR_DIR)/unit/$(unit)/syn/netlist.v)
 
 # Smoke test of the top-level bench on the layout netlist, from unknown
 # register values. The checkers bound into the RTL's submodules are left
