@@ -7,7 +7,8 @@
 # then the liberty files. EQUIV_WALL_S and EQUIV_RSS_GB bound the run.
 # EQUIV_RESET names an active-low reset that both designs are held in before
 # the comparison starts, for a unit whose registers find no relation from
-# an arbitrary power-up.
+# an arbitrary power-up. EQUIV_BOXES names modules kept in the netlist that
+# both designs take as black boxes, for a proof of a unit module by module.
 # The whole slice is over the default limit of 2^27 on the flat design,
 # so the job allows 2^28. eqcheck refuses links and inputs in its own
 # folder, so the inputs are copied one folder below the work folder.
@@ -24,8 +25,17 @@ shift 8
 
 rm -rf "$work"
 mkdir -p "$work/in"
-cp "$netlist" "$work/in/netlist.v"
 cp -r "$stages" "$work/in/stages"
+boxes=""
+if [ -n "${EQUIV_BOXES:-}" ]; then
+  python3 "$(dirname "$0")/box_modules.py" "$netlist" "$work/in/netlist.v" $EQUIV_BOXES \
+    > "$work/boxes.log"
+  for box in $EQUIV_BOXES; do
+    boxes="$boxes --blackbox $box"
+  done
+else
+  cp "$netlist" "$work/in/netlist.v"
+fi
 
 # Reference; a unit without symbols or taps takes "-" for S or T
 parameters=""
@@ -35,7 +45,7 @@ fi
 if [ "$taps" != "-" ]; then
   parameters="$parameters -G T=$taps"
 fi
-gatesyn ref --top "$top" $parameters -f "$file_list" \
+gatesyn ref --top "$top" $parameters $boxes -f "$file_list" \
   --findings "$work/in/ref.found" -o "$work/in/ref.v" > "$work/ref.log" 2>&1
 
 # Job

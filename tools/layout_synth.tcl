@@ -73,6 +73,11 @@ read_rtl -top $top {*}$parameters {*}$sources
 if {$top eq "wsc_slice" && $boxes eq ""} {
   set_keep_hierarchy {*}$units
 }
+
+# Modules kept apart inside a unit, for a proof module by module
+if {[info exists ::env(LAYOUT_KEEP_MODULES)] && $::env(LAYOUT_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(LAYOUT_KEEP_MODULES)
+}
 read_sdc $sdc_file
 
 # -----------------------------------------------------------------------------

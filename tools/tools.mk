@@ -53,6 +53,10 @@ TEAM_SYNTH_SUMMARY = python3 tools/synth_report.py
 # folder; the stages it writes guide the equivalence check
 TEAM_LAYOUT_SYNTH  = $(TEAM_SYNTH) tools/layout_synth.tcl
 
+# The modules that a unit keeps apart for its proof, each with the ports of
+# its text, as a prefix of that command
+TEAM_LAYOUT_KEEP   = env LAYOUT_KEEP_MODULES="$(1)"
+
 # The same for the slice alone, with the units of PNR_ALL_UNITS as black
 # boxes
 TEAM_LAYOUT_TOP_SYNTH = env LAYOUT_BLACKBOXES="$(PNR_ALL_UNITS)" $(TEAM_LAYOUT_SYNTH)
@@ -63,7 +67,8 @@ TEAM_FLOW_VARS     = OPENROAD_EXE=$(shell command -v $(TEAM_PNR))
 
 # Equivalence of the routed netlist against the reference of the RTL, by
 # tools/equiv.sh with the words work folder, netlist, stages folder, S, T,
-# file list and threads; the liberty files follow
+# file list and threads; the liberty files follow. EQUIV_BOXES names the
+# kept modules that both sides take as black boxes.
 TEAM_EQUIV_RUN     = sh tools/equiv.sh
 
 # Netlist simulation with the ASAP7 cell models, timing checks off
