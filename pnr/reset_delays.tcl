@@ -8,8 +8,8 @@
 # step reads.
 source [file join [file dirname [info script]] sdc_values.tcl]
 
-set_input_delay -clock clk -max [sdc_value input_max] [get_ports rst_ni]
-set_input_delay -clock clk -min [sdc_value input_min] [get_ports rst_ni]
+set_input_delay -clock clk_ports -max [sdc_value input_max] [get_ports rst_ni]
+set_input_delay -clock clk_ports -min [sdc_value input_min] [get_ports rst_ni]
 
 # Port paths on ideal clocks
 source [file join [file dirname [info script]] port_slack.tcl]

@@ -124,6 +124,8 @@ puts [format "clock reference: %s, late %.1f ps, early %.1f ps" \
 
 set reference_pin [get_pins $reference]
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+unset_input_delay  -clock clk_ports $inputs
+unset_output_delay -clock clk_ports [all_outputs]
 set_input_delay  -clock clk -max [sdc_value input_max]  -reference_pin $reference_pin $inputs
 set_input_delay  -clock clk -min [sdc_value input_min]  -reference_pin $reference_pin $inputs
 set_output_delay -clock clk -max [sdc_value output_max] -reference_pin $reference_pin [all_outputs]

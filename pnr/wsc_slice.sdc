@@ -7,10 +7,15 @@ set setup_uncertainty 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# The ports count from a virtual clock of the same period, which stands for
+# the clock at the registers, because synthesis counts a delay on the real
+# clock from the clock port, ahead of the tree that it foresees.
+create_clock -name clk_ports -period $clock_period
+
 # The uncertainty stands for jitter and applies to setup only, because
 # jitter moves the two edges of a setup check apart but not the single edge
 # of a hold check.
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_ports}]
 
 # -----------------------------------------------------------------------------
 # Clock tree target
@@ -67,14 +72,13 @@ set output_min [expr {-$clock_to_output_min}]
 # Data ports
 # -----------------------------------------------------------------------------
 
-# The ports count from the clock at the port while the clocks are ideal.
-# Once the tree is built, tree_latency.tcl counts them from a register at
-# the target, at each corner.
+# Once the tree is built, tree_latency.tcl moves the delays to the real
+# clock and counts them from a register at the target, at each corner.
 # The reset is left out because its tree is built only at placement, and
 # reset_delays.tcl gives it the same delays before the clock tree is built.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 
-set_input_delay  -clock clk -max $input_max  $data_inputs
-set_input_delay  -clock clk -min $input_min  $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay  -clock clk_ports -max $input_max  $data_inputs
+set_input_delay  -clock clk_ports -min $input_min  $data_inputs
+set_output_delay -clock clk_ports -max $output_max [all_outputs]
+set_output_delay -clock clk_ports -min $output_min [all_outputs]
