@@ -4,7 +4,8 @@
 # =============================================================================
 """Print, for every unit laid out by the stock flow, the size, the setup and
 hold slack of each corner and of the port paths, the router's DRC count, the
-unrouted nets, and the run time and peak memory of the flow.
+unrouted nets, and the run time and peak memory of the flow, then the clock
+tree of each unit against the insertion-delay target.
 
 Arguments are UNIT=FLOW_FOLDER, one for each unit. Exits with 1 when a
 report, a log or a section is missing, when a line cannot be read, or when a
@@ -154,6 +155,24 @@ def run_cost(logs):
     return seconds, peak
 
 
+def clock_tree(path):
+    """The padding of the clock tree and its reference register, from the
+    lines that tree_latency.tcl writes into the log of the clock tree step."""
+    text = read(path)
+    built = re.findall(r"^clock tree: built " + NUMBER + r" ps, (\d+) buffers of \S+ added, mean "
+                       + NUMBER + r" ps, target " + NUMBER + r" ps$", text, re.MULTILINE)
+    spread = re.findall(r"^clock tree: late arrival " + NUMBER + " to " + NUMBER
+                        + r" ps over (\d+) registers$", text, re.MULTILINE)
+    reference = re.findall(r"^clock reference: \S+, late " + NUMBER + " ps, early " + NUMBER
+                           + " ps$", text, re.MULTILINE)
+    if len(built) != 1 or len(spread) != 1 or len(reference) != 1:
+        raise Missing(f"{path}: no single set of clock tree lines")
+    return {"built": float(built[0][0]), "buffers": int(built[0][1]),
+            "mean": float(built[0][2]), "target": float(built[0][3]),
+            "earliest": float(spread[0][0]), "latest": float(spread[0][1]),
+            "late": float(reference[0][0]), "early": float(reference[0][1])}
+
+
 def unit_figures(unit, flow):
     reports = os.path.join(flow, "reports", "asap7", unit, "base")
     logs = os.path.join(flow, "logs", "asap7", unit, "base")
@@ -165,6 +184,7 @@ def unit_figures(unit, flow):
                       f"and its report lists {drc}")
     figures["drc"] = drc
     figures["seconds"], figures["peak"] = run_cost(logs)
+    figures["tree"] = clock_tree(os.path.join(logs, "4_1_cts.log"))
     return figures
 
 
@@ -183,6 +203,7 @@ def main():
               f"{'minutes':>8} {'peak GB':>8}")
     print(header)
     failures = []
+    trees = []
     for unit, flow in units:
         try:
             figures = unit_figures(unit, flow)
@@ -201,6 +222,16 @@ def main():
               f"{figures['seconds'] / 60:>8.1f} {figures['peak'] / 2**20:>8.2f}")
         if figures["drc"] or figures["unrouted"] or min(worst.values()) < 0:
             failures.append(f"{unit}: not clean")
+        trees.append((unit, figures["tree"]))
+
+    if trees:
+        print()
+        print(f"{'unit':<16} {'built ps':>9} {'buffers':>8} {'mean ps':>8} {'target':>7} "
+              f"{'WC from':>8} {'WC to':>7} {'ref WC':>7} {'ref BC':>7}")
+    for unit, tree in trees:
+        print(f"{unit:<16} {tree['built']:>9.1f} {tree['buffers']:>8} {tree['mean']:>8.1f} "
+              f"{tree['target']:>7.1f} {tree['earliest']:>8.1f} {tree['latest']:>7.1f} "
+              f"{tree['late']:>7.1f} {tree['early']:>7.1f}")
 
     if failures:
         sys.exit("layout report: " + "; ".join(failures))

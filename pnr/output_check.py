@@ -7,7 +7,8 @@ output port is driven by the output of a flip-flop, directly or through a
 chain of single-input buffers and inverters. ASAP7 flip-flops have only an
 inverted output (QN), so the true value passes one inverter, and synthesis
 puts a buffer between ports that share a net. A constant output (a tie
-cell) has no path and is listed apart.
+cell) has no path and is listed apart. A unit that keeps modules apart is
+followed through their ports.
 
 Arguments: --liberty FILE for each library, then UNIT=NETLIST for each
 unit. Exits with 1 when a netlist or library is missing, when a statement
@@ -22,8 +23,6 @@ import os
 import re
 import sys
 
-NAME = r"(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)"
-BIT = NAME + r"(?:\s*\[\s*\d+\s*\])?"
 CHAIN_LIMIT = 16
 
 
@@ -84,117 +83,205 @@ def read_cells(paths):
 # Netlist
 # -----------------------------------------------------------------------------
 
-def net_name(text):
-    text = text.strip()
-    if text.startswith("\\"):
-        return text.split()[0]
-    return re.sub(r"\s+", "", text)
+def bare(name):
+    """A module or net name without the escape and its closing space."""
+    name = name.strip()
+    return name[1:].rstrip() if name.startswith("\\") else re.sub(r"\s+", "", name)
 
 
-def port_bits(declaration):
-    match = re.fullmatch(r"(input|output|inout)\s*(?:wire\s*)?(?:\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*(.+)",
-                         declaration, re.DOTALL)
-    if not match:
-        raise Unreadable(f"cannot read declaration: {declaration[:120]}")
-    direction, high, low, names = match.groups()
-    bits = []
-    for name in names.split(","):
-        name = name.strip()
-        if not re.fullmatch(NAME, name):
-            raise Unreadable(f"cannot read port name: {name}")
-        if high is None:
-            bits.append(name)
-        else:
-            step = 1 if int(high) >= int(low) else -1
-            bits += [f"{name}[{index}]" for index in range(int(low), int(high) + step, step)]
-    return direction, bits
+def split_top(text):
+    """Split at commas outside braces, brackets and parentheses."""
+    parts, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        if char in "{[(":
+            depth += 1
+        elif char in "}])":
+            depth -= 1
+        elif char == "," and depth == 0:
+            parts.append(text[start:index])
+            start = index + 1
+    parts.append(text[start:])
+    return parts
 
 
-def read_unit(path, unit, cells):
-    """Drivers of every net of the unit's module, and its port bits."""
-    text = read_text(path)
-    match = re.search(r"^\s*module\s+" + re.escape(unit) + r"\b(.*?)^\s*endmodule",
-                      text, re.MULTILINE | re.DOTALL)
-    if not match:
-        raise Unreadable(f"{path}: no module {unit}")
-    body = re.sub(r"//[^\n]*|/\*.*?\*/", "", match.group(1), flags=re.DOTALL)
-    statements = [statement.strip() for statement in body.split(";")][1:]
+class Module:
+    """Ports, bus widths, drivers and instances of one module."""
 
-    inputs, outputs = set(), []
-    drivers = {}
-    aliases = {}
+    def __init__(self, name, body, path):
+        self.name = name
+        self.path = path
+        self.ports = {}
+        self.buses = {}
+        self.statements = [statement.strip() for statement in body.split(";")][1:]
 
-    def drive(net, driver):
-        if net in drivers:
-            raise Unreadable(f"{path}: net {net} driven twice")
-        drivers[net] = driver
-
-    for statement in statements:
-        if not statement:
-            continue
-        word = statement.split()[0]
-        if word in ("input", "output", "inout"):
-            direction, bits = port_bits(statement)
-            if direction == "input":
-                inputs.update(bits)
-            elif direction == "output":
-                outputs += bits
+    def declare(self, statement):
+        match = re.fullmatch(r"(input|output|inout|wire)\s*(?:signed\s*)?"
+                             r"(?:\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*(.+)", statement, re.DOTALL)
+        if not match:
+            raise Unreadable(f"{self.path}: cannot read declaration: {statement[:120]}")
+        kind, high, low, names = match.groups()
+        if kind == "inout":
+            raise Unreadable(f"{self.path}: inout port in {self.name}")
+        for name in split_top(names):
+            if "=" in name:
+                raise Unreadable(f"{self.path}: cannot read: {statement[:120]}")
+            name = bare(name)
+            if high is None:
+                bits = [name]
             else:
-                raise Unreadable(f"{path}: inout port in {statement[:80]}")
-            continue
-        if word == "wire":
-            if "=" in statement:
-                raise Unreadable(f"{path}: cannot read: {statement[:120]}")
-            continue
-        if word == "assign":
-            assignment = re.fullmatch(r"assign\s+(" + BIT + r")\s*=\s*(" + BIT
-                                      + r"|1'b[01])\s*", statement + " ")
-            if not assignment:
-                raise Unreadable(f"{path}: cannot read: {statement[:120]}")
-            aliases[net_name(assignment.group(1))] = net_name(assignment.group(2))
-            continue
-        instance = re.fullmatch(r"(" + NAME + r")\s+(" + NAME + r")\s*\((.*)\)", statement,
-                                re.DOTALL)
-        if not instance:
-            raise Unreadable(f"{path}: cannot read: {statement[:120]}")
-        cell, name, connections = instance.groups()
-        if cell not in cells:
-            raise Unreadable(f"{path}: cell {cell} of {name.strip()} is in no library")
-        kind, cell_inputs, cell_outputs = cells[cell]
-        pins = {}
-        for connection in re.findall(r"\.\s*(\w+)\s*\(([^()]*)\)", connections):
-            pins[connection[0]] = net_name(connection[1]) if connection[1].strip() else None
-        for pin in cell_outputs:
-            if pins.get(pin):
-                drive(pins[pin], (kind, cell, name.strip(), pins.get(cell_inputs[0])
-                                  if kind in ("buffer", "inverter") else None))
+                step = -1 if int(high) >= int(low) else 1
+                bits = [f"{name}[{index}]" for index in range(int(high), int(low) + step, step)]
+                self.buses[name] = bits
+            if kind != "wire":
+                self.ports[name] = (kind, bits)
 
-    for net, source in aliases.items():
-        if re.fullmatch(r"1'b[01]", source):
-            drive(net, ("constant", source, "assign", None))
+    def bits(self, text):
+        """Bits of an expression, the most significant first."""
+        text = text.strip()
+        if not text:
+            return []
+        repeat = re.fullmatch(r"\{\s*(\d+)\s*\{(.*)\}\s*\}", text, re.DOTALL)
+        if repeat:
+            return int(repeat.group(1)) * self.bits(repeat.group(2))
+        if text.startswith("{") and text.endswith("}"):
+            return [bit for part in split_top(text[1:-1]) for bit in self.bits(part)]
+        constant = re.fullmatch(r"(\d+)\s*'\s*[sS]?([bBhHdD])\s*([0-9a-fA-F_]+)", text)
+        if constant:
+            width, base, digits = constant.groups()
+            value = int(digits.replace("_", ""), {"b": 2, "h": 16, "d": 10}[base.lower()])
+            return [f"1'b{(value >> index) & 1}" for index in reversed(range(int(width)))]
+        if text.startswith("\\"):
+            return [bare(text)]
+        select = re.fullmatch(r"([A-Za-z_][A-Za-z0-9_$]*)\s*\[\s*(\d+)\s*(?::\s*(\d+)\s*)?\]",
+                              text)
+        if select:
+            name, high, low = select.groups()
+            if low is None:
+                return [f"{name}[{high}]"]
+            step = -1 if int(high) >= int(low) else 1
+            return [f"{name}[{index}]" for index in range(int(high), int(low) + step, step)]
+        if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*", text):
+            return list(self.buses.get(text, [text]))
+        raise Unreadable(f"{self.path}: cannot read expression {text[:80]} in {self.name}")
+
+
+def read_modules(path):
+    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", read_text(path), flags=re.DOTALL)
+    modules = {}
+    for match in re.finditer(r"^\s*module\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)(.*?)^\s*endmodule",
+                             text, re.MULTILINE | re.DOTALL):
+        name = bare(match.group(1))
+        modules[name] = Module(name, match.group(2), path)
+    for module in modules.values():
+        for statement in module.statements:
+            if statement.split()[:1] and statement.split()[0] in ("input", "output", "inout", "wire"):
+                module.declare(statement)
+    return modules
+
+
+def link(modules, cells):
+    """Driver of every bit of every module: a library cell, a sub-module's
+    output, an alias or a constant; and for each sub-module instance, the
+    parent bit on each of its input bits."""
+    for module in modules.values():
+        module.drivers = {}
+
+        def drive(bit, driver, module=module):
+            if bit in module.drivers:
+                raise Unreadable(f"{module.path}: {bit} driven twice in {module.name}")
+            module.drivers[bit] = driver
+
+        for statement in module.statements:
+            if not statement or statement.split()[0] in ("input", "output", "inout", "wire"):
+                continue
+            if statement.startswith("assign"):
+                left, sep, right = statement[len("assign"):].partition("=")
+                left_bits, right_bits = module.bits(left), module.bits(right)
+                if not sep or len(left_bits) != len(right_bits):
+                    raise Unreadable(f"{module.path}: cannot read: {statement[:120]}")
+                for target, source in zip(left_bits, right_bits):
+                    drive(target, ("alias", source))
+                continue
+            instance = re.fullmatch(r"(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)"
+                                    r"\s*\((.*)\)", statement, re.DOTALL)
+            if not instance:
+                raise Unreadable(f"{module.path}: cannot read: {statement[:120]}")
+            cell, name = bare(instance.group(1)), bare(instance.group(2))
+            pins = {}
+            for connection in split_top(instance.group(3)):
+                pin = re.fullmatch(r"\s*\.\s*(\\\S+|\w+)\s*\((.*)\)\s*", connection, re.DOTALL)
+                if not pin:
+                    raise Unreadable(f"{module.path}: cannot read connection {connection[:80]}")
+                pins[bare(pin.group(1))] = module.bits(pin.group(2))
+            if cell in modules:
+                child = modules[cell]
+                inputs = {}
+                for port, bits in pins.items():
+                    if port not in child.ports:
+                        raise Unreadable(f"{module.path}: {cell} has no port {port}")
+                    direction, port_bits = child.ports[port]
+                    if bits and len(bits) != len(port_bits):
+                        raise Unreadable(f"{module.path}: {name}.{port} connects {len(bits)} bits "
+                                         f"to {len(port_bits)}")
+                    for parent_bit, child_bit in zip(bits, port_bits):
+                        if direction == "output":
+                            drive(parent_bit, ("module", child, name, child_bit))
+                        else:
+                            inputs[child_bit] = parent_bit
+                module.instances = getattr(module, "instances", {})
+                module.instances[name] = inputs
+                continue
+            if cell not in cells:
+                raise Unreadable(f"{module.path}: cell {cell} of {name} is in no library")
+            kind, cell_inputs, cell_outputs = cells[cell]
+            for pin in cell_outputs:
+                if pins.get(pin):
+                    if len(pins[pin]) != 1:
+                        raise Unreadable(f"{module.path}: pin {pin} of {name} takes one bit")
+                    source = None
+                    if kind in ("buffer", "inverter") and pins.get(cell_inputs[0]):
+                        source = pins[cell_inputs[0]][0]
+                    drive(pins[pin][0], ("cell", kind, cell, name, source))
+
+
+def trace(module, bit):
+    """What drives a bit, past buffers, inverters, aliases and module
+    borders: register, constant, logic, input, undriven or chain."""
+    stack = []
+    chain = 0
+    cell = "-"
+    for _ in range(4 * CHAIN_LIMIT):
+        if re.fullmatch(r"1'b[01]", bit):
+            return "constant", "assign", chain
+        driver = module.drivers.get(bit)
+        if driver is None:
+            port = module.ports.get(re.sub(r"\[\d+\]$", "", bit))
+            if port and port[0] == "input" and bit in port[1]:
+                if not stack:
+                    return "input", "port", chain
+                module, inputs = stack.pop()
+                if bit not in inputs:
+                    return "undriven", "-", chain
+                bit = inputs[bit]
+                continue
+            return "undriven", cell, chain
+        if driver[0] == "alias":
+            bit = driver[1]
+        elif driver[0] == "module":
+            _, child, name, child_bit = driver
+            stack.append((module, module.instances[name]))
+            module, bit = child, child_bit
         else:
-            drive(net, ("alias", "assign", net, source))
-    return inputs, outputs, drivers
-
-
-def trace(bit, inputs, drivers):
-    """What drives an output bit, past buffers, inverters and aliases."""
-    net = bit
-    steps = []
-    for _ in range(CHAIN_LIMIT):
-        if net in drivers:
-            kind, cell, name, source = drivers[net]
+            _, kind, cell, name, source = driver
             if kind in ("register", "constant", "logic"):
-                return kind, cell, name, steps
-            steps.append(cell)
+                return kind, cell, chain
+            chain += 1
+            if chain > CHAIN_LIMIT:
+                return "chain", cell, chain
             if source is None:
-                return "undriven", cell, name, steps
-            net = source
-        elif net in inputs:
-            return "input", "port", net, steps
-        else:
-            return "undriven", "-", net, steps
-    return "chain", "-", net, steps
+                return "undriven", cell, chain
+            bit = source
+    return "chain", cell, chain
 
 
 # -----------------------------------------------------------------------------
@@ -221,14 +308,20 @@ def bit_ranges(indexes):
 
 
 def check_unit(unit, path, cells):
-    inputs, outputs, drivers = read_unit(path, unit, cells)
+    modules = read_modules(path)
+    if unit not in modules:
+        raise Unreadable(f"{path}: no module {unit}")
+    link(modules, cells)
+    top = modules[unit]
+    outputs = [bit for direction, bits in top.ports.values() if direction == "output"
+               for bit in bits]
     if not outputs:
         raise Unreadable(f"{path}: module {unit} has no output")
     counts = {"register": 0, "constant": 0}
     chained = 0
     offending = {}
     for bit in outputs:
-        kind, cell, name, steps = trace(bit, inputs, drivers)
+        kind, cell, steps = trace(top, bit)
         if kind in counts:
             counts[kind] += 1
             chained += bool(steps)
