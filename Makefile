@@ -421,11 +421,17 @@ PNR_T_wsc_gradient   := $(T_layout)
 pnr_symbols    = $(or $(PNR_S_$(1)),$(S_layout))
 pnr_taps       = $(or $(PNR_T_$(1)),-)
 
+# The carrier recovery is too large for one proof, so it keeps its modules
+# apart through synthesis and layout and is proved module by module
+PNR_KEEP_wsc_carrier := wsc_bps_rotate wsc_bps_distance wsc_bps_group_sum wsc_bps_short \
+                        wsc_bps_window wsc_bps_argmin wsc_bps_unwrap wsc_carrier_rotate
+pnr_hierarchy  = $(if $(PNR_KEEP_$(1)),OPENROAD_HIERARCHICAL=1)
+
 # The flow in a work folder ($(1)) from a netlist ($(2)) of a design ($(3))
 pnr_flow       = env -u MAKEFLAGS -u MFLAGS $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(1) \
                  SYNTH_NETLIST_FILES=$(2) DESIGN_NAME=$(3) DESIGN_NICKNAME=$(3) \
-                 NUM_CORES=$(PNR_CORES) $(TEAM_FLOW_VARS)
+                 NUM_CORES=$(PNR_CORES) $(call pnr_hierarchy,$(3)) $(TEAM_FLOW_VARS)
 
 # Every unit, then the report over all of them; a unit whose flow stops
 # leaves its reports missing, which fails the report
@@ -444,7 +450,8 @@ pnr-report:
 
 $(PNR_DIR)/unit/%/syn/netlist.v: $(RTL_SRC) pnr/wsc_slice.sdc tools/layout_synth.tcl
 	@mkdir -p $(dir $@)
-	$(TEAM_LAYOUT_SYNTH) $(dir $@) $* $(call pnr_symbols,$*) $(call pnr_taps,$*) \
+	$(call TEAM_LAYOUT_KEEP,$(PNR_KEEP_$*)) $(TEAM_LAYOUT_SYNTH) $(dir $@) $* \
+	  $(call pnr_symbols,$*) $(call pnr_taps,$*) \
 	  pnr/wsc_slice.sdc $(RTL_F) $(PNR_CORES) $(ASAP7_PLATFORM_DIR) $(TEAM_SYNTH_LIBS) \
 	  > $(dir $@)synth.log 2>&1
 
@@ -468,14 +475,32 @@ pnr-equiv:
 
 # The carrier recovery's proof starts from its reset, because from an
 # arbitrary power-up no relation between its registers was found, and it
-# needs more memory than the other units
+# is held to 12 GB of memory
 PNR_EQUIV_RESET_wsc_carrier := rst_ni
-PNR_EQUIV_GB_wsc_carrier    := 14
+PNR_EQUIV_GB_wsc_carrier    := 12
 
+# One proof of unit $(1) in folder $(2), with the modules $(3) as black boxes
+pnr_equiv      = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$(1)),8) \
+                 EQUIV_BOXES="$(3)" $(PNR_LOCK) $(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$(1)/$(2) \
+                 $(PNR_DIR)/unit/$(1)/flow/results/asap7/$(1)/base/6_final.v \
+                 $(PNR_DIR)/unit/$(1)/syn/stages $(1) $(call pnr_symbols,$(1)) \
+                 $(call pnr_taps,$(1)) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+
+# A unit that keeps modules apart is proved with all of them as black
+# boxes (top), then once with each of them in place and the others as
+# black boxes
 pnr-equiv-%:
-	EQUIV_RESET=$(PNR_EQUIV_RESET_$*) EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$*),8) $(PNR_LOCK) $(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$*/equiv \
-	  $(PNR_DIR)/unit/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/unit/$*/syn/stages \
-	  $* $(call pnr_symbols,$*) $(call pnr_taps,$*) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+	status=0; \
+	if [ -z "$(PNR_KEEP_$*)" ]; then \
+	  $(call pnr_equiv,$*,equiv,) || status=1; \
+	else \
+	  $(call pnr_equiv,$*,equiv/top,$(PNR_KEEP_$*)) || status=1; \
+	  for module in $(PNR_KEEP_$*); do \
+	    boxes=$$(for box in $(PNR_KEEP_$*); do test $$box = $$module || echo $$box; done); \
+	    $(call pnr_equiv,$*,equiv/$$module,$$boxes) || status=1; \
+	  done; \
+	fi; \
+	exit $$status
 
 # The whole layout build, synthesized with the units kept as modules, for
 # the netlist simulation
