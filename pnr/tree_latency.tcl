@@ -29,40 +29,26 @@ proc mean_late {arrivals} {
   return [expr {$total / [llength $arrivals]}]
 }
 
-proc latest_arrival {pins} {
-  set latest 0.0
-  foreach pin $pins {
-    set latest [expr {max($latest, [get_property $pin arrival_max_rise])}]
-  }
-  return $latest
-}
-
 # -----------------------------------------------------------------------------
 # Padding to the target
 # -----------------------------------------------------------------------------
 
 # The clock tree step of the flow takes no insertion-delay target, so the
 # built tree is delayed at its root by a chain of clock buffers, one at a
-# time, until its mean late arrival is within half a buffer of the target.
-# The late arrival is that of the slow corner.
+# time, while its mean late arrival at the registers stays more than half
+# the last buffer's delay short of the target. The late arrival is that of
+# the slow corner.
 set target [sdc_value clock_insertion_target]
 set pad_cell BUFx4_ASAP7_75t_R
 set pad_limit 64
 
 set block [ord::get_db_block]
 set clock_port [$block findBTerm clk_i]
-set root_pins [get_pins -of_objects [get_nets -of_objects [get_ports clk_i]] \
-  -filter "direction == input"]
-if {[llength $root_pins] == 0} {
-  error "clk_i drives no pin"
-}
 
-set arrivals [clock_arrivals]
-set built [mean_late $arrivals]
+set built [mean_late [clock_arrivals]]
 if {$built > $target} {
   error [format "clock tree of %.1f ps is above the target of %.1f ps" $built $target]
 }
-set root_start [latest_arrival $root_pins]
 
 set mean $built
 set step 0.0
@@ -86,7 +72,7 @@ while {$mean + $step / 2 < $target} {
 
   estimate_parasitics -placement
   set previous $mean
-  set mean [expr {$built + [latest_arrival $root_pins] - $root_start}]
+  set mean [mean_late [clock_arrivals]]
   set step [expr {$mean - $previous}]
 }
 global_connect
