@@ -35,9 +35,11 @@ proc mean_late {arrivals} {
 
 # The clock tree step of the flow takes no insertion-delay target, so the
 # built tree is delayed at its root by a chain of clock buffers, one at a
-# time, while its mean late arrival at the registers stays more than half
-# the last buffer's delay short of the target. The late arrival is that of
-# the slow corner.
+# time, until its mean late arrival at the registers reaches the target.
+# The last buffer goes again if the mean was closer to the target without
+# it. The first buffer takes over the wire from the port, which the port
+# drove ideally, so the buffers do not all add the same delay. The late
+# arrival is that of the slow corner.
 set target [sdc_value clock_insertion_target]
 set pad_cell BUFx4_ASAP7_75t_R
 set pad_limit 64
@@ -45,15 +47,24 @@ set pad_limit 64
 set block [ord::get_db_block]
 set clock_port [$block findBTerm clk_i]
 
+# The newest buffer of the chain, the one that the port drives
+proc newest_pad {clock_port} {
+  set loads [[$clock_port getNet] getITerms]
+  if {[llength $loads] != 1} {
+    error "clk_i drives [llength $loads] pins, one pad buffer expected"
+  }
+  return [[[lindex $loads 0] getInst] getName]
+}
+
 set built [mean_late [clock_arrivals]]
 if {$built > $target} {
   error [format "clock tree of %.1f ps is above the target of %.1f ps" $built $target]
 }
 
 set mean $built
-set step 0.0
+set previous $built
 set pads 0
-while {$mean + $step / 2 < $target} {
+while {$mean < $target} {
   if {$pads == $pad_limit} {
     error [format "clock tree at %.1f ps after %d buffers, target %.1f ps" $mean $pads $target]
   }
@@ -73,7 +84,16 @@ while {$mean + $step / 2 < $target} {
   estimate_parasitics -placement
   set previous $mean
   set mean [mean_late [clock_arrivals]]
-  set step [expr {$mean - $previous}]
+}
+if {$pads > 0 && $mean - $target > $target - $previous} {
+  set newest [get_cells [newest_pad $clock_port]]
+  if {[llength $newest] != 1} {
+    error "no single newest pad buffer"
+  }
+  remove_buffers $newest
+  incr pads -1
+  estimate_parasitics -placement
+  set mean [mean_late [clock_arrivals]]
 }
 global_connect
 
