@@ -422,9 +422,10 @@ pnr_symbols    = $(or $(PNR_S_$(1)),$(S_layout))
 pnr_taps       = $(or $(PNR_T_$(1)),-)
 
 # The carrier recovery is too large for one proof, so it keeps its modules
-# apart through synthesis and layout and is proved module by module
-PNR_KEEP_wsc_carrier := wsc_bps_rotate wsc_bps_distance wsc_bps_group_sum wsc_bps_short \
-                        wsc_bps_window wsc_bps_argmin wsc_bps_unwrap wsc_carrier_rotate
+# apart through synthesis and layout and is proved module by module, the
+# quick proofs first
+PNR_KEEP_wsc_carrier := wsc_bps_group_sum wsc_bps_window wsc_bps_argmin wsc_bps_unwrap \
+                        wsc_carrier_rotate wsc_bps_short wsc_bps_distance wsc_bps_rotate
 pnr_hierarchy  = $(if $(PNR_KEEP_$(1)),OPENROAD_HIERARCHICAL=1)
 
 # The flow in a work folder ($(1)) from a netlist ($(2)) of a design ($(3))
