@@ -71,6 +71,11 @@ TEAM_FLOW_VARS     = OPENROAD_EXE=$(shell command -v $(TEAM_PNR))
 # kept modules that both sides take as black boxes.
 TEAM_EQUIV_RUN     = sh tools/equiv.sh
 
+# The routed netlist against the synthesized one, register by register, by
+# tools/equiv_netlists.sh with the words work folder, routed netlist,
+# synthesized netlist, top and threads; the liberty files follow
+TEAM_EQUIV_NETLISTS = sh tools/equiv_netlists.sh
+
 # Netlist simulation with the ASAP7 cell models, timing checks off
 ASAP7_CELL_MODELS  = $(wildcard $(ASAP7_PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
                      $(ASAP7_PLATFORM_DIR)/verilog/stdcell/empty.v
