@@ -480,25 +480,34 @@ pnr-equiv:
 PNR_EQUIV_RESET_wsc_carrier := rst_ni
 PNR_EQUIV_GB_wsc_carrier    := 12
 
-# One proof of unit $(1) in folder $(2), with the modules $(3) as black boxes
+# One proof of netlist $(4) of unit $(1) against its RTL in folder $(2),
+# with the modules $(3) as black boxes
 pnr_equiv      = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$(1)),8) \
                  EQUIV_BOXES="$(3)" $(PNR_LOCK) $(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$(1)/$(2) \
-                 $(PNR_DIR)/unit/$(1)/flow/results/asap7/$(1)/base/6_final.v \
-                 $(PNR_DIR)/unit/$(1)/syn/stages $(1) $(call pnr_symbols,$(1)) \
+                 $(4) $(PNR_DIR)/unit/$(1)/syn/stages $(1) $(call pnr_symbols,$(1)) \
                  $(call pnr_taps,$(1)) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+pnr_routed     = $(PNR_DIR)/unit/$(1)/flow/results/asap7/$(1)/base/6_final.v
+pnr_synthesized = $(PNR_DIR)/unit/$(1)/syn/netlist.v
 
-# A unit that keeps modules apart is proved with all of them as black
-# boxes (top), then once with each of them in place and the others as
-# black boxes
+# A unit that keeps modules apart is proved in two steps. Layout, which
+# adds ports to kept modules as it buffers across them, keeps every
+# register, so the routed netlist is proved equal to the synthesized one
+# register by register. The synthesized netlist, whose kept modules have
+# the ports of their text, is proved equal to the RTL with all of them as
+# black boxes (top), then once with each of them in place and the others
+# as black boxes.
 pnr-equiv-%:
 	status=0; \
 	if [ -z "$(PNR_KEEP_$*)" ]; then \
-	  $(call pnr_equiv,$*,equiv,) || status=1; \
+	  $(call pnr_equiv,$*,equiv,,$(call pnr_routed,$*)) || status=1; \
 	else \
-	  $(call pnr_equiv,$*,equiv/top,$(PNR_KEEP_$*)) || status=1; \
+	  EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$*),8) $(PNR_LOCK) $(TEAM_EQUIV_NETLISTS) \
+	    $(PNR_DIR)/unit/$*/equiv/layout $(call pnr_routed,$*) $(call pnr_synthesized,$*) \
+	    $* $(PNR_CORES) $(TEAM_SYNTH_LIBS) || status=1; \
+	  $(call pnr_equiv,$*,equiv/top,$(PNR_KEEP_$*),$(call pnr_synthesized,$*)) || status=1; \
 	  for module in $(PNR_KEEP_$*); do \
 	    boxes=$$(for box in $(PNR_KEEP_$*); do test $$box = $$module || echo $$box; done); \
-	    $(call pnr_equiv,$*,equiv/$$module,$$boxes) || status=1; \
+	    $(call pnr_equiv,$*,equiv/$$module,$$boxes,$(call pnr_synthesized,$*)) || status=1; \
 	  done; \
 	fi; \
 	exit $$status
