@@ -14,9 +14,17 @@ slow corner, and the stock OpenROAD flow scripts place and route that
 netlist with one configuration and one set of constraints for every unit.
 Timing is signed off at the slow (WC) and fast (BC) corners of the
 platform after the final extraction, at the clock period of 1667 ps with
-no further margin, because the built clock tree and the extracted wires
-take the place of the 150 ps setup margin of synthesis. The tools of each
-step are named in the team tools document.
+a setup clock uncertainty of 50 ps for jitter. The built clock tree and
+the extracted wires take the place of the 150 ps setup margin of
+synthesis. The tools of each step are named in the team tools document.
+
+Because the units are laid out apart, each unit is made to meet a budget
+at its ports that holds when the units are put together. Every unit
+output comes straight from a register, every unit's clock tree is built
+to one insertion-delay target, and the port delays carry the
+clock-to-output of the unit beyond the port, the wire between the units
+and an allowance for the skew between their trees (section 2). The
+assembled slice is not timed as a whole (section 1.3).
 
 1 Flow
 ======
@@ -44,13 +52,18 @@ Target                   Step
 ``make pnr-report``      ``pnr/layout_report.py`` over every unit, with the
                          figures of section 4
 ``make pnr-equiv``       equivalence of each routed unit with its RTL
-                         (``make pnr-equiv-U`` for one unit)
+                         (``make pnr-equiv-U`` for one unit), the carrier
+                         recovery module by module (section 1.2)
 ``make pnr-synth``       synthesis of the whole layout build with the units
                          kept as modules, into ``build/pnr/syn``
 ``make pnr-top``         synthesis of the slice with every unit a black
-                         box, into ``build/pnr/top``, and
-                         ``pnr/top_check.py`` on that netlist (section 1.3)
-``make gate-smoke``      top-level test ``smoke`` on that netlist
+                         box, into ``build/pnr/top``, ``pnr/top_check.py``
+                         on that netlist (section 1.3), then
+                         ``pnr-outputs``
+``make pnr-outputs``     ``pnr/output_check.py`` on the netlist of every
+                         unit synthesized alone (section 1.4)
+``make gate-smoke``      top-level test ``smoke`` on the netlist of
+                         ``pnr-synth``
 =======================  =====================================================
 
 The flow and the equivalence check take a lock of the layout
@@ -58,8 +71,9 @@ The flow and the equivalence check take a lock of the layout
 ``PNR_CORES`` threads (4 by default). Synthesis of the whole slice takes
 the lock that heavy runs share (``HEAVY_LOCK``). A unit synthesized alone
 is light and takes no lock. An empty ``PNR_LOCK`` lets two runs of
-``make pnr`` with different units share the machine. ``PNR_UNITS`` selects the units of ``make pnr``, ``make pnr-report``
-and ``make pnr-equiv``.
+``make pnr`` with different units share the machine. ``PNR_UNITS``
+selects the units of ``make pnr``, ``make pnr-report`` and
+``make pnr-equiv``.
 
 1.2 Units
 ---------
@@ -70,66 +84,150 @@ synthesized with the parameters that it has.
 =====================  =====  =====
 Unit                   S      T
 =====================  =====  =====
-``wsc_dd_error``    17,175  2,042.1  338.4    67.7    880.3    41.1    41.1   0    0        0.4     0.39
-``wsc_pilot``       16,710  2,382.0  117.5    67.3    659.6    41.9    41.9   0    0        0.4     0.41
-``wsc_demap``       25,424  3,619.0  538.9    67.2    852.9    38.1    38.1   0    0        0.4     0.49
-``wsc_freq_est``    27,992  3,777.1  162.2    77.3    671.9    42.4    42.4   0    0        1.0     0.49
-``wsc_ingress``     87,054  11,277.6 169.7    78.7    635.2    27.6    27.6   0    0        1.8     1.08
-``wsc_ctrl``        58,423  8,005.0  99.3     62.5    460.7    39.1    39.1   0    0        2.2     0.95
-``wsc_blind_error`` 60,725  8,174.6  132.9    72.8    818.5    38.0    38.0   0    0        2.0     0.89
+``wsc_dd_error``       4      --
+``wsc_pilot``          4      --
+``wsc_demap``          4      --
+``wsc_freq_est``       4      --
+``wsc_ingress``        4      --
+``wsc_ctrl``           4      7
+``wsc_blind_error``    4      --
 ``wsc_false_lock``     --     --
-``wsc_butterfly``   262,049 33,489.7 73.9     86.5    561.6    10.5    10.5   0    0        4.4     2.89
-``wsc_carrier``     342,327 41,548.0 342.5    92.2    674.0    13.4    13.4   0    0        11.2    3.96
-``wsc_gradient``    315,439 41,696.5 5.2      93.3    429.9    20.9    20.9   0    0        12.6    4.01
+``wsc_butterfly``      4      7
+``wsc_carrier``        4      --
+``wsc_gradient``       4      7
 =====================  =====  =====
+
+The carrier recovery (``wsc_carrier``, about 342,000 cells) is too large
+for one equivalence proof, which ran out of memory. Its modules
+(``wsc_bps_rotate``, ``wsc_bps_distance``, ``wsc_bps_group_sum``,
+``wsc_bps_short``, ``wsc_bps_window``, ``wsc_bps_argmin``,
+``wsc_bps_unwrap`` and ``wsc_carrier_rotate``, ``PNR_KEEP_wsc_carrier``
+in the Makefile) are therefore kept apart through synthesis, each with the
+ports of its text and no logic passing its borders, and the flow lays the
+unit out in its hierarchical mode (``OPENROAD_HIERARCHICAL = 1``), which
+keeps those modules in the routed netlist. Layout adds ports to the kept
+modules where it buffers across them, but it keeps every register of
+synthesis. ``make pnr-equiv-wsc_carrier`` therefore proves the routed
+netlist equal to the synthesized netlist of the unit register by register
+(``layout``), and then the synthesized netlist, whose kept modules have
+the ports of their text, equal to the RTL in nine proofs: the unit with
+all eight modules as black boxes (``top``), and the unit with one module
+in place and the other seven as black boxes, once for each module. A
+black box is compared at its pins, so the nine proofs together cover
+every cell of the synthesized unit.
 
 1.3 Slice top
 -------------
 
-The slice top holds no logic of its own. It connects the eleven units to
-each other and to the ports. Its only other statements are assertions,
+The slice top is meant to hold no logic of its own. It connects the
+eleven units to each other and to the ports. Its only other statements are assertions,
 which are not synthesized, and two nets that nothing reads (the reduction
 of the APB protection bits and the rotation flag of the false-lock
-search), which synthesis removes. Laying out the units
-therefore covers every cell of the layout build. ``make pnr-top`` checks
-this on the synthesized slice: it fails if the top module holds any cell
-other than exactly one instance of each unit.
+search), which synthesis removes. Laying out the units then covers every
+cell of the layout build. ``make pnr-top`` checks this on the synthesized
+slice: it fails if the top module holds any cell other than exactly one
+instance of each unit. On this revision it fails on the three cells of
+``op_applied`` (section 4.4).
 
-The nets between units are not laid out, and no path across two units is
-timed as a whole. Each unit meets the port delays of section 2 on its own
-side of the boundary.
+The assembled slice is not timed as a whole. The nets between units are
+not laid out, and no path that crosses a unit boundary is timed from its
+first register to its last. What is timed is each unit on its own: every
+path inside it, and every path between a port and a register against the
+port budget of section 2, at both corners and on its own built tree. The
+budget is met across a boundary only as far as its parts hold, which are
+not checked on an assembled slice: the wire between two units within its
+allowance, and two trees built to the same target within the skew
+allowance of each other.
+
+1.4 Unit outputs
+----------------
+
+``pnr/output_check.py`` reads the netlist of every unit synthesized alone
+and follows each bit of each output port back to its driver. A bit passes
+when its driver is a flip-flop, straight or through single-input buffers
+and inverters. ASAP7 flip-flops have only an inverted output (QN), so the
+true value passes one inverter, and synthesis puts a buffer on a port.
+A constant bit (a tie cell) has no path and passes. The check follows a
+bit through the ports of kept modules. It names every other bit with its
+file, port and driving cell, and it fails on such a bit, on a missing
+netlist or library, and on any statement that it cannot read.
 
 2 Constraints
 =============
 
-``pnr/wsc_slice.sdc`` holds the clocks and the port delays, in picoseconds.
-Synthesis and layout read the same file. The delays are given in the
-following table.
+``pnr/wsc_slice.sdc`` holds the clocks, the clock tree target and the
+port delays, in picoseconds, each with its reason. Synthesis and layout
+read the same file. The clock ``clk`` on ``clk_i`` has a period of
+1667 ps and a setup uncertainty of 50 ps for jitter. Hold has no
+uncertainty, because jitter does not move the single edge of a hold
+check.
 
-==================  ==========  ==========  ===================================
-Ports               Maximum     Minimum     Note
-==================  ==========  ==========  ===================================
-``clk_i``           --          --          clock ``clk``, period 1667 ps
-data inputs         400         50          every input but clock and reset
-outputs             400         50          every output
-``rst_ni``          400         50          from the clock tree on
-==================  ==========  ==========  ===================================
+2.1 Clock tree target
+---------------------
 
-Every port delay counts from the virtual clock ``clk_ports`` of the same
-period, which stands for the clock at the registers beyond the port. While
-the clocks are ideal its latency is zero, as is that of ``clk``. Once the
-clock tree is built, ``pnr/tree_latency.tcl`` gives ``clk_ports`` a source
-latency equal to the mean arrival of the tree at the register clock pins,
-the late arrival (slow corner) as its maximum and the early arrival (fast
-corner) as its minimum. A network latency would be dropped once the clocks
-are propagated, so the latency is a source latency. The clock tree stage
-writes it into its SDC, which every later step reads.
+The clock tree step of the flow takes no insertion-delay target: no
+variable of the flow and no option of ``clock_tree_synthesis`` sets one.
+``pnr/tree_latency.tcl`` therefore pads the built tree at its root. It
+measures the mean late arrival of the clock at the register clock pins,
+and puts clock buffers (``BUFx4``, about 32 ps each at the slow corner)
+one at a time between ``clk_i`` and the root of the tree until that mean
+is within half a buffer of the target. It fails if the tree is already
+later than the target, or if 64 buffers do not reach it.
 
-One latency serves both corners, so each check takes the pessimistic one
-of the two. The port paths are thus pessimistic by the difference of the
-tree latency between the corners in the hold of the inputs and the setup
-of the outputs at the slow corner, and in the hold of the outputs at the
-fast corner. The other port checks see the tree of their own corner.
+The target is 400 ps at the slow corner for every unit. It lies above the
+deepest tree that a unit built without padding (337 ps, the largest
+units), because a tree can be delayed but not shortened. Two units then
+see the same clock edge within the skew allowance.
+
+2.2 Port budget
+---------------
+
+The port delays are made from the parts given in the following table.
+
+=========================  ========  ========  ================================
+Part                       Maximum   Minimum   Reason
+=========================  ========  ========  ================================
+clock-to-output            220       30        a register, the inverter of its
+                                               QN and a port buffer; between
+                                               them the hold repair pads an
+                                               output path
+wire between units         200       0         a buffered route of about
+                                               350 um at the slow corner;
+                                               abutting units at the minimum
+skew allowance             60        60        step of the padding, unlike
+                                               scaling of two trees between
+                                               the corners, and the route of
+                                               the slice clock to each unit
+setup uncertainty          50        --        jitter
+=========================  ========  ========  ================================
+
+The delays of the ports follow from these parts as given in the following
+table. An input arrives after the clock-to-output, the wire and the skew
+of the unit beyond it. An output must leave within the clock-to-output.
+The uncertainty is given back to the output, because the unit that
+captures the path takes it already.
+
+==================  ==========  ==========  =================================
+Ports               Maximum     Minimum     Made of
+==================  ==========  ==========  =================================
+data inputs         480         -30         clock-to-output, wire and skew
+``rst_ni``          480         -30         as the data inputs, from the
+                                            clock tree on
+outputs             1397        -30         period less uncertainty and
+                                            clock-to-output; minus the
+                                            minimum clock-to-output
+==================  ==========  ==========  =================================
+
+Until the clock tree is built, the port delays count from the virtual
+clock ``clk_ports`` of the same period, which stands for the clock at the
+registers, because synthesis counts a delay on the real clock from the
+clock port, ahead of the tree that it foresees. Once the tree is padded,
+``pnr/tree_latency.tcl`` moves every port delay to ``clk`` and counts it
+from the clock pin of one register of the unit (``-reference_pin``), the
+one whose late arrival is closest to the mean of the padded tree. Its
+arrival at each corner stands for the target at that corner, so every
+port check sees the tree of its own corner. The clock tree step writes
+these delays into its SDC, which every later step reads.
 
 The reset is left out of the SDC because its tree is unbuffered until
 placement has run, and timing it before would send the repair after one
@@ -154,24 +252,32 @@ Variable                     Value                    Use
 ``PLACE_DENSITY``            0.70                     target of placement
 ``TNS_END_PERCENT``          100                      every failing endpoint
                                                       is repaired
+``SETUP_SLACK_MARGIN``       20                       setup margin of repair, ps
 ``HOLD_SLACK_MARGIN``        50                       hold margin of repair, ps
 ``SKIP_CTS_REPAIR_TIMING``   1                        repair of the clock tree
                                                       stage by the hook
 ``PRE_CTS_TCL``              ``reset_delays.tcl``     reset delays
-``POST_CTS_TCL``             ``tree_latency.tcl``     port clock latency, then
-                                                      the repair
+``POST_CTS_TCL``             ``tree_latency.tcl``     padding to the target,
+                                                      port delays, then the
+                                                      repair
 ``POST_FINAL_REPORT_TCL``    ``corner_report.tcl``    figures per corner
+``OPENROAD_HIERARCHICAL``    1, ``wsc_carrier``       kept modules, from the
+                             only (Makefile)          Makefile
 ===========================  =======================  =========================
 
-The repair of the clock tree stage has to see the ports timed against the
-built tree, so the flow's own repair of that stage is skipped and
-``pnr/tree_latency.tcl`` runs the same repair and detailed placement after
-setting the latency. ``pnr/port_slack.tcl`` writes the worst setup and hold
-slack of the paths from the inputs and to the outputs at each corner into
-the log of the clock tree stage, on lines that begin with ``ports``: after
-placement on ideal clocks (``placed``), on the built tree before the port
-latency is set (``tree``), after it is set (``latency``) and after the
-repair (``repaired``).
+Setup is repaired to 20 ps because detailed routing took up to 1.6 ps
+from the setup slack that the repair had left on the output paths of
+``wsc_demap``. The repair of the clock tree stage has to see the ports
+timed against the padded tree, so the flow's own repair of that stage is
+skipped and ``pnr/tree_latency.tcl`` runs the same repair and detailed
+placement after the padding and the port delays. ``pnr/port_slack.tcl``
+writes the worst setup and hold slack of the paths from the inputs and to
+the outputs at each corner into the log of the clock tree stage, on lines
+that begin with ``ports``: after placement on ideal clocks (``placed``),
+on the built tree before the padding (``tree``), with the port delays
+counted from the reference register (``reference``) and after the repair
+(``repaired``). The lines that begin with ``clock`` give the tree before
+and after the padding and the reference register.
 
 ``pnr/corner_report.tcl`` runs after the final extraction. It writes the
 cell count and area without fillers and taps, the worst and total
@@ -182,112 +288,184 @@ each corner and check into ``6_corners_paths.rpt``.
 
 ``pnr/layout_report.py`` reads, for every unit, that report, the router's
 DRC report (``5_route_drc.rpt``, checked against the last violation count
-of the router's log) and the run time and peak memory that each stage log
-of the flow ends with. It prints one line for each unit. It fails on a
-missing report, log or section and on any line that it cannot read, and it
-fails a unit on an unrouted net, a DRC violation or negative slack at
-either corner.
+of the router's log), the run time and peak memory that each stage log
+of the flow ends with, and the clock lines of the clock tree stage. It
+prints one line for each unit, then a table of the clock trees. It fails
+on a missing report, log or section and on any line that it cannot read,
+and it fails a unit on an unrouted net, a DRC violation or negative slack
+at either corner.
 
 4 Results
 =========
 
-The figures of each unit laid out by ``make pnr`` on this revision of the
-RTL are given in the following table. Slacks are the worst of every
-endpoint after the final extraction, in picoseconds, and ``ports`` is the
-worst setup or hold slack of the port paths at either corner. The run time
-is the sum over the stages of the flow on 4 threads, without the synthesis
-of the unit, and the memory is the peak of any stage. The units were laid
-out by two runs of ``make pnr`` side by side, each with half of the units
-and an empty ``PNR_LOCK``, beside other work on the machine, and the table
-is the output of ``make pnr-report`` over all of them.
+4.1 Layout
+----------
 
-=================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
-Unit                Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DRC  Unrouted Minutes Peak GB
-=================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
-``wsc_dd_error``    17,175  2,042.1  338.4    67.7    880.3    41.1    41.1   0    0        0.4     0.39
-``wsc_pilot``       16,710  2,382.0  117.5    67.3    659.6    41.9    41.9   0    0        0.4     0.41
-``wsc_demap``       25,424  3,619.0  538.9    67.2    852.9    38.1    38.1   0    0        0.4     0.49
-``wsc_freq_est``    27,992  3,777.1  162.2    77.3    671.9    42.4    42.4   0    0        1.0     0.49
-``wsc_ingress``     87,054  11,277.6 169.7    78.7    635.2    27.6    27.6   0    0        1.8     1.08
-``wsc_ctrl``        58,423  8,005.0  99.3     62.5    460.7    39.1    39.1   0    0        2.2     0.95
-``wsc_blind_error`` 60,725  8,174.6  132.9    72.8    818.5    38.0    38.0   0    0        2.0     0.89
-``wsc_false_lock``  65,305  8,094.5  338.9    76.2    795.4    43.4    43.4   0    0        2.7     1.08
-``wsc_butterfly``   262,049 33,489.7 73.9     86.5    561.6    10.5    10.5   0    0        4.4     2.89
-``wsc_carrier``     342,327 41,548.0 342.5    92.2    674.0    13.4    13.4   0    0        11.2    3.96
-``wsc_gradient``    315,439 41,696.5 5.2      93.3    429.9    20.9    20.9   0    0        12.6    4.01
-=================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
+The figures of the units laid out with the constraints of section 2 are
+given in the following table, as printed by ``make pnr-report`` after
+``make pnr-unit-U`` for each unit, one at a time under the layout lock,
+beside other work on the machine. Every unit was laid out from the RTL of
+revision 796aa48, which the layout branch has not changed. Slacks are the
+worst of every endpoint after the final extraction, in picoseconds, with
+the setup uncertainty of 50 ps, and ``Ports`` is the worst setup or hold
+slack of the port paths at either corner. The run time is the sum over the
+stages of the flow on 4 threads, without the synthesis of the unit, and
+the memory is the peak of any stage.
 
-Every unit is routed with no DRC violation, no unrouted net and no
-negative setup or hold slack at either corner. The thinnest figures are
-the setup of ``wsc_gradient`` at the slow corner (5.2 ps) and the hold of
-the outputs of ``wsc_butterfly`` and ``wsc_carrier`` at the fast corner,
-which the single port latency makes pessimistic by the difference of
-their tree latency between the corners (about 140 ps, section 2). With a
-hold margin of 20 ps in the repair, detailed routing had taken the output
-hold of ``wsc_carrier`` at the fast corner from the 20 ps that the repair
-left to -21.8 ps, so the margin is 50 ps.
+==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
+Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DRC  Unrouted Minutes Peak GB
+==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
+``wsc_demap``        27,267  3,759.9  18.6     94.9    124.6    34.2    18.6   0    0        1.5     0.50
+``wsc_ingress``      87,242  11,285.7 17.3     91.3    120.9    35.8    17.3   0    0        3.5     1.07
+``wsc_false_lock``   65,723  8,145.0  21.8     95.2    126.1    34.9    21.8   0    0        1.7     1.05
+``wsc_butterfly``    261,590 33,471.9 18.3     85.4    124.8    21.8    18.3   0    0        17.4    2.91
+``wsc_carrier``      360,887 42,554.0 -2.3     81.6    112.6    26.9    -2.3   0    0        27.9    4.08
+==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
-``make pnr-equiv`` proves the routed netlist of each unit equal to the
-RTL of that unit, with the stages of its synthesis as hints. The check
-compares every output bit over time in its replace mode, in which the
-registers of the two designs need not pair one to one and every power-up
-state of the netlist must act as some power-up state of the RTL, and an
-unknown value in the RTL may take any value. The proof of
-``wsc_carrier`` starts after both designs are held in reset, because from
-an arbitrary power-up the check found no relation between their
-registers, and it is given 14 GB of memory where the others take 8. The
-results are given in the following table, with the number of output bits
-compared, the run time on 4 threads and the peak memory. Two proofs ran
-at a time, beside other work on the machine.
+Four units are routed with no DRC violation, no unrouted net and no
+negative setup or hold slack at either corner. ``wsc_carrier`` is routed
+with no DRC violation and no unrouted net, and every path inside it meets
+both corners, but its output ``zsat_o``, which comes from logic and not
+straight from a register (section 4.2), misses its setup by 2.3 ps at the
+slow corner, so ``make pnr-report`` fails it. The worst setup of the other
+units is that of their output paths at the slow corner (17.3 to 21.8 ps),
+which the repair holds near its setup margin of 20 ps while the hold
+repair pads the same paths at the fast corner. ``wsc_carrier`` was laid
+out with its modules kept (section 1.2) and has 360,887 cells, where its
+flat layout of the revision before had 342,327. Its flow and that of
+``wsc_butterfly`` took 27.9 and 17.4 minutes beside the other layout
+work on the machine.
 
-===================  ===========  ========  =======  =======
-Unit                 Result       Outputs   Minutes  Peak GB
-===================  ===========  ========  =======  =======
-``wsc_dd_error``     equivalent   197       0.1      0.67
-``wsc_pilot``        equivalent   321       0.3      0.77
-``wsc_demap``        equivalent   306       0.3      1.08
-``wsc_freq_est``     equivalent   26        0.2      1.22
-``wsc_ingress``      equivalent   1,345     0.8      3.58
-``wsc_ctrl``         equivalent   1,333     0.7      2.09
-``wsc_blind_error``  equivalent   241       2.2      4.51
-``wsc_false_lock``   equivalent   24        3.5      3.72
-``wsc_butterfly``    equivalent   914       1.5      4.21
-``wsc_gradient``     equivalent   708       3.0      4.93
-``wsc_carrier``      no answer    --        86.1     13.10
-===================  ===========  ========  =======  =======
+The clock trees of the same runs are given in the following table: the
+mean late arrival at the registers of the tree that the flow built, the
+buffers added at its root, the mean after the padding, the range of the
+late arrival over the registers, and the arrival of the reference
+register at each corner, all in picoseconds.
 
-The routed netlists of ten units are proved equal to their RTL. The proof
-of ``wsc_carrier`` (342,327 cells) ended without an answer both times. From
-an arbitrary power-up the check found no relation between the registers
-after 46 minutes, and from its reset it ran out of its 14 GB of memory
-after 86 minutes, so its routed netlist is not proved (a known issue).
+==================== ====== ======= ====== =============== ====== ======
+Unit                 Built  Buffers Padded WC range        Ref WC Ref BC
+==================== ====== ======= ====== =============== ====== ======
+``wsc_demap``        146.7  7       409.8  408.2 to 410.9  409.8  203.9
+``wsc_ingress``      238.0  4       401.4  399.4 to 402.6  401.4  206.8
+``wsc_false_lock``   178.9  6       413.3  409.2 to 416.5  413.3  207.9
+``wsc_butterfly``    295.8  1       366.9  362.3 to 371.9  366.9  197.0
+``wsc_carrier``      338.8  1       409.4  406.9 to 412.9  409.4  211.2
+==================== ====== ======= ====== =============== ====== ======
 
-The port lines in the log of the clock tree stage show the effect of the
-port clock, and their ranges over the eleven units are given in the
-following table (worst hold slack of the paths from the inputs, in ps).
+Four trees are padded to within 14 ps of the target, the step of one
+buffer being about 32 ps. ``wsc_butterfly`` stops 33 ps short of it: it
+was laid out with an earlier form of ``pnr/tree_latency.tcl`` in this
+branch, which stopped when half the last buffer's delay would have
+reached the target, and its first buffer, which takes over the wire from
+the port, added 71 ps. It was not laid out again. The reference registers
+of the five units lie within 46 ps of each other at the slow corner and
+within 15 ps at the fast corner, inside the skew allowance of 60 ps. The
+deepest tree built without padding is that of ``wsc_carrier`` (338.8 ps),
+above the 337 ps on which the target was set. The fast corner is not
+padded to a target of its own.
 
-==============================  ================  ================
-Step                            WC                BC
-==============================  ================  ================
-placed, ideal clocks            55 to 179         55 to 116
-built tree, no port latency     -187 to -44       -103 to -13
-port latency set                -34 to 58         32 to 97
-after the repair                53 to 156         74 to 165
-routed                          86 to 213         85 to 192
-==============================  ================  ================
+The units ``wsc_dd_error``, ``wsc_pilot``, ``wsc_freq_est``,
+``wsc_ctrl``, ``wsc_blind_error`` and ``wsc_gradient``, whose RTL is being
+restructured for timing, were not laid out with these constraints. Their
+figures of the revision before, without uncertainty and with the former
+port clock, no longer apply.
 
-On the built tree without the port latency, the registers see the clock
-later by the latency of the tree (124 to 337 ps at the slow corner and 67
-to 187 ps at the fast corner) while the inputs still count from the clock
-at the port. With the port latency set, the fast corner is back near its
-placed figures, and the slow corner is lower by the difference of the
-corners (section 2), which the repair then covers.
+4.2 Unit outputs
+----------------
 
-The slice top, synthesized with every unit a black box, holds exactly one
-instance of each unit and no other cell (``make pnr-top``).
-The top-level test ``smoke`` passes on the synthesized netlist of the whole
-layout build, started in the team simulator from unknown register values
-(``make gate-smoke``). The model compared 700 blocks, and the assertion
-that the control outputs (``out_valid_o``, the APB outputs and ``irq_o``)
-are known held in every clock from the release of the reset on. The
-netlist runs with zero delays and no timing checks.
+``make pnr-outputs`` fails on the netlists of the eleven units synthesized
+alone from the RTL of revision 796aa48 (``build/pnr/unit/U/syn/netlist.v``). The bits that are not driven
+straight by a register are given in the following table, with the cell
+that drives them. Every other output bit comes from a flip-flop through
+one inverter or buffer or more, and ``wsc_pilot`` and ``wsc_false_lock``
+have two constant bits each and ``wsc_gradient`` eight.
+
+=====================  ====================================  ==============================
+Unit                   Port                                  Driver
+=====================  ====================================  ==============================
+``wsc_ingress``        ``rsat_o``                            NOR2x1
+``wsc_false_lock``     ``fls_busy_o``                        NAND2x2
+``wsc_carrier``        ``zsat_o``                            AND2x4
+``wsc_blind_error``    ``dpc_valid_o``                       NOR2x2
+``wsc_blind_error``    ``pair_format_o[1:0]``                AO22x2
+``wsc_gradient``       ``acc_sat_o``                         NAND2x1
+``wsc_gradient``       ``op_ack_o[2:0]``                     OR2x4, OR2x6
+``wsc_gradient``       ``op_cancel_o``                       OA22x2
+``wsc_ctrl``           ``pready_o``                          input port, no cell
+``wsc_ctrl``           ``prdata_o[31:0]``                    AND2, AOI21, OA21, OA31
+``wsc_ctrl``           ``pslverr_o``                         AO22x2
+``wsc_ctrl``           ``stage_o[671:0]``                    NOR2x1, OR2x2
+``wsc_ctrl``           ``cfg_o[523:508]``                    OAI21x1
+``wsc_ctrl``           ``in_tag_o[33:25]``                   AND2, AND3, AO22, AO32, OA22
+``wsc_ctrl``           ``in_accept_o``                       AND2x2
+``wsc_ctrl``           ``adapt_o``, ``dpc_en_o``,            OA331, AND2, NAND2, OR2
+                       ``err_mode_o[1:0]``,
+                       ``fls_start_o``, ``freeze_o``,
+                       ``freq_fine_o``
+``wsc_ctrl``           ``op_reinit_o``, ``op_rotate_o``,     NOR2x1, AND2x2
+                       ``op_shift_o``
+=====================  ====================================  ==============================
+
+Such an output spends part of its clock-to-output of 220 ps on logic,
+while the unit beyond it counts on a register. The output ``zsat_o`` of
+``wsc_carrier`` misses the budget by 2.3 ps after routing (section 4.1).
+The RTL of the units has not been changed for this.
+
+4.3 Equivalence
+---------------
+
+``make pnr-equiv-U`` proves the routed netlist of a unit equal to the RTL
+of that unit. The check compares every output bit over time in its
+replace mode, in which the registers of the two designs need not pair one
+to one and every power-up state of the netlist must act as some power-up
+state of the RTL, and an unknown value in the RTL may take any value. A
+black box is compared at its pins. The proofs of ``wsc_carrier`` start
+after both designs are held in reset, because from an arbitrary power-up
+the check found no relation between their registers, and they are held to
+12 GB of memory and to 12 minutes each (``EQUIV_WALL_S=720``). The stages
+of synthesis guide a proof without black boxes only. The results are given
+in the following table, with the output bits and box pins compared, the
+run time on 4 threads and the peak memory. Each proof ran alone under the
+layout lock, beside other work on the machine.
+
+========================================  ============  ========  ========  =======  =======
+Proof                                     Result        Outputs   Box pins  Minutes  Peak GB
+========================================  ============  ========  ========  =======  =======
+``wsc_demap``                             equivalent    306       0         0.7      1.11
+``wsc_ingress``                           equivalent    1,345     0         2.1      3.47
+``wsc_false_lock``                        equivalent    26        0         6.2      3.32
+``wsc_butterfly``                         not finished  --        --        --       --
+``wsc_carrier``, layout                   equivalent    1,797     0         0.4      1.12
+``wsc_carrier``, top                      equivalent    1,797     15,046    0.1      0.54
+``wsc_carrier``, ``wsc_bps_group_sum``    equivalent    1,797     10,949    0.5      0.52
+``wsc_carrier``, ``wsc_bps_window``       equivalent    1,797     14,650    0.2      0.70
+``wsc_carrier``, ``wsc_bps_argmin``       not run       --        --        --       --
+``wsc_carrier``, ``wsc_bps_unwrap``       not run       --        --        --       --
+``wsc_carrier``, ``wsc_carrier_rotate``   not run       --        --        --       --
+``wsc_carrier``, ``wsc_bps_short``        not run       --        --        --       --
+``wsc_carrier``, ``wsc_bps_distance``     not run       --        --        --       --
+``wsc_carrier``, ``wsc_bps_rotate``       not run       --        --        --       --
+========================================  ============  ========  ========  =======  =======
+
+The proofs marked as not run or not finished were still waiting for the
+layout lock or running when this table was written.
+
+4.4 Slice top and netlist simulation
+-----------------------------------
+
+``make pnr-top`` fails on the RTL of revision 796aa48. The slice top,
+synthesized with every unit a black box, holds one instance of each unit
+and three cells of its own (OR3x1, INVx1 and INVx2), which make
+``op_applied`` for the pilot unit from the three bits of ``op_ack_o`` of
+``wsc_gradient`` (``assign op_applied = (op_ack != OP_NONE)`` in
+``rtl/wsc_slice.sv``). That logic is laid out by no unit, and it lies on a
+path between two units after an output that is itself driven by logic
+(section 4.2). The RTL has not been changed for this.
+
+On the RTL of the revision before, the top-level test ``smoke`` passed on
+the synthesized netlist of the whole layout build, started in the team
+simulator from unknown register values (``make gate-smoke``). The model
+compared 700 blocks, and the assertion that the control outputs
+(``out_valid_o``, the APB outputs and ``irq_o``) are known held in every
+clock from the release of the reset on. The netlist runs with zero delays
+and no timing checks. It was not run on this revision.

@@ -179,9 +179,16 @@ acquisition run `make algo-acquire-qam64` and the false-lock analysis
 synthesize the product and layout builds at the ASAP7 slow corner, and the
 layout flow of the layout build, unit by unit because the whole block did
 not finish within an hour (`make pnr`, `make pnr-unit-U`
-for one unit, `make pnr-equiv`, `make pnr-top` and `make gate-smoke`,
-section 1 of Wainscot-PDM Layout). The tools and their versions are listed
-in Team Tools, in `tools/`.
+for one unit, `make pnr-equiv`, `make pnr-top`, `make pnr-outputs` and
+`make gate-smoke`, section 1 of Wainscot-PDM Layout). The carrier recovery
+is laid out with its eight modules kept apart, and `make pnr-equiv` proves
+it module by module, because one proof of the whole unit ran out of
+memory. The assembled slice is not timed as a whole: each unit is timed on
+its own against a port budget of clock-to-output, wire and skew, with its
+clock tree built to one insertion-delay target, and `make pnr-outputs`
+checks that every unit output comes from a register (sections 1 and 2 of
+Wainscot-PDM Layout). The tools and their versions
+are listed in Team Tools, in `tools/`.
 
 ## Measured results
 
@@ -209,8 +216,9 @@ of this revision unless the row says otherwise.
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows, rows 32 and 33 back on the tap monitor lines that now end the evaluation and add up the sums; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 13, 15, 28 and 30, ABC dprove proves 33 on its miter, and 21 is still shown by the exhaustive Verilator bench, because the dprove of its table-fed miter gave no answer within 15 minutes | `make mutants`, `make mutant-proofs` |
 | Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -282.0 ps (blind error unit, DPC slot select), layout estimate -29 ps (frequency estimator angle), 3,649,587 cells, on the RTL of the revision before; not run on this revision | `make synth` |
 | Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells, on the RTL of the revision before; not run on this revision | `make synth-layout` |
-| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met by all eleven units with no margin for jitter, on the RTL of the revision before; not run on this revision | `make pnr` |
-| Routed netlists against the RTL | each proved equal | ten of the eleven units on the RTL of the revision before; the carrier recovery without an answer (known issue); not run on this revision | `make pnr-equiv` |
+| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | wsc_demap, wsc_ingress, wsc_false_lock and wsc_butterfly met (worst 17.3 ps, their output paths at WC); wsc_carrier routed with no DRC violation but its output `zsat_o`, driven by logic, misses by 2.3 ps at WC; the six units under restructuring not run | `make pnr-unit-U`, `make pnr-report` |
+| Unit outputs from a register | every output bit of every unit | failed: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
+| Routed netlists against the RTL | each proved equal | wsc_demap, wsc_ingress and wsc_false_lock proved; wsc_carrier proved in part (section 4.3 of Wainscot-PDM Layout); wsc_butterfly not finished when this was written; the six units under restructuring not run | `make pnr-equiv` |
 | Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of the revision before; not run on this revision | `make gate-smoke` |
 
 The target runs `make acquire`, `make acquire-qam64`, `make accuracy` and
@@ -232,10 +240,19 @@ Every test, cover point and weakness below stands, with its reason, in
   whose monitor, pilot, commit and gradient changes they have not seen.
 - Both builds are far above the cell estimate of the architecture
   (1,148,422 and 3,649,587 cells against 300,000 and 1.2 million).
-- The layout is taken unit by unit, with no margin for jitter. The nets
-  between units are not laid out, no path across a unit boundary is timed
-  whole, and one port clock latency serves both corners. The routed
-  netlist of the carrier recovery is not proved equal to its RTL.
+- The layout is taken unit by unit and the assembled slice is not timed
+  as a whole. The nets between units are not laid out, and a path across a
+  unit boundary holds only as far as the wire and skew allowances of the
+  port budget hold, which no run checks. Only five units were laid out
+  with the 50 ps uncertainty and the port budget, and `wsc_carrier`
+  misses by 2.3 ps on its output `zsat_o`.
+- Outputs of six units are driven by logic and not straight by a register
+  (`make pnr-outputs` fails): `rsat_o` of the ingress, `fls_busy_o` of
+  the false-lock search, `zsat_o` of the carrier recovery, three bits of
+  the blind error unit, five of the gradient engine and 742 of the control
+  unit, `pready_o` straight from an input among them. The slice top makes
+  `op_applied` from `op_ack_o` of the gradient engine with three cells of
+  its own, which no unit lays out (`make pnr-top` fails).
 - 64-QAM does not acquire with the reset configuration. ADAPT.LEAK 13,
   chosen on 16-QAM alone, weighs twice as much against the 64-QAM blind
   gain: `make leak-sweep-qam64` (double-precision model, 100 channels at
