@@ -451,7 +451,7 @@ The proofs marked as not run or not finished were still waiting for the
 layout lock or running when this table was written.
 
 4.4 Slice top and netlist simulation
------------------------------------
+------------------------------------
 
 ``make pnr-top`` fails on the RTL of revision 796aa48. The slice top,
 synthesized with every unit a black box, holds one instance of each unit
