@@ -419,13 +419,13 @@ of that unit. The check compares every output bit over time in its
 replace mode, in which the registers of the two designs need not pair one
 to one and every power-up state of the netlist must act as some power-up
 state of the RTL, and an unknown value in the RTL may take any value. A
-black box is compared at its pins. The proofs of ``wsc_carrier`` start
-after both designs are held in reset, because from an arbitrary power-up
-the check found no relation between their registers, and they are held to
-12 GB of memory and to 12 minutes each (``EQUIV_WALL_S=720``). The stages
-of synthesis guide a proof without black boxes only. The results are given
-in the following table, with the output bits and box pins compared, the
-run time on 4 threads and the peak memory. Each proof ran alone under the
+black box is compared at its pins. The proofs of ``wsc_carrier`` against
+its RTL start after both designs are held in reset, because from an
+arbitrary power-up the check found no relation between their registers.
+Every proof of ``wsc_carrier`` is held to 12 GB of memory and was held to
+12 minutes (``EQUIV_WALL_S=720``). The results are given in the following
+table, with the output bits and box pins compared, the run time on 4
+threads and the peak memory. Each proof ran alone under the
 layout lock, beside other work on the machine.
 
 ========================================  ============  ========  ========  =======  =======
@@ -434,21 +434,33 @@ Proof                                     Result        Outputs   Box pins  Minu
 ``wsc_demap``                             equivalent    306       0         0.7      1.11
 ``wsc_ingress``                           equivalent    1,345     0         2.1      3.47
 ``wsc_false_lock``                        equivalent    26        0         6.2      3.32
-``wsc_butterfly``                         not finished  --        --        --       --
+``wsc_butterfly``                         equivalent    926       0         3.0      4.33
 ``wsc_carrier``, layout                   equivalent    1,797     0         0.4      1.12
 ``wsc_carrier``, top                      equivalent    1,797     15,046    0.1      0.54
 ``wsc_carrier``, ``wsc_bps_group_sum``    equivalent    1,797     10,949    0.5      0.52
 ``wsc_carrier``, ``wsc_bps_window``       equivalent    1,797     14,650    0.2      0.70
-``wsc_carrier``, ``wsc_bps_argmin``       not run       --        --        --       --
-``wsc_carrier``, ``wsc_bps_unwrap``       not run       --        --        --       --
-``wsc_carrier``, ``wsc_carrier_rotate``   not run       --        --        --       --
-``wsc_carrier``, ``wsc_bps_short``        not run       --        --        --       --
-``wsc_carrier``, ``wsc_bps_distance``     not run       --        --        --       --
-``wsc_carrier``, ``wsc_bps_rotate``       not run       --        --        --       --
+``wsc_carrier``, ``wsc_bps_argmin``       equivalent    1,797     14,532    0.1      0.56
+``wsc_carrier``, ``wsc_bps_unwrap``       equivalent    1,797     15,037    0.1      0.53
+``wsc_carrier``, ``wsc_carrier_rotate``   equivalent    1,797     14,846    0.4      0.85
+``wsc_carrier``, ``wsc_bps_short``        equivalent    1,797     10,036    1.2      3.88
+``wsc_carrier``, ``wsc_bps_distance``     equivalent    1,797     10,426    2.0      9.25
+``wsc_carrier``, ``wsc_bps_rotate``       no answer     1,797     14,846    11.9     3.12
 ========================================  ============  ========  ========  =======  =======
 
-The proofs marked as not run or not finished were still waiting for the
-layout lock or running when this table was written.
+The routed netlists of ``wsc_demap``, ``wsc_ingress``,
+``wsc_false_lock`` and ``wsc_butterfly`` are proved equal to their RTL.
+The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
+netlist register by register (36,046 pairs of registers and 1,797
+outputs, from the first clock, without a reset), and the synthesized
+netlist equal to the RTL around its modules and with seven of its eight
+modules in place. The proof with ``wsc_bps_rotate`` in place, whose eight
+copies hold about a third of the gates of the unit, ended without an
+answer at its limit of 12 minutes, having found no relation between the
+registers. The stages of synthesis, which guide the proofs of the other
+units, cannot guide a proof with black boxes. ``wsc_carrier`` is
+therefore not proved whole. One proof of the whole unit was not tried
+again on this revision, because the one of the revision before ran out of
+14 GB of memory.
 
 4.4 Slice top and netlist simulation
 ------------------------------------

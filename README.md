@@ -183,7 +183,9 @@ for one unit, `make pnr-equiv`, `make pnr-top`, `make pnr-outputs` and
 `make gate-smoke`, section 1 of Wainscot-PDM Layout). The carrier recovery
 is laid out with its eight modules kept apart, and `make pnr-equiv` proves
 it module by module, because one proof of the whole unit ran out of
-memory. The assembled slice is not timed as a whole: each unit is timed on
+memory: the routed netlist against the synthesized one register by
+register, then the synthesized netlist against the RTL with the modules
+as black boxes and with each module in place. The assembled slice is not timed as a whole: each unit is timed on
 its own against a port budget of clock-to-output, wire and skew, with its
 clock tree built to one insertion-delay target, and `make pnr-outputs`
 checks that every unit output comes from a register (sections 1 and 2 of
@@ -218,7 +220,7 @@ of this revision unless the row says otherwise.
 | Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells, on the RTL of the revision before; not run on this revision | `make synth-layout` |
 | Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | wsc_demap, wsc_ingress, wsc_false_lock and wsc_butterfly met (worst 17.3 ps, their output paths at WC); wsc_carrier routed with no DRC violation but its output `zsat_o`, driven by logic, misses by 2.3 ps at WC; the six units under restructuring not run | `make pnr-unit-U`, `make pnr-report` |
 | Unit outputs from a register | every output bit of every unit | failed: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
-| Routed netlists against the RTL | each proved equal | wsc_demap, wsc_ingress and wsc_false_lock proved; wsc_carrier proved in part (section 4.3 of Wainscot-PDM Layout); wsc_butterfly not finished when this was written; the six units under restructuring not run | `make pnr-equiv` |
+| Routed netlists against the RTL | each proved equal | wsc_demap, wsc_ingress, wsc_false_lock and wsc_butterfly proved; wsc_carrier routed against synthesized proved register by register, and synthesized against RTL proved around its modules and for seven of its eight modules, the proof with wsc_bps_rotate without an answer in 12 minutes, so the carrier recovery is not proved whole; the six units under restructuring not run | `make pnr-equiv` |
 | Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of the revision before; not run on this revision | `make gate-smoke` |
 
 The target runs `make acquire`, `make acquire-qam64`, `make accuracy` and
