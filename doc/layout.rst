@@ -158,9 +158,9 @@ netlist or library, and on any statement that it cannot read.
 ``pnr/wsc_slice.sdc`` holds the clocks, the clock tree target and the
 port delays, in picoseconds, each with its reason. Synthesis and layout
 read the same file. The clock ``clk`` on ``clk_i`` has a period of
-1667 ps and a setup uncertainty of 50 ps for jitter. Hold has no
-uncertainty, because jitter does not move the single edge of a hold
-check.
+1667 ps and a setup uncertainty of 50 ps for jitter, as has the virtual
+clock ``clk_ports`` of the ports (section 2.2). Hold has no uncertainty,
+because jitter does not move the single edge of a hold check.
 
 2.1 Clock tree target
 ---------------------
@@ -171,13 +171,17 @@ variable of the flow and no option of ``clock_tree_synthesis`` sets one.
 measures the mean late arrival of the clock at the register clock pins,
 and puts clock buffers (``BUFx4``, about 32 ps each at the slow corner)
 one at a time between ``clk_i`` and the root of the tree until that mean
-is within half a buffer of the target. It fails if the tree is already
-later than the target, or if 64 buffers do not reach it.
+reaches the target. It takes the last buffer out again if the mean was
+closer to the target without it. The first buffer takes over the wire
+from the port, which the port drove ideally, so it can add more than the
+others. The script fails if the tree is already later than the target,
+or if 64 buffers do not reach it.
 
 The target is 400 ps at the slow corner for every unit. It lies above the
-deepest tree that a unit built without padding (337 ps, the largest
-units), because a tree can be delayed but not shortened. Two units then
-see the same clock edge within the skew allowance.
+deepest tree that a unit had built without padding in the layout of the
+revision before (337 ps), because a tree can be delayed but not
+shortened. Two units then see the same clock edge within the skew
+allowance.
 
 2.2 Port budget
 ---------------
