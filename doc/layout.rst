@@ -324,21 +324,28 @@ Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  D
 ``wsc_demap``        27,267  3,759.9  18.6     94.9    124.6    34.2    18.6   0    0        1.5     0.50
 ``wsc_freq_est``     28,801  3,853.2  21.7     99.9    125.1    42.2    21.7   0    0        0.8     0.51
 ``wsc_ingress``      87,242  11,285.7 17.3     91.3    120.9    35.8    17.3   0    0        3.5     1.07
+``wsc_ctrl``         70,290  9,530.4  -781.2   54.0    -521.3   0.3     -781.2 0    0        1.9     1.06
+``wsc_blind_error``  62,014  8,269.7  16.8     94.1    123.0    28.3    16.8   0    0        1.9     0.91
 ``wsc_false_lock``   65,723  8,145.0  21.8     95.2    126.1    34.9    21.8   0    0        1.7     1.05
 ``wsc_butterfly``    261,590 33,471.9 18.3     85.4    124.8    21.8    18.3   0    0        17.4    2.91
 ``wsc_carrier``      360,887 42,554.0 -2.3     81.6    112.6    26.9    -2.3   0    0        27.9    4.08
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
-Seven units are routed with no DRC violation, no unrouted net and no
+Eight units are routed with no DRC violation, no unrouted net and no
 negative setup or hold slack at either corner. ``wsc_dd_error``,
-``wsc_pilot`` and ``wsc_freq_est`` are among the units whose RTL is being
-restructured for timing, and their figures are those of the RTL of
-revision 796aa48. ``wsc_carrier`` is routed
+``wsc_pilot``, ``wsc_freq_est``, ``wsc_ctrl`` and ``wsc_blind_error`` are
+among the units whose RTL is being restructured for timing, and their
+figures are those of the RTL of revision 796aa48. ``wsc_ctrl`` is routed
+with no DRC violation and no unrouted net, but its outputs, most of which
+come from logic (section 4.2), miss their budget by up to 781.2 ps at the
+slow corner and 521.3 ps at the fast corner, the APB read data
+(``prdata_o``) the worst; the report does not separate its paths inside
+the unit from these. ``wsc_carrier`` is routed
 with no DRC violation and no unrouted net, and every path inside it meets
 both corners, but its output ``zsat_o``, which comes from logic and not
 straight from a register (section 4.2), misses its setup by 2.3 ps at the
 slow corner, so ``make pnr-report`` fails it. The worst setup of the other
-units is that of their output paths at the slow corner (17.1 to 21.8 ps),
+units is that of their output paths at the slow corner (16.8 to 21.8 ps),
 which the repair holds near its setup margin of 20 ps while the hold
 repair pads the same paths at the fast corner. ``wsc_carrier`` was laid
 out with its modules kept (section 1.2) and has 360,887 cells, where its
@@ -360,27 +367,29 @@ Unit                 Built  Buffers Padded WC range        Ref WC Ref BC
 ``wsc_demap``        146.7  7       409.8  408.2 to 410.9  409.8  203.9
 ``wsc_freq_est``     150.6  7       415.8  413.7 to 417.4  415.8  207.0
 ``wsc_ingress``      238.0  4       401.4  399.4 to 402.6  401.4  206.8
+``wsc_ctrl``         208.0  5       404.2  402.1 to 405.5  404.2  204.5
+``wsc_blind_error``  181.9  5       386.8  384.4 to 388.9  386.8  190.8
 ``wsc_false_lock``   178.9  6       413.3  409.2 to 416.5  413.3  207.9
 ``wsc_butterfly``    295.8  1       366.9  362.3 to 371.9  366.9  197.0
 ``wsc_carrier``      338.8  1       409.4  406.9 to 412.9  409.4  211.2
 ==================== ====== ======= ====== =============== ====== ======
 
-Seven trees are padded to within 16 ps of the target, the step of one
+Nine trees are padded to within 16 ps of the target, the step of one
 buffer being 32 to 39 ps. ``wsc_butterfly`` stops 33 ps short of it: it
 was laid out with an earlier form of ``pnr/tree_latency.tcl`` in this
 branch, which stopped when half the last buffer's delay would have
 reached the target, and its first buffer, which takes over the wire from
 the port, added 71 ps. It was not laid out again. The reference registers
-of the eight units lie within 49 ps of each other at the slow corner and
-within 20 ps at the fast corner, inside the skew allowance of 60 ps. The
+of the ten units lie within 49 ps of each other at the slow corner and
+within 21 ps at the fast corner, inside the skew allowance of 60 ps. The
 deepest tree built without padding is that of ``wsc_carrier`` (338.8 ps),
 above the 337 ps on which the target was set. The fast corner is not
 padded to a target of its own.
 
-The units ``wsc_ctrl``, ``wsc_blind_error`` and ``wsc_gradient``, whose
-RTL is being restructured for timing, were not laid out with these
-constraints, for lack of time. Their figures of the revision before,
-without uncertainty and with the former port clock, no longer apply.
+``wsc_gradient``, whose RTL is being restructured for timing, was not
+laid out with these constraints, for lack of time. Its figures of the
+revision before, without uncertainty and with the former port clock, no
+longer apply.
 
 4.2 Unit outputs
 ----------------
@@ -448,6 +457,8 @@ Proof                                     Result        Outputs   Box pins  Minu
 ``wsc_demap``                             equivalent    306       0         0.7      1.11
 ``wsc_freq_est``                          equivalent    26        0         0.2      1.30
 ``wsc_ingress``                           equivalent    1,345     0         2.1      3.47
+``wsc_ctrl``                              equivalent    1,333     0         0.5      2.32
+``wsc_blind_error``                       equivalent    247       0         1.4      4.41
 ``wsc_false_lock``                        equivalent    26        0         6.2      3.32
 ``wsc_butterfly``                         equivalent    926       0         3.0      4.33
 ``wsc_carrier``, layout                   equivalent    1,797     0         0.4      1.12
@@ -463,8 +474,8 @@ Proof                                     Result        Outputs   Box pins  Minu
 ========================================  ============  ========  ========  =======  =======
 
 The routed netlists of ``wsc_dd_error``, ``wsc_pilot``, ``wsc_demap``,
-``wsc_freq_est``, ``wsc_ingress``, ``wsc_false_lock`` and
-``wsc_butterfly`` are proved equal to their RTL.
+``wsc_freq_est``, ``wsc_ingress``, ``wsc_ctrl``, ``wsc_blind_error``,
+``wsc_false_lock`` and ``wsc_butterfly`` are proved equal to their RTL.
 The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
 netlist register by register (36,046 pairs of registers and 1,797
 outputs, from the first clock, without a reset), and the synthesized
@@ -476,8 +487,7 @@ registers. The stages of synthesis, which guide the proofs of the other
 units, cannot guide a proof with black boxes. ``wsc_carrier`` is
 therefore not proved whole. One proof of the whole unit was not tried
 again on this revision, because the one of the revision before ran out of
-14 GB of memory. ``wsc_ctrl``, ``wsc_blind_error`` and ``wsc_gradient``
-were not laid out, and so not proved.
+14 GB of memory. ``wsc_gradient`` was not laid out, and so not proved.
 
 4.4 Slice top and netlist simulation
 ------------------------------------
