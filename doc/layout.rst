@@ -329,6 +329,7 @@ Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  D
 ``wsc_false_lock``   65,723  8,145.0  21.8     95.2    126.1    34.9    21.8   0    0        1.7     1.05
 ``wsc_butterfly``    261,590 33,471.9 18.3     85.4    124.8    21.8    18.3   0    0        17.4    2.91
 ``wsc_carrier``      360,887 42,554.0 -2.3     81.6    112.6    26.9    -2.3   0    0        27.9    4.08
+``wsc_gradient``     327,046 42,721.5 -508.4   34.3    -388.0   -13.0   -508.4 0    0        6.9     3.98
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
 Eight units are routed with no DRC violation, no unrouted net and no
@@ -372,24 +373,28 @@ Unit                 Built  Buffers Padded WC range        Ref WC Ref BC
 ``wsc_false_lock``   178.9  6       413.3  409.2 to 416.5  413.3  207.9
 ``wsc_butterfly``    295.8  1       366.9  362.3 to 371.9  366.9  197.0
 ``wsc_carrier``      338.8  1       409.4  406.9 to 412.9  409.4  211.2
+``wsc_gradient``     339.1  1       403.8  396.0 to 416.5  403.8  211.6
 ==================== ====== ======= ====== =============== ====== ======
 
-Nine trees are padded to within 16 ps of the target, the step of one
+Ten trees are padded to within 16 ps of the target, the step of one
 buffer being 32 to 39 ps. ``wsc_butterfly`` stops 33 ps short of it: it
 was laid out with an earlier form of ``pnr/tree_latency.tcl`` in this
 branch, which stopped when half the last buffer's delay would have
 reached the target, and its first buffer, which takes over the wire from
 the port, added 71 ps. It was not laid out again. The reference registers
-of the ten units lie within 49 ps of each other at the slow corner and
-within 21 ps at the fast corner, inside the skew allowance of 60 ps. The
-deepest tree built without padding is that of ``wsc_carrier`` (338.8 ps),
-above the 337 ps on which the target was set. The fast corner is not
+of the eleven units lie within 49 ps of each other at the slow corner
+and within 21 ps at the fast corner, inside the skew allowance of 60 ps. The
+deepest trees built without padding are those of ``wsc_gradient``
+(339.1 ps) and ``wsc_carrier`` (338.8 ps), above the 337 ps on which the
+target was set. The fast corner is not
 padded to a target of its own.
 
-``wsc_gradient``, whose RTL is being restructured for timing, was not
-laid out with these constraints, for lack of time. Its figures of the
-revision before, without uncertainty and with the former port clock, no
-longer apply.
+``wsc_gradient``, also laid out from the RTL of revision 796aa48, is
+routed with no DRC violation and no unrouted net, but its outputs
+``op_cancel_o`` and ``op_ack_o``, which come from logic (section 4.2),
+miss their setup by up to 508.4 ps at the slow corner and 388.0 ps at the
+fast corner, and ``op_cancel_o`` misses its hold by 13.0 ps at the fast
+corner. It was laid out last and was not proved.
 
 4.2 Unit outputs
 ----------------
@@ -487,7 +492,7 @@ registers. The stages of synthesis, which guide the proofs of the other
 units, cannot guide a proof with black boxes. ``wsc_carrier`` is
 therefore not proved whole. One proof of the whole unit was not tried
 again on this revision, because the one of the revision before ran out of
-14 GB of memory. ``wsc_gradient`` was not laid out, and so not proved.
+14 GB of memory. The routed netlist of ``wsc_gradient`` was not proved.
 
 4.4 Slice top and netlist simulation
 ------------------------------------

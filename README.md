@@ -218,9 +218,9 @@ of this revision unless the row says otherwise.
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows, rows 32 and 33 back on the tap monitor lines that now end the evaluation and add up the sums; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 13, 15, 28 and 30, ABC dprove proves 33 on its miter, and 21 is still shown by the exhaustive Verilator bench, because the dprove of its table-fed miter gave no answer within 15 minutes | `make mutants`, `make mutant-proofs` |
 | Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -282.0 ps (blind error unit, DPC slot select), layout estimate -29 ps (frequency estimator angle), 3,649,587 cells, on the RTL of the revision before; not run on this revision | `make synth` |
 | Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells, on the RTL of the revision before; not run on this revision | `make synth-layout` |
-| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | wsc_demap, wsc_ingress, wsc_false_lock and wsc_butterfly met, and wsc_dd_error, wsc_pilot, wsc_freq_est and wsc_blind_error, whose RTL is under restructuring, met on the RTL of this revision (worst 14.7 ps, hold of wsc_dd_error at BC); wsc_carrier routed with no DRC violation but its output `zsat_o`, driven by logic, misses by 2.3 ps at WC; wsc_ctrl misses by up to 781.2 ps on its outputs driven by logic (`prdata_o` worst); wsc_gradient not run | `make pnr-unit-U`, `make pnr-report` |
+| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | wsc_demap, wsc_ingress, wsc_false_lock and wsc_butterfly met, and wsc_dd_error, wsc_pilot, wsc_freq_est and wsc_blind_error, whose RTL is under restructuring, met on the RTL of this revision (worst 14.7 ps, hold of wsc_dd_error at BC); wsc_carrier routed with no DRC violation but its output `zsat_o`, driven by logic, misses by 2.3 ps at WC; wsc_ctrl and wsc_gradient miss by up to 781.2 and 508.4 ps on their outputs driven by logic (`prdata_o` and `op_cancel_o` worst), and wsc_gradient by 13.0 ps in hold at BC | `make pnr-unit-U`, `make pnr-report` |
 | Unit outputs from a register | every output bit of every unit | failed: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
-| Routed netlists against the RTL | each proved equal | wsc_dd_error, wsc_pilot, wsc_demap, wsc_freq_est, wsc_ingress, wsc_blind_error, wsc_false_lock and wsc_butterfly proved; wsc_ctrl proved though its layout misses timing; wsc_carrier routed against synthesized proved register by register, and synthesized against RTL proved around its modules and for seven of its eight modules, the proof with wsc_bps_rotate without an answer in 12 minutes, so the carrier recovery is not proved whole; wsc_gradient not run | `make pnr-equiv` |
+| Routed netlists against the RTL | each proved equal | wsc_dd_error, wsc_pilot, wsc_demap, wsc_freq_est, wsc_ingress, wsc_blind_error, wsc_false_lock and wsc_butterfly proved; wsc_ctrl proved though its layout misses timing; wsc_carrier routed against synthesized proved register by register, and synthesized against RTL proved around its modules and for seven of its eight modules, the proof with wsc_bps_rotate without an answer in 12 minutes, so the carrier recovery is not proved whole; wsc_gradient laid out but not proved | `make pnr-equiv` |
 | Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of the revision before; not run on this revision | `make gate-smoke` |
 
 The target runs `make acquire`, `make acquire-qam64`, `make accuracy` and
@@ -245,10 +245,10 @@ Every test, cover point and weakness below stands, with its reason, in
 - The layout is taken unit by unit and the assembled slice is not timed
   as a whole. The nets between units are not laid out, and a path across a
   unit boundary holds only as far as the wire and skew allowances of the
-  port budget hold, which no run checks. Ten units were laid out with the
-  50 ps uncertainty and the port budget and `wsc_gradient` was not.
-  `wsc_carrier` misses by 2.3 ps on its output `zsat_o` and `wsc_ctrl` by
-  up to 781.2 ps on its outputs, which come from logic.
+  port budget hold, which no run checks. All eleven units were laid out
+  with the 50 ps uncertainty and the port budget. `wsc_carrier` misses by
+  2.3 ps on its output `zsat_o`, and `wsc_ctrl` and `wsc_gradient` by up
+  to 781.2 and 508.4 ps on their outputs, which come from logic.
 - Outputs of six units are driven by logic and not straight by a register
   (`make pnr-outputs` fails): `rsat_o` of the ingress, `fls_busy_o` of
   the false-lock search, `zsat_o` of the carrier recovery, three bits of
