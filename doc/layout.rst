@@ -394,7 +394,7 @@ routed with no DRC violation and no unrouted net, but its outputs
 ``op_cancel_o`` and ``op_ack_o``, which come from logic (section 4.2),
 miss their setup by up to 508.4 ps at the slow corner and 388.0 ps at the
 fast corner, and ``op_cancel_o`` misses its hold by 13.0 ps at the fast
-corner. It was laid out last and was not proved.
+corner. It was laid out last.
 
 4.2 Unit outputs
 ----------------
@@ -466,6 +466,7 @@ Proof                                     Result        Outputs   Box pins  Minu
 ``wsc_blind_error``                       equivalent    247       0         1.4      4.41
 ``wsc_false_lock``                        equivalent    26        0         6.2      3.32
 ``wsc_butterfly``                         equivalent    926       0         3.0      4.33
+``wsc_gradient``                          equivalent    720       0         1.6      5.40
 ``wsc_carrier``, layout                   equivalent    1,797     0         0.4      1.12
 ``wsc_carrier``, top                      equivalent    1,797     15,046    0.1      0.54
 ``wsc_carrier``, ``wsc_bps_group_sum``    equivalent    1,797     10,949    0.5      0.52
@@ -480,7 +481,8 @@ Proof                                     Result        Outputs   Box pins  Minu
 
 The routed netlists of ``wsc_dd_error``, ``wsc_pilot``, ``wsc_demap``,
 ``wsc_freq_est``, ``wsc_ingress``, ``wsc_ctrl``, ``wsc_blind_error``,
-``wsc_false_lock`` and ``wsc_butterfly`` are proved equal to their RTL.
+``wsc_false_lock``, ``wsc_butterfly`` and ``wsc_gradient`` are proved
+equal to their RTL.
 The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
 netlist register by register (36,046 pairs of registers and 1,797
 outputs, from the first clock, without a reset), and the synthesized
@@ -492,7 +494,7 @@ registers. The stages of synthesis, which guide the proofs of the other
 units, cannot guide a proof with black boxes. ``wsc_carrier`` is
 therefore not proved whole. One proof of the whole unit was not tried
 again on this revision, because the one of the revision before ran out of
-14 GB of memory. The routed netlist of ``wsc_gradient`` was not proved.
+14 GB of memory.
 
 4.4 Slice top and netlist simulation
 ------------------------------------

@@ -220,7 +220,7 @@ of this revision unless the row says otherwise.
 | Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -251.5 ps (gradient increment, gain shift to net sum); layout estimate met (0 ps), 1,148,422 cells, on the RTL of the revision before; not run on this revision | `make synth-layout` |
 | Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | wsc_demap, wsc_ingress, wsc_false_lock and wsc_butterfly met, and wsc_dd_error, wsc_pilot, wsc_freq_est and wsc_blind_error, whose RTL is under restructuring, met on the RTL of this revision (worst 14.7 ps, hold of wsc_dd_error at BC); wsc_carrier routed with no DRC violation but its output `zsat_o`, driven by logic, misses by 2.3 ps at WC; wsc_ctrl and wsc_gradient miss by up to 781.2 and 508.4 ps on their outputs driven by logic (`prdata_o` and `op_cancel_o` worst), and wsc_gradient by 13.0 ps in hold at BC | `make pnr-unit-U`, `make pnr-report` |
 | Unit outputs from a register | every output bit of every unit | failed: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
-| Routed netlists against the RTL | each proved equal | wsc_dd_error, wsc_pilot, wsc_demap, wsc_freq_est, wsc_ingress, wsc_blind_error, wsc_false_lock and wsc_butterfly proved; wsc_ctrl proved though its layout misses timing; wsc_carrier routed against synthesized proved register by register, and synthesized against RTL proved around its modules and for seven of its eight modules, the proof with wsc_bps_rotate without an answer in 12 minutes, so the carrier recovery is not proved whole; wsc_gradient laid out but not proved | `make pnr-equiv` |
+| Routed netlists against the RTL | each proved equal | wsc_dd_error, wsc_pilot, wsc_demap, wsc_freq_est, wsc_ingress, wsc_blind_error, wsc_false_lock and wsc_butterfly proved; wsc_ctrl and wsc_gradient proved though their layouts miss timing; wsc_carrier routed against synthesized proved register by register, and synthesized against RTL proved around its modules and for seven of its eight modules, the proof with wsc_bps_rotate without an answer in 12 minutes, so the carrier recovery is not proved whole | `make pnr-equiv` |
 | Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of the revision before; not run on this revision | `make gate-smoke` |
 
 The target runs `make acquire`, `make acquire-qam64`, `make accuracy` and
