@@ -1893,7 +1893,7 @@ static void test_ctrl_singularity(void)
   ctrl_open(&b);
 
   /* Rank-one bank with the reset CHECKS of 4: declared at the fourth
-   * decision, each 25 clocks apart */
+   * decision, each 33 clocks apart */
   b.view.bank[1][0][5].re = 1024;
   b.view.bank[1][1][5].re = 0;
   for (i = 0; i < 200 && declared_at < 0; i++) {
@@ -1902,8 +1902,8 @@ static void test_ctrl_singularity(void)
       declared_at = i;
     }
   }
-  /* The first clock is SEQ_IDLE without adapt; copies at 1, 26, 51, 76 */
-  CHECK_EQ("declared at the fourth decision", declared_at, 76 + 24);
+  /* The first clock is SEQ_IDLE without adapt; copies at 1, 34, 67, 100 */
+  CHECK_EQ("declared at the fourth decision", declared_at, 100 + 32);
   CHECK_EQ("SINGULAR counted", ctrl_reg(&b, WSC_REG_CNT_SING), 1);
   CHECK_EQ("REINIT_PEND", (ctrl_reg(&b, WSC_REG_STATUS) >> 7) & 1u, 1);
 
