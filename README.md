@@ -299,6 +299,8 @@ Every test, cover point and weakness below stands, with its reason, in
   layout build and 13 degrees in the product build.
 - `make monitors-long` has not been run on this revision, and the product
   build finds no duplicate-polarization start reached by CMA (`dup_cma`).
+  The DGD monitor of the product build reads 1.285 symbols for 1 symbol of
+  DGD along the axes, above its bound of 1.214 (`monitors_dgd`).
 - The frequency bench's coarse pull-in of a 67 MHz step misses the bound
   of its test (`freq fine`). The acquisition runs pull in their offsets.
 - The tests `formats_ber`, `cma_qpsk`, `cma_qam16` and `cma_example` run the
