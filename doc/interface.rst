@@ -560,8 +560,11 @@ search in the same way (section 8.1 of the microarchitecture). START reads
 1 while the false-lock unit reports a search running. When a search
 completes, BEST takes its best offset index, ROTATED records whether it
 requested a rotation and CANCELLED is cleared. CANCELLED is set if that
-rotation request is then cancelled, before it is applied. The other fields
-of FLS_CMD ignore writes without an error.
+rotation request is then cancelled, before it is applied. The three fields
+take their new values at the end of the clock in which the search completes
+or the rotation is cancelled, so a read shows them from the next clock, as
+it shows the FLS_DONE flag. The other fields of FLS_CMD ignore writes
+without an error.
 
 7.3 Status registers
 --------------------
