@@ -490,6 +490,8 @@ input data, so it completes during gaps and loss of signal as well.
 Setting COEF_CMD.SNAPSHOT copies the active coefficient bank of the
 butterfly, with its epoch, into the snapshot window at the end of the clock
 of the write. The snapshot always holds one coefficient set from one epoch.
+COEF_CMD.SNAP_EPOCH ignores writes without an error, as BEST, ROTATED and
+CANCELLED of FLS_CMD do.
 
 7.1 Coefficient operations
 --------------------------
