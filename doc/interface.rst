@@ -602,26 +602,28 @@ accepted as block 0 of frame 0.
 --------------
 
 While CTRL.SOFT_RESET is set, the data path and the sequencer are held in
-reset and input blocks are ignored, so ``out_valid_o`` falls within ``L``
-clocks. The soft reset clears the pipeline valid bits, the FIR and carrier
-histories, the oscillator phase, the AGC gain (to unity), the loss-of-signal
-state, the frame counter, the accumulators and the active bank (to the
-identity) and the epoch. It keeps every register, shadow and active copy,
-the event flags, counters, staging and snapshot windows, FLS_CMD, and any
-pending commit or load, which take effect after the soft reset ends. It
-clears the pending re-initialization and rotation, the singularity check,
-the monitors (SNR, PDL and DGD read zero and not valid) and the frame
-alignment state. The APB slave
-works normally throughout. The write that clears SOFT_RESET takes effect at
-the end of its access phase, so an input block in the next clock is
-accepted as block 0 of frame 0 and an APB access in that clock completes
-normally. A pending load is applied in that first clock.
+reset and input blocks are ignored. The output block held in the first clock
+in which SOFT_RESET reads 1 is still delivered, and ``out_valid_o`` is low
+from the second clock. The soft reset clears the pipeline valid bits, the
+FIR and carrier histories, the oscillator phase, the AGC gain (to unity),
+the loss-of-signal state, the frame counter, the accumulators and the active
+bank (to the identity) and the epoch. It keeps every register, shadow and
+active copy, the event flags, counters, staging and snapshot windows,
+FLS_CMD, and any pending commit or load, which take effect after the soft
+reset ends. It clears the pending re-initialization and rotation, the
+singularity check, the monitors (SNR, PDL and DGD read zero and not valid)
+and the frame alignment state. The APB slave works normally throughout. The
+write that clears SOFT_RESET takes effect at the end of its access phase, so
+an input block in the next clock is accepted as block 0 of frame 0 and an
+APB access in that clock completes normally. A pending load is applied in
+that first clock.
 
 The frame counter and the sequencer are reset at the end of every clock in
 which SOFT_RESET reads 1. FRAME and STATUS.SEQ_STATE therefore keep their
 values in the first such clock and read zero and SEQ_IDLE from the second.
 An input block in the clock of the write that sets SOFT_RESET is still
-accepted, and a commit due at it is applied.
+accepted, and a commit due at it is applied. An event pulse that a unit
+holds in the first clock of the soft reset is still raised.
 
 9 Events and interrupt
 ======================
