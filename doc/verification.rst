@@ -475,6 +475,13 @@ required SNR 0.3 dB higher raises the BER by a factor of 1.37 to 1.42 at
 target with a small allowance for the spread of the counts, and the 20
 errors cover windows with few errors.
 
+The acquisition, accuracy and tracking targets are those of the product
+build (S = 16, T = 11), on which ``make acquire`` (acq_target), ``make
+accuracy`` (target_accuracy) and ``make tracking`` (target_tracking) run,
+and the layout build is not held to them. The rotation of target_tracking
+turns the state of polarization on the Poincare sphere at 500 krad/s, so
+the Jones rotation angle turns at 250 krad/s.
+
 2.2 Unit tests
 --------------
 

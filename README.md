@@ -199,7 +199,9 @@ are listed in Team Tools, in `tools/`.
 
 The following table gives each target of the specification with the figure
 measured and the make target that measured it. The figures are for the RTL
-of this revision unless the row says otherwise.
+of this revision unless the row says otherwise. The acquisition, accuracy
+and tracking targets are those of the product build (S = 16, T = 11), and
+the layout build is not held to them.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
@@ -212,7 +214,7 @@ of this revision unless the row says otherwise.
 | Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 98 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,353 symbols; the misses (channels 5 and 36, offsets of -71 and 181 MHz) were still hunting at 50,000 symbols with the frequency word off; least centre-tap ratio in SEQ_TRACK 0.949; product build, Verilator (99 of 100 with the former leakage of 2^-13 of every accumulator) | `make acquire` |
 | Acquisition of 64-QAM at its BER 1e-3 SNR, 100 channels | none specified | 42 of 100, mean 32,629 symbols; of the misses 19 were still hunting at 50,000 symbols, 25 reached SEQ_TRACK with no bit counted and 14 with a BER of 1.6e-2 to 4.9e-2 over two frames; the double-precision model acquires 74 of 100 on its own channels (`make leak-sweep-qam64`); product build, Verilator (0 of the first 19 with the former leakage) | `make acquire-qam64` |
 | Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.31 dB (0.06 dB), 16-QAM 17.81 dB against 17.74 dB (0.07 dB), product build, former leakage of 2^-13 of every accumulator, not run with the present leakage | `make accuracy` |
-| Tracking penalty of a 500 krad/s rotation, 16-QAM | at most 0.5 dB | 0.12 dB (17.14 dB still, 17.26 dB rotating), product build, former leakage of 2^-13 of every accumulator, not run with the present leakage | `make tracking` |
+| Tracking penalty of a 500 krad/s rotation of the state of polarization on the Poincare sphere (250 krad/s of the Jones rotation angle), 16-QAM | at most 0.5 dB | 0.12 dB (17.14 dB still, 17.26 dB rotating), product build, former leakage of 2^-13 of every accumulator, not run with the present leakage | `make tracking` |
 | BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM in both builds in Verilator with the present leakage (layout 3.25e-3 against the bound 3.43e-3, product 3.31e-3 against 3.96e-3) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | `acq_slips` passes in both builds | `make test` |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL and DGD from the in-band response within the derived bounds in `monitors` and `monitors_dgd`, whose bounds carry a gradient-noise term added after the first measurement; every channel point of `make monitors-long` not run | `make test` |
