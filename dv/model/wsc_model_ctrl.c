@@ -1294,10 +1294,10 @@ void wsc_ctrl_tick(wsc_ctrl_t *c, const wsc_ctrl_pins_t *pins, const wsc_ctrl_vi
 
   /* Singularity check and the duplicate report */
   singular     = sing_step(c, view, drive);
-  reinit_raise = !drive->clear && (singular || events->pilot.duplicate);
-  if (reinit_raise) {
+  if (singular || events->pilot.duplicate) {
     event |= 1u << WSC_EV_SINGULAR;
   }
+  reinit_raise = !drive->clear && (singular || events->pilot.duplicate);
 
   /* Monitors and the skew engine, from the state held in the clock */
   snr_step(c, view, drive);
