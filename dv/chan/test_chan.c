@@ -130,6 +130,89 @@ static void test_ber(void) {
 }
 
 /* ============================================================================
+ * Figures per output and realignment
+ * ============================================================================ */
+
+/* Ideal receiver on 16-QAM with output X at the gain given, or with the
+ * outputs exchanged */
+static void receive_blocks(wsc_chan_t *ch, long blocks, double gain_x, int swap) {
+  int  in_re[WSC_CHAN_SAMPLE_WORDS];
+  int  in_im[WSC_CHAN_SAMPLE_WORDS];
+  int  hard[WSC_CHAN_HARD_WORDS];
+  int  llr[WSC_CHAN_LLR_WORDS];
+  int  formats[16];
+  long b;
+  int  k;
+  for (k = 0; k < 16; k++) {
+    formats[k] = WSC_FMT_QAM16;
+  }
+  for (b = 0; b < blocks; b++) {
+    int    valid;
+    double scale;
+    int    pol;
+    wsc_chan_block(ch, &valid, in_re, in_im);
+    scale = wsc_chan_stat(ch, "scale");
+    memset(hard, 0, sizeof(hard));
+    memset(llr, 0, sizeof(llr));
+    for (pol = 0; pol < 2; pol++) {
+      int    source = swap ? 1 - pol : pol;
+      double gain   = pol == 0 ? gain_x : 1.0;
+      for (k = 0; k < 16; k++) {
+        double re    = gain * in_re[source * WSC_CHAN_SAMPLE_STRIDE + 2 * k] / scale;
+        double im    = gain * in_im[source * WSC_CHAN_SAMPLE_STRIDE + 2 * k] / scale;
+        int    label = wsc_demap_hard(WSC_FMT_QAM16, re, im);
+        int    bit;
+        hard[pol * 16 + k] = label;
+        for (bit = 0; bit < 4; bit++) {
+          llr[(pol * 16 + k) * 6 + bit] = ((label >> bit) & 1) ? -3 : 3;
+        }
+      }
+    }
+    wsc_chan_observe(ch, valid, hard, llr, formats);
+  }
+}
+
+static void test_outputs(void) {
+  wsc_chan_t *ch   = wsc_chan_new(16, 31);
+  double      want = theory_ber(1, 16.5);
+  double      ber_x;
+  double      ber_y;
+
+  /* At 0.59 of the nominal gain the outer levels of X decide as inner ones,
+   * about 0.22 of its bits wrong, and the symbol error rate of 0.75 needs a
+   * wider acceptance than the default */
+  wsc_chan_config(ch, "format", WSC_FMT_QAM16);
+  wsc_chan_config(ch, "snr_db", 16.5);
+  wsc_chan_config(ch, "align_after", 2048);
+  wsc_chan_config(ch, "align_max_ser", 0.85);
+  receive_blocks(ch, 4000, 0.59, 0);
+  ber_x = wsc_chan_stat(ch, "bit_errors_x") / wsc_chan_stat(ch, "bits_x");
+  ber_y = wsc_chan_stat(ch, "bit_errors_y") / wsc_chan_stat(ch, "bits_y");
+  check(wsc_chan_stat(ch, "aligned") == 1 && wsc_chan_stat(ch, "swap") == 0,
+        "aligned with output X at a wrong gain", wsc_chan_stat(ch, "aligned"), 1);
+  check(wsc_chan_stat(ch, "bits_x") + wsc_chan_stat(ch, "bits_y") == wsc_chan_stat(ch, "bits") &&
+            wsc_chan_stat(ch, "bit_errors_x") + wsc_chan_stat(ch, "bit_errors_y") ==
+                wsc_chan_stat(ch, "bit_errors"),
+        "figures per output add up to the totals", wsc_chan_stat(ch, "bits_x"),
+        wsc_chan_stat(ch, "bits") / 2.0);
+  check(ber_x > 0.18 && ber_x < 0.26, "BER of output X at 0.59 of the gain", ber_x, 0.22);
+  check(fabs(ber_y / want - 1.0) < 0.25, "BER of output Y near theory", ber_y, want);
+
+  /* The outputs exchanged: the kept alignment fails, a new one finds them */
+  wsc_chan_config(ch, "realign", 0);
+  check(wsc_chan_stat(ch, "aligned") == 0, "realign drops the alignment",
+        wsc_chan_stat(ch, "aligned"), 0);
+  receive_blocks(ch, 200, 1.0, 1);
+  wsc_chan_restart_count(ch);
+  receive_blocks(ch, 4000, 1.0, 1);
+  ber_x = wsc_chan_stat(ch, "bit_errors_x") / wsc_chan_stat(ch, "bits_x");
+  check(wsc_chan_stat(ch, "aligned") == 1 && wsc_chan_stat(ch, "swap") == 1,
+        "exchanged outputs found after realign", wsc_chan_stat(ch, "swap"), 1);
+  check(fabs(ber_x / want - 1.0) < 0.25, "BER of output X after realign near theory", ber_x, want);
+  wsc_chan_free(ch);
+}
+
+/* ============================================================================
  * Labels, power and ISI
  * ============================================================================ */
 
@@ -493,6 +576,7 @@ int main(void) {
   test_switches();
   test_reproducible();
   test_ber();
+  test_outputs();
   printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

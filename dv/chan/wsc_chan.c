@@ -379,6 +379,14 @@ void chan_set(wsc_chan_t *ch, const char *key, double value) {
   if (key == NULL) {
     chan_fail("missing key", key);
   }
+  if (!strcmp(key, "realign")) {
+    if (!(value >= 0.0 && value <= 2e9) || value != floor(value)) {
+      chan_fail("value out of range for key", key);
+    }
+    ch->config_changes++;
+    chan_down_realign(ch, (int)value);
+    return;
+  }
   for (k = 0; k < NUM_SETTINGS; k++) {
     const setting_t *s = &settings[k];
     char            *field;
@@ -671,6 +679,10 @@ double chan_get(wsc_chan_t *ch, const char *key) {
   if (!strcmp(key, "slips")) return (double)d->slips;
   if (!strcmp(key, "bits")) return (double)d->bits;
   if (!strcmp(key, "bit_errors")) return (double)d->bit_errors;
+  if (!strcmp(key, "bits_x")) return (double)d->output_bits[0];
+  if (!strcmp(key, "bits_y")) return (double)d->output_bits[1];
+  if (!strcmp(key, "bit_errors_x")) return (double)d->output_bit_errors[0];
+  if (!strcmp(key, "bit_errors_y")) return (double)d->output_bit_errors[1];
   if (!strcmp(key, "symbols")) return (double)d->symbols;
   if (!strcmp(key, "symbol_errors")) return (double)d->symbol_errors;
   if (!strcmp(key, "llr_correct")) {

@@ -134,6 +134,11 @@ void        wsc_chan_free(wsc_chan_t *ch);
  *   count_pilots     0        1 counts pilot symbols in BER and LLR figures
  *   track_quadrant   1        1 searches the quadrant again after a window
  *                             above align_max_ser (a slip), 0 keeps it fixed
+ *
+ * The key realign is a command rather than a setting: it drops the downstream
+ * alignment, and the search starts again after the given number of further
+ * symbols per polarization (align_after moves there). The BER and LLR figures
+ * run on, and symbols observed while unaligned are not counted.
  */
 void wsc_chan_config(wsc_chan_t *ch, const char *key, double value);
 
@@ -190,6 +195,9 @@ void wsc_chan_restart_count(wsc_chan_t *ch);
  *   quad_x, quad_y      current quadrant rotation of output X and Y, 0..3
  *   slips               quadrant changes found after alignment
  *   bits, bit_errors    counted bits and bit errors
+ *   bits_x, bits_y      counted bits of output X and of output Y
+ *   bit_errors_x,       counted bit errors of output X and of output Y
+ *   bit_errors_y
  *   symbols             counted symbols, both polarizations
  *   symbol_errors       counted symbols with any bit error
  *   llr_correct         mean |LLR| of counted bits with a correct hard bit

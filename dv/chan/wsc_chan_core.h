@@ -91,6 +91,8 @@ typedef struct {
 
   long long bits;
   long long bit_errors;
+  long long output_bits[2];
+  long long output_bit_errors[2];
   long long symbols;
   long long symbol_errors;
   double    llr_sum_correct;
@@ -182,6 +184,7 @@ int         chan_tx_in_ring(const wsc_chan_t *ch, long long index);
 void        chan_down_reset(wsc_chan_t *ch);
 void        chan_down_observe(wsc_chan_t *ch, const int *hard, const int *llr, const int *format);
 void        chan_down_restart(wsc_chan_t *ch);
+void        chan_down_realign(wsc_chan_t *ch, int after);
 void        chan_down_force(wsc_chan_t *ch, int swap, int delay_x, int delay_y, int quad_x,
                             int quad_y);
 double      chan_down_ber(const wsc_chan_t *ch);

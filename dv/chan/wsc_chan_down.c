@@ -198,6 +198,8 @@ static void count_symbol(wsc_chan_t *ch, long long j, const int *llr_block, int 
     d->symbol_errors += wrong != 0;
     d->bits += bits;
     d->bit_errors += popcount6(wrong);
+    d->output_bits[pol] += bits;
+    d->output_bit_errors[pol] += popcount6(wrong);
     for (b = 0; b < bits; b++) {
       int value = llr_block[(pol * WSC_CHAN_SYMBOL_STRIDE + k) * WSC_CHAN_LANES + b];
       int bin   = value < -16 ? 0 : value > 15 ? CHAN_LLR_BINS - 1 : value + 16;
@@ -283,6 +285,8 @@ void chan_down_restart(wsc_chan_t *ch) {
   chan_down_t *d = &ch->down;
   d->bits              = 0;
   d->bit_errors        = 0;
+  memset(d->output_bits, 0, sizeof(d->output_bits));
+  memset(d->output_bit_errors, 0, sizeof(d->output_bit_errors));
   d->symbols           = 0;
   d->symbol_errors     = 0;
   d->llr_sum_correct   = 0.0;
@@ -290,6 +294,19 @@ void chan_down_restart(wsc_chan_t *ch) {
   d->llr_sum_wrong     = 0.0;
   d->llr_count_wrong   = 0;
   memset(d->llr_hist, 0, sizeof(d->llr_hist));
+}
+
+/* The figures run on; only the source, delay and quadrant are searched again */
+void chan_down_realign(wsc_chan_t *ch, int after) {
+  chan_down_t *d = &ch->down;
+  d->aligned           = 0;
+  d->trial_start       = -1;
+  d->window_symbols[0] = 0;
+  d->window_symbols[1] = 0;
+  d->window_errors[0]  = 0;
+  d->window_errors[1]  = 0;
+  ch->set.align_after  = (int)(d->symbols_seen + after > 2000000000 ? 2000000000
+                                                                     : d->symbols_seen + after);
 }
 
 void chan_down_force(wsc_chan_t *ch, int swap, int delay_x, int delay_y, int quad_x,
