@@ -437,6 +437,11 @@ sync_straddle       a shift that lands between pilots 3 and 4 of a sync word,
 skew_rotate         a false-lock rotation applied while the shift is computed,
                     or cancelled by the shift request: the shift comes from
                     the report of the new epoch, once, and the slice tracks
+gain_staged         16-QAM with the centre tap of M00 staged at 0.59 of unity,
+                    adaptation off until SEQ_TRACK and MDDA for ten frames
+                    after: a WRONG event, and at most two frames delivered in
+                    SEQ_TRACK with an output above a BER of 0.1 (the BER of
+                    each output per frame from the downstream model)
 ==================  ===========================================================
 
 Every skew test also checks, in every clock, that no shift is applied while
