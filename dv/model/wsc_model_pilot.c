@@ -15,6 +15,10 @@
 #define HISTORY       9
 #define POSITIONS     32
 
+/* Least operand as[o] of a passing output per format: round(k * 14 * c) with
+ * the nominal corner c = 128 * (m - 1) / sqrt(E) and k = 1/2, 11/16, 13/16 */
+static const int amplitude_limit[3] = {634, 1169, 1573};
+
 /* =============================================================================
  * Pilot table
  * ============================================================================= */
@@ -113,6 +117,7 @@ typedef struct {
   long long excess;
   long long limit;
   int       err_bad;
+  int       amplitude_bad;
   int       format;
 } jrec_t;
 
@@ -890,7 +895,7 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
   if (u->j7.valid) {
     int phase_bad = u->j7.excess > u->j7.limit;
 
-    u->wrong_data = u->j7.err_bad || phase_bad;
+    u->wrong_data = u->j7.err_bad || phase_bad || u->j7.amplitude_bad;
     u->phase_ok   = !phase_bad;
     if (u->wrong_data) {
       next.events.wrong = 1;
@@ -919,15 +924,20 @@ void wsc_pilot_step(wsc_pilot_t *u, const wsc_pilot_in_t *in, wsc_pilot_out_t *o
     u->j5.err_bad = u->j5.e > in->cfg.pilot_err_thresh;
   }
 
-  /* J3: products of the window sums, shifted down to 16 bits */
+  /* J3: products of the window sums, shifted down to 16 bits, and the
+   * amplitude of each output against the limit of the window's format */
   u->j4 = u->j3;
   if (u->j4.valid) {
     long long ds[WSC_NUM_POL];
     long long as[WSC_NUM_POL];
+    int       limit = amplitude_limit[u->j4.format < 2 ? u->j4.format : 2];
 
     for (o = 0; o < WSC_NUM_POL; o++) {
       ds[o] = wsc_floor_pow2(u->j4.ds[o], 3);
       as[o] = wsc_floor_pow2(u->j4.as[o], 3);
+      if (as[o] < limit) {
+        u->j4.amplitude_bad = 1;
+      }
     }
     u->j4.cross_first  = ds[0] * as[1];
     u->j4.cross_second = ds[1] * as[0];

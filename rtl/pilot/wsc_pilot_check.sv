@@ -53,6 +53,20 @@ module wsc_pilot_check
   typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [LIMIT_W-1:0] limit_t;
 
+  // Least operand as[o] of a passing output, round(k * 14 * c) with the
+  // nominal corner c = 128 * (m - 1) / sqrt(E) and k = 1/2, 11/16, 13/16
+  localparam operand_t AMPLITUDE_QPSK  = operand_t'(634);
+  localparam operand_t AMPLITUDE_QAM16 = operand_t'(1169);
+  localparam operand_t AMPLITUDE_QAM64 = operand_t'(1573);
+
+  function automatic operand_t amplitude_limit(format_e format);
+    unique case (format)
+      FMT_QPSK:  return AMPLITUDE_QPSK;
+      FMT_QAM16: return AMPLITUDE_QAM16;
+      default:   return AMPLITUDE_QAM64;
+    endcase
+  endfunction
+
   // ===========================================================================
   // Phase terms of the pilot
   // ===========================================================================
@@ -231,6 +245,7 @@ module wsc_pilot_check
   logic product_wipe_q;
   format_e product_format_q;
   logic [ERRORS_W-1:0] product_errors_q;
+  logic [NUM_POL-1:0] amplitude_low_d, amplitude_low_q;
 
   // Each product is formed in carry-save form as two halves, split at the
   // low byte of its second operand, and the next stage adds the four rows.
@@ -263,12 +278,14 @@ module wsc_pilot_check
     return wsc_adder#(CROSS_W)::prefix_add(partial.sum, partial.carry);
   endfunction
 
+  // Operands, amplitude compare and split products
   always_comb begin
     operand_t [NUM_POL-1:0] diff;
     operand_t [NUM_POL-1:0] span;
     for (int o = 0; o < NUM_POL; o++) begin
-      diff[o] = operand_t'(judge_diff_q[o] >>> OPERAND_SHIFT);
-      span[o] = operand_t'(judge_span_q[o] >>> OPERAND_SHIFT);
+      diff[o]            = operand_t'(judge_diff_q[o] >>> OPERAND_SHIFT);
+      span[o]            = operand_t'(judge_span_q[o] >>> OPERAND_SHIFT);
+      amplitude_low_d[o] = span[o] < amplitude_limit(judge_format_q);
     end
     cross_first_d  = split_product(diff[0], span[1]);
     cross_second_d = split_product(diff[1], span[0]);
@@ -282,16 +299,19 @@ module wsc_pilot_check
       product_wipe_q   <= 1'b0;
       product_format_q <= FMT_QPSK;
       product_errors_q <= '0;
+      amplitude_low_q  <= '0;
     end else if (clear_i) begin
       product_judge_q  <= 1'b0;
       product_wipe_q   <= 1'b0;
       product_format_q <= FMT_QPSK;
       product_errors_q <= '0;
+      amplitude_low_q  <= '0;
     end else begin
       product_judge_q  <= judge_q;
       product_wipe_q   <= wipe_q;
       product_format_q <= judge_format_q;
       product_errors_q <= judge_errors_q;
+      amplitude_low_q  <= amplitude_low_d;
     end
   end
 
@@ -309,6 +329,7 @@ module wsc_pilot_check
   logic whole_judge_q;
   logic whole_wipe_q;
   logic whole_error_bad_q;
+  logic whole_amplitude_bad_q;
   logic [THRESH_W:0] scale_d, scale_q;
   cross_t cross_first_whole_q;
   cross_t cross_second_whole_q;
@@ -325,17 +346,20 @@ module wsc_pilot_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      whole_judge_q     <= 1'b0;
-      whole_wipe_q      <= 1'b0;
-      whole_error_bad_q <= 1'b0;
+      whole_judge_q         <= 1'b0;
+      whole_wipe_q          <= 1'b0;
+      whole_error_bad_q     <= 1'b0;
+      whole_amplitude_bad_q <= 1'b0;
     end else if (clear_i) begin
-      whole_judge_q     <= 1'b0;
-      whole_wipe_q      <= 1'b0;
-      whole_error_bad_q <= 1'b0;
+      whole_judge_q         <= 1'b0;
+      whole_wipe_q          <= 1'b0;
+      whole_error_bad_q     <= 1'b0;
+      whole_amplitude_bad_q <= 1'b0;
     end else begin
-      whole_judge_q     <= product_judge_q;
-      whole_wipe_q      <= product_wipe_q;
-      whole_error_bad_q <= THRESH_W'(product_errors_q) > cfg_i.pilot_err_thresh;
+      whole_judge_q         <= product_judge_q;
+      whole_wipe_q          <= product_wipe_q;
+      whole_error_bad_q     <= THRESH_W'(product_errors_q) > cfg_i.pilot_err_thresh;
+      whole_amplitude_bad_q <= |amplitude_low_q;
     end
   end
 
@@ -354,6 +378,7 @@ module wsc_pilot_check
   logic cross_judge_q;
   logic cross_wipe_q;
   logic cross_error_bad_q;
+  logic cross_amplitude_bad_q;
   logic [THRESH_W:0] cross_scale_q;
   cross_t cross_d, cross_q;
   cross_t dot_d, dot_q;
@@ -366,17 +391,20 @@ module wsc_pilot_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cross_judge_q     <= 1'b0;
-      cross_wipe_q      <= 1'b0;
-      cross_error_bad_q <= 1'b0;
+      cross_judge_q         <= 1'b0;
+      cross_wipe_q          <= 1'b0;
+      cross_error_bad_q     <= 1'b0;
+      cross_amplitude_bad_q <= 1'b0;
     end else if (clear_i) begin
-      cross_judge_q     <= 1'b0;
-      cross_wipe_q      <= 1'b0;
-      cross_error_bad_q <= 1'b0;
+      cross_judge_q         <= 1'b0;
+      cross_wipe_q          <= 1'b0;
+      cross_error_bad_q     <= 1'b0;
+      cross_amplitude_bad_q <= 1'b0;
     end else begin
-      cross_judge_q     <= whole_judge_q;
-      cross_wipe_q      <= whole_wipe_q;
-      cross_error_bad_q <= whole_error_bad_q;
+      cross_judge_q         <= whole_judge_q;
+      cross_wipe_q          <= whole_wipe_q;
+      cross_error_bad_q     <= whole_error_bad_q;
+      cross_amplitude_bad_q <= whole_amplitude_bad_q;
     end
   end
 
@@ -393,6 +421,7 @@ module wsc_pilot_check
   logic compare_judge_q;
   logic compare_wipe_q;
   logic error_bad_q;
+  logic amplitude_bad_q;
 
   // The limit L * u is kept in carry-save form, and the compare adds it to
   // the negated excess
@@ -412,14 +441,17 @@ module wsc_pilot_check
       compare_judge_q <= 1'b0;
       compare_wipe_q  <= 1'b0;
       error_bad_q     <= 1'b0;
+      amplitude_bad_q <= 1'b0;
     end else if (clear_i) begin
       compare_judge_q <= 1'b0;
       compare_wipe_q  <= 1'b0;
       error_bad_q     <= 1'b0;
+      amplitude_bad_q <= 1'b0;
     end else begin
       compare_judge_q <= cross_judge_q;
       compare_wipe_q  <= cross_wipe_q;
       error_bad_q     <= cross_error_bad_q;
+      amplitude_bad_q <= cross_amplitude_bad_q;
     end
   end
 
@@ -464,7 +496,7 @@ module wsc_pilot_check
       wrong_data_d = 1'b0;
       phase_ok_d   = 1'b0;
     end else if (compare_judge_q) begin
-      wrong_data_d = error_bad_q || phase_bad;
+      wrong_data_d = error_bad_q || phase_bad || amplitude_bad_q;
       phase_ok_d   = !phase_bad;
       ev_wrong_d   = wrong_data_d;
     end
@@ -512,6 +544,14 @@ module wsc_pilot_check
   `WSC_ASSERT(a_mixed_incomplete, term_valid_q && !term_start_q && term_format_last_q != format_q
               |=> !complete_q, clk_i, rst_ni)
   `WSC_ASSERT(a_wrong_event, ev_wrong_q |-> wrong_data_q, clk_i, rst_ni)
+  // The limit is that of the judged window's format, and the compare of the
+  // shifted operand is that of the whole sum
+  for (genvar o = 0; o < NUM_POL; o++) begin : g_amplitude
+    `WSC_ASSERT(a_amplitude_low,
+                product_judge_q |-> amplitude_low_q[o] == ($past(judge_span_q[o]) <
+                    (sum_t'(amplitude_limit($past(format_q, 2))) <<< OPERAND_SHIFT)),
+                clk_i, rst_ni)
+  end
   `WSC_ASSERT(a_phase_exact,
               compare_judge_q |-> phase_bad == ((excess_q < 0 ? -excess_q : excess_q) > limit_sum),
               clk_i, rst_ni)
@@ -523,5 +563,8 @@ module wsc_pilot_check
               compare_judge_q |->
                   limit_sum == $past(limit_t'(dot_q) * limit_t'({1'b0, cross_scale_q})),
               clk_i, rst_ni)
+
+  `WSC_COVER(amplitude_only_c, compare_judge_q && amplitude_bad_q && !error_bad_q && !phase_bad,
+             clk_i, rst_ni)
 
 endmodule
