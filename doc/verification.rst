@@ -579,6 +579,13 @@ pilot formats         phase-check windows across format switches: 15 degrees
                       window that ends at a switch is judged in its own format,
                       and a window that a switch in mid-frame splits is never
                       judged
+pilot amplitude       pilot sums of each output one step of ``as[o]`` below, at
+                      and above the amplitude limit of each format, with the
+                      limits computed by the bench from the nominal corner,
+                      raise wrong data and a WRONG event only below it and
+                      keep PHASE_OK, and one output at 0.36 of the nominal
+                      gain in 16-QAM, 0.72 in 64-QAM or 0.45 in QPSK raises
+                      wrong data while 0.9 in 64-QAM and 0.55 in QPSK pass
 freq offsets          coarse pull-in from one offset to the next up to 200 MHz
                       in QPSK, then 16-QAM and 64-QAM over longer windows
 freq saturation       offsets beyond the range hold the word at the limit with
@@ -781,6 +788,8 @@ wsc_mon_taps     singular_c                an evaluation with a singular in-band
                                            response
 wsc_mon_taps     delay_off_centre_c        an evaluation with row 0 off the centre
                                            tap
+wsc_pilot_check  amplitude_only_c          a judged window with wrong data from
+                                           the amplitude alone
 ===============  ========================  =======================================
 
 3 Mutants

@@ -108,6 +108,12 @@ module tb_pilot
   real         angle[NUM_POL] = '{0.0, 0.0};
   real         noise = 2.0;
 
+  // Amplitude per transmitted polarization: a gain on every symbol, and a
+  // sum of x + y over the 56 known pilots of a frame that replaces their
+  // corner level when it is not zero
+  real         gain[NUM_POL] = '{1.0, 1.0};
+  int unsigned pilot_sum[NUM_POL] = '{0, 0};
+
   // Tag: coefficient epoch, the delay report that the next block carries,
   // the operation strobe and the offset of the control unit's counter
   int unsigned   epoch = 0;
@@ -205,9 +211,20 @@ module tb_pilot
     for (int p = 0; p < pols; p++) begin
       tx_pilot[p][slot] = pilots_on && (position % PILOT_SPACING) == 0;
       if (tx_pilot[p][slot]) begin
-        int q = wsc_pilot_quadrant(p, position / PILOT_SPACING, number);
-        tx_re[p][slot] = (q == 0 || q == 3) ? corner : -corner;
-        tx_im[p][slot] = (q == 0 || q == 1) ? corner : -corner;
+        int j = position / PILOT_SPACING;
+        int q = wsc_pilot_quadrant(p, j, number);
+        int level_re = corner;
+        int level_im = corner;
+        // The sum spread over the 112 components, the first ones a step higher
+        if (pilot_sum[p] != 0 && (j < 8 || j >= 16)) begin
+          int i = (j < 8) ? j : j - 8;
+          int base = int'(pilot_sum[p] / 112);
+          int rest = int'(pilot_sum[p] % 112);
+          level_re = base + ((i < rest) ? 1 : 0);
+          level_im = base + ((i + 56 < rest) ? 1 : 0);
+        end
+        tx_re[p][slot] = (q == 0 || q == 3) ? level_re : -level_re;
+        tx_im[p][slot] = (q == 0 || q == 1) ? level_im : -level_im;
       end else begin
         tx_re[p][slot] = step * (2 * rng.range(0, levels(sent_format) - 1) - levels(sent_format) + 1);
         tx_im[p][slot] = step * (2 * rng.range(0, levels(sent_format) - 1) - levels(sent_format) + 1);
@@ -228,8 +245,8 @@ module tb_pilot
       tx_next++;
       for (int l = 0; l < pols; l++) begin
         int  slot = int'((m + TX_DEPTH - longint'(delay[l])) % TX_DEPTH);
-        real re = real'(tx_re[source[l]][slot]);
-        real im = real'(tx_im[source[l]][slot]);
+        real re = gain[source[l]] * real'(tx_re[source[l]][slot]);
+        real im = gain[source[l]] * real'(tx_im[source[l]][slot]);
         real w = angle[l] + PI / 2.0 * real'(turns[l]);
         real a = re * $cos(w) - im * $sin(w) + noise * rng.gauss();
         real b = re * $sin(w) + im * $cos(w) + noise * rng.gauss();
@@ -635,6 +652,7 @@ module tb_pilot
       "skew":      test_skew();
       "delays":    test_delays();
       "formats":   test_formats();
+      "amplitude": test_amplitude();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

@@ -849,3 +849,97 @@ task automatic test_formats();
   check(event_count[3] == wrong_events + 1 && status.wrong_data === 1'b1,
         $sformatf("first whole 16-QAM window: %0d wrong events", event_count[3] - wrong_events));
 endtask
+
+// ===========================================================================
+// Pilot amplitude of each output against the level of its format
+// ===========================================================================
+
+// Least operand as[o] = AS[o] >>> 3 that passes: the fraction 1/2, 11/16 or
+// 13/16 of the nominal 14 * c, with the corner c = 128 * (m - 1) / sqrt(E)
+function automatic int amplitude_limit(int f);
+  real mean_power = (f == 0) ? 2.0 : (f == 1) ? 10.0 : 42.0;
+  real fraction = (f == 0) ? 0.5 : (f == 1) ? 11.0 / 16.0 : 13.0 / 16.0;
+  real corner = 128.0 * real'(levels(f) - 1) / $sqrt(mean_power);
+  return int'($floor(fraction * 14.0 * corner + 0.5));
+endfunction
+
+// The window result once the channel has held for a whole frame, with the
+// wrong events of the frame after it
+task automatic expect_amplitude(input bit wrong, input string what);
+  int unsigned wrong_events;
+  run_frames(1.5);
+  wrong_events = event_count[3];
+  run_frames(1.0);
+  idle(12);
+  check(status.lock === 1'b1, $sformatf("%s: frame lock lost", what));
+  check(status.wrong_data === wrong,
+        $sformatf("%s: wrong data %0b, expected %0b", what, status.wrong_data, wrong));
+  check(status.phase_ok === 1'b1, $sformatf("%s: phase ok %0b", what, status.phase_ok));
+  if (wrong) begin
+    check(event_count[3] > wrong_events, $sformatf("%s: no wrong event", what));
+  end else begin
+    check(event_count[3] == wrong_events,
+          $sformatf("%s: %0d wrong events", what, event_count[3] - wrong_events));
+  end
+endtask
+
+task automatic test_amplitude();
+  int formats = 3;
+
+  start_test();
+  format = 1;
+  noise = 2.0;
+  acquire_once(rng.chance(1, 2), "before the amplitude steps");
+
+  // Sums one LSB of as[o] either side of each limit, on each output alone
+  @(posedge clk);
+  noise = 0.0;
+  angle[0] = 0.0;
+  angle[1] = 0.0;
+  for (int f = 0; f < formats; f++) begin
+    int limit = amplitude_limit(f);
+    @(posedge clk);
+    format = f;
+    expect_amplitude(1'b0, $sformatf("format %0d at the nominal level", f));
+    for (int o = 0; o < NUM_POL; o++) begin
+      for (int step = -1; step <= 1; step++) begin
+        @(posedge clk);
+        pilot_sum[o] = 8 * (limit + step) + rng.range(0, 7);
+        expect_amplitude(step < 0, $sformatf("format %0d output %0d AS %0d, as %0d against %0d", f,
+                                             o, pilot_sum[o], limit + step, limit));
+      end
+      @(posedge clk);
+      pilot_sum[o] = 0;
+    end
+  end
+
+  // The wrong-gain points of MDDA, with noise on both outputs
+  @(posedge clk);
+  noise = 2.0;
+  format = 1;
+  gain[0] = 0.36;
+  expect_amplitude(1'b1, "16-QAM, X at 0.36");
+  @(posedge clk);
+  gain[0] = 1.0;
+  gain[1] = 0.36;
+  expect_amplitude(1'b1, "16-QAM, Y at 0.36");
+  @(posedge clk);
+  format = 2;
+  gain[1] = 0.72;
+  expect_amplitude(1'b1, "64-QAM, Y at 0.72");
+  @(posedge clk);
+  gain[1] = 0.9;
+  expect_amplitude(1'b0, "64-QAM, Y at 0.9");
+  @(posedge clk);
+  format = 0;
+  gain[0] = 0.45;
+  gain[1] = 1.0;
+  expect_amplitude(1'b1, "QPSK, X at 0.45");
+  @(posedge clk);
+  gain[0] = 0.55;
+  expect_amplitude(1'b0, "QPSK, X at 0.55");
+  @(posedge clk);
+  gain[0] = 1.0;
+  run_frames(2.5);
+  expect_acquired("QPSK at the nominal gain again");
+endtask
