@@ -271,7 +271,7 @@ PILOT_STATUS    2        SWAP          0                         outputs exchang
 PILOT_STATUS    5:4      QUAD_X        0                         quadrant correction of X, the output is Z * j^QUAD_X
 PILOT_STATUS    7:6      QUAD_Y        0                         quadrant correction of Y
 PILOT_STATUS    12:8     POSITION      0                         received symbol index of the pilots modulo 32
-PILOT_STATUS    13       WRONG_DATA    0                         the last judged frame failed the error or phase check
+PILOT_STATUS    13       WRONG_DATA    0                         the last judged frame failed the error, amplitude or phase check
 PILOT_STATUS    14       PHASE_OK      0                         the last judged frame passed the phase check
 PILOT_STATUS    31:16    FRAME_NUMBER  0                         number of the received frame of the last block
 FREQ_EST        23:0     WORD          0                         frequency word in use, signed

@@ -69,8 +69,9 @@ later. An 800G-class DSP instantiates it eight times per receiver.
 - Pilot unit for one known QPSK pilot in 32 symbols: a hunt per output, a
   16-bit frame number, polarization swap and quadrant correction in its own
   lanes, cycle-slip repair, a skew report for outputs that converged whole
-  symbols apart, wrong-data reports from the pilot error count and from
-  the differential pilot phase of the two outputs (a DPC false lock),
+  symbols apart, wrong-data reports from the pilot error count, from the
+  pilot amplitude of each output (a wrong gain) and from the differential
+  pilot phase of the two outputs (a DPC false lock),
   duplicate-polarization reports, and the delay report of every
   coefficient operation followed (a shift moves the tracked positions and
   the sync histories, a load or a re-initialization drops lock and clears
