@@ -30,10 +30,16 @@ module wsc_singular
 
   localparam int unsigned STEP_W = 6;
   localparam int unsigned DECIDE_STEP = 32;
-  localparam int unsigned MUL_W = 16;
-  localparam int unsigned PROD_W = 2 * MUL_W;
-  localparam int unsigned SUM_W = 26;
   localparam int unsigned MAG_W = COEF_W - 1;
+
+  // A normalized component lies within NORM_MAX, a component of det and
+  // each row power within SUM_MAX, and the rounded det within DR_MAX
+  localparam int unsigned NORM_MAX = 2 ** MAG_W - 1;
+  localparam int unsigned SUM_MAX = 4 * NORM_MAX * NORM_MAX;
+  localparam int unsigned DR_MAX = (SUM_MAX + 128) >> 8;
+  localparam int unsigned SUM_W = 25;
+  localparam int unsigned MUL_W = 18;
+  localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned COPY_W = COEF_W + 4;
   localparam int unsigned COPY_MAG_W = COPY_W - 1;
   localparam int unsigned CENTRE_TAP = (T - 1) / 2;
@@ -58,11 +64,12 @@ module wsc_singular
 
   typedef logic signed [MUL_W-1:0] operand_t;
   localparam int unsigned BYTE_W = 8;
+  localparam int unsigned HIGH_W = MUL_W - BYTE_W;
 
-  // Product by the low and the high byte of the second operand, each in
-  // carry-save form
+  // Product by the low byte and by the upper bits of the second operand,
+  // each in carry-save form
   typedef wsc_multiplier#(MUL_W, BYTE_W + 1, PROD_W)::save_t low_save_t;
-  typedef wsc_multiplier#(MUL_W, BYTE_W, PROD_W)::save_t high_save_t;
+  typedef wsc_multiplier#(MUL_W, HIGH_W, PROD_W)::save_t high_save_t;
 
   typedef struct packed {
     low_save_t  low;
@@ -283,13 +290,20 @@ module wsc_singular
     return operand_t'(value);
   endfunction
 
-  // A sum in carry-save form with the rounding bias taken in as a third row
+  // A sum in carry-save form with the rounding bias taken in as a third row.
+  // The shift leaves no more bits than an operand holds (SUM_W - 8 <= MUL_W),
+  // so the cast drops only copies of the sign.
   function automatic operand_t round_sum(sum_save_t value, int unsigned shift);
     sum_save_t               biased;
     logic signed [SUM_W-1:0] total;
     biased = wsc_carry_save#(SUM_W, 3)::compress(value.sum, value.carry, SUM_W'(1) << (shift - 1));
     total  = wsc_adder#(SUM_W)::prefix_add(biased.sum, biased.carry);
     return MUL_W'(total >>> shift);
+  endfunction
+
+  // p0*p1 rounded to q, whole
+  function automatic logic signed [PROD_W-1:0] round_product(logic signed [PROD_W-1:0] value);
+    return wsc_adder#(PROD_W)::prefix_add(value, PROD_W'(16384)) >>> 15;
   endfunction
 
   // Sum of the halves of a product
@@ -305,7 +319,7 @@ module wsc_singular
   function automatic product_save_t multiply(operand_t a, operand_t b);
     product_save_t halves;
     halves.low  = wsc_multiplier#(MUL_W, BYTE_W + 1, PROD_W)::partial(a, {1'b0, b[BYTE_W-1:0]});
-    halves.high = wsc_multiplier#(MUL_W, BYTE_W, PROD_W)::partial(a, b[MUL_W-1:BYTE_W]);
+    halves.high = wsc_multiplier#(MUL_W, HIGH_W, PROD_W)::partial(a, b[MUL_W-1:BYTE_W]);
     return halves;
   endfunction
 
@@ -325,8 +339,7 @@ module wsc_singular
         rounded_q[3] <= round_sum(sums_q[3], 9);
       end
       if (phase_q[STEP_ROUND_Q]) begin
-        product_rounded_q <= MUL_W'(wsc_adder#(PROD_W)::prefix_add(product_value_q,
-                                                                   PROD_W'(16384)) >>> 15);
+        product_rounded_q <= MUL_W'(round_product(product_value_q));
       end
     end
   end
@@ -381,7 +394,7 @@ module wsc_singular
         end
       endcase
     end
-    // Normalized components lie within 2047, so the negation fits
+    // Normalized components lie within NORM_MAX, so the negation fits
     operand_a_d = subtract ? -first : first;
   end
 
@@ -500,20 +513,48 @@ module wsc_singular
   `WSC_ASSERT(step_range_a, busy_q |-> (step_q >= 1) && (32'(step_q) <= DECIDE_STEP), clk_i,
               rst_ni)
   `WSC_ASSERT(copy_same_epoch_a, start |-> bank_epoch_i == acc_epoch_i, clk_i, rst_ni)
-  logic signed [SUM_W-1:0] power0_sum;
-  logic signed [SUM_W-1:0] power1_sum;
 
-  assign power0_sum = sums_q[2].sum + sums_q[2].carry;
-  assign power1_sum = sums_q[3].sum + sums_q[3].carry;
+  // Range of every value of steps 1 to 4
+  logic                     norm_full;
+  logic signed [ SUM_W-1:0] sum_value    [4];
+  logic                     sums_outside;
+  logic signed [PROD_W-1:0] q_value;
 
-  `WSC_ASSERT(power_positive_a, busy_q && (32'(step_q) > STEP_LAST_SUM) |-> !power0_sum[SUM_W-1]
-              && !power1_sum[SUM_W-1], clk_i, rst_ni)
+  always_comb begin
+    norm_full = 1'b0;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        norm_full = norm_full || (norm_q[p][q].re == {1'b1, {(COEF_W - 1) {1'b0}}})
+                 || (norm_q[p][q].im == {1'b1, {(COEF_W - 1) {1'b0}}});
+      end
+    end
+    sums_outside = 1'b0;
+    for (int g = 0; g < 4; g++) begin
+      sum_value[g] = sums_q[g].sum + sums_q[g].carry;
+      sums_outside = sums_outside || (sum_value[g] > $signed(SUM_W'(SUM_MAX)))
+                  || (sum_value[g] < -$signed(SUM_W'(SUM_MAX)));
+    end
+  end
+
+  assign q_value = round_product(product_value_q);
+
+  `WSC_ASSERT(norm_range_a, busy_q && (32'(step_q) > STEP_NORM) |-> !norm_full, clk_i, rst_ni)
+  `WSC_ASSERT(sums_in_range_a, busy_q && (32'(step_q) > STEP_LAST_SUM) |-> !sums_outside, clk_i,
+              rst_ni)
+  `WSC_ASSERT(power_positive_a, busy_q && (32'(step_q) > STEP_LAST_SUM)
+              |-> !sum_value[2][SUM_W-1] && !sum_value[3][SUM_W-1], clk_i, rst_ni)
   `WSC_ASSERT(powers_in_range_a, busy_q && (32'(step_q) == STEP_POWERS)
               |-> !rounded_q[2][MUL_W-1] && !rounded_q[3][MUL_W-1], clk_i, rst_ni)
+  `WSC_ASSERT(q_in_range_a, busy_q && (32'(step_q) == STEP_ROUND_Q)
+              |-> (q_value >= 0) && (q_value < $signed(PROD_W'(2 ** (MUL_W - 1)))), clk_i,
+              rst_ni)
   `WSC_ASSERT(fraction_product_positive_a,
               busy_q && (32'(step_q) == STEP_LOW) |-> !product_value_q[PROD_W-1], clk_i, rst_ni)
 
   `WSC_ASSERT_STATIC(sum_width_check, T * (2 ** (COEF_W - 1)) <= 2 ** (COPY_W - 1))
+  `WSC_ASSERT_STATIC(operand_width_check, (SUM_MAX + 256 < 2 ** (SUM_W - 1))
+                     && (SUM_W - 8 <= MUL_W) && (DR_MAX < 2 ** (MUL_W - 1))
+                     && (2 * MUL_W <= PROD_W))
   `WSC_ASSERT_STATIC(schedule_check, (STEP_FIRST_SUM == STEP_FIRST_OPERAND + PRODUCT_LATENCY)
                      && (STEP_LAST_SUM == STEP_FIRST_SUM + 15)
                      && (STEP_ROUND_DET >= STEP_FIRST_SUM + 8) && (STEP_DR_RE > STEP_ROUND_DET)
