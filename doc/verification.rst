@@ -55,7 +55,7 @@ from the ports: the adaptation loop (``dv/unit/adapt``, the blind error
 unit and the gradient engine wired as in the slice), the carrier recovery
 (``dv/unit/carrier``), the pilot unit (``dv/unit/pilot``), the frequency
 estimator (``dv/unit/freq``), the event counters (``dv/unit/events``) and
-the tap monitor (``dv/unit/mon``).
+the tap monitor with the singularity check (``dv/unit/mon``).
 The first four compare every output of their unit in every clock with the
 stage model. The
 pilot bench sends frames of the pilot scheme from the channel emulator's
@@ -613,6 +613,18 @@ mon constructed       PDL, DGD, epoch, VALID and the row delays of the tap
 mon random            random sets of four magnitude ranges, gains and epochs
                       changed at random clocks, so that copies meet changes,
                       and clear_i at random clocks
+mon sing_scale        every singularity decision and declaration against
+                      steps 1 to 5 of the check computed in unbounded
+                      integers and against the model, at the centre tap and
+                      as tap sums, for each normalized scale of 1,024 to
+                      2,047: orthogonal rows of equal power (the largest
+                      determinant at 2,047 in four phases), random unitary
+                      sets and sets near the limit, with FRACTION over 1 to
+                      255
+mon sing_random       the same against random, unitary, near-limit and rank-one
+                      sets, with TAP_SUM, FRACTION, CHECKS, the enable and the
+                      two epochs changed at random clocks, so that evaluations
+                      are dropped and low counts cleared
 ====================  =========================================================
 
 2.3 Design review cases

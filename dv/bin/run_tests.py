@@ -48,7 +48,7 @@ BENCH_DUT = {
     "pilot": ["wsc_pilot"],
     "freq": ["wsc_freq_est"],
     "events": ["wsc_event_counters"],
-    "mon": ["wsc_mon_taps"],
+    "mon": ["wsc_mon_taps", "wsc_singular"],
 }
 BENCH_LIST = {
     "top": "dv/tb/tb.f",

@@ -183,6 +183,14 @@ void  wsc_dpi_pilot_step(void *stage, int rst_n, int clear, int lock_frames, int
 void wsc_dpi_mon_taps(int taps, const int *coef_re, const int *coef_im, const int *gain,
                       int *result);
 
+/* =============================================================================
+ * Singularity check
+ * ============================================================================= */
+
+/* Steps 1 to 4 of the singularity check on the matrix 2p + q: terms holds
+ * D and q */
+void wsc_dpi_sing_terms(const int *m_re, const int *m_im, long long *terms);
+
 #ifdef __cplusplus
 }
 #endif

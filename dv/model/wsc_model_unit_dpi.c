@@ -836,3 +836,26 @@ void wsc_dpi_mon_taps(int taps, const int *coef_re, const int *coef_im, const in
   result[3] = mon.delay[0];
   result[4] = mon.delay[1];
 }
+
+/* =============================================================================
+ * Singularity check
+ * ============================================================================= */
+
+void wsc_dpi_sing_terms(const int *m_re, const int *m_im, long long *terms)
+{
+  wsc_cplx_t m[WSC_NUM_POL][WSC_NUM_POL];
+  int64_t power;
+  int64_t ref;
+  int p;
+  int q;
+
+  for (p = 0; p < WSC_NUM_POL; p++) {
+    for (q = 0; q < WSC_NUM_POL; q++) {
+      m[p][q].re = m_re[2 * p + q];
+      m[p][q].im = m_im[2 * p + q];
+    }
+  }
+  wsc_sing_terms(m, &power, &ref);
+  terms[0] = (long long)power;
+  terms[1] = (long long)ref;
+}
