@@ -486,12 +486,67 @@ static void test_reproducible(void) {
         valid[4] / 20000.0, 0.9);
 }
 
+/* ============================================================================
+ * Fixed Jones matrix
+ * ============================================================================ */
+
+/* Blocks of two channels of one seed with every sample equal */
+static long equal_blocks(wsc_chan_t *a, wsc_chan_t *b, long blocks) {
+  int  a_re[WSC_CHAN_SAMPLE_WORDS];
+  int  a_im[WSC_CHAN_SAMPLE_WORDS];
+  int  b_re[WSC_CHAN_SAMPLE_WORDS];
+  int  b_im[WSC_CHAN_SAMPLE_WORDS];
+  long equal = 0;
+  long n;
+  for (n = 0; n < blocks; n++) {
+    int valid;
+    wsc_chan_block(a, &valid, a_re, a_im);
+    wsc_chan_block(b, &valid, b_re, b_im);
+    if (!memcmp(a_re, b_re, sizeof(a_re)) && !memcmp(a_im, b_im, sizeof(a_im))) {
+      equal++;
+    }
+  }
+  return equal;
+}
+
+static void test_fixed_jones(void) {
+  double      angle = 30.0 * 3.14159265358979323846 / 180.0;
+  wsc_chan_t *fixed = wsc_chan_new(16, 9);
+  wsc_chan_t *other = wsc_chan_new(16, 9);
+  long        equal;
+
+  wsc_chan_config(fixed, "snr_db", 20.0);
+  wsc_chan_config(other, "snr_db", 20.0);
+  wsc_chan_config(fixed, "jones", 5);
+  equal = equal_blocks(fixed, other, 2000);
+  check(equal == 2000, "fixed matrix at its default equals the identity", equal, 2000);
+  wsc_chan_free(fixed);
+  wsc_chan_free(other);
+
+  fixed = wsc_chan_new(16, 9);
+  other = wsc_chan_new(16, 9);
+  wsc_chan_config(fixed, "snr_db", 20.0);
+  wsc_chan_config(other, "snr_db", 20.0);
+  wsc_chan_config(fixed, "jones", 5);
+  wsc_chan_config(fixed, "jones_00_re", cos(angle));
+  wsc_chan_config(fixed, "jones_01_re", -sin(angle));
+  wsc_chan_config(fixed, "jones_10_re", sin(angle));
+  wsc_chan_config(fixed, "jones_11_re", cos(angle));
+  wsc_chan_config(other, "jones", 4);
+  wsc_chan_config(other, "pdl_axis_deg", 30.0);
+  equal = equal_blocks(fixed, other, 2000);
+  check(equal == 2000, "fixed matrix of a rotation equals jones 4", equal, 2000);
+  wsc_chan_free(fixed);
+  wsc_chan_free(other);
+}
+
 int main(void) {
   test_labels();
   test_samples();
   test_pilots();
   test_switches();
   test_reproducible();
+  test_fixed_jones();
   test_ber();
   printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;

@@ -46,7 +46,15 @@ static const setting_t settings[] = {
   SET_INT(first_frame, 0, 65535, 1),
   SET_INT(pilots, 0, 1, 1),
   SET_REAL(snr_db, -20.0, 1000.0, 0),
-  SET_INT(jones, 0, 4, 0),
+  SET_INT(jones, 0, 5, 0),
+  SET_REAL(jones_00_re, -4.0, 4.0, 0),
+  SET_REAL(jones_00_im, -4.0, 4.0, 0),
+  SET_REAL(jones_01_re, -4.0, 4.0, 0),
+  SET_REAL(jones_01_im, -4.0, 4.0, 0),
+  SET_REAL(jones_10_re, -4.0, 4.0, 0),
+  SET_REAL(jones_10_im, -4.0, 4.0, 0),
+  SET_REAL(jones_11_re, -4.0, 4.0, 0),
+  SET_REAL(jones_11_im, -4.0, 4.0, 0),
   SET_REAL(pdl_db, 0.0, 20.0, 0),
   SET_REAL(pdl_axis_deg, -90.0, 90.0, 0),
   SET_REAL(dgd, -4.0, 4.0, 0),
@@ -202,6 +210,15 @@ static void build_jones(wsc_chan_t *ch) {
     ch->jones_re[0][1] = -sin(angle);
     ch->jones_re[1][0] = sin(angle);
     ch->jones_re[1][1] = cos(angle);
+  } else if (ch->set.jones == 5) {
+    ch->jones_re[0][0] = ch->set.jones_00_re;
+    ch->jones_im[0][0] = ch->set.jones_00_im;
+    ch->jones_re[0][1] = ch->set.jones_01_re;
+    ch->jones_im[0][1] = ch->set.jones_01_im;
+    ch->jones_re[1][0] = ch->set.jones_10_re;
+    ch->jones_im[1][0] = ch->set.jones_10_im;
+    ch->jones_re[1][1] = ch->set.jones_11_re;
+    ch->jones_im[1][1] = ch->set.jones_11_im;
   } else {
     /* Example matrix (33), "Electronic Polarization Control Algorithms for
      * Coherent Optical Transmission", section IV.A */
@@ -220,6 +237,9 @@ static void build_jones(wsc_chan_t *ch) {
     for (j = 0; j < 2; j++) {
       power += ch->jones_re[i][j] * ch->jones_re[i][j] + ch->jones_im[i][j] * ch->jones_im[i][j];
     }
+  }
+  if (power == 0.0) {
+    chan_fail("zero Jones matrix at key", "jones");
   }
   norm = sqrt(2.0 / power);
   for (i = 0; i < 2; i++) {
@@ -331,6 +351,8 @@ wsc_chan_t *chan_create(int symbols, int seed) {
   ch->set.pilots         = 1;
   ch->set.snr_db         = 99.0;
   ch->set.jones          = 0;
+  ch->set.jones_00_re    = 1.0;
+  ch->set.jones_11_re    = 1.0;
   ch->set.rolloff        = 0.1;
   ch->set.span           = 16;
   ch->set.rms            = 32.0;

@@ -94,8 +94,12 @@ void        wsc_chan_free(wsc_chan_t *ch);
  *                             of "Electronic Polarization Control Algorithms
  *                             for Coherent Optical Transmission", 3 PDL alone
  *                             along the axis pdl_axis_deg, 4 a rotation by
- *                             pdl_axis_deg with no loss; every matrix is
- *                             scaled to unit mean power gain
+ *                             pdl_axis_deg with no loss, 5 the fixed matrix
+ *                             of the keys jones_00_re to jones_11_im; every
+ *                             matrix is scaled to unit mean power gain
+ *   jones_00_re,     I        entries of the fixed matrix of jones 5 by row
+ *   jones_00_im, ..           and column, real and imaginary part, -4 to 4;
+ *   jones_11_im               the identity by default
  *   pdl_db           0        polarization-dependent loss of jones 1 and 3, dB
  *   pdl_axis_deg     0        lossy axis of jones 3 from Y towards X, or the
  *                             rotation of jones 4, degrees

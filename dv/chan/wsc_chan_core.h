@@ -44,6 +44,14 @@ typedef struct {
   int    pilots;
   double snr_db;
   int    jones;
+  double jones_00_re;
+  double jones_00_im;
+  double jones_01_re;
+  double jones_01_im;
+  double jones_10_re;
+  double jones_10_im;
+  double jones_11_re;
+  double jones_11_im;
   double pdl_db;
   double pdl_axis_deg;
   double dgd;
