@@ -437,6 +437,15 @@ sync_straddle       a shift that lands between pilots 3 and 4 of a sync word,
 skew_rotate         a false-lock rotation applied while the shift is computed,
                     or cancelled by the shift request: the shift comes from
                     the report of the new epoch, once, and the slice tracks
+sing_unitary        a unitary set of components 1800 loaded on the centre tap
+                    in SEQ_CMA with adaptation on and a zero input: no check
+                    finds it low over 16 checks, with no SINGULAR event, no
+                    re-initialization and the set unchanged
+sing_track          QPSK through a fixed unitary matrix, with its inverse at
+                    1.75 of unity loaded on the centre tap and the AGC gain
+                    settling from unity: the slice reaches SEQ_TRACK and
+                    holds it for 8,192 blocks, some 250 checks, with no
+                    singularity, no re-initialization and clean frames
 ==================  ===========================================================
 
 Every skew test also checks, in every clock, that no shift is applied while

@@ -381,6 +381,7 @@ module tb_top
   `include "wsc_tb_tests_cover.svh"
   `include "wsc_tb_tests_skew.svh"
   `include "wsc_tb_tests_ops.svh"
+  `include "wsc_tb_tests_sing.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -471,6 +472,8 @@ module tb_top
       "los_loads":        test_los_loads();
       "sync_straddle":    test_sync_straddle();
       "skew_rotate":      test_skew_rotate();
+      "sing_unitary":     test_sing_unitary();
+      "sing_track":       test_sing_track();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();
