@@ -442,6 +442,15 @@ gain_staged         16-QAM with the centre tap of M00 staged at 0.59 of unity,
                     after: a WRONG event, and at most two frames delivered in
                     SEQ_TRACK with an output above a BER of 0.1 (the BER of
                     each output per frame from the downstream model)
+sing_unitary        a unitary set of components 1800 loaded on the centre tap
+                    in SEQ_CMA with adaptation on and a zero input: no check
+                    finds it low over 16 checks, with no SINGULAR event, no
+                    re-initialization and the set unchanged
+sing_track          QPSK through a fixed unitary matrix, with its inverse at
+                    1.75 of unity loaded on the centre tap and the AGC gain
+                    settling from unity: the slice reaches SEQ_TRACK and
+                    holds it for 8,192 blocks, some 250 checks, with no
+                    singularity, no re-initialization and clean frames
 ==================  ===========================================================
 
 Every skew test also checks, in every clock, that no shift is applied while

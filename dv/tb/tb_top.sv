@@ -382,6 +382,7 @@ module tb_top
   `include "wsc_tb_tests_skew.svh"
   `include "wsc_tb_tests_ops.svh"
   `include "wsc_tb_tests_gain.svh"
+  `include "wsc_tb_tests_sing.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -473,6 +474,8 @@ module tb_top
       "sync_straddle":    test_sync_straddle();
       "skew_rotate":      test_skew_rotate();
       "gain_staged":      test_gain_staged();
+      "sing_unitary":     test_sing_unitary();
+      "sing_track":       test_sing_track();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();
