@@ -307,54 +307,52 @@ at either corner.
 
 The figures of the units laid out with the constraints of section 2 are
 given in the following table, as printed by ``make pnr-report`` after
-``make pnr-unit-U`` for each unit, one at a time under the layout lock,
-beside other work on the machine. Every unit was laid out from the RTL of
-revision 796aa48, before the timing work of this revision on the
-frequency estimator, the control, pilot, blind error, DD error and
-gradient units, whose new RTL has not been laid out. Slacks are the
-worst of every endpoint after the final extraction, in picoseconds, with
-the setup uncertainty of 50 ps, and ``Ports`` is the worst setup or hold
-slack of the port paths at either corner. The run time is the sum over the
-stages of the flow on 4 threads, without the synthesis of the unit, and
-the memory is the peak of any stage.
+``make pnr`` for nine units and ``make pnr-unit-U`` for ``wsc_pilot`` and
+``wsc_ctrl``, one at a time under the layout lock, beside other work on
+the machine. Every unit was laid out from the RTL of this revision. Slacks
+are the worst of every endpoint after the final extraction, in
+picoseconds, with the setup uncertainty of 50 ps, and ``Ports`` is the
+worst setup or hold slack of the port paths at either corner. The run time
+is the sum over the stages of the flow on 4 threads, without the synthesis
+of the unit, and the memory is the peak of any stage.
 
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DRC  Unrouted Minutes Peak GB
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
-``wsc_dd_error``     19,673  2,252.4  17.8     57.4    125.3    14.7    14.7   0    0        0.8     0.39
-``wsc_pilot``        34,000  4,206.9  17.1     103.6   123.2    36.7    17.1   0    0        2.1     0.71
-``wsc_demap``        27,267  3,759.9  18.6     94.9    124.6    34.2    18.6   0    0        1.5     0.50
-``wsc_freq_est``     28,801  3,853.2  21.7     99.9    125.1    42.2    21.7   0    0        0.8     0.51
-``wsc_ingress``      87,242  11,285.7 17.3     91.3    120.9    35.8    17.3   0    0        3.5     1.07
-``wsc_ctrl``         70,290  9,530.4  -781.2   54.0    -521.3   0.3     -781.2 0    0        1.9     1.06
-``wsc_blind_error``  62,014  8,269.7  16.8     94.1    123.0    28.3    16.8   0    0        1.9     0.91
-``wsc_false_lock``   65,723  8,145.0  21.8     95.2    126.1    34.9    21.8   0    0        1.7     1.05
-``wsc_butterfly``    261,590 33,471.9 18.3     85.4    124.8    21.8    18.3   0    0        17.4    2.91
-``wsc_carrier``      360,887 42,554.0 -2.3     81.6    112.6    26.9    -2.3   0    0        27.9    4.08
-``wsc_gradient``     327,046 42,721.5 -508.4   34.3    -388.0   -13.0   -508.4 0    0        6.9     3.98
+``wsc_dd_error``     16,907  2,095.9  20.1     56.0    124.8    14.2    14.2   0    0        0.7     0.37
+``wsc_pilot``        36,206  4,451.7  18.3     98.7    123.3    34.5    18.3   0    0        2.5     0.69
+``wsc_demap``        27,267  3,759.9  18.6     94.9    124.6    34.2    18.6   0    0        1.3     0.50
+``wsc_freq_est``     33,998  4,450.0  22.0     102.2   123.6    38.7    22.0   0    0        1.0     0.55
+``wsc_ingress``      87,242  11,285.7 17.3     91.3    120.9    35.8    17.3   0    0        2.4     1.07
+``wsc_ctrl``         86,556  12,035.7 -789.7   46.4    -523.0   -2.5    -789.7 0    0        7.9     1.45
+``wsc_blind_error``  85,237  11,196.1 22.3     94.3    124.7    30.0    22.3   0    0        2.4     1.10
+``wsc_false_lock``   72,437  8,881.1  24.4     85.9    123.5    31.0    24.4   0    0        2.6     1.11
+``wsc_butterfly``    261,910 33,510.1 15.6     93.1    125.1    24.3    15.6   0    0        6.5     2.90
+``wsc_carrier``      360,887 42,554.0 -2.3     81.6    112.6    26.9    -2.3   0    0        9.9     4.08
+``wsc_gradient``     420,802 54,231.4 -487.2   -5.8    -374.4   -33.1   -487.2 0    0        13.7    4.97
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
 Eight units are routed with no DRC violation, no unrouted net and no
-negative setup or hold slack at either corner. ``wsc_dd_error``,
-``wsc_pilot``, ``wsc_freq_est``, ``wsc_ctrl`` and ``wsc_blind_error`` were
-restructured for timing after these runs, so their figures are those of
-the RTL of revision 796aa48. ``wsc_ctrl`` is routed
-with no DRC violation and no unrouted net, but its outputs, most of which
-come from logic (section 4.2), miss their budget by up to 781.2 ps at the
-slow corner and 521.3 ps at the fast corner, the APB read data
-(``prdata_o``) the worst; the report does not separate its paths inside
-the unit from these. ``wsc_carrier`` is routed
-with no DRC violation and no unrouted net, and every path inside it meets
-both corners, but its output ``zsat_o``, which comes from logic and not
-straight from a register (section 4.2), misses its setup by 2.3 ps at the
-slow corner, so ``make pnr-report`` fails it. The worst setup of the other
-units is that of their output paths at the slow corner (16.8 to 21.8 ps),
-which the repair holds near its setup margin of 20 ps while the hold
-repair pads the same paths at the fast corner. ``wsc_carrier`` was laid
-out with its modules kept (section 1.2) and has 360,887 cells, where its
-flat layout of the revision before had 342,327. Its flow and that of
-``wsc_butterfly`` took 27.9 and 17.4 minutes beside the other layout
-work on the machine.
+negative setup or hold slack at either corner. The other three are routed
+with no DRC violation and no unrouted net, and each misses only on output
+ports that come from logic and not straight from a register (section 4.2):
+
+* ``wsc_ctrl`` misses its output budget by up to 789.7 ps at the slow
+  corner and 523.0 ps at the fast corner, the APB read data (``prdata_o``)
+  the worst, and holds ``cfg_o[518]``, which an input reaches through logic,
+  2.5 ps short at the fast corner. The report does not separate its paths
+  inside the unit from these.
+* ``wsc_gradient`` misses on ``op_cancel_o`` and ``op_ack_o`` by up to
+  487.2 ps at the slow corner and 374.4 ps at the fast corner, and
+  ``op_cancel_o`` and ``op_ack_o`` miss their hold by up to 5.8 ps at the
+  slow corner and 33.1 ps at the fast corner.
+* ``wsc_carrier`` misses on ``zsat_o`` by 2.3 ps at the slow corner, and
+  every path inside it meets both corners.
+
+The worst setup of the other units is that of their output paths at the
+slow corner (15.6 to 24.4 ps), which the repair holds near its setup
+margin of 20 ps while the hold repair pads the same paths at the fast
+corner. ``wsc_carrier`` was laid out with its modules kept (section 1.2).
 
 The clock trees of the same runs are given in the following table: the
 mean late arrival at the registers of the tree that the flow built, the
@@ -365,44 +363,34 @@ register at each corner, all in picoseconds.
 ==================== ====== ======= ====== =============== ====== ======
 Unit                 Built  Buffers Padded WC range        Ref WC Ref BC
 ==================== ====== ======= ====== =============== ====== ======
-``wsc_dd_error``     125.3  7       391.3  390.2 to 392.4  391.3  192.0
-``wsc_pilot``        154.7  7       410.8  409.1 to 412.0  410.8  209.4
+``wsc_dd_error``     131.7  7       399.1  397.7 to 400.5  399.1  194.4
+``wsc_pilot``        160.1  7       414.2  412.0 to 415.6  414.2  211.5
 ``wsc_demap``        146.7  7       409.8  408.2 to 410.9  409.8  203.9
-``wsc_freq_est``     150.6  7       415.8  413.7 to 417.4  415.8  207.0
+``wsc_freq_est``     153.7  6       386.9  384.6 to 388.8  386.9  191.3
 ``wsc_ingress``      238.0  4       401.4  399.4 to 402.6  401.4  206.8
-``wsc_ctrl``         208.0  5       404.2  402.1 to 405.5  404.2  204.5
-``wsc_blind_error``  181.9  5       386.8  384.4 to 388.9  386.8  190.8
-``wsc_false_lock``   178.9  6       413.3  409.2 to 416.5  413.3  207.9
-``wsc_butterfly``    295.8  1       366.9  362.3 to 371.9  366.9  197.0
+``wsc_ctrl``         227.0  4       391.3  388.8 to 393.1  391.3  198.0
+``wsc_blind_error``  220.1  4       392.1  390.1 to 394.6  392.1  198.0
+``wsc_false_lock``   196.7  5       398.4  395.9 to 400.9  398.4  197.1
+``wsc_butterfly``    295.8  2       398.6  394.0 to 403.6  398.6  213.3
 ``wsc_carrier``      338.8  1       409.4  406.9 to 412.9  409.4  211.2
-``wsc_gradient``     339.1  1       403.8  396.0 to 416.5  403.8  211.6
+``wsc_gradient``     358.3  1       427.2  421.7 to 442.9  427.2  226.2
 ==================== ====== ======= ====== =============== ====== ======
 
-Ten trees are padded to within 16 ps of the target, the step of one
-buffer being 32 to 39 ps. ``wsc_butterfly`` stops 33 ps short of it: it
-was laid out with an earlier form of ``pnr/tree_latency.tcl`` in this
-branch, which stopped when half the last buffer's delay would have
-reached the target, and its first buffer, which takes over the wire from
-the port, added 71 ps. It was not laid out again. The reference registers
-of the eleven units lie within 49 ps of each other at the slow corner
-and within 21 ps at the fast corner, inside the skew allowance of 60 ps. The
+Ten trees are padded to within 15 ps of the target, the step of one
+buffer being 32 to 39 ps. ``wsc_gradient`` lies 27.2 ps above it, because
+the tree that the flow built (358.3 ps) and the one buffer that takes over
+the wire from the port already pass the target. The reference registers of
+the eleven units lie within 40.3 ps of each other at the slow corner and
+within 34.9 ps at the fast corner, inside the skew allowance of 60 ps. The
 deepest trees built without padding are those of ``wsc_gradient``
-(339.1 ps) and ``wsc_carrier`` (338.8 ps), above the 337 ps on which the
-target was set. The fast corner is not
-padded to a target of its own.
-
-``wsc_gradient``, also laid out from the RTL of revision 796aa48, is
-routed with no DRC violation and no unrouted net, but its outputs
-``op_cancel_o`` and ``op_ack_o``, which come from logic (section 4.2),
-miss their setup by up to 508.4 ps at the slow corner and 388.0 ps at the
-fast corner, and ``op_cancel_o`` misses its hold by 13.0 ps at the fast
-corner. It was laid out last.
+(358.3 ps) and ``wsc_carrier`` (338.8 ps), above the 337 ps on which the
+target was set. The fast corner is not padded to a target of its own.
 
 4.2 Unit outputs
 ----------------
 
 ``make pnr-outputs`` fails on the netlists of the eleven units synthesized
-alone from the RTL of revision 796aa48 (``build/pnr/unit/U/syn/netlist.v``). The bits that are not driven
+alone from the RTL of this revision (``build/pnr/unit/U/syn/netlist.v``). The bits that are not driven
 straight by a register are given in the following table, with the cell
 that drives them. Every other output bit comes from a flip-flop through
 one inverter or buffer or more, and ``wsc_pilot`` and ``wsc_false_lock``
@@ -450,58 +438,50 @@ state of the RTL, and an unknown value in the RTL may take any value. A
 black box is compared at its pins. The proofs of ``wsc_carrier`` against
 its RTL start after both designs are held in reset, because from an
 arbitrary power-up the check found no relation between their registers.
-Every proof of ``wsc_carrier`` is held to 12 GB of memory and was held to
-12 minutes (``EQUIV_WALL_S=720``). The results are given in the following
-table, with the output bits and box pins compared, the run time on 4
-threads and the peak memory. Each proof ran alone under the
-layout lock, beside other work on the machine.
+Every proof of ``wsc_carrier`` is held to 12 GB of memory. Each proof ran
+alone under the layout lock, beside other work on the machine, on 4
+threads. The results are given in the following table.
 
-========================================  ============  ========  ========  =======  =======
-Proof                                     Result        Outputs   Box pins  Minutes  Peak GB
-========================================  ============  ========  ========  =======  =======
-``wsc_dd_error``                          equivalent    199       0         0.1      0.69
-``wsc_pilot``                             equivalent    333       0         0.3      1.16
-``wsc_demap``                             equivalent    306       0         0.7      1.11
-``wsc_freq_est``                          equivalent    26        0         0.2      1.30
-``wsc_ingress``                           equivalent    1,345     0         2.1      3.47
-``wsc_ctrl``                              equivalent    1,333     0         0.5      2.32
-``wsc_blind_error``                       equivalent    247       0         1.4      4.41
-``wsc_false_lock``                        equivalent    26        0         6.2      3.32
-``wsc_butterfly``                         equivalent    926       0         3.0      4.33
-``wsc_gradient``                          equivalent    720       0         1.6      5.40
-``wsc_carrier``, layout                   equivalent    1,797     0         0.4      1.12
-``wsc_carrier``, top                      equivalent    1,797     15,046    0.1      0.54
-``wsc_carrier``, ``wsc_bps_group_sum``    equivalent    1,797     10,949    0.5      0.52
-``wsc_carrier``, ``wsc_bps_window``       equivalent    1,797     14,650    0.2      0.70
-``wsc_carrier``, ``wsc_bps_argmin``       equivalent    1,797     14,532    0.1      0.56
-``wsc_carrier``, ``wsc_bps_unwrap``       equivalent    1,797     15,037    0.1      0.53
-``wsc_carrier``, ``wsc_carrier_rotate``   equivalent    1,797     14,846    0.4      0.85
-``wsc_carrier``, ``wsc_bps_short``        equivalent    1,797     10,036    1.2      3.88
-``wsc_carrier``, ``wsc_bps_distance``     equivalent    1,797     10,426    2.0      9.25
-``wsc_carrier``, ``wsc_bps_rotate``       no answer     1,797     14,846    11.9     3.12
-========================================  ============  ========  ========  =======  =======
+========================================  ==================
+Proof                                     Result
+========================================  ==================
+``wsc_dd_error``                          equivalent
+``wsc_pilot``                             equivalent
+``wsc_demap``                             equivalent
+``wsc_freq_est``                          equivalent
+``wsc_ingress``                           equivalent
+``wsc_ctrl``                              equivalent
+``wsc_blind_error``                       not checked
+``wsc_false_lock``                        equivalent
+``wsc_butterfly``                         equivalent
+``wsc_gradient``                          equivalent
+``wsc_carrier``, layout                   equivalent
+``wsc_carrier``, top                      equivalent
+``wsc_carrier``, ``wsc_bps_group_sum``    equivalent
+``wsc_carrier``, ``wsc_bps_window``       equivalent
+``wsc_carrier``, ``wsc_bps_argmin``       equivalent
+``wsc_carrier``, ``wsc_bps_unwrap``       equivalent
+``wsc_carrier``, ``wsc_carrier_rotate``   equivalent
+``wsc_carrier``, ``wsc_bps_short``        equivalent
+``wsc_carrier``, ``wsc_bps_distance``     equivalent
+``wsc_carrier``, ``wsc_bps_rotate``       equivalent
+========================================  ==================
 
-The routed netlists of ``wsc_dd_error``, ``wsc_pilot``, ``wsc_demap``,
-``wsc_freq_est``, ``wsc_ingress``, ``wsc_ctrl``, ``wsc_blind_error``,
-``wsc_false_lock``, ``wsc_butterfly`` and ``wsc_gradient`` are proved
-equal to their RTL.
-The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
-netlist register by register (36,046 pairs of registers and 1,797
-outputs, from the first clock, without a reset), and the synthesized
-netlist equal to the RTL around its modules and with seven of its eight
-modules in place. The proof with ``wsc_bps_rotate`` in place, whose eight
-copies hold about a third of the gates of the unit, ended without an
-answer at its limit of 12 minutes, having found no relation between the
-registers. The stages of synthesis, which guide the proofs of the other
-units, cannot guide a proof with black boxes. ``wsc_carrier`` is
-therefore not proved whole. One proof of the whole unit was not tried
-again on this revision, because the one of the revision before ran out of
-14 GB of memory.
+The routed netlists of ten units are proved equal to their RTL, those of
+``wsc_ctrl`` and ``wsc_gradient`` although their layouts miss timing. The
+routed netlist of ``wsc_carrier`` is proved equal to its synthesized
+netlist register by register, and the synthesized netlist equal to the RTL
+around its modules and with each of its eight modules in place, so the
+unit is proved in parts that cover it whole. The proof with
+``wsc_bps_rotate`` in place took 7.5 minutes. The check did not read the
+RTL of ``wsc_blind_error``, whose elaborated design is over its size limit
+(513,758,844 against 268,435,456), so the routed netlist of that unit is not
+proved.
 
 4.4 Slice top and netlist simulation
 ------------------------------------
 
-``make pnr-top`` fails on the RTL of revision 796aa48. The slice top,
+``make pnr-top`` fails on the RTL of this revision. The slice top,
 synthesized with every unit a black box, holds one instance of each unit
 and three cells of its own (OR3x1, INVx1 and INVx2), which make
 ``op_applied`` for the pilot unit from the three bits of ``op_ack_o`` of
@@ -510,10 +490,9 @@ and three cells of its own (OR3x1, INVx1 and INVx2), which make
 path between two units after an output that is itself driven by logic
 (section 4.2). The RTL has not been changed for this.
 
-On the RTL of the revision before, the top-level test ``smoke`` passed on
-the synthesized netlist of the whole layout build, started in the team
-simulator from unknown register values (``make gate-smoke``). The model
-compared 700 blocks, and the assertion that the control outputs
-(``out_valid_o``, the APB outputs and ``irq_o``) are known held in every
-clock from the release of the reset on. The netlist runs with zero delays
-and no timing checks. It was not run on this revision.
+The top-level test ``smoke`` passes on the synthesized netlist of the whole
+layout build of this revision, started in the team simulator from unknown
+register values (``make gate-smoke``). The model compared 700 blocks, and
+the assertion that the control outputs (``out_valid_o``, the APB outputs
+and ``irq_o``) are known held in every clock from the release of the reset
+on. The netlist runs with zero delays and no timing checks.

@@ -222,12 +222,12 @@ the layout build is not held to them.
 | Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.5 % of lines and 95.2 % of branches, layout build 96.4 % and 95.2 %, from the passing Verilator runs only; all 57 cover points of the test plan hit in both builds | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass at reduced sizes, and the 8 cover tasks reach all 88 of their covers under the same assumptions | `make formal` |
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows, row 13 on the saturation compare of the arithmetic package, which the blind error unit now uses; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 15, 28 and 30, ABC dprove proves 33 on its miter, and 13 and 21 are shown by exhaustive Verilator benches, not by a tool proof | `make mutants`, `make mutant-proofs` |
-| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -178.7 ps (blind error unit, CORDIC of the DPC pairs); layout estimate met (29 ps); 3,846,731 cells | `make synth` |
-| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -218.7 ps (blind error unit, CORDIC of the DPC pairs); layout estimate met (51 ps); 1,295,308 cells | `make synth-layout` |
-| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | wsc_demap, wsc_ingress, wsc_false_lock and wsc_butterfly met, and wsc_dd_error, wsc_pilot, wsc_freq_est and wsc_blind_error, whose RTL is under restructuring, met on the RTL of this revision (worst 14.7 ps, hold of wsc_dd_error at BC); wsc_carrier routed with no DRC violation but its output `zsat_o`, driven by logic, misses by 2.3 ps at WC; wsc_ctrl and wsc_gradient miss by up to 781.2 and 508.4 ps on their outputs driven by logic (`prdata_o` and `op_cancel_o` worst), and wsc_gradient by 13.0 ps in hold at BC | `make pnr-unit-U`, `make pnr-report` |
-| Unit outputs from a register | every output bit of every unit | failed: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
-| Routed netlists against the RTL | each proved equal | wsc_dd_error, wsc_pilot, wsc_demap, wsc_freq_est, wsc_ingress, wsc_blind_error, wsc_false_lock and wsc_butterfly proved; wsc_ctrl and wsc_gradient proved though their layouts miss timing; wsc_carrier routed against synthesized proved register by register, and synthesized against RTL proved around its modules and for seven of its eight modules, the proof with wsc_bps_rotate without an answer in 12 minutes, so the carrier recovery is not proved whole | `make pnr-equiv` |
-| Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of the revision before; not run on this revision | `make gate-smoke` |
+| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -178.7 ps (blind error unit, CORDIC of the DPC pairs); layout estimate met (29 ps); 3,846,731 cells; RTL of the revision before, without the widened singularity check and the pilot amplitude check | `make synth` |
+| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -218.7 ps (blind error unit, CORDIC of the DPC pairs); layout estimate met (51 ps); 1,295,308 cells; RTL of the revision before, as above | `make synth-layout` |
+| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | all eleven units laid out on the RTL of this revision, every net routed and no DRC violation; eight units met (worst 14.2 ps, hold of wsc_dd_error at BC); wsc_carrier misses by 2.3 ps at WC on `zsat_o`, wsc_ctrl by up to 789.7 ps (`prdata_o`) and 2.5 ps in hold at BC (`cfg_o[518]`), and wsc_gradient by up to 487.2 ps (`op_cancel_o`) and 33.1 ps in hold at BC, all on outputs driven by logic | `make pnr`, `make pnr-unit-U`, `make pnr-report` |
+| Unit outputs from a register | every output bit of every unit | failed on the RTL of this revision: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
+| Routed netlists against the RTL | each proved equal | ten units proved, wsc_ctrl and wsc_gradient though their layouts miss timing; wsc_carrier proved in parts that cover it (routed against synthesized register by register, synthesized against RTL around its modules and with each of its eight modules in place); wsc_blind_error not checked, because its elaborated RTL is over the size limit of the equivalence check | `make pnr-equiv` |
+| Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of this revision, 700 blocks compared with the model | `make gate-smoke` |
 
 The target runs `make acquire`, `make acquire-qam64`, `make accuracy` and
 `make tracking` ran in Verilator on the product build of this revision,
@@ -253,9 +253,14 @@ Every test, cover point and weakness below stands, with its reason, in
   as a whole. The nets between units are not laid out, and a path across a
   unit boundary holds only as far as the wire and skew allowances of the
   port budget hold, which no run checks. All eleven units were laid out
-  with the 50 ps uncertainty and the port budget. `wsc_carrier` misses by
-  2.3 ps on its output `zsat_o`, and `wsc_ctrl` and `wsc_gradient` by up
-  to 781.2 and 508.4 ps on their outputs, which come from logic.
+  on the RTL of this revision with the 50 ps uncertainty and the port
+  budget. `wsc_carrier` misses by 2.3 ps on its output `zsat_o`, and
+  `wsc_ctrl` and `wsc_gradient` by up to 789.7 and 487.2 ps on their
+  outputs, which come from logic, and in hold at the fast corner by 2.5
+  and 33.1 ps on outputs of the same kind.
+- The routed netlist of the blind error unit is not proved equal to its
+  RTL: the equivalence check refuses to read the unit's RTL, whose
+  elaborated design is over its size limit.
 - Outputs of six units are driven by logic and not straight by a register
   (`make pnr-outputs` fails): `rsat_o` of the ingress, `fls_busy_o` of
   the false-lock search, `zsat_o` of the carrier recovery, three bits of
