@@ -1278,11 +1278,11 @@ latency, S = 16                                34 clocks on every block         
 latency, S = 4                                 37 clocks on every block              ``make test``
 butterfly output to coefficient in use         15 (CMA, CMA-QAM), 16 (DPC),          ``make test``
                                                16 (MDDA) clocks
-acquisition of 16-QAM, 100 channels            100 of 100 within 50,000 symbols,     ``make acquire``
-                                               mean 29,304 symbols
-required SNR against the double-precision      QPSK 0.04 dB, 16-QAM 0.12 dB          ``make accuracy``
+acquisition of 16-QAM, 100 channels            98 of 100 within 50,000 symbols,      ``make acquire``
+                                               mean 29,322 symbols
+required SNR against the double-precision      QPSK 0.04 dB, 16-QAM 0.06 dB          ``make accuracy``
 model, dfT = 2e-4
-tracking penalty, 500 krad/s, 16-QAM           0.17 dB                               ``make tracking``
+tracking penalty, 500 krad/s, 16-QAM           0.16 dB                               ``make tracking``
 cycle slips at dfT = 1e-3, QPSK                S = 16: 9 slips corrected in 32       ``make test``
                                                frames, BER 7.2e-3, S = 4: 5
                                                slips, BER 4.2e-3
@@ -1343,11 +1343,10 @@ symbol, lie within them too. The known-issues list keeps these tests until
 they pass in Verilator as well.
 
 The acquisition, accuracy and tracking figures above were measured on the
-RTL before the in-band tap monitor and before the leakage took the
-out-of-band mode alone, and ``make accuracy`` and ``make tracking`` were not
-run on this revision (``make acquire`` is given below). The double-precision model with
-the same leakage is given in section 14.1 of the microarchitecture (``make
-leak-sweep`` and ``make leak-sweep-qam64``).
+RTL of this revision, with the pilot amplitude check and the widened
+singularity check. The double-precision model with the same leakage is
+given in section 14.1 of the microarchitecture (``make leak-sweep`` and
+``make leak-sweep-qam64``).
 
 With the leakage of the out-of-band mode, these top-level tests were run in
 Verilator on both builds: acquire_easy, monitors, monitors_dgd, the dpc
@@ -1362,11 +1361,11 @@ centre-tap ratio in SEQ_TRACK of the layout runs is 0.885 (monitors). Of
 these tests, the team simulator ran the layout build's acquire_easy,
 dpc_phase_wrong, phase_alarm (both), acquire_qam64 and skew_shift and the
 adapt loop_timing and random tests, with the same outcomes, and nothing
-else of the product build or of ``make test``. ``make acquire`` tracks 98
-of 100 16-QAM channels within 50,000 symbols on the product build in
-Verilator (mean 29,353 symbols, least centre-tap ratio 0.949), the
-requirement's floor, and ``make acquire-qam64`` 42 of 100 64-QAM channels
-(a known weakness, no figure is specified).
+else of the product build or of ``make test``. On that RTL ``make
+acquire`` tracked 98 of 100 16-QAM channels within 50,000 symbols on the
+product build in Verilator (mean 29,353 symbols), and ``make
+acquire-qam64`` 42 of 100 64-QAM channels (a known weakness, no figure is
+specified).
 
 With the reset leakage the start of 15 degrees that dpc_false_caught used
 before no longer held the false lock in the layout build. The test was run
@@ -1400,10 +1399,13 @@ therefore shortens the hold without moving the phase at which it is held.
 The hold of this marginal false lock rests on the seed, which is listed as
 a known weakness.
 
-The target runs ran once each on the RTL of the revision before, in
-Verilator on the product build, and not in the team simulator or on the
-layout build. The slice reached SEQ_TRACK at every SNR point of ``make
-accuracy`` and ``make tracking``. The tests that fail for a known reason are listed, each
+The target runs ran once each on the RTL of this revision, in Verilator
+on the product build, and not in the team simulator or on the layout
+build. The slice reached SEQ_TRACK at every SNR point of ``make accuracy``
+and ``make tracking``. The two channels that ``make acquire`` misses
+(channels 5 and 36, offsets of -71 and 181 MHz) were still in SEQ_HUNT at
+50,000 symbols, and the least centre-tap ratio in SEQ_TRACK of the 98
+others is 0.949. The tests that fail for a known reason are listed, each
 with its reason, in ``dv/tests/known_issues.list``.
 
 6 Coverage

@@ -212,10 +212,10 @@ the layout build is not held to them.
 | Bit-exactness against the fixed-point model | every symbol and LLR | every output bit of every clock of every passing test | `make test` |
 | Centre-tap matrix in tracking | never near singular | 8 \|det\|^2 above the product of the row powers in every clock of SEQ_TRACK of every top-level test and target run, except after the software loads of sets off the centre tap in `load_offcentre` and `los_loads`; least ratio 0.93 in `make tracking` | `make test`, `make tracking` |
 | Format switch at the first symbol of the named frame | exact | every lane 0 to S-1, QPSK, 16-QAM and 64-QAM, with gaps and LOS before and across the target (`format_target`, `format_outage`, `format_tracking`, `commit_lock`, `commit_los`); a next-boundary commit pending over a loss lands at the first boundary that the pilots confirm after it (`commit_boundary`), so frames that the far end sent in the new format during the loss are demapped in the old one (known issue) | `make test` |
-| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 98 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,353 symbols; the misses (channels 5 and 36, offsets of -71 and 181 MHz) were still hunting at 50,000 symbols with the frequency word off; least centre-tap ratio in SEQ_TRACK 0.949; product build, Verilator (99 of 100 with the former leakage of 2^-13 of every accumulator) | `make acquire` |
-| Acquisition of 64-QAM at its BER 1e-3 SNR, 100 channels | none specified | 42 of 100, mean 32,629 symbols; of the misses 19 were still hunting at 50,000 symbols, 25 reached SEQ_TRACK with no bit counted and 14 with a BER of 1.6e-2 to 4.9e-2 over two frames; the double-precision model acquires 74 of 100 on its own channels (`make leak-sweep-qam64`); product build, Verilator (0 of the first 19 with the former leakage) | `make acquire-qam64` |
-| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.37 dB against 10.31 dB (0.06 dB), 16-QAM 17.81 dB against 17.74 dB (0.07 dB), product build, former leakage of 2^-13 of every accumulator, not run with the present leakage | `make accuracy` |
-| Tracking penalty of a 500 krad/s rotation of the state of polarization on the Poincare sphere (250 krad/s of the Jones rotation angle), 16-QAM | at most 0.5 dB | 0.12 dB (17.14 dB still, 17.26 dB rotating), product build, former leakage of 2^-13 of every accumulator, not run with the present leakage | `make tracking` |
+| Acquisition of 16-QAM at the BER 1e-3 SNR, 100 channels | 98 of 100 within 50,000 symbols | 98 of 100 (example matrix and 99 random unitary channels, PDL up to 3 dB, offsets up to 200 MHz), mean 29,322 symbols; the misses (channels 5 and 36, offsets of -71 and 181 MHz) were still hunting at 50,000 symbols; least centre-tap ratio in SEQ_TRACK 0.949; product build, Verilator | `make acquire` |
+| Acquisition of 64-QAM at its BER 1e-3 SNR, 100 channels | none specified | 42 of 100, mean 32,629 symbols; of the misses 19 were still hunting at 50,000 symbols, 25 reached SEQ_TRACK with no bit counted and 14 with a BER of 1.6e-2 to 4.9e-2 over two frames; the double-precision model acquires 74 of 100 on its own channels (`make leak-sweep-qam64`); product build, Verilator, RTL before the pilot amplitude check, not run on this revision | `make acquire-qam64` |
+| Required SNR against the double-precision model, dfT = 2e-4 | within 0.3 dB | QPSK 10.35 dB against 10.31 dB (0.04 dB), 16-QAM 17.76 dB against 17.70 dB (0.06 dB), product build, Verilator | `make accuracy` |
+| Tracking penalty of a 500 krad/s rotation of the state of polarization on the Poincare sphere (250 krad/s of the Jones rotation angle), 16-QAM | at most 0.5 dB | 0.16 dB (17.14 dB still, 17.30 dB rotating; double-precision model 17.09 and 17.22 dB), product build, Verilator | `make tracking` |
 | BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM in both builds in Verilator with the present leakage (layout 3.25e-3 against the bound 3.43e-3, product 3.31e-3 against 3.96e-3) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | `acq_slips` passes in both builds | `make test` |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | PDL and DGD from the in-band response within the derived bounds in `monitors` and `monitors_dgd`, whose bounds carry a gradient-noise term added after the first measurement; every channel point of `make monitors-long` not run | `make test` |
@@ -229,9 +229,9 @@ the layout build is not held to them.
 | Routed netlists against the RTL | each proved equal | ten units proved, wsc_ctrl and wsc_gradient though their layouts miss timing; wsc_carrier proved in parts that cover it (routed against synthesized register by register, synthesized against RTL around its modules and with each of its eight modules in place); wsc_blind_error not checked, because its elaborated RTL is over the size limit of the equivalence check | `make pnr-equiv` |
 | Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of this revision, 700 blocks compared with the model | `make gate-smoke` |
 
-The target runs `make acquire`, `make acquire-qam64`, `make accuracy` and
-`make tracking` ran in Verilator on the product build of this revision,
-each once. The adders and carry-save sums of the butterfly, the ingress and
+The target runs `make acquire`, `make accuracy` and `make tracking` ran in
+Verilator on the product build of this revision, each once, and
+`make acquire-qam64` on the revision before. The adders and carry-save sums of the butterfly, the ingress and
 the carrier recovery now come from one package (`rtl/pkg/wsc_arith_pkg.sv`),
 and each rewritten module was proved equal to its former version by a
 SAT-based equivalence check (the derotator by its functions), outside the
