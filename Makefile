@@ -352,7 +352,8 @@ phase-alarm: $(TARGET_BIN)
 monitors-long: $(BUILD)/vl/top-layout/Vtb_top $(BUILD)/vl/top-product/Vtb_top
 	@mkdir -p $(BUILD)/targets
 	status=0; for build in layout product; do for test in monitors monitors_dgd; do \
-	  $(BUILD)/vl/top-$$build/Vtb_top +TEST=$$test +SEED=1 +MON_FULL=1 \
+	  $(BUILD)/vl/top-$$build/Vtb_top +TEST=$$test +SEED=1 +MON_FULL=1 $(TARGET_CYCLES) \
+	    +verilator+coverage+file+$(BUILD)/targets/$${test}_long_$$build.dat \
 	    > $(BUILD)/targets/$${test}_long_$$build.log 2>&1 || status=1; \
 	  grep -E "reads|SNR of|TEST (PASSED|FAILED)" $(BUILD)/targets/$${test}_long_$$build.log; \
 	done; done; exit $$status

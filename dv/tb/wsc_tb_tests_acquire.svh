@@ -397,36 +397,48 @@
   // monitors
   // ===========================================================================
 
-  // Expected readings of the monitor accuracy section in hundredths of a dB
-  // and thousandths of a symbol, [build][format][X/Y, 45 degrees][PDL dB]
-  // and [build][quarter symbol], T = 7 first
-  localparam int PDL_LOW[2][3][2][4] = '{'{'{'{0, 0, 54, 118}, '{0, 12, 67, 138}},
-                                           '{'{0, 37, 123, 211}, '{0, 49, 139, 229}},
-                                           '{'{0, 58, 152, 245}, '{0, 71, 165, 259}}},
-                                        '{'{'{0, 0, 38, 103}, '{0, 13, 64, 134}},
-                                           '{'{0, 30, 117, 204}, '{0, 45, 134, 222}},
-                                           '{'{0, 55, 149, 241}, '{0, 68, 160, 253}}}};
-  localparam int PDL_HIGH[2][3][2][4] = '{'{'{'{140, 198, 287, 376}, '{130, 191, 273, 356}},
-                                            '{'{72, 160, 262, 364}, '{62, 151, 250, 349}},
-                                            '{'{44, 140, 244, 349}, '{34, 131, 233, 337}}},
-                                         '{'{'{182, 250, 332, 418}, '{172, 216, 304, 387}},
-                                            '{'{93, 176, 280, 383}, '{83, 160, 262, 365}},
-                                            '{'{54, 149, 253, 359}, '{44, 135, 239, 344}}}};
-  localparam int DGD_LOW[2][5] = '{'{0, 64, 251, 459, 713}, '{0, 60, 271, 516, 755}};
-  localparam int DGD_HIGH[2][5] = '{'{154, 384, 629, 881, 1149}, '{309, 537, 880, 958, 1214}};
-  localparam real SNR_EXPECTED[3] = '{10.16, 16.53, 22.43};
-  localparam real SNR_BOUND = 0.40;
+  // Bounds of the monitor accuracy section, [build] with T = 7 first. PDL
+  // and DGD bound the mean of MON_EVALUATIONS consecutive evaluations that
+  // start MON_TRACK_FRAMES frames into tracking, in hundredths of a dB and
+  // thousandths of a symbol, [format][Y axis, 45 degrees][PDL dB] and
+  // [quarter symbol]. SNR gives the expected value and the bound of a single
+  // reading of the reset SNR_WINDOW in hundredths of a dB, [format].
+  localparam int unsigned MON_EVALUATIONS = 16;
+  localparam int unsigned MON_TRACK_FRAMES = 8;
+  localparam int PDL_LOW[2][3][2][4] = '{'{'{'{34, 57, 111, 174}, '{45, 67, 125, 192}},
+                                           '{'{8, 62, 149, 235}, '{18, 74, 162, 250}},
+                                           '{'{0, 71, 167, 261}, '{7, 81, 175, 269}}},
+                                        '{'{'{50, 67, 114, 172}, '{59, 76, 124, 185}},
+                                           '{'{15, 62, 142, 227}, '{25, 72, 156, 244}},
+                                           '{'{1, 71, 166, 260}, '{11, 79, 170, 264}}}};
+  localparam int PDL_HIGH[2][3][2][4] = '{'{'{'{126, 164, 233, 309}, '{116, 157, 232, 314}},
+                                            '{'{67, 137, 233, 328}, '{56, 130, 229, 330}},
+                                            '{'{43, 131, 233, 337}, '{32, 121, 224, 329}}},
+                                         '{'{'{160, 192, 257, 328}, '{153, 182, 253, 333}},
+                                            '{'{83, 146, 238, 333}, '{72, 140, 236, 337}},
+                                            '{'{50, 135, 238, 343}, '{41, 124, 227, 331}}}};
+  localparam int DGD_LOW[2][5] = '{'{13, 158, 365, 599, 859}, '{32, 214, 421, 661, 891}};
+  localparam int DGD_HIGH[2][5] = '{'{139, 308, 554, 812, 1076}, '{285, 455, 754, 1045, 1308}};
+  localparam int SNR_EXPECTED[2][3] = '{'{1011, 1638, 2239}, '{1012, 1640, 2246}};
+  localparam int SNR_BOUND[2][3] = '{'{64, 82, 77}, '{60, 70, 68}};
+  localparam int unsigned SNR_READINGS = 4;
+  localparam int unsigned SNR_WINDOW_BLOCKS = 256;
   localparam int unsigned MON_EVAL_CLOCKS = TAP_WRITE_CLOCKS + 1;
 
-  // Mean PDL and DGD readings of four evaluations in tracking, after the
-  // full acquisition from the centre tap at the format's BER 1e-3 SNR. The
-  // channel is PDL along the Y axis or at 45 degrees, or DGD between the
-  // transmitted polarizations alone or followed by a 45-degree rotation.
+  // Sums of the PDL and DGD codes of consecutive evaluations that start
+  // MON_TRACK_FRAMES frames after the sequencer enters SEQ_TRACK, following
+  // the full acquisition from the centre tap at the format's BER 1e-3 SNR.
+  // The channel is PDL along the Y axis or at 45 degrees, or DGD between
+  // the transmitted polarizations alone or followed by a 45-degree rotation.
+  // The registers are read once per evaluation period, so each evaluation
+  // is read exactly once.
   task automatic monitor_point(input int unsigned format, input real pdl_db, input real dgd,
-                               input bit at_45, output real pdl, output real dgd_symbols);
-    link_t       link;
-    logic [31:0] data;
-    logic [31:0] status;
+                               input bit at_45, output int pdl_sum, output int dgd_sum,
+                               output string each);
+    link_t           link;
+    logic [31:0]     data;
+    logic [31:0]     status;
+    longint unsigned first;
     start_test();
     wr(REG_FORMAT, 32'(format));
     commit_next();
@@ -442,63 +454,78 @@
     wait_seq(SEQ_TRACK, 2 * ACQUIRE_SYMBOLS / S, $sformatf(
              "%s, PDL %.0f dB, DGD %.2f symbol%s", format_name(format), pdl_db, dgd,
              at_45 ? " at 45 degrees" : ""));
-    wait_blocks(2 * FRAME_BLOCKS);
-    pdl = 0.0;
-    dgd_symbols = 0.0;
-    for (int i = 0; i < 4; i++) begin
-      wait_clocks(MON_EVAL_CLOCKS);
-      rd(REG_STATUS, status);
+    wait_blocks(MON_TRACK_FRAMES * FRAME_BLOCKS);
+    pdl_sum = 0;
+    dgd_sum = 0;
+    each = "";
+    @(posedge clk);
+    first = cycle;
+    for (int i = 0; i < MON_EVALUATIONS; i++) begin
+      wait_until_clock(first + longint'(i) * MON_EVAL_CLOCKS);
       rd(REG_PDL, data);
       check(data[31] == 1'b1, "PDL not valid");
-      pdl += real'(data[7:0]) / 40.0;
+      pdl_sum += int'(data[7:0]);
+      each = {each, $sformatf(" %0d", data[7:0])};
       rd(REG_DGD, data);
       check(data[31] == 1'b1, "DGD not valid");
-      dgd_symbols += real'(data[11:0]) / 1024.0;
+      dgd_sum += int'(data[11:0]);
+      each = {each, $sformatf("/%0d", data[11:0])};
+      rd(REG_STATUS, status);
+      check((status & STATUS_SEQ_MASK) == seq_field(SEQ_TRACK),
+            "left SEQ_TRACK while the monitors were read");
     end
-    check((status & STATUS_SEQ_MASK) == seq_field(SEQ_TRACK), "left SEQ_TRACK while the monitors were read");
     link_stop();
   endtask
 
   // SNR at the BER 1e-3 point of each format with the taps held at the
   // identity, PDL and DGD of staged sets, then PDL in tracking on emulated
-  // channels, each against the expected reading of the monitor accuracy
-  // section
+  // channels, each against the monitor accuracy section
   task automatic test_monitors();
-    int unsigned centre = (T - 1) / 2;
-    int unsigned build = (T == 7) ? 0 : 1;
-    bit          full = 1'b0;
-    real         snr_db;
-    real         reading;
-    real         gains;
-    real         pdl;
-    real         dgd;
-    logic [31:0] data;
-    link_t       link;
+    int unsigned     centre = (T - 1) / 2;
+    int unsigned     build = (T == 7) ? 0 : 1;
+    bit              full = 1'b0;
+    int unsigned     readings = SNR_READINGS;
+    longint unsigned first_block;
+    real             snr_db;
+    real             reading;
+    real             gains;
+    int              pdl_sum;
+    int              dgd_sum;
+    string           each;
+    logic [31:0]     data;
+    link_t           link;
 
     void'($value$plusargs("MON_FULL=%d", full));
+    void'($value$plusargs("SNR_READINGS=%d", readings));
 
-    // SNR of each format
+    // Consecutive windows of each format at the reset SNR_WINDOW, from the
+    // third window on
     for (int unsigned format = 0; format < 3; format++) begin
+      int expected = SNR_EXPECTED[build][format];
+      int bound = SNR_BOUND[build][format];
       start_test();
       quiet_slice(format);
-      wr(REG_MON, 32'hA);
       snr_db      = snr_for_ber(format, 1.0e-3);
       link        = link_default();
       link.format = format;
       link.snr_db = snr_db;
       link_start(link);
       wsc_chan_config(link_chan, "pilots", 0.0);
-      wait_blocks(2 * 1024 + 16);
-      rd(REG_SNR, data);
-      check(data[31] == 1'b1, "SNR not valid after a full window");
-      for (int p = 0; p < 2; p++) begin
-        reading = real'(data[8*p+:8]) / 4.0;
-        note($sformatf("SNR of %s, polarization %0d: %.2f dB at Es/N0 %.2f dB, expected %.2f +- %.2f dB",
-                       format_name(format), p, reading, snr_db, SNR_EXPECTED[format], SNR_BOUND));
-        check(reading >= SNR_EXPECTED[format] - SNR_BOUND
-              && reading <= SNR_EXPECTED[format] + SNR_BOUND, $sformatf(
-              "SNR %.2f dB of %s polarization %0d outside its accuracy", reading,
-              format_name(format), p));
+      wait_blocks(2 * SNR_WINDOW_BLOCKS + 64);
+      first_block = u_src.blocks_sent;
+      for (int i = 0; i < readings; i++) begin
+        while (u_src.blocks_sent < first_block + longint'(i) * SNR_WINDOW_BLOCKS) @(negedge clk);
+        rd(REG_SNR, data);
+        check(data[31] == 1'b1, "SNR not valid after two windows");
+        for (int p = 0; p < 2; p++) begin
+          int hundredths = 25 * int'(data[8*p+:8]);
+          note($sformatf("SNR of %s, polarization %0d, window %0d: %.2f dB at Es/N0 %.2f dB, expected %.2f +- %.2f dB",
+                         format_name(format), p, i, real'(hundredths) / 100.0, snr_db,
+                         real'(expected) / 100.0, real'(bound) / 100.0));
+          check(hundredths >= expected - bound && hundredths <= expected + bound, $sformatf(
+                "SNR %.2f dB of %s polarization %0d outside its accuracy", real'(hundredths) / 100.0,
+                format_name(format), p));
+        end
       end
       // Identity taps read the PDL of the AGC gains alone
       rd(REG_AGC_GAIN, data);
@@ -552,13 +579,17 @@
       for (int level = 0; level < 4; level++) begin
         if (!full && (format != 1 || level != 3)) continue;
         for (int at_45 = 0; at_45 < 2; at_45++) begin
-          real low = real'(PDL_LOW[build][format][at_45][level]) / 100.0;
-          real high = real'(PDL_HIGH[build][format][at_45][level]) / 100.0;
+          int    low = PDL_LOW[build][format][at_45][level];
+          int    high = PDL_HIGH[build][format][at_45][level];
           string what = $sformatf("%s, PDL %0d dB %s", format_name(format), level,
                                   at_45 ? "at 45 degrees" : "on the Y axis");
-          monitor_point(format, real'(level), 0.0, at_45[0], pdl, dgd);
-          note($sformatf("%s reads %.2f dB, expected %.2f to %.2f dB", what, pdl, low, high));
-          check(pdl >= low - 0.005 && pdl <= high + 0.005, $sformatf("%s outside its accuracy", what));
+          monitor_point(format, real'(level), 0.0, at_45[0], pdl_sum, dgd_sum, each);
+          note($sformatf("%s reads %.3f dB, expected %.2f to %.2f dB, evaluations PDL/DGD:%s", what,
+                         real'(pdl_sum) / (10.0 * MON_EVALUATIONS), real'(low) / 100.0,
+                         real'(high) / 100.0, each));
+          // Mean in tenths against bounds in hundredths
+          check(10 * pdl_sum >= low * MON_EVALUATIONS && 10 * pdl_sum <= high * MON_EVALUATIONS,
+                $sformatf("%s outside its accuracy", what));
         end
       end
     end
@@ -572,20 +603,26 @@
   task automatic test_monitors_dgd();
     int unsigned build = (T == 7) ? 0 : 1;
     bit          full = 1'b0;
-    real         pdl;
-    real         dgd;
+    int          pdl_sum;
+    int          dgd_sum;
+    string       each;
 
     void'($value$plusargs("MON_FULL=%d", full));
     for (int step = 0; step < 5; step++) begin
       if (!full && step != 2 && step != 4) continue;
       for (int at_45 = 0; at_45 < 2; at_45++) begin
-        real low = real'(DGD_LOW[build][step]) / 1000.0;
-        real high = real'(DGD_HIGH[build][step]) / 1000.0;
+        int    low = DGD_LOW[build][step];
+        int    high = DGD_HIGH[build][step];
         string what = $sformatf("DGD %.2f symbol%s", 0.25 * real'(step),
                                 at_45 ? " at 45 degrees" : "");
-        monitor_point(0, 0.0, 0.25 * real'(step), at_45[0], pdl, dgd);
-        note($sformatf("%s reads %.3f symbol, expected %.3f to %.3f symbol", what, dgd, low, high));
-        check(dgd >= low - 0.0005 && dgd <= high + 0.0005, $sformatf("%s outside its accuracy", what));
+        monitor_point(0, 0.0, 0.25 * real'(step), at_45[0], pdl_sum, dgd_sum, each);
+        note($sformatf("%s reads %.4f symbol, expected %.3f to %.3f symbol, evaluations PDL/DGD:%s",
+                       what, real'(dgd_sum) / (256.0 * MON_EVALUATIONS), real'(low) / 1000.0,
+                       real'(high) / 1000.0, each));
+        // Mean in 1/256 symbol against bounds in thousandths
+        check(1000 * dgd_sum >= 256 * low * MON_EVALUATIONS
+              && 1000 * dgd_sum <= 256 * high * MON_EVALUATIONS,
+              $sformatf("%s outside its accuracy", what));
       end
     end
   endtask
