@@ -62,17 +62,17 @@ COEF_STEP = 2.0 ** -10
 # Blocks of the simulation of the MDDA error
 DD_BLOCKS = 10000
 # Reset SNR_WINDOW, BPS HALF and AGC settings (TARGET, SHIFT 0, WINDOW),
-# the AGC update delay in blocks, and the windows simulated per format
+# the AGC update delay in blocks, and the runs from reset and the windows
+# of each simulated per format
 SNR_WINDOW = 8
 BPS_HALF = 2
 AGC_TARGET = 1024
 AGC_WINDOW = 3
 AGC_DELAY = 12
-SNR_WINDOWS = 256
-# Rounding of the SNR code to 0.25 dB, and the standard deviations of a
-# single window kept
+SNR_RUNS = 8
+SNR_WINDOWS = 512
+# Rounding of the SNR code to 0.25 dB
 SNR_ROUNDING = 0.125
-SNR_SPREAD = 3.29
 PDL_POINTS = (0.0, 1.0, 2.0, 3.0)
 DGD_POINTS = (0.0, 0.25, 0.5, 0.75, 1.0)
 FORMATS = (("QPSK", 4), ("16-QAM", 16), ("64-QAM", 64))
@@ -577,15 +577,25 @@ def snr_windows(points, snr_db, symbols, seed):
 
 
 def snr_rows():
-    """Expected reading and bound of a single window per format and build."""
+    """Expected reading and bound of a single window per format and build.
+
+    The AGC leaves the readings a tail on the low side, so the bound is
+    taken from the quantiles of the simulated readings and not from their
+    deviation.
+    """
     lines = []
     for name, points in FORMATS:
         snr_db = snr_at_ber(points)
         cells = []
         for build in TAPS:
-            values, phase_rms = snr_windows(points, snr_db, SYMBOLS[build], points)
-            bound = SNR_SPREAD * values.std(ddof=1) + SNR_ROUNDING
-            cells.append((values.mean(), bound, phase_rms))
+            runs = [snr_windows(points, snr_db, SYMBOLS[build], 100 * points + run)
+                    for run in range(SNR_RUNS)]
+            values = np.concatenate([run[0] for run in runs])
+            phase_rms = math.sqrt(np.mean([run[1] ** 2 for run in runs]))
+            mean = values.mean()
+            low, high = np.quantile(values, QUANTILES)
+            bound = max(mean - low, high - mean) + SNR_ROUNDING
+            cells.append((mean, bound, phase_rms))
         lines.append((name, snr_db, cells))
     return lines
 

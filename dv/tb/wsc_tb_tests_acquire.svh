@@ -419,8 +419,8 @@
                                             '{'{50, 135, 238, 343}, '{41, 124, 227, 331}}}};
   localparam int DGD_LOW[2][5] = '{'{13, 158, 365, 599, 859}, '{32, 214, 421, 661, 891}};
   localparam int DGD_HIGH[2][5] = '{'{139, 308, 554, 812, 1076}, '{285, 455, 754, 1045, 1308}};
-  localparam int SNR_EXPECTED[2][3] = '{'{1011, 1638, 2239}, '{1012, 1640, 2246}};
-  localparam int SNR_BOUND[2][3] = '{'{64, 82, 77}, '{60, 70, 68}};
+  localparam int SNR_EXPECTED[2][3] = '{'{1011, 1640, 2239}, '{1011, 1641, 2245}};
+  localparam int SNR_BOUND[2][3] = '{'{64, 88, 95}, '{59, 75, 77}};
   localparam int unsigned SNR_READINGS = 4;
   localparam int unsigned SNR_WINDOW_BLOCKS = 256;
   localparam int unsigned MON_EVAL_CLOCKS = TAP_WRITE_CLOCKS + 1;
