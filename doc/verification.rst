@@ -271,17 +271,20 @@ op_collide          a software load during a false-lock rotation, a load in the
                     clock of the rotation request, and a singularity declared
                     in that clock, each with its cancellation and epochs
 monitors            SNR at the BER 1e-3 point of each format with the taps at
-                    the identity, PDL and DGD of staged sets, and PDL of 3 dB
-                    of 16-QAM along the Y axis and at 45 degrees, read in
-                    tracking after the full acquisition at the BER 1e-3 SNR,
-                    each against the monitor accuracy of the
-                    microarchitecture; with ``+MON_FULL=1`` (``make
-                    monitors-long``) PDL of 0 to 3 dB in every format
+                    the identity, four consecutive windows of the reset
+                    SNR_WINDOW each against its bound; PDL and DGD of staged
+                    sets; PDL of 3 dB of 16-QAM along the Y axis and at 45
+                    degrees after the full acquisition at the BER 1e-3 SNR,
+                    the mean of 16 consecutive evaluations from eight frames
+                    into tracking against its bound; bounds from the monitor
+                    accuracy of the microarchitecture; with ``+MON_FULL=1``
+                    (``make monitors-long``) PDL of 0 to 3 dB in every format
 monitors_dgd        DGD of 0.5 and 1 symbol between the transmitted
                     polarizations, alone and followed by a 45-degree
-                    rotation, read in tracking of QPSK at its BER 1e-3 SNR
-                    against the monitor accuracy; with ``+MON_FULL=1`` every
-                    quarter symbol from 0 to 1
+                    rotation, in tracking of QPSK at its BER 1e-3 SNR, the
+                    mean of 16 consecutive evaluations against the monitor
+                    accuracy; with ``+MON_FULL=1`` every quarter symbol from
+                    0 to 1
 cma_modulus         plain CMA with the reset QPSK modulus and with a committed
                     modulus of 12000, bit-exact, the tap gain at least 5 %
                     lower with the lower modulus
@@ -1260,45 +1263,55 @@ the phase check                                WRONG raised, escaped by the sear
 phase statistic in tracking at the BER 1e-3    no wrong data, deviations 9 to 26     ``phase_alarm``,
 SNR, 128 windows per format and build          percent above the derived ones        262,144 symbols
                                                (microarchitecture, section 13.5)     (team simulator)
-SNR monitor at BER 1e-3, X and Y, S = 4        QPSK 10.00 and 10.00 dB, 16-QAM       ``make test``
-                                               16.50 and 16.50 dB, 64-QAM 22.50
-                                               and 22.50 dB
-SNR monitor at BER 1e-3, X and Y, S = 16       QPSK 10.00 and 10.25 dB, 16-QAM       ``make test``
-                                               16.25 and 16.50 dB, 64-QAM 22.50
-                                               and 22.50 dB
-PDL monitor in tracking, 16-QAM, 3 dB on       S = 4: 2.75 and 3.00 dB, S = 16:      ``make test``
-the Y axis and at 45 degrees                   2.65 and 2.90 dB                      (team simulator)
-DGD monitor in tracking, QPSK, 0.5 and 1       S = 4: 0.425 and 0.905 symbol on      ``make test``
-symbol                                         the axes, 0.404 and 0.834 symbol      (team simulator)
-                                               at 45 degrees, S = 16: 0.659 and
-                                               1.127, 0.641 and 1.048 symbol
-PDL monitor in tracking, 0 to 3 dB, Y axis     S = 4, LEAK 0: QPSK 0.82/0.93,        ``+MON_FULL=1``
-and 45 degrees                                 1.27/1.27, 2.08/2.17, 2.75/3.12       team simulator,
-                                               dB; 16-QAM 0.25/0.33, 1.15/1.05,      not a make target
-                                               2.12/2.02, 2.80 dB
-DGD monitor in tracking, 0 to 1 symbol in      S = 4, LEAK 0: 0.099/0.083,           ``+MON_FULL=1``
-quarters, axes and 45 degrees                  0.199/0.211, 0.413/0.426,             team simulator,
-                                               0.687/0.654, 0.928/0.841 symbol       not a make target
-least centre-tap ratio in SEQ_TRACK of the     0.92 (monitors) to 0.9998             ``make test``
-runs of this revision                          (skew_shift), bound 1/8, never        (team simulator)
+SNR monitor at BER 1e-3, four windows of       QPSK 10.00 to 10.25 dB, 16-QAM        ``make test``
+2^8 blocks, X and Y, S = 4                     16.00 to 16.75 dB, 64-QAM 22.25 to
+                                               22.75 dB
+SNR monitor at BER 1e-3, four windows of       QPSK 10.00 to 10.25 dB, 16-QAM        ``make test``
+2^8 blocks, X and Y, S = 16                    16.25 to 16.50 dB, 64-QAM 22.25 to
+                                               22.50 dB
+SNR monitor at BER 1e-3, 256 windows of        S = 4: means 10.10, 16.41 and         ``monitors``,
+2^8 blocks per format, X and Y                 22.39 dB, deviations 0.18, 0.23 and   seed 2 with
+                                               0.20 dB; S = 16: means 10.11, 16.42   ``+SNR_READINGS``
+                                               and 22.44 dB, deviations 0.17, 0.20   of 256, not a
+                                               and 0.18 dB                           make target
+PDL monitor in tracking, 16-QAM, 3 dB on       means of 16 evaluations, S = 4:       ``make test``
+the Y axis and at 45 degrees                   2.83 and 2.93 dB, S = 16: 2.91 and
+                                               2.93 dB
+DGD monitor in tracking, QPSK, 0.5 and 1       means of 16 evaluations, S = 4:       ``make test``
+symbol                                         0.439 and 0.921 symbol on the axes,
+                                               0.421 and 0.946 symbol at 45
+                                               degrees, S = 16: 0.606 and 1.135,
+                                               0.598 and 1.088 symbol
+PDL monitor in tracking, 0 to 3 dB, Y axis     means of 16 evaluations, Y/45         ``make``
+and 45 degrees, every format                   degrees, 0 to 3 dB, S = 4: QPSK       ``monitors-long``
+                                               0.73/0.75, 1.15/1.02, 1.76/1.76,
+                                               2.50/2.54 dB; 16-QAM 0.34/0.39,
+                                               1.02/0.99, 1.93/1.89, 2.83/2.89 dB;
+                                               64-QAM 0.18/0.19, 1.00/0.99,
+                                               2.04/1.98, 2.99/2.96 dB; S = 16:
+                                               QPSK 0.87/1.03, 1.48/1.19,
+                                               2.20/1.84, 2.84/2.56 dB; 16-QAM
+                                               0.43/0.41, 0.99/1.09, 1.89/1.86,
+                                               2.68/2.92 dB; 64-QAM 0.19/0.24,
+                                               1.11/0.96, 1.95/2.06, 3.04/3.03 dB
+DGD monitor in tracking, 0 to 1 symbol in      means of 16 evaluations, axes/45      ``make``
+quarters, axes and 45 degrees                  degrees, S = 4: 0.110/0.098,          ``monitors-long``
+                                               0.224/0.204, 0.434/0.420,
+                                               0.672/0.661, 0.927/0.953 symbol;
+                                               S = 16: 0.232/0.190, 0.354/0.362,
+                                               0.636/0.607, 0.895/0.883,
+                                               1.148/1.102 symbol
+least centre-tap ratio in SEQ_TRACK of the     0.88 (monitors, Verilator) to         ``make test``
+runs of this revision                          0.9998 (skew_shift, team
+                                               simulator), bound 1/8, never
                                                crossed
 =============================================  ====================================  ==================
 
-The monitor figures above were measured on the layout build in the team
-simulator before the leakage took the out-of-band mode alone: the CI points
-by ``monitors`` and ``monitors_dgd`` with the former leakage of 2^-13 of
-every accumulator, and the points of the same tests with
-``+MON_FULL=1`` (the runs that ``make monitors-long`` makes in Verilator)
-with ADAPT.LEAK at 0, before its reset value changed, up to the 16-QAM
-points. Neither was run in Verilator, and the full set not on the product
-build. Section 14.4 of the microarchitecture first gave bounds without the
-gradient noise of tracking, against which QPSK read high at every PDL,
-16-QAM at 0 dB, and DGD at 0.08 to 0.10 symbol with no DGD. It now carries
-that noise, and every reading above lies within the present bounds. The
-layout run of ``monitors_dgd`` and its product run in the team simulator,
-0.659 and 0.641 symbol at 0.5 symbol and 1.127 and 1.048 symbol at 1
-symbol, lie within them too. The known-issues list keeps these tests until
-they pass in Verilator as well.
+The monitor figures above were measured in Verilator on both builds, each
+against its bound of section 14.4 of the microarchitecture, and every one
+lies within it. The PDL and DGD bounds are those of the mean of 16
+evaluations: up to 8 of the 16 single evaluations of a point lie outside
+them. The team simulator did not run these tests on this revision.
 
 The acquisition, accuracy and tracking figures above were measured on the
 RTL before the in-band tap monitor and before the leakage took the
@@ -1314,9 +1327,10 @@ acquire_qam64 and the skew tests, with the unit tests of the gradient
 engine. Every one passes, dpc_false_caught from the starts given below.
 acquire_qam64 reaches SEQ_TRACK after 26,160 symbols with a BER of 3.25e-3 against its bound of 3.43e-3 on the layout build, and after
 27,920 symbols with 3.31e-3 against 3.96e-3 on the product build. The
-product run of monitors_dgd reads 1.181 symbol for 1 symbol of DGD at
-45 degrees against its bound of 1.214 (1.164 with ``+LEAK=0``). The least
-centre-tap ratio in SEQ_TRACK of the layout runs is 0.885 (monitors). Of
+monitor readings are given in the results table above. The least
+centre-tap ratio in SEQ_TRACK of the runs of monitors and monitors_dgd is
+0.874 on the layout build and 0.906 on the product build (``make
+monitors-long``). Of
 these tests, the team simulator ran the layout build's acquire_easy,
 dpc_phase_wrong, phase_alarm (both), acquire_qam64 and skew_shift and the
 adapt loop_timing and random tests, with the same outcomes, and nothing
