@@ -272,8 +272,9 @@ op_collide          a software load during a false-lock rotation, a load in the
                     in that clock, each with its cancellation and epochs
 monitors            SNR at the BER 1e-3 point of each format with the taps at
                     the identity, four consecutive windows of the reset
-                    SNR_WINDOW each against its bound; PDL and DGD of staged
-                    sets; PDL of 3 dB of 16-QAM along the Y axis and at 45
+                    SNR_WINDOW (``+SNR_READINGS`` sets their number) each
+                    against its bound; PDL and DGD of staged sets; PDL of
+                    3 dB of 16-QAM along the Y axis and at 45
                     degrees after the full acquisition at the BER 1e-3 SNR,
                     the mean of 16 consecutive evaluations from eight frames
                     into tracking against its bound; bounds from the monitor
