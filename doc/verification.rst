@@ -1465,9 +1465,9 @@ It was computed by the check of ``make coverage`` in a run of ``.ci/run``
 from a clean clone. The sine tables are now one generated package read by
 their units, and the exclusion list holds no entry.
 
-=======  =======================  =====================  ================  ========
-Build    Lines                    Branches               Cover properties  Excluded
-=======  =======================  =====================  ================  ========
-product  3,778 of 3,917 (96.5 %)  923 of 970 (95.2 %)    57 of 57 hit      none
-layout   3,775 of 3,918 (96.4 %)  923 of 970 (95.2 %)    57 of 57 hit      none
-=======  =======================  =====================  ================  ========
+=======  =======================  ======================  ================  ========
+Build    Lines                    Branches                Cover properties  Excluded
+=======  =======================  ======================  ================  ========
+product  4,443 of 4,617 (96.2 %)  1,022 of 1,060 (96.4 %)  58 of 58 hit      none
+layout   4,442 of 4,618 (96.2 %)  1,021 of 1,060 (96.3 %)  58 of 58 hit      none
+=======  =======================  ======================  ================  ========
