@@ -576,7 +576,7 @@ gate-smoke: $(PNR_NETLIST)
 
 # Every proof of dv/formal/proofs.list by SymbiYosys; an undecided or
 # timed-out proof fails
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 
 .PHONY: formal
 

@@ -990,7 +990,9 @@ The cover task of the event counters builds them four bits wide, so that a
 count reaches all ones within its depth. The proof runs at 32 bits.
 
 ``make formal`` runs the tasks of ``dv/formal/proofs.list``, ``JOBS`` at a
-time, each with a limit of ``FORMAL_TIMEOUT`` seconds (600 by default). A
+time, each with a limit of ``FORMAL_TIMEOUT`` seconds (1800 by default,
+because accum_sat_cover took 574 s and more than 600 s in two full CI runs
+of this revision on five and eight cores). A
 proof passes only when sby ends in PASS and its model holds the number of
 assertions that the list gives. A cover task passes only when sby ends in
 PASS, its model holds the number of covers that the list gives, and sby
