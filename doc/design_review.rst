@@ -236,8 +236,8 @@ run that covers it. A finding whose test does not exist yet says so.
        from the in-band response (finding below), ``S`` is the Gram matrix
        of the summed taps and each column of that sum is multiplied by its
        gain.
-     - Top-level test ``monitors`` (PDL of 0 to 3 dB along the X and Y
-       axes and at 45 degrees, DGD of 0 to 1 symbol; the points other
+     - Top-level test ``monitors`` (PDL of 0 to 3 dB with the loss along
+       the Y axis and at 45 degrees, DGD of 0 to 1 symbol; the points other
        than 3 dB and 1 symbol run in ``make monitors-long``).
    * - The part of the centre-tap start outside the signal band never
        adapts, so after CMA the centre tap is about 0.55*U + 0.45*I. A

@@ -120,7 +120,11 @@ def rotation(angle):
 
 
 def pdl_jones(pdl_db, axis_deg):
-    """Loss along the axis at axis_deg from X, unit mean power gain."""
+    """PDL of pdl_db, unit mean power gain.
+
+    The lossless axis lies at axis_deg from X towards Y and the lossy axis at
+    right angles to it, so axis_deg 0 puts the loss along Y.
+    """
     loss = 10 ** (-pdl_db / 20)
     angle = math.radians(axis_deg)
     c, s = math.cos(angle), math.sin(angle)
@@ -606,7 +610,10 @@ def snr_rows():
 
 def pdl_rows(build, points, snr_db):
     lines = []
-    for axis, name in ((0.0, "Y axis"), (45.0, "45 degrees")):
+    # The X/Y rows are computed with the loss along Y. Exchanging X and Y
+    # maps that channel onto the one with the loss along X and leaves the
+    # distribution of the readings unchanged, so they hold for both.
+    for axis, name in ((0.0, "X/Y"), (45.0, "45 deg.")):
         for pdl_db in PDL_POINTS:
             low, high = readings(build, points, pdl_jones(pdl_db, axis), (0.0, 0.0), snr_db, "pdl",
                                  int(10 * pdl_db + axis))

@@ -192,7 +192,8 @@ static void build_jones(wsc_chan_t *ch) {
       }
     }
   } else if (ch->set.jones == 3) {
-    /* Loss along the axis at pdl_axis_deg from X, with no rotation */
+    /* Lossless axis at pdl_axis_deg from X towards Y and the loss at right
+     * angles to it (along Y at 0), with no rotation */
     double loss  = pow(10.0, -ch->set.pdl_db / 20.0);
     double angle = ch->set.pdl_axis_deg * PI / 180.0;
     double c     = cos(angle);

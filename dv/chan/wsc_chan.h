@@ -101,7 +101,8 @@ void        wsc_chan_free(wsc_chan_t *ch);
  *   jones_00_im, ..           and column, real and imaginary part, -4 to 4;
  *   jones_11_im               the identity by default
  *   pdl_db           0        polarization-dependent loss of jones 1 and 3, dB
- *   pdl_axis_deg     0        lossy axis of jones 3 from Y towards X, or the
+ *   pdl_axis_deg     0        lossy axis of jones 3 from Y towards -X (its
+ *                             lossless axis from X towards Y), or the
  *                             rotation of jones 4, degrees
  *   dgd              0        differential group delay in symbols, fractional,
  *                             between the transmitted polarizations

@@ -305,6 +305,11 @@ Every test, cover point and weakness below stands, with its reason, in
   seed. In the layout build seed 1 leaves it from 15 and 18 degrees and
   seed 3 from every start of 15 to 24 degrees. The test starts at 16 degrees in the
   layout build and 13 degrees in the product build.
+- `make monitor-accuracy` prints 16 of the PDL and DGD bounds of section
+  14.4 of the microarchitecture up to 0.03 dB and 0.003 symbol away from
+  the table there and from the bounds of the monitors tests taken from
+  it, eight inside the table's range and eight outside it
+  (`monitor_accuracy_table`).
 - The product build finds no duplicate-polarization start reached by CMA
   (`dup_cma`).
 - The frequency bench's coarse pull-in of a 67 MHz step misses the bound
