@@ -11,7 +11,9 @@ count of every unit, and a log of a unit synthesized alone must hold the
 count of that unit and of no other.
 
 Exits with 1 when a section is missing or cannot be parsed, so that a run
-that did not finish never reads as a result.
+that did not finish never reads as a result. With --check it also exits
+with 1, after the summary, when the timing report or the estimate of the
+layout shows negative slack.
 """
 
 import re
@@ -32,9 +34,13 @@ def section(text, name):
 
 
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: synth_report.py SYNTH_LOG")
-    with open(sys.argv[1], encoding="utf-8") as handle:
+    arguments = sys.argv[1:]
+    check = "--check" in arguments
+    if check:
+        arguments.remove("--check")
+    if len(arguments) != 1:
+        sys.exit("usage: synth_report.py [--check] SYNTH_LOG")
+    with open(arguments[0], encoding="utf-8") as handle:
         text = handle.read()
     for line in text.splitlines():
         if line.startswith("Error") or "[ERROR" in line:
@@ -110,14 +116,24 @@ def main():
     print(f"  to   {worst.group(1)}")
     if alone:
         print(f"top {top} alone: {counts[top]} cells")
-        return
-    print(f"cells and worst slack per unit (report over the {listed} worst endpoints):")
-    for unit in UNITS:
-        instance = "u_" + unit[len("wsc_"):]
-        worst_unit = unit_slack.get(instance)
-        slack_text = f"{worst_unit:.1f}" if worst_unit is not None else f"above {last:.1f}"
-        print(f"  {unit:<18} {counts[unit]:>9}   {slack_text}")
-    print(f"  {'top level':<18} {rest:>9}")
+    else:
+        print(f"cells and worst slack per unit (report over the {listed} worst endpoints):")
+        for unit in UNITS:
+            instance = "u_" + unit[len("wsc_"):]
+            worst_unit = unit_slack.get(instance)
+            slack_text = f"{worst_unit:.1f}" if worst_unit is not None else f"above {last:.1f}"
+            print(f"  {unit:<18} {counts[unit]:>9}   {slack_text}")
+        print(f"  {'top level':<18} {rest:>9}")
+
+    if check:
+        misses = []
+        if float(slack.group(1)) < 0:
+            misses.append(f"timing report {float(slack.group(1)):.1f} ps")
+        if estimate_slack < 0:
+            misses.append(f"estimate of the layout {estimate_slack} ps")
+        if misses:
+            sys.exit("synthesis timing: negative slack in the " + " and the ".join(misses))
+        print("synthesis timing: met")
 
 
 if __name__ == "__main__":
