@@ -369,9 +369,13 @@ test-models: $(BUILD)/bin/test_model $(BUILD)/bin/test_chan $(BUILD)/bin/test_fr
 
 .PHONY: synth synth-layout synth-unit
 
+# Each prints the summary and fails when the timing report or the estimate
+# of the layout shows negative slack, read again from the log at every call
 synth: $(BUILD)/syn/product/netlist.v
+	$(TEAM_SYNTH_SUMMARY) --check $(BUILD)/syn/product/synth.log
 
 synth-layout: $(BUILD)/syn/layout/netlist.v
+	$(TEAM_SYNTH_SUMMARY) --check $(BUILD)/syn/layout/synth.log
 
 # One unit alone, with the port delays of a neighbouring register, for the
 # timing work of that unit: make synth-unit UNIT=wsc_freq_est SIZE=product
@@ -397,7 +401,6 @@ $(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
 	$(TEAM_SYNTH_RUN) $(dir $@) wsc_slice $(S_$*) $(T_$*) syn/wsc_slice.sdc $(RTL_F) $(JOBS) \
 	  $(TEAM_SYNTH_LIBS) > $(dir $@)synth.log 2>&1
 	$(TEAM_SYNTH_SUMMARY) $(dir $@)synth.log > $(dir $@)summary.txt
-	cat $(dir $@)summary.txt
 
 # =============================================================================
 # Layout
@@ -447,13 +450,18 @@ pnr_flow       = env -u MAKEFLAGS -u MFLAGS $(MAKE) -C $(1) -f $(FLOW_HOME)/Make
                  SYNTH_NETLIST_FILES=$(2) DESIGN_NAME=$(3) DESIGN_NICKNAME=$(3) \
                  NUM_CORES=$(PNR_CORES) $(call pnr_hierarchy,$(3)) $(TEAM_FLOW_VARS)
 
-# Every unit, then the report over all of them; a unit whose flow stops
-# leaves its reports missing, which fails the report
+# The whole check of the layout: every unit laid out, then the report over
+# all of them, the check that the top is wiring and every unit output a
+# register, the equivalence of every routed unit, and the netlist
+# simulation. A unit whose flow stops leaves its reports missing, which
+# fails the report, and a failed step does not stop the steps after it.
 pnr:
 	status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory BUILD=$(BUILD) pnr-flow-$$unit || status=1; \
 	done; \
-	$(MAKE) --no-print-directory BUILD=$(BUILD) pnr-report || status=1; \
+	for step in pnr-report pnr-top pnr-equiv gate-smoke; do \
+	  $(MAKE) --no-print-directory BUILD=$(BUILD) $$step || { status=1; echo "pnr: $$step failed"; }; \
+	done; \
 	exit $$status
 
 pnr-report:

@@ -33,15 +33,19 @@ assembled slice is not timed as a whole (section 1.3).
 -----------
 
 The steps of the layout are given in the following table. ``make pnr``
-lays out every unit in the order of section 1.2, then reads the reports
-of all of them, and fails unless every unit is clean. A unit whose flow
-stops does not stop the units after it, and its missing reports fail the
-report.
+is the whole check of the layout. It lays out every unit in the order of
+section 1.2 and reads the reports of all of them, checks that the slice
+top is wiring and that every unit output comes from a register, proves
+every routed unit equal to its RTL and runs the netlist simulation. It
+fails unless every unit is clean and every step passes. A unit whose flow
+stops, or a step that fails, does not stop the units and steps after it,
+and a unit's missing reports fail the report.
 
 =======================  =====================================================
 Target                   Step
 =======================  =====================================================
-``make pnr``             ``pnr-flow-U`` for every unit, then ``pnr-report``
+``make pnr``             ``pnr-flow-U`` for every unit, then ``pnr-report``,
+                         ``pnr-top``, ``pnr-equiv`` and ``gate-smoke``
 ``make pnr-flow-U``      synthesis of the unit ``U`` alone at the slow corner
                          into ``build/pnr/unit/U/syn``, then the stock flow
                          from that netlist (floorplan, placement, clock

@@ -180,11 +180,14 @@ The following targets are not part of `make ci`: the target runs
 acquisition run `make algo-acquire-qam64` and the false-lock analysis
 `make dpc-false-lock` of the double-precision model, `make synth` and
 `make synth-layout`, which
-synthesize the product and layout builds at the ASAP7 slow corner, and the
-layout flow of the layout build, unit by unit because the whole block did
-not finish within an hour (`make pnr`, `make pnr-unit-U`
-for one unit, `make pnr-equiv`, `make pnr-top`, `make pnr-outputs` and
-`make gate-smoke`, section 1 of Wainscot-PDM Layout). The carrier recovery
+synthesize the product and layout builds at the ASAP7 slow corner and fail
+when the timing report or its estimate of the layout shows negative slack,
+and the layout of the layout build, unit by unit because the whole block
+did not finish within an hour. `make pnr` is the whole check of the
+layout: every unit laid out and reported (`make pnr-unit-U` for one unit),
+then `make pnr-top` (the top is wiring, and `make pnr-outputs`, every unit
+output from a register), `make pnr-equiv` and `make gate-smoke`, each of
+which also runs alone (section 1 of Wainscot-PDM Layout). The carrier recovery
 is laid out with its eight modules kept apart, and `make pnr-equiv` proves
 it module by module, because one proof of the whole unit ran out of
 memory: the routed netlist against the synthesized one register by
