@@ -48,9 +48,11 @@ module wsc_slice
   logic                                           clear;
   logic                                           agc_en;
   logic                                           adapt;
+  logic                                           adapt_en;
+  logic                                           auto_scale_valid;
+  logic [NUM_FORMATS-1:0][NUM_POL-1:0][LLR_SCALE_W-1:0] auto_scale;
 
-  logic                                           in_accept;
-  blk_tag_t                                       in_tag;
+  entry_tag_t                                     in_entry;
 
   logic                                           r_valid;
   sample_t   [     NUM_POL-1:0][         2*S-1:0] r_sample;
@@ -78,15 +80,15 @@ module wsc_slice
 
   logic                                           op_load;
   coef_set_t                                      stage;
+  logic                                           stage_identity;
   logic                                           op_reinit;
   logic signed [     SHIFT_W-1:0]                 centre_shift;
   logic                                           op_shift;
   logic signed [     NUM_POL-1:0][SHIFT_W-1:0]    row_shift;
   logic                                           op_rotate;
   logic      [ ROT_ANGLE_W-1:0]                   rot_angle;
-  coef_op_e                                       op_ack;
-  logic                                           op_cancel;
-  logic                                           acc_sat;
+  coef_op_e                                       op_grant;
+  logic      [     NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_sat;
   logic      [     EPOCH_W-1:0]                   acc_epoch;
   coef_set_t                                      coef;
   logic      [     EPOCH_W-1:0]                   coef_epoch;
@@ -106,7 +108,6 @@ module wsc_slice
   err_mode_e                                      err_mode;
   logic                                           dpc_en;
   logic                                           freq_fine;
-  logic                                           freeze;
   logic                                           fls_start;
   logic                                           fls_busy;
   logic                                           fls_done;
@@ -159,17 +160,18 @@ module wsc_slice
       .prdata_o      (prdata_o),
       .pslverr_o     (pslverr_o),
       .in_valid_i    (in_valid_i),
-      .in_accept_o   (in_accept),
-      .in_tag_o      (in_tag),
+      .in_entry_o    (in_entry),
       .cfg_o         (cfg),
       .cfg_commit_o  (cfg_commit),
+      .auto_scale_valid_o(auto_scale_valid),
+      .auto_scale_o  (auto_scale),
       .clear_o       (clear),
       .agc_en_o      (agc_en),
       .adapt_o       (adapt),
+      .adapt_en_o    (adapt_en),
       .err_mode_o    (err_mode),
       .dpc_en_o      (dpc_en),
       .freq_fine_o   (freq_fine),
-      .freeze_o      (freeze),
       .fast_loss_i   (fast_loss),
       .los_i         (los),
       .ev_fast_loss_i(ev_fast_loss),
@@ -177,14 +179,15 @@ module wsc_slice
       .ev_los_clear_i(ev_los_clear),
       .op_load_o     (op_load),
       .stage_o       (stage),
+      .stage_identity_o(stage_identity),
       .op_reinit_o   (op_reinit),
       .centre_shift_o(centre_shift),
       .op_shift_o    (op_shift),
       .shift_o       (row_shift),
       .op_rotate_o   (op_rotate),
       .rot_angle_o   (rot_angle),
-      .op_ack_i      (op_ack),
-      .op_cancel_i   (op_cancel),
+      .op_grant_o    (op_grant),
+      .op_applied_o  (op_applied),
       .active_coef_i (active_coef),
       .active_epoch_i(active_epoch),
       .acc_epoch_i   (acc_epoch),
@@ -226,9 +229,9 @@ module wsc_slice
       .cfg_commit_i  (cfg_commit),
       .agc_en_i      (agc_en),
       .freq_word_i   (freq_word),
-      .in_valid_i    (in_accept),
+      .in_valid_i    (in_valid_i),
       .in_sample_i   (in_sample_i),
-      .in_tag_i      (in_tag),
+      .in_entry_i    (in_entry),
       .r_valid_o     (r_valid),
       .r_sample_o    (r_sample),
       .r_copy_o      (r_copy),
@@ -285,8 +288,6 @@ module wsc_slice
       .short_dec_o  (short_dec)
   );
 
-  assign op_applied = (op_ack != OP_NONE);
-
   wsc_pilot #(
       .S(S)
   ) u_pilot (
@@ -314,6 +315,8 @@ module wsc_slice
       .rst_ni           (rst_ni),
       .clear_i          (clear),
       .cfg_i            (cfg),
+      .auto_scale_valid_i(auto_scale_valid),
+      .auto_scale_i     (auto_scale),
       .z_valid_i        (zp_valid),
       .z_sym_i          (zp_sym),
       .z_tag_i          (zp_tag),
@@ -387,9 +390,10 @@ module wsc_slice
       .cfg_i       (cfg),
       .cfg_commit_i(cfg_commit),
       .adapt_i     (adapt),
+      .adapt_en_i  (adapt_en),
       .err_mode_i  (err_mode),
       .dpc_en_i    (dpc_en),
-      .freeze_i    (freeze),
+      .freeze_i    (fast_loss),
       .r_valid_i   (r_valid),
       .r_sample_i  (r_sample),
       .x_valid_i   (x_valid),
@@ -403,16 +407,16 @@ module wsc_slice
       .dpc_valid_i (dpc_valid),
       .dpc_phase_i (dpc_phase),
       .dpc_epoch_i (dpc_epoch),
+      .op_grant_i  (op_grant),
       .op_load_i   (op_load),
       .stage_i     (stage),
+      .stage_identity_i(stage_identity),
       .op_reinit_i (op_reinit),
       .centre_shift_i(centre_shift),
       .op_shift_i  (op_shift),
       .shift_i     (row_shift),
       .op_rotate_i (op_rotate),
       .rot_angle_i (rot_angle),
-      .op_ack_o    (op_ack),
-      .op_cancel_o (op_cancel),
       .acc_sat_o   (acc_sat),
       .acc_epoch_o (acc_epoch),
       .coef_o      (coef),
@@ -431,7 +435,7 @@ module wsc_slice
       .clear_i        (clear),
       .cfg_i          (cfg),
       .acc_epoch_i    (acc_epoch),
-      .hold_i         (freeze),
+      .hold_i         (fast_loss),
       .pair_valid_i   (pair_valid),
       .pair_i         (pair),
       .pair_format_i  (pair_format),
@@ -460,7 +464,7 @@ module wsc_slice
       .phase_valid_i(z_valid),
       .phase_i      (carrier_phase),
       .fine_i       (freq_fine),
-      .hold_i       (freeze),
+      .hold_i       (fast_loss),
       .freq_word_o  (freq_word),
       .freq_sat_o   (freq_sat),
       .ev_freq_sat_o(ev_freq_sat)
@@ -486,12 +490,16 @@ module wsc_slice
     end else if (clear) begin
       accept_history_q <= '0;
     end else begin
-      accept_history_q <= {accept_history_q[Latency-2:0], in_accept};
+      accept_history_q <= {accept_history_q[Latency-2:0], in_valid_i};
     end
   end
 
   `WSC_ASSERT(fixed_latency, out_valid_o == accept_history_q[Latency-1], clk_i, rst_ni)
 `endif
+
+  // LOS is declared only while fast loss is held, so the fast-loss flag alone
+  // freezes the units that hold on fast loss or LOS
+  `WSC_ASSERT(freeze_is_fast_loss, los |-> fast_loss, clk_i, rst_ni)
 
   `WSC_ASSERT_KNOWN(out_valid_known, out_valid_o, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)

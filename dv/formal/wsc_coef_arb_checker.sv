@@ -31,6 +31,8 @@ module wsc_coef_arb_checker
   logic               ack_of_request;
   logic               load_first;
   logic               rotation_idle;
+  coef_op_e           arbitrated;
+  logic               grant_exact;
   logic               epoch_step;
   logic [EPOCH_W-1:0] epoch_expected;
   logic               checked_q;
@@ -48,6 +50,25 @@ module wsc_coef_arb_checker
                        && (!applied || !clear_i);
   assign load_first = !op_load_i || clear_i || (op_apply == OP_LOAD);
   assign rotation_idle = !(op_apply inside {OP_REINIT, OP_SHIFT, OP_ROTATE}) || !rotate_busy;
+
+  // The operation granted a clock ahead by the control unit, against the
+  // priority of the requests of its clock and the rotation of the engine
+  always_comb begin
+    arbitrated = OP_NONE;
+    if (clear_i) begin
+      arbitrated = OP_NONE;
+    end else if (op_load_i) begin
+      arbitrated = OP_LOAD;
+    end else if (!rotate_busy && op_reinit_i) begin
+      arbitrated = OP_REINIT;
+    end else if (!rotate_busy && op_shift_i) begin
+      arbitrated = OP_SHIFT;
+    end else if (!rotate_busy && op_rotate_i) begin
+      arbitrated = OP_ROTATE;
+    end
+  end
+
+  assign grant_exact = (op_apply == arbitrated);
 
   // Previous clock, for the epoch step
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -78,6 +99,7 @@ module wsc_coef_arb_checker
       ack_of_request_a: assert (ack_of_request);
       load_first_a: assert (load_first);
       rotation_idle_a: assert (rotation_idle);
+      grant_exact_a: assert (grant_exact);
       epoch_step_a: assert (epoch_step);
     end
   end
@@ -92,6 +114,7 @@ module wsc_coef_arb_checker
   `WSC_ASSERT(load_first_a, op_load_i && !clear_i |-> op_apply == OP_LOAD, clk_i, rst_ni)
   `WSC_ASSERT(rotation_idle_a, op_apply inside {OP_REINIT, OP_SHIFT, OP_ROTATE} |-> !rotate_busy, clk_i,
               rst_ni)
+  `WSC_ASSERT(grant_exact_a, grant_exact, clk_i, rst_ni)
   `WSC_ASSERT(epoch_step_a, checked_q |-> epoch_q == epoch_expected, clk_i, rst_ni)
 `endif
 

@@ -28,7 +28,7 @@ bind wsc_ctrl wsc_coef_request_checker u_coef_request_checker (
     .reinit_pending(reinit_pending),
     .rotate_pending(rotate_pending),
     .shift_pending (shift_pending),
-    .op_ack        (op_ack_i),
+    .op_ack        (op_ack),
     .load_event    (events[EV_LOAD]),
     .reinit_event  (events[EV_REINIT]),
     .rotate_event  (events[EV_ROTATE]),

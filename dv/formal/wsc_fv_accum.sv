@@ -17,6 +17,7 @@ module wsc_fv_accum
     input inc_t  [NUM_POL-1:0][NUM_POL-1:0][T-1:0]  inc,
     input logic                                     op_load,
     input coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0]  stage,
+    input logic                                     stage_identity,
     input logic                                     op_reinit,
     input logic                                     op_rotate,
     input logic  [ROT_ANGLE_W-1:0]                  rot_angle
@@ -32,6 +33,23 @@ module wsc_fv_accum
     if (first_q) assume (!rst_ni);
   end
 
+  // ===========================================================================
+  // Operation of each clock, granted as the control unit does
+  // ===========================================================================
+
+  coef_op_e op_grant;
+
+  always_comb begin
+    op_grant = OP_NONE;
+    if (op_load) begin
+      op_grant = OP_LOAD;
+    end else if (!u_accum.rotate_busy && op_reinit) begin
+      op_grant = OP_REINIT;
+    end else if (!u_accum.rotate_busy && op_rotate) begin
+      op_grant = OP_ROTATE;
+    end
+  end
+
   wsc_grad_accum #(
       .T(T)
   ) u_accum (
@@ -42,16 +60,16 @@ module wsc_fv_accum
       .freeze_i    (freeze),
       .inc_valid_i (inc_valid),
       .inc_i       (inc),
+      .op_grant_i  (op_grant),
       .op_load_i   (op_load),
       .stage_i     (stage),
+      .stage_identity_i(stage_identity),
       .op_reinit_i (op_reinit),
       .centre_shift_i('0),
       .op_shift_i  (1'b0),
       .shift_i     ('0),
       .op_rotate_i (op_rotate),
       .rot_angle_i (rot_angle),
-      .op_ack_o    (),
-      .op_cancel_o (),
       .acc_sat_o   (),
       .acc_o       (),
       .acc_top_o   (),

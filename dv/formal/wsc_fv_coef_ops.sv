@@ -70,9 +70,14 @@ module wsc_fv_coef_ops
   // ===========================================================================
 
   logic                                           load_pending;
+  logic                                           load_next;
   coef_t      [NUM_POL-1:0][NUM_POL-1:0][T-1:0]   stage;
+  logic                                           stage_identity;
   coef_op_e                                       op_ack;
-  logic                                           op_cancel;
+  coef_op_e                                       op_grant;
+  logic                                           op_reinit;
+  logic                                           op_shift;
+  logic                                           op_rotate;
   logic                                           load_ack;
   logic                                           reinit_pending;
   logic                                           centred;
@@ -109,13 +114,19 @@ module wsc_fv_coef_ops
       .seq_identity_i  (seq_identity),
       .load_ack_i      (load_ack),
       .load_pending_o  (load_pending),
-      .stage_o         (stage)
+      .load_next_o     (load_next),
+      .stage_o         (stage),
+      .identity_o      (stage_identity)
   );
 
-  wsc_coef_ops u_coef_ops (
+  wsc_coef_ops #(
+      .T(T)
+  ) u_coef_ops (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .soft_reset_i    (soft_reset),
+      .load_pending_i  (load_pending),
+      .load_next_i     (load_next),
       .singular_i      (singular),
       .duplicate_i     (duplicate),
       .rot_req_i       (rot_req),
@@ -126,7 +137,12 @@ module wsc_fv_coef_ops
       .shift_i         (shift_value),
       .centre_done_i   (1'b1),
       .centre_shift_i  ('0),
-      .op_ack_i        (op_ack),
+      .op_ack_o        (op_ack),
+      .op_grant_o      (op_grant),
+      .op_applied_o    (),
+      .op_reinit_o     (op_reinit),
+      .op_shift_o      (op_shift),
+      .op_rotate_o     (op_rotate),
       .reinit_pending_o(reinit_pending),
       .centred_o       (centred),
       .centre_shift_o  (),
@@ -154,16 +170,16 @@ module wsc_fv_coef_ops
       .freeze_i    (freeze),
       .inc_valid_i (inc_valid),
       .inc_i       (inc),
+      .op_grant_i  (op_grant),
       .op_load_i   (load_pending),
       .stage_i     (stage),
-      .op_reinit_i (reinit_pending && centred),
+      .stage_identity_i(stage_identity),
+      .op_reinit_i (op_reinit),
       .centre_shift_i('0),
-      .op_shift_i  (shift_pending && !reinit_pending),
+      .op_shift_i  (op_shift),
       .shift_i     (shift_out),
-      .op_rotate_i (rotate_pending && !reinit_pending),
+      .op_rotate_i (op_rotate),
       .rot_angle_i (rot_angle),
-      .op_ack_o    (op_ack),
-      .op_cancel_o (op_cancel),
       .acc_sat_o   (),
       .acc_o       (),
       .acc_top_o   (),
@@ -180,7 +196,7 @@ module wsc_fv_coef_ops
     events[EV_LOAD]     = load_ack;
     events[EV_ROTATE]   = (op_ack == OP_ROTATE);
     events[EV_REINIT]   = (op_ack == OP_REINIT);
-    events[EV_CANCEL]   = op_cancel || op_dropped;
+    events[EV_CANCEL]   = op_dropped;
   end
 
   wsc_event_counters u_event_counters (
@@ -247,7 +263,7 @@ module wsc_fv_coef_ops
       shift_raised_at_rotation_c: cover (shift_req && (op_ack == OP_ROTATE));
 
       // Requests cancelled, dropped and held off
-      load_over_request_c: cover (op_cancel && (op_ack == OP_LOAD));
+      load_over_request_c: cover (u_coef_ops.pending_cancelled && (op_ack == OP_LOAD));
       pending_cancelled_c: cover (u_coef_ops.pending_cancelled);
       stale_rotation_c: cover (u_coef_ops.rotate_stale && !soft_reset);
       rotation_held_c: cover (reinit_pending && centred && u_accum.rotate_busy);

@@ -62,6 +62,7 @@ module wsc_fv_commit
       .in_valid_i       (in_valid),
       .in_accept_o      (),
       .in_tag_o         (),
+      .in_entry_o       (),
       .commit_request_i (commit_request),
       .commit_cancel_i  (commit_cancel),
       .commit_at_frame_i(commit_at_frame),
@@ -110,7 +111,7 @@ module wsc_fv_commit
       stale_held_c: cover (waiting && u_commit.stale_q);
       rewrite_at_apply_c: cover (u_commit.commit_apply_o && commit_request);
       cancel_c: cover (commit_cancel && u_commit.pending_q);
-      format_split_c: cover (u_commit.format_split);
+      format_split_c: cover (u_commit.in_tag_o.format_lane != '0);
       lock_held_c: cover (u_commit.pending_q && u_commit.boundary && u_commit.lock_hold_q);
       loss_held_c: cover (u_commit.pending_q && u_commit.boundary && u_commit.loss_hold_q);
 

@@ -13,7 +13,6 @@ module wsc_fv_seq
 
     input logic soft_reset,
     input logic init_staged,
-    input logic adapt_en,
     input logic fast_loss,
     input logic los,
 
@@ -30,6 +29,7 @@ module wsc_fv_seq
     input logic load_write,
     input logic reinit_ack,
     input logic fls_done,
+    input logic fls_write,
     input logic pilots_good,
     input logic ev_unlock,
     input logic ev_wrong
@@ -86,7 +86,9 @@ module wsc_fv_seq
       .seq_identity_i  (seq_identity),
       .load_ack_i      (load_ack),
       .load_pending_o  (load_pending),
-      .stage_o         ()
+      .load_next_o     (),
+      .stage_o         (),
+      .identity_o      ()
   );
 
   wsc_seq u_seq (
@@ -94,7 +96,6 @@ module wsc_fv_seq
       .rst_ni          (rst_ni),
       .soft_reset_i    (soft_reset),
       .init_staged_i   (init_staged),
-      .adapt_en_i      (adapt_en),
       .fast_loss_i     (fast_loss),
       .los_i           (los),
       .cma_blocks_i    (cma_blocks),
@@ -112,6 +113,7 @@ module wsc_fv_seq
       .load_request_o  (seq_load),
       .load_identity_o (seq_identity),
       .fls_done_i      (fls_done),
+      .fls_write_i     (fls_write),
       .fls_start_o     (),
       .pilots_good_i   (pilots_good),
       .skew_restart_i  (1'b0),

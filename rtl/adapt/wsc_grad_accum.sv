@@ -19,17 +19,17 @@ module wsc_grad_accum
     input  logic                                           freeze_i,
     input  logic                                           inc_valid_i,
     input  inc_t     [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] inc_i,
+    input  coef_op_e                                       op_grant_i,
     input  logic                                           op_load_i,
     input  coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_i,
+    input  logic                                           stage_identity_i,
     input  logic                                           op_reinit_i,
     input  logic signed [SHIFT_W-1:0]                      centre_shift_i,
     input  logic                                           op_shift_i,
     input  logic signed [NUM_POL-1:0][SHIFT_W-1:0]         shift_i,
     input  logic                                           op_rotate_i,
     input  logic     [ROT_ANGLE_W-1:0]                     rot_angle_i,
-    output coef_op_e                                       op_ack_o,
-    output logic                                           op_cancel_o,
-    output logic                                           acc_sat_o,
+    output logic     [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_sat_o,
     output acc_t     [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_o,
     output dpc_acc_t [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_top_o,
     output logic     [    EPOCH_W-1:0]                     epoch_o,
@@ -107,6 +107,7 @@ module wsc_grad_accum
 
   localparam acc_set_t ACC_IDENTITY = identity_acc();
   localparam coef_set_t COEF_IDENTITY = coef_of(ACC_IDENTITY);
+  localparam coef_set_t STAGE_IDENTITY = wsc_coef_set#(T)::identity();
 
   acc_set_t acc_d, acc_q;
   acc_set_t acc_operated;
@@ -120,6 +121,7 @@ module wsc_grad_accum
   acc_row_t centred;
   acc_row_t negated;
   acc_row_t centred_negated;
+  coef_set_t load_set;
 
   coef_op_e op_apply;
   logic update_en;
@@ -139,30 +141,34 @@ module wsc_grad_accum
   logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_sat_q;
 
   // ===========================================================================
-  // Operation arbitration
+  // Operation of the clock
   // ===========================================================================
 
-  // A rotation in flight holds off re-initializations and rotations, which
-  // read the accumulators, but never a load, which overwrites them.
+  // The control unit grants the operation of each clock a clock ahead, with
+  // a copy of the rotation in flight, and a soft reset overrides it
+  assign op_apply = clear_i ? OP_NONE : op_grant_i;
+
+`ifndef SYNTHESIS
+  // Priority of the requests: a rotation in flight holds off
+  // re-initializations, shifts and rotations, which read the accumulators,
+  // but never a load, which overwrites them
+  coef_op_e op_arbitrated;
+
   always_comb begin
-    op_apply = OP_NONE;
+    op_arbitrated = OP_NONE;
     if (!clear_i) begin
       if (op_load_i) begin
-        op_apply = OP_LOAD;
+        op_arbitrated = OP_LOAD;
       end else if (!rotate_busy && op_reinit_i) begin
-        op_apply = OP_REINIT;
+        op_arbitrated = OP_REINIT;
       end else if (!rotate_busy && op_shift_i) begin
-        op_apply = OP_SHIFT;
+        op_arbitrated = OP_SHIFT;
       end else if (!rotate_busy && op_rotate_i) begin
-        op_apply = OP_ROTATE;
+        op_arbitrated = OP_ROTATE;
       end
     end
   end
-
-  assign op_ack_o = op_apply;
-  assign op_cancel_o = (op_apply != OP_NONE) &&
-      ((op_reinit_i && op_apply != OP_REINIT) || (op_shift_i && op_apply != OP_SHIFT) ||
-       (op_rotate_i && op_apply != OP_ROTATE));
+`endif
 
   // ===========================================================================
   // Rotation
@@ -231,6 +237,9 @@ module wsc_grad_accum
   // Accumulators and epoch
   // ===========================================================================
 
+  // A load takes the staging window or the identity
+  assign load_set = stage_identity_i ? STAGE_IDENTITY : stage_i;
+
   // Row 0 is negated ahead of the shift, which comes late from the port;
   // vacated taps are zero either way
   always_comb begin
@@ -253,8 +262,8 @@ module wsc_grad_accum
         for (int p = 0; p < NUM_POL; p++) begin
           for (int q = 0; q < NUM_POL; q++) begin
             for (int t = 0; t < T; t++) begin
-              acc_operated[p][q][t].re = ACC_W'(sat_coef(stage_i[p][q][t].re)) <<< ACC_TO_COEF;
-              acc_operated[p][q][t].im = ACC_W'(sat_coef(stage_i[p][q][t].im)) <<< ACC_TO_COEF;
+              acc_operated[p][q][t].re = ACC_W'(sat_coef(load_set[p][q][t].re)) <<< ACC_TO_COEF;
+              acc_operated[p][q][t].im = ACC_W'(sat_coef(load_set[p][q][t].im)) <<< ACC_TO_COEF;
             end
           end
         end
@@ -385,9 +394,9 @@ module wsc_grad_accum
   assign coef_epoch_o = coef_epoch_q;
   assign coef_delay_o = coef_delay_q;
   assign coef_load_o  = coef_load_q;
-  // The event is kept per accumulator component and joined after the
-  // register, to keep the wide OR out of the clock of the update
-  assign acc_sat_o    = |acc_sat_q;
+  // The event is kept per accumulator and joined by the control unit, to
+  // keep the wide OR out of the clock of the update
+  assign acc_sat_o    = acc_sat_q;
 
   // ===========================================================================
   // Assertions
@@ -396,19 +405,19 @@ module wsc_grad_accum
   `WSC_ASSERT_STATIC(g_taps_odd, T >= 3 && T % 2 == 1)
   `WSC_ASSERT(a_acc_top_copy, acc_top_q == top_of(acc_q), clk_i, rst_ni)
 
-  `WSC_ASSERT(a_load_ack_pending, (op_ack_o == OP_LOAD) |-> op_load_i, clk_i, rst_ni)
-  `WSC_ASSERT(a_reinit_ack_pending, (op_ack_o == OP_REINIT) |-> op_reinit_i, clk_i, rst_ni)
-  `WSC_ASSERT(a_rotate_ack_pending, (op_ack_o == OP_ROTATE) |-> op_rotate_i, clk_i, rst_ni)
-  `WSC_ASSERT(a_shift_ack_pending, (op_ack_o == OP_SHIFT) |-> op_shift_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_op_arbitrated, op_apply == op_arbitrated, clk_i, rst_ni)
+  `WSC_ASSERT(a_load_ack_pending, (op_apply == OP_LOAD) |-> op_load_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_reinit_ack_pending, (op_apply == OP_REINIT) |-> op_reinit_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_rotate_ack_pending, (op_apply == OP_ROTATE) |-> op_rotate_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_shift_ack_pending, (op_apply == OP_SHIFT) |-> op_shift_i, clk_i, rst_ni)
   `WSC_ASSERT(a_shift_range, op_shift_i |-> (in_range(shift_i[0]) && in_range(shift_i[1])),
               clk_i, rst_ni)
   `WSC_ASSERT(a_centre_range, op_reinit_i |-> in_range(centre_shift_i), clk_i, rst_ni)
-  `WSC_ASSERT(a_load_never_waits, (op_load_i && !clear_i) |-> (op_ack_o == OP_LOAD), clk_i, rst_ni)
-  `WSC_ASSERT(a_cancel_with_op, op_cancel_o |-> (op_ack_o != OP_NONE), clk_i, rst_ni)
-  `WSC_ASSERT(a_no_update_with_op, update_en |-> (op_ack_o == OP_NONE && !rotate_write), clk_i,
+  `WSC_ASSERT(a_load_never_waits, (op_load_i && !clear_i) |-> (op_apply == OP_LOAD), clk_i, rst_ni)
+  `WSC_ASSERT(a_no_update_with_op, update_en |-> (op_apply == OP_NONE && !rotate_write), clk_i,
               rst_ni)
   `WSC_ASSERT(a_epoch_on_op, !$past(clear_i) |-> (epoch_q == EPOCH_W'($past(epoch_q) + ($past
-                             (op_ack_o) != OP_NONE))), clk_i, rst_ni)
+                             (op_apply) != OP_NONE))), clk_i, rst_ni)
   `WSC_ASSERT(a_coef_load_after_change, coef_load_o |-> $past(change_q), clk_i, rst_ni)
 
   // Every operation reaches the bank in the report of the first set that
@@ -420,7 +429,7 @@ module wsc_grad_accum
               clk_i, rst_ni)
   `WSC_ASSERT(a_unknown_reported, (op_apply == OP_LOAD || op_apply == OP_REINIT) && !coef_take
               |=> pending_delay_q.unknown || $past(clear_i), clk_i, rst_ni)
-  `WSC_ASSERT_KNOWN(a_op_ack_known, op_ack_o, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(a_op_apply_known, op_apply, clk_i, rst_ni)
 
   // No accumulator or coefficient wraps
   for (genvar p = 0; p < NUM_POL; p++) begin : g_row_check
@@ -438,7 +447,7 @@ module wsc_grad_accum
   // Negations of the re-initialization are exact
   for (genvar t = 0; t < T; t++) begin : g_reinit_check
     `WSC_ASSERT(a_reinit_exact,
-                (op_ack_o == OP_REINIT) |->
+                (op_apply == OP_REINIT) |->
                 ((ACC_W + 1)'(acc_d[1][0][t].re) == -(ACC_W + 1)'(centred[1][T-1-t].re) &&
                  (ACC_W + 1)'(acc_d[1][1][t].im) == -(ACC_W + 1)'(centred[0][T-1-t].im)),
                 clk_i, rst_ni)

@@ -36,7 +36,9 @@ module wsc_coef_window
     input  logic                                    seq_identity_i,
     input  logic                                    load_ack_i,
     output logic                                    load_pending_o,
-    output coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_o
+    output logic                                    load_next_o,
+    output coef_t [NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_o,
+    output logic                                    identity_o
 );
 
   localparam int unsigned COEF_WORDS = NUM_POL * NUM_POL * T;
@@ -123,21 +125,27 @@ module wsc_coef_window
   // Load request
   // ===========================================================================
 
+  logic load_pending_d;
   logic load_pending_q;
   logic identity_q;
 
   // A request in the clock of an acknowledge leaves one load pending. A
   // software request turns a pending identity load into a staging load.
+  always_comb begin
+    load_pending_d = load_pending_q;
+    if (load_write_i || seq_load_i) begin
+      load_pending_d = 1'b1;
+    end else if (load_ack_i) begin
+      load_pending_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_pending_q <= 1'b0;
       identity_q     <= 1'b0;
     end else begin
-      if (load_write_i || seq_load_i) begin
-        load_pending_q <= 1'b1;
-      end else if (load_ack_i) begin
-        load_pending_q <= 1'b0;
-      end
+      load_pending_q <= load_pending_d;
 
       if (load_write_i) begin
         identity_q <= 1'b0;
@@ -149,8 +157,11 @@ module wsc_coef_window
     end
   end
 
+  // The gradient engine loads the identity in place of the window itself
   assign load_pending_o = load_pending_q;
-  assign stage_o        = identity_q ? IDENTITY : stage_q;
+  assign load_next_o    = load_pending_d;
+  assign stage_o        = stage_q;
+  assign identity_o     = identity_q;
 
   // ===========================================================================
   // Assertions

@@ -15,9 +15,10 @@ module wsc_commit
     input logic soft_reset_i,
 
     // Input port
-    input  logic     in_valid_i,
-    output logic     in_accept_o,
-    output blk_tag_t in_tag_o,
+    input  logic       in_valid_i,
+    output logic       in_accept_o,
+    output blk_tag_t   in_tag_o,
+    output entry_tag_t in_entry_o,
 
     // Commit request from COMMIT
     input logic                   commit_request_i,
@@ -67,13 +68,14 @@ module wsc_commit
   logic [FRAME_NUM_W-1:0] number_q;
   logic [FRAME_POS_W-1:0] position_d;
   logic [FRAME_POS_W-1:0] position_q;
+  logic                   boundary_q;
   logic                   boundary;
   (* keep *) count_t [1:0] candidate;
   logic   [1:0]           candidate_carry;
   logic                   carry;
 
   assign in_accept_o = in_valid_i && !soft_reset_i;
-  assign boundary    = in_accept_o && (position_q == '0);
+  assign boundary    = in_accept_o && boundary_q;
 
   // Next count with no block and with one block accepted, selected last by
   // the input valid, which arrives late from the port
@@ -137,25 +139,39 @@ module wsc_commit
   // Alignment to the received frame
   // ===========================================================================
 
+  logic              aligned_d;
   logic              aligned_q;
+  logic              stale_d;
   logic              stale_q;
+  logic [LANE_W-1:0] lane_d;
   logic [LANE_W-1:0] lane_q;
+
+  always_comb begin
+    aligned_d = aligned_q;
+    stale_d   = stale_q;
+    lane_d    = lane_q;
+    if (soft_reset_i) begin
+      aligned_d = 1'b0;
+      stale_d   = 1'b0;
+      lane_d    = '0;
+    end else if (frame_align_i.valid) begin
+      aligned_d = 1'b1;
+      stale_d   = 1'b0;
+      lane_d    = frame_align_i.lane;
+    end else if (aligned_q && (ev_unlock_i || ev_los_set_i)) begin
+      stale_d = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aligned_q <= 1'b0;
       stale_q   <= 1'b0;
       lane_q    <= '0;
-    end else if (soft_reset_i) begin
-      aligned_q <= 1'b0;
-      stale_q   <= 1'b0;
-      lane_q    <= '0;
-    end else if (frame_align_i.valid) begin
-      aligned_q <= 1'b1;
-      stale_q   <= 1'b0;
-      lane_q    <= frame_align_i.lane;
-    end else if (aligned_q && (ev_unlock_i || ev_los_set_i)) begin
-      stale_q <= 1'b1;
+    end else begin
+      aligned_q <= aligned_d;
+      stale_q   <= stale_d;
+      lane_q    <= lane_d;
     end
   end
 
@@ -210,14 +226,25 @@ module wsc_commit
   logic                   at_frame_q;
   logic [FRAME_NUM_W-1:0] target_d;
   logic [FRAME_NUM_W-1:0] target_q;
-  logic [FRAME_NUM_W-1:0] target_distance;
   logic                   target_reached;
+  logic                   due_d;
+  logic                   due_q;
   logic                   cfg_commit_q;
 
   // A target up to half the number space behind counts as reached
-  assign target_distance = number_q - target_q;
-  assign target_reached  = !at_frame_q || (!stale_q && !target_distance[FRAME_NUM_W-1]);
-  assign commit_apply_o  = pending_q && boundary && target_reached && !frame_hold_o;
+  function automatic logic reached(logic at_frame, logic stale, logic [FRAME_NUM_W-1:0] number,
+                                   logic [FRAME_NUM_W-1:0] target);
+    logic [FRAME_NUM_W-1:0] distance;
+    distance = number - target;
+    return !at_frame || (!stale && !distance[FRAME_NUM_W-1]);
+  endfunction
+
+  // The commit is decided a clock ahead from the next state, so that the
+  // tag of the next block needs only its accept
+  assign target_reached  = reached(at_frame_q, stale_q, number_q, target_q);
+  assign due_d           = pending_d && (position_d == '0) && !(|hold_d)
+                        && reached(at_frame_d, stale_d, number_d, target_d);
+  assign commit_apply_o  = in_accept_o && due_q;
 
   // A write in the clock of a boundary acts after the commit of that clock
   always_comb begin
@@ -244,12 +271,16 @@ module wsc_commit
       target_q     <= '0;
       cfg_commit_q <= 1'b0;
       hold_q       <= '0;
+      boundary_q   <= 1'b1;
+      due_q        <= 1'b0;
     end else begin
       pending_q    <= pending_d;
       at_frame_q   <= at_frame_d;
       target_q     <= target_d;
       cfg_commit_q <= commit_apply_o;
       hold_q       <= hold_d;
+      boundary_q   <= (position_d == '0);
+      due_q        <= due_d;
     end
   end
 
@@ -258,19 +289,15 @@ module wsc_commit
   assign commit_target_o      = target_q;
   assign cfg_commit_o         = cfg_commit_q;
 
-  // New format from the lane of the received frame start
-  logic    format_split;
-  format_e block_format;
+  // Next block, from which the ingress forms its tag with the input valid
+  assign in_entry_o.commit_format = shadow_format_i;
+  assign in_entry_o.lane          = lane_q;
+  assign in_entry_o.commit_due    = due_q;
+  assign in_entry_o.boundary      = boundary_q;
+  assign in_entry_o.frame_pos     = position_q;
+  assign in_entry_o.frame_num     = number_q;
 
-  assign format_split         = commit_apply_o && (shadow_format_i != active_format_i) &&
-                                (lane_q != '0);
-  assign block_format         = commit_apply_o ? shadow_format_i : active_format_i;
-  assign in_tag_o.format      = block_format;
-  assign in_tag_o.format_prev = format_split ? active_format_i : block_format;
-  assign in_tag_o.format_lane = format_split ? lane_q : '0;
-  assign in_tag_o.frame_start = boundary;
-  assign in_tag_o.frame_pos   = position_q;
-  assign in_tag_o.frame_num   = number_q;
+  assign in_tag_o = entry_tag(in_entry_o, in_accept_o, active_format_i);
 
   // ===========================================================================
   // Assertions
@@ -297,6 +324,10 @@ module wsc_commit
   end
   `WSC_ASSERT(accept_outside_soft_reset_a, in_accept_o |-> !soft_reset_i, clk_i, rst_ni)
   `WSC_ASSERT(commit_at_boundary_a, commit_apply_o |-> in_accept_o && (position_q == '0), clk_i,
+              rst_ni)
+  `WSC_ASSERT(boundary_ahead_a, boundary_q == (position_q == '0), clk_i, rst_ni)
+  `WSC_ASSERT(due_ahead_a,
+              due_q == (pending_q && (position_q == '0) && target_reached && !frame_hold_o), clk_i,
               rst_ni)
 
   // One pending commit is applied once
@@ -340,7 +371,7 @@ module wsc_commit
   `WSC_COVER(commit_held_lock_c, pending_q && boundary && lock_hold_q, clk_i, rst_ni)
   `WSC_COVER(commit_held_loss_c, pending_q && boundary && loss_hold_q, clk_i, rst_ni)
   `WSC_COVER(commit_after_hold_c, commit_apply_o && held_q, clk_i, rst_ni)
-  `WSC_COVER(commit_split_c, format_split, clk_i, rst_ni)
+  `WSC_COVER(commit_split_c, in_tag_o.format_lane != '0, clk_i, rst_ni)
   `WSC_COVER(realign_carry_c, frame_align_i.valid && carry, clk_i, rst_ni)
   `WSC_COVER(target_held_stale_c, pending_q && at_frame_q && boundary && stale_q, clk_i, rst_ni)
   `WSC_COVER(request_at_commit_c, commit_apply_o && commit_request_i, clk_i, rst_ni)

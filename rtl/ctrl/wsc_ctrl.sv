@@ -25,20 +25,21 @@ module wsc_ctrl
     output logic                  pslverr_o,
 
     // Input port observation and tagging
-    input  logic     in_valid_i,
-    output logic     in_accept_o,
-    output blk_tag_t in_tag_o,
+    input  logic       in_valid_i,
+    output entry_tag_t in_entry_o,
 
     // Configuration and data-path control
     output cfg_t      cfg_o,
     output logic      cfg_commit_o,
+    output logic      auto_scale_valid_o,
+    output logic      [NUM_FORMATS-1:0][NUM_POL-1:0][LLR_SCALE_W-1:0] auto_scale_o,
     output logic      clear_o,
     output logic      agc_en_o,
     output logic      adapt_o,
+    output logic      adapt_en_o,
     output err_mode_e err_mode_o,
     output logic      dpc_en_o,
     output logic      freq_fine_o,
-    output logic      freeze_o,
 
     // Loss of signal
     input logic fast_loss_i,
@@ -50,14 +51,15 @@ module wsc_ctrl
     // Coefficients
     output logic                                           op_load_o,
     output coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] stage_o,
+    output logic                                           stage_identity_o,
     output logic                                           op_reinit_o,
     output logic signed [SHIFT_W-1:0]                      centre_shift_o,
     output logic                                           op_shift_o,
     output logic signed [NUM_POL-1:0][SHIFT_W-1:0]         shift_o,
     output logic                                           op_rotate_o,
     output logic     [ROT_ANGLE_W-1:0]                     rot_angle_o,
-    input  coef_op_e                                       op_ack_i,
-    input  logic                                           op_cancel_i,
+    output coef_op_e                                       op_grant_o,
+    output logic                                           op_applied_o,
     input  coef_t    [    NUM_POL-1:0][NUM_POL-1:0][T-1:0] active_coef_i,
     input  logic     [    EPOCH_W-1:0]                     active_epoch_i,
     input  logic     [    EPOCH_W-1:0]                     acc_epoch_i,
@@ -87,7 +89,7 @@ module wsc_ctrl
     // Events and status
     input  logic                           rsat_i,
     input  logic                           xsat_i,
-    input  logic                           acc_sat_i,
+    input  logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_sat_i,
     input  logic                           zsat_i,
     input  logic [NUM_POL-1:0][GAIN_W-1:0] agc_gain_i,
     output logic                           irq_o
@@ -102,6 +104,14 @@ module wsc_ctrl
 
   logic                                         soft_reset;
   logic                                         adapt_en;
+  logic                                         adapting;
+  logic                                         freeze;
+  logic                                         in_accept;
+  // The sequencer reads the frame start, and the ingress forms its own tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  blk_tag_t                                     in_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  coef_op_e                                     op_ack;
   logic                                         init_staged;
 
   format_e                                      shadow_format;
@@ -130,6 +140,7 @@ module wsc_ctrl
   logic       [    APB_DATA_W-1:0]              snap_word;
   logic       [       EPOCH_W-1:0]              snap_epoch;
   logic                                         load_pending;
+  logic                                         load_next;
   logic                                         load_ack;
   logic                                         seq_load;
 
@@ -146,9 +157,7 @@ module wsc_ctrl
   logic                                         seq_track_entry;
   logic                                         seq_lock_states;
   logic                                         seq_identity;
-  logic                                         seq_fls_start;
   logic                                         fls_start_write;
-  logic                                         fls_start_q;
   logic                                         frame_stale;
   logic                                         frame_hold;
   logic                                         reinit_pending;
@@ -179,7 +188,7 @@ module wsc_ctrl
   logic                                         tap_eval_done;
   logic       [       NUM_POL-1:0][ROW_DELAY_W-1:0] row_delay;
   logic                                         auto_scale_valid;
-  logic       [       NUM_POL-1:0][LLR_SCALE_W-1:0] auto_scale;
+  logic       [   NUM_FORMATS-1:0][NUM_POL-1:0][LLR_SCALE_W-1:0] auto_scale;
 
   // ===========================================================================
   // Registers
@@ -263,16 +272,15 @@ module wsc_ctrl
       .dgd_word_i       (dgd_word)
   );
 
-  assign clear_o  = soft_reset;
-  assign freeze_o = fast_loss_i || los_i;
+  assign clear_o    = soft_reset;
+  assign adapt_en_o = adapt_en;
+  assign freeze     = fast_loss_i || los_i;
 
-  // The SNR monitor replaces the LLR scale once it has a result
-  always_comb begin
-    cfg_o = active_cfg;
-    if (active_cfg.llr_auto && auto_scale_valid) begin
-      cfg_o.llr_scale = auto_scale;
-    end
-  end
+  // The demapper replaces the LLR scale with the automatic scale of the SNR
+  // monitor itself, because it picks the scale by the format of its block
+  assign cfg_o              = active_cfg;
+  assign auto_scale_valid_o = auto_scale_valid;
+  assign auto_scale_o       = auto_scale;
 
   // ===========================================================================
   // Frame counter and commit
@@ -285,8 +293,9 @@ module wsc_ctrl
       .rst_ni           (rst_ni),
       .soft_reset_i     (soft_reset),
       .in_valid_i       (in_valid_i),
-      .in_accept_o      (in_accept_o),
-      .in_tag_o         (in_tag_o),
+      .in_accept_o      (in_accept),
+      .in_tag_o         (in_tag),
+      .in_entry_o       (in_entry_o),
       .commit_request_i (commit_request),
       .commit_cancel_i  (commit_cancel),
       .commit_at_frame_i(commit_at_frame_write),
@@ -316,9 +325,9 @@ module wsc_ctrl
   // Coefficient windows
   // ===========================================================================
 
-  assign load_ack   = (op_ack_i == OP_LOAD);
-  assign reinit_ack = (op_ack_i == OP_REINIT);
-  assign rotate_ack = (op_ack_i == OP_ROTATE);
+  assign load_ack   = (op_ack == OP_LOAD);
+  assign reinit_ack = (op_ack == OP_REINIT);
+  assign rotate_ack = (op_ack == OP_ROTATE);
 
   wsc_coef_window #(
       .T(T)
@@ -340,15 +349,21 @@ module wsc_ctrl
       .seq_identity_i  (seq_identity),
       .load_ack_i      (load_ack),
       .load_pending_o  (load_pending),
-      .stage_o         (stage_o)
+      .load_next_o     (load_next),
+      .stage_o         (stage_o),
+      .identity_o      (stage_identity_o)
   );
 
   assign op_load_o = load_pending;
 
-  wsc_coef_ops u_coef_ops (
+  wsc_coef_ops #(
+      .T(T)
+  ) u_coef_ops (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .soft_reset_i    (soft_reset),
+      .load_pending_i  (load_pending),
+      .load_next_i     (load_next),
       .singular_i      (singular),
       .duplicate_i     (pilot_events_i.duplicate),
       .rot_req_i       (rot_req_i),
@@ -359,7 +374,12 @@ module wsc_ctrl
       .shift_i         (shift_req_value),
       .centre_done_i   (centre_done),
       .centre_shift_i  (centre_shift),
-      .op_ack_i        (op_ack_i),
+      .op_ack_o        (op_ack),
+      .op_grant_o      (op_grant_o),
+      .op_applied_o    (op_applied_o),
+      .op_reinit_o     (op_reinit_o),
+      .op_shift_o      (op_shift_o),
+      .op_rotate_o     (op_rotate_o),
       .reinit_pending_o(reinit_pending),
       .centred_o       (centred),
       .centre_shift_o  (centre_shift_o),
@@ -377,12 +397,6 @@ module wsc_ctrl
       .fls_cancelled_o (fls_cancelled)
   );
 
-  // A re-initialization waits for the centring of row 0 and keeps its
-  // priority over the shift and the rotation while it waits
-  assign op_reinit_o = reinit_pending && centred;
-  assign op_shift_o  = shift_pending && !reinit_pending;
-  assign op_rotate_o = rotate_pending && !reinit_pending;
-
   // ===========================================================================
   // Skew alignment
   // ===========================================================================
@@ -394,7 +408,7 @@ module wsc_ctrl
       .rst_ni          (rst_ni),
       .soft_reset_i    (soft_reset),
       .hunt_i          (seq_state == SEQ_HUNT),
-      .freeze_i        (freeze_o),
+      .freeze_i        (freeze),
       .skew_valid_i    (pilot_status_i.skew_valid),
       .skew_i          (pilot_status_i.skew),
       .skew_epoch_i    (pilot_status_i.skew_epoch),
@@ -404,7 +418,7 @@ module wsc_ctrl
       .row_delay_i     (row_delay),
       .bank_epoch_i    (active_epoch_i),
       .acc_epoch_i     (acc_epoch_i),
-      .op_ack_i        (op_ack_i),
+      .op_ack_i        (op_ack),
       .reinit_pending_i(reinit_pending),
       .centred_i       (centred),
       .shift_pending_i (shift_pending),
@@ -425,7 +439,6 @@ module wsc_ctrl
       .rst_ni         (rst_ni),
       .soft_reset_i   (soft_reset),
       .init_staged_i  (init_staged),
-      .adapt_en_i     (adapt_en),
       .fast_loss_i    (fast_loss_i),
       .los_i          (los_i),
       .cma_blocks_i    (active_cfg.cma_blocks),
@@ -435,15 +448,16 @@ module wsc_ctrl
       .hunt_blocks_i   (active_cfg.hunt_blocks),
       .retries_i       (active_cfg.retries),
       .confirm_frames_i(active_cfg.confirm_frames),
-      .in_accept_i    (in_accept_o),
-      .boundary_i     (in_tag_o.frame_start),
+      .in_accept_i    (in_accept),
+      .boundary_i     (in_tag.frame_start),
       .load_pending_i (load_pending),
       .load_ack_i     (load_ack),
       .reinit_ack_i   (reinit_ack),
       .load_request_o (seq_load),
       .load_identity_o(seq_identity),
       .fls_done_i     (fls_done_i),
-      .fls_start_o    (seq_fls_start),
+      .fls_write_i    (fls_start_write),
+      .fls_start_o    (fls_start_o),
       .pilots_good_i  (pilots_good),
       .skew_restart_i (skew_restart),
       .ev_unlock_i    (pilot_events_i.unlock),
@@ -462,22 +476,12 @@ module wsc_ctrl
   assign pilots_good = pilot_status_i.lock && pilot_status_i.phase_ok
                      && !pilot_status_i.wrong_data;
 
-  // A software start acts in the clock after the write, like the sequencer's
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fls_start_q <= 1'b0;
-    end else begin
-      fls_start_q <= fls_start_write;
-    end
-  end
-
-  assign fls_start_o = seq_fls_start || fls_start_q;
-
   // ===========================================================================
   // Singularity check and monitors
   // ===========================================================================
 
-  assign sing_enable = adapt_o && !fast_loss_i && !los_i && !soft_reset;
+  assign adapting    = adapt_o && adapt_en;
+  assign sing_enable = adapting && !fast_loss_i && !los_i && !soft_reset;
 
   wsc_singular #(
       .T(T)
@@ -540,11 +544,11 @@ module wsc_ctrl
     events[EV_LOS_CLEAR] = ev_los_clear_i;
     events[EV_GAIN_RANGE] = commit_apply && shadow_gain_outside && !active_gain_outside;
     events[EV_SEQ] = seq_change;
-    events[EV_ACC_SAT] = acc_sat_i;
+    events[EV_ACC_SAT] = |acc_sat_i;
     events[EV_ZSAT] = zsat_i;
     events[EV_ROTATE] = rotate_ack;
     events[EV_REINIT] = reinit_ack;
-    events[EV_CANCEL] = op_cancel_i || op_dropped;
+    events[EV_CANCEL] = op_dropped;
     events[EV_SINGULAR] = singular || pilot_events_i.duplicate;
     events[EV_SLIP] = pilot_events_i.slip;
     events[EV_LOCK] = pilot_events_i.lock;
@@ -575,23 +579,23 @@ module wsc_ctrl
 
   `WSC_ASSERT_STATIC(symbols_check, (S >= NUM_SELECTED) && (S <= 16) && (FRAME_SYMBOLS % S == 0))
 
-  `WSC_ASSERT_KNOWN(op_ack_known_a, op_ack_i, clk_i, rst_ni)
-  `WSC_ASSERT_KNOWN(outputs_known_a, {in_accept_o, in_tag_o, cfg_commit_o, clear_o, agc_en_o,
-                                      adapt_o, err_mode_o, dpc_en_o, freq_fine_o, fls_start_o,
-                                      op_load_o, op_reinit_o, op_rotate_o, op_shift_o, irq_o,
-                                      pslverr_o},
+  `WSC_ASSERT_KNOWN(op_grant_known_a, op_grant_o, clk_i, rst_ni)
+  `WSC_ASSERT_KNOWN(outputs_known_a, {in_entry_o, cfg_commit_o, clear_o, agc_en_o,
+                                      adapt_o, adapt_en_o, err_mode_o, dpc_en_o, freq_fine_o,
+                                      fls_start_o, op_load_o, stage_identity_o, op_reinit_o,
+                                      op_rotate_o, op_shift_o, op_applied_o, auto_scale_valid_o,
+                                      irq_o, pslverr_o},
                     clk_i, rst_ni)
 
-  // The gradient engine acknowledges only a pending request, never in soft
-  // reset, and cancels exactly the other pending requests.
-  `WSC_ASSERT(no_ack_in_clear_a, clear_o |-> op_ack_i == OP_NONE, clk_i, rst_ni)
-  `WSC_ASSERT(ack_of_pending_a, ((op_ack_i != OP_LOAD) || op_load_o)
-              && ((op_ack_i != OP_REINIT) || op_reinit_o)
-              && ((op_ack_i != OP_ROTATE) || op_rotate_o)
-              && ((op_ack_i != OP_SHIFT) || op_shift_o), clk_i, rst_ni)
-  `WSC_ASSERT(no_cancel_without_op_a, !op_reinit_o && !op_rotate_o && !op_shift_o |-> !op_cancel_i,
-              clk_i, rst_ni)
+  // An operation applies only a pending request, never in soft reset, and
+  // a load never waits
+  `WSC_ASSERT(ack_of_pending_a, ((op_ack != OP_LOAD) || op_load_o)
+              && ((op_ack != OP_REINIT) || op_reinit_o)
+              && ((op_ack != OP_ROTATE) || op_rotate_o)
+              && ((op_ack != OP_SHIFT) || op_shift_o), clk_i, rst_ni)
+  `WSC_ASSERT(load_first_a, op_load_o && !clear_o |-> op_ack == OP_LOAD, clk_i, rst_ni)
   `WSC_ASSERT(load_until_ack_a, op_load_o && !load_ack |=> op_load_o, clk_i, rst_ni)
+  `WSC_ASSERT(applied_of_grant_a, op_applied_o == (op_grant_o != OP_NONE), clk_i, rst_ni)
   `WSC_ASSERT(cfg_changes_at_commit_a,
               !$past(commit_apply) |-> $stable(active_cfg), clk_i, rst_ni)
   `WSC_ASSERT(dd_only_in_tracking_a, err_mode_o == ERR_DD |-> !dpc_en_o, clk_i, rst_ni)

@@ -30,8 +30,8 @@ module wsc_mon_snr
     input logic [3:0] window_i,
 
     output logic [APB_DATA_W-1:0]                  snr_word_o,
-    output logic                                   scale_valid_o,
-    output logic [   NUM_POL-1:0][LLR_SCALE_W-1:0] scale_o
+    output logic                                                   scale_valid_o,
+    output logic [NUM_FORMATS-1:0][NUM_POL-1:0][LLR_SCALE_W-1:0] scale_o
 );
 
   localparam int unsigned MON_SYMBOLS = NUM_SELECTED;
@@ -167,8 +167,6 @@ module wsc_mon_snr
   // that give y - l and l - y are registered, and the error magnitude is
   // formed from them in the next stage. A symbol that is not counted takes
   // zeros, which give a zero error and power.
-  localparam int unsigned NUM_FORMATS = 3;
-
   logic [NUM_POL-1:0][DIMS-1:0][2:0]         decide_level_q;
   logic [NUM_POL-1:0][DIMS-1:0][Z_W-1:0]     decide_y_q;
   logic [NUM_POL-1:0][DIMS-1:0][ERROR_W-1:0] offset_up_q;
@@ -534,14 +532,8 @@ module wsc_mon_snr
     snr_word_o[31]    = snr_valid_q;
   end
 
-  // Scale of the block entering the demapper, by its format
-  always_comb begin
-    scale_o = scale_q[0];
-    for (int f = 1; f < NUM_FORMATS; f++) begin
-      if (z_tag_i.format == format_e'(f)) scale_o = scale_q[f];
-    end
-  end
-
+  // The demapper picks the scale of each block by its format
+  assign scale_o       = scale_q;
   assign scale_valid_o = snr_valid_q;
 
   // ===========================================================================

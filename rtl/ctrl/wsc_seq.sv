@@ -12,7 +12,6 @@ module wsc_seq
 
     input logic soft_reset_i,
     input logic init_staged_i,
-    input logic adapt_en_i,
     input logic fast_loss_i,
     input logic los_i,
 
@@ -38,6 +37,7 @@ module wsc_seq
 
     // False-lock search and pilots
     input  logic          fls_done_i,
+    input  logic          fls_write_i,
     output logic          fls_start_o,
     input  logic          pilots_good_i,
     input  logic          skew_restart_i,
@@ -191,10 +191,37 @@ module wsc_seq
   assign track_entry_o = change_o && (state_d == SEQ_TRACK);
 
   // ===========================================================================
+  // Outputs of a state
+  // ===========================================================================
+
+  function automatic logic adapting(seq_state_e state);
+    return state inside {SEQ_CMA, SEQ_CMA_QAM, SEQ_DPC, SEQ_SEARCH, SEQ_SETTLE, SEQ_HUNT,
+                         SEQ_TRACK, SEQ_RESUME};
+  endfunction
+
+  function automatic err_mode_e error_mode(seq_state_e state);
+    if (state inside {SEQ_TRACK, SEQ_RESUME}) return ERR_DD;
+    if (state inside {SEQ_CMA_QAM, SEQ_DPC, SEQ_SEARCH, SEQ_SETTLE, SEQ_HUNT}) return ERR_CMA_QAM;
+    return ERR_CMA;
+  endfunction
+
+  function automatic logic dpc_enabled(seq_state_e state);
+    return state inside {SEQ_DPC, SEQ_SEARCH, SEQ_SETTLE, SEQ_HUNT};
+  endfunction
+
+  function automatic logic fine_tracking(seq_state_e state);
+    return state inside {SEQ_HUNT, SEQ_TRACK, SEQ_RESUME};
+  endfunction
+
+  // ===========================================================================
   // State and counts
   // ===========================================================================
 
-  logic fls_start_q;
+  logic      fls_start_q;
+  logic      adapt_q;
+  err_mode_e err_mode_q;
+  logic      dpc_en_q;
+  logic      freq_fine_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,12 +231,21 @@ module wsc_seq
       boundaries_q <= '0;
       los_prev_q   <= 1'b0;
       fls_start_q  <= 1'b0;
+      adapt_q      <= 1'b0;
+      err_mode_q   <= ERR_CMA;
+      dpc_en_q     <= 1'b0;
+      freq_fine_q  <= 1'b0;
     end else begin
       state_q     <= state_d;
       los_prev_q  <= los_i && !soft_reset_i;
-      fls_start_q <= !soft_reset_i && !los_i
+      // A start written by software acts in the clock after the write too
+      fls_start_q <= (!soft_reset_i && !los_i
                    && ((change_o && (state_d == SEQ_SEARCH))
-                   || (rule_reinit && (state_q == SEQ_SEARCH)));
+                   || (rule_reinit && (state_q == SEQ_SEARCH)))) || fls_write_i;
+      adapt_q     <= adapting(state_d);
+      err_mode_q  <= error_mode(state_d);
+      dpc_en_q    <= dpc_enabled(state_d);
+      freq_fine_q <= fine_tracking(state_d);
 
       // Dwell restarts in every new state and saturates
       if (change_o || soft_reset_i) begin
@@ -237,47 +273,10 @@ module wsc_seq
   assign load_identity_o = change_o && (state_d == SEQ_RESTART) && !init_staged_i;
   assign fls_start_o = fls_start_q;
 
-  // ===========================================================================
-  // Outputs of the state
-  // ===========================================================================
-
-  always_comb begin
-    adapt_o     = 1'b0;
-    err_mode_o  = ERR_CMA_QAM;
-    dpc_en_o    = 1'b0;
-    freq_fine_o = 1'b0;
-    unique case (state_q)
-      SEQ_IDLE, SEQ_INIT, SEQ_RESTART: begin
-        err_mode_o = ERR_CMA;
-      end
-      SEQ_CMA: begin
-        adapt_o    = 1'b1;
-        err_mode_o = ERR_CMA;
-      end
-      SEQ_CMA_QAM: begin
-        adapt_o = 1'b1;
-      end
-      SEQ_DPC, SEQ_SEARCH, SEQ_SETTLE: begin
-        adapt_o  = 1'b1;
-        dpc_en_o = 1'b1;
-      end
-      SEQ_HUNT: begin
-        adapt_o     = 1'b1;
-        dpc_en_o    = 1'b1;
-        freq_fine_o = 1'b1;
-      end
-      SEQ_TRACK, SEQ_RESUME: begin
-        adapt_o     = 1'b1;
-        err_mode_o  = ERR_DD;
-        freq_fine_o = 1'b1;
-      end
-      default: begin
-        err_mode_o = ERR_CMA;
-      end
-    endcase
-    adapt_o = adapt_o && adapt_en_i;
-  end
-
+  assign adapt_o     = adapt_q;
+  assign err_mode_o  = err_mode_q;
+  assign dpc_en_o    = dpc_en_q;
+  assign freq_fine_o = freq_fine_q;
   assign state_o = state_q;
 
   // ===========================================================================
@@ -294,6 +293,10 @@ module wsc_seq
               change_o && state_d == SEQ_RESUME |-> state_q == SEQ_TRACK, clk_i, rst_ni)
   `WSC_ASSERT(track_needs_pilots_a,
               change_o && state_d == SEQ_TRACK |-> pilots_good, clk_i, rst_ni)
+  `WSC_ASSERT(outputs_of_state_a,
+              adapt_q == adapting(state_q) && err_mode_q == error_mode(state_q)
+              && dpc_en_q == dpc_enabled(state_q) && freq_fine_q == fine_tracking(state_q),
+              clk_i, rst_ni)
   `WSC_ASSERT(no_dd_without_track_a,
               err_mode_o == ERR_DD |-> state_q inside {SEQ_TRACK, SEQ_RESUME}, clk_i, rst_ni)
 

@@ -17,6 +17,8 @@ module wsc_demap
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                                   cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                   auto_scale_valid_i,
+    input  logic [NUM_FORMATS-1:0][NUM_POL-1:0][LLR_SCALE_W-1:0]   auto_scale_i,
     input  logic                                                   z_valid_i,
     input  xsym_t   [NUM_POL-1:0][S-1:0]                           z_sym_i,
     // The coefficient epoch of the tag ends at the carrier output
@@ -53,6 +55,7 @@ module wsc_demap
   logic [DEMAP_LAT-1:1] valid_d, valid_q;
   blk_tag_t [DEMAP_LAT-1:1] tag_q;
   logic [DEMAP_LAT-1:1][NUM_POL-1:0][S-1:0] pilot_q;
+  logic [NUM_POL-1:0][LLR_SCALE_W-1:0] block_scale;
   logic [NUM_POL-1:0][LLR_SCALE_W-1:0] scale_metric_q;
   logic [NUM_POL-1:0][MULTIPLE_W-1:0] triple_metric_q;
   (* keep *) logic [NUM_POL-1:0][S-1:0][LLR_LANES-1:0][LLR_SCALE_W-1:0] scale_lane_q;
@@ -95,13 +98,25 @@ module wsc_demap
     end
   end
 
+  // With MON.LLR_AUTO the automatic scale of the SNR monitor for the format
+  // of the entering block replaces LLR_SCALE once the monitor has a result
+  always_comb begin
+    block_scale = cfg_i.llr_scale;
+    if (cfg_i.llr_auto && auto_scale_valid_i) begin
+      block_scale = auto_scale_i[0];
+      for (int f = 1; f < NUM_FORMATS; f++) begin
+        if (z_tag_i.tag.format == format_e'(f)) block_scale = auto_scale_i[f];
+      end
+    end
+  end
+
   // Every lane gets a copy of its polarization's scale and of three times
   // the scale, which keeps the fanout of the scale off the multipliers. The
   // copies are kept, as synthesis would otherwise join equal registers.
   always_ff @(posedge clk_i) begin
-    scale_metric_q <= cfg_i.llr_scale;
+    scale_metric_q <= block_scale;
     for (int p = 0; p < NUM_POL; p++) begin
-      triple_metric_q[p] <= MULTIPLE_W'(cfg_i.llr_scale[p]) + (MULTIPLE_W'(cfg_i.llr_scale[p]) << 1);
+      triple_metric_q[p] <= MULTIPLE_W'(block_scale[p]) + (MULTIPLE_W'(block_scale[p]) << 1);
       for (int k = 0; k < S; k++) begin
         for (int j = 0; j < LLR_LANES; j++) begin
           scale_lane_q[p][k][j]  <= scale_metric_q[p];

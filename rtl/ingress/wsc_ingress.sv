@@ -21,7 +21,7 @@ module wsc_ingress
     input  logic signed [PHASE_W-1:0]             freq_word_i,
     input  logic                                  in_valid_i,
     input  sample_t     [NUM_POL-1:0][   2*S-1:0] in_sample_i,
-    input  blk_tag_t                              in_tag_i,
+    input  entry_tag_t                            in_entry_i,
     output logic                                  r_valid_o,
     output sample_t     [NUM_POL-1:0][   2*S-1:0] r_sample_o,
     output sample_t     [R_COPIES-1:0][NUM_POL-1:0][2*S-1:0] r_copy_o,
@@ -62,7 +62,8 @@ module wsc_ingress
       tag_q   <= '0;
     end else begin
       valid_q <= valid_d;
-      tag_q   <= {tag_q[INGRESS_LAT-1:1], in_tag_i};
+      tag_q   <= {tag_q[INGRESS_LAT-1:1],
+                  entry_tag(in_entry_i, in_valid_i && !clear_i, cfg_i.format)};
     end
   end
 
@@ -167,7 +168,7 @@ module wsc_ingress
   `WSC_ASSERT(a_in_sample_known, in_valid_i |-> !$isunknown(in_sample_i), clk_i, rst_ni)
   `WSC_ASSERT(a_r_sample_known, r_valid_o |-> !$isunknown({r_sample_o, r_tag_o}), clk_i, rst_ni)
   `WSC_ASSERT(a_rsat_with_block, rsat_o |-> r_valid_o, clk_i, rst_ni)
-  `WSC_ASSERT(a_no_block_in_clear, clear_i |-> !in_valid_i, clk_i, rst_ni)
+  `WSC_ASSERT(a_no_block_in_clear, clear_i |=> !valid_q[1], clk_i, rst_ni)
   `WSC_ASSERT(a_los_flags, los_o |-> fast_loss_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

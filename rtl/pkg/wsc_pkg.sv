@@ -128,6 +128,7 @@ package wsc_pkg;
   localparam int unsigned LLR_LANES       = 6;
   localparam int unsigned LLR_SCALE_W     = 8;
   localparam int unsigned LLR_SCALE_SHIFT = 8;
+  localparam int unsigned NUM_FORMATS     = 3;
 
   // Rings: one for QPSK, three for 16-QAM, six for 64-QAM
   localparam int unsigned RINGS_QPSK      = 1;
@@ -322,6 +323,34 @@ package wsc_pkg;
     logic [FRAME_POS_W-1:0]  frame_pos;
     logic [FRAME_NUM_W-1:0]  frame_num;
   } blk_tag_t;
+
+  // Next block of the input port as the control unit holds it: the frame
+  // count, and the shadow format and lane of a commit due at that block
+  typedef struct packed {
+    format_e                commit_format;
+    logic [LANE_W-1:0]      lane;
+    logic                   commit_due;
+    logic                   boundary;
+    logic [FRAME_POS_W-1:0] frame_pos;
+    logic [FRAME_NUM_W-1:0] frame_num;
+  } entry_tag_t;
+
+  // Tag of the block on the input port, which a commit due at an accepted
+  // block gives the new format from the lane of the received frame start
+  function automatic blk_tag_t entry_tag(entry_tag_t entry, logic accept, format_e active);
+    blk_tag_t tag;
+    logic     apply;
+    logic     split;
+    apply = accept && entry.commit_due;
+    split = apply && (entry.commit_format != active) && (entry.lane != '0);
+    tag.format      = apply ? entry.commit_format : active;
+    tag.format_prev = split ? active : tag.format;
+    tag.format_lane = split ? entry.lane : '0;
+    tag.frame_start = accept && entry.boundary;
+    tag.frame_pos   = entry.frame_pos;
+    tag.frame_num   = entry.frame_num;
+    return tag;
+  endfunction
 
   // Symbols before the lane keep the format of the previous frame
   /* verilator lint_off UNUSEDSIGNAL */

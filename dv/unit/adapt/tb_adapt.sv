@@ -128,8 +128,12 @@ module tb_adapt
   logic signed [NUM_POL-1:0][SHIFT_W-1:0] row_shift;
   logic                               op_rotate;
   logic [ROT_ANGLE_W-1:0]             rot_angle;
+  coef_op_e                           op_grant;
+  logic                               stage_identity;
+  logic                               adapt_en;
   coef_op_e                           op_ack;
   logic                               op_cancel;
+  logic [NUM_POL-1:0][NUM_POL-1:0][T-1:0] acc_sat_bits;
   logic                               acc_sat;
   coef_set_t                          coef;
   logic [EPOCH_W-1:0]                 coef_epoch;
@@ -210,6 +214,7 @@ module tb_adapt
     .cfg_i       (cfg),
     .cfg_commit_i(cfg_commit),
     .adapt_i     (adapt),
+    .adapt_en_i  (adapt_en),
     .err_mode_i  (err_mode),
     .dpc_en_i    (dpc_en),
     .freeze_i    (freeze),
@@ -226,23 +231,31 @@ module tb_adapt
     .dpc_valid_i (dpc_valid),
     .dpc_phase_i (dpc_phase),
     .dpc_epoch_i (dpc_epoch),
+    .op_grant_i  (op_grant),
     .op_load_i   (op_load),
     .stage_i     (stage),
+    .stage_identity_i(stage_identity),
     .op_reinit_i (op_reinit),
     .centre_shift_i(centre_shift),
     .op_shift_i  (op_shift),
     .shift_i     (row_shift),
     .op_rotate_i (op_rotate),
     .rot_angle_i (rot_angle),
-    .op_ack_o    (op_ack),
-    .op_cancel_o (op_cancel),
-    .acc_sat_o   (acc_sat),
+    .acc_sat_o   (acc_sat_bits),
     .coef_o      (coef),
     .coef_epoch_o(coef_epoch),
     .coef_delay_o(coef_delay),
     .coef_load_o (coef_load),
     .acc_epoch_o (fls_acc_epoch)
   );
+
+  // The bench grants the operation of each clock as the control unit does,
+  // and the engine applies the grant outside soft reset. A cancellation is
+  // the control unit's own event, formed here from the same requests.
+  assign op_ack    = u_gradient.u_accum.op_apply;
+  assign op_cancel = (op_ack != OP_NONE) && ((op_reinit && (op_ack != OP_REINIT))
+                  || (op_shift && (op_ack != OP_SHIFT)) || (op_rotate && (op_ack != OP_ROTATE)));
+  assign acc_sat   = |acc_sat_bits;
 
   // ===========================================================================
   // Stimulus knobs, set by the tests between clocks
@@ -437,8 +450,11 @@ module tb_adapt
     x_valid       = 1'b0;
     x_sym         = '0;
     x_tag         = '0;
+    op_grant      = OP_NONE;
     op_load       = 1'b0;
     stage         = '0;
+    stage_identity = 1'b0;
+    adapt_en      = 1'b1;
     op_reinit     = 1'b0;
     centre_shift  = '0;
     op_shift      = 1'b0;
@@ -592,6 +608,12 @@ module tb_adapt
     err_mode      = err_mode_q;
     dpc_en        = dpc_en_q;
     freeze        = freeze_q;
+    op_grant      = OP_NONE;
+    if (pend_load) op_grant = OP_LOAD;
+    else if (rot_busy != 0) op_grant = OP_NONE;
+    else if (pend_reinit) op_grant = OP_REINIT;
+    else if (pend_shift) op_grant = OP_SHIFT;
+    else if (pend_rotate) op_grant = OP_ROTATE;
     op_load       = pend_load;
     op_reinit     = pend_reinit;
     centre_shift  = SHIFT_W'(pend_centre);
@@ -750,7 +772,7 @@ module tb_adapt
                      int'(pair_epoch), int'(fls_start), m_fls_busy, m_fls_done, m_fls_best,
                      m_fls_rotated, m_rot_valid, m_rot_angle, m_rot_epoch);
     wsc_dpi_grad_step(grad_model, int'(rst_ni), int'(clear), m_cfg, int'(cfg.mu_dd),
-                      int'(cfg.mu_dpc), int'(cfg_commit), int'(adapt), int'(err_mode),
+                      int'(cfg.mu_dpc), int'(cfg_commit), int'(adapt && adapt_en), int'(err_mode),
                       int'(dpc_en), int'(freeze), int'(r_valid), m_r_re, m_r_im, int'(x_valid),
                       int'(e_valid), m_e_in_re, m_e_in_im, int'(e_epoch), int'(dd_valid),
                       m_dd_in_re, m_dd_in_im, int'(dd_epoch), int'(dpc_valid), int'(dpc_phase),
@@ -876,12 +898,11 @@ module tb_adapt
     end
   endfunction
 
-  // Rules that need no model: operation priority and cancellation, the
-  // coefficient range and the slot range
+  // Rules that need no model: operation priority, the coefficient range and
+  // the slot range
   function automatic void check_rules();
     coef_t    c;
     coef_op_e expected_op = OP_NONE;
-    bit       expected_cancel;
 
     if (rst_ni && !clear) begin
       if (op_load) expected_op = OP_LOAD;
@@ -890,16 +911,9 @@ module tb_adapt
       else if (op_shift) expected_op = OP_SHIFT;
       else if (op_rotate) expected_op = OP_ROTATE;
     end
-    expected_cancel = (expected_op != OP_NONE) &&
-                      ((op_reinit && expected_op != OP_REINIT) ||
-                       (op_shift && expected_op != OP_SHIFT) ||
-                       (op_rotate && expected_op != OP_ROTATE));
     check(op_ack === expected_op,
           $sformatf("clock %0d: op_ack %0d, priority load, reinit, shift, rotate gives %0d", cycle, op_ack,
                     expected_op));
-    check(op_cancel === expected_cancel,
-          $sformatf("clock %0d: op_cancel %0b, pending requests give %0b", cycle, op_cancel,
-                    expected_cancel));
     if (!rst_ni || clear || expected_op == OP_LOAD) rot_busy = 0;
     else if (expected_op == OP_ROTATE) rot_busy = ROT_BUSY;
     else if (rot_busy != 0) rot_busy--;
