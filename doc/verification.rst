@@ -778,6 +778,10 @@ wsc_coef_ops     both_pending_c            a re-initialization and a rotation
 wsc_coef_ops     dropped_c                 a request dropped
 wsc_coef_ops     rotate_stale_c            a rotation request of an old epoch
 wsc_coef_ops     rotate_cancelled_c        a pending rotation cancelled
+wsc_coef_ops     grant_in_soft_reset_c     an operation granted for a clock of
+                                           soft reset, which cancels it
+wsc_coef_ops     rotation_held_c           a request held off by the copy of a
+                                           rotation in flight
 wsc_commit       commit_at_target_c        a commit applied at its target frame
 wsc_commit       realign_carry_c           a frame realignment that carries into
                                            the frame number
@@ -1003,25 +1007,29 @@ with the run time of each measured by ``make formal`` with ``JOBS=2`` on
 an 8-core machine shared with other runs, whose load average stood at
 about 12.
 
-==============  ====================================  ================  ======================  ======  =======
-Proof           Units and size                        Engine            Bound                   Result  Time
-==============  ====================================  ================  ======================  ======  =======
-coef_ops        wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    26.1 s
-                wsc_grad_accum, wsc_event_counters,
-                T = 3, shift request free
-commit_s4       wsc_commit, S = 4                     abc pdr           unbounded               pass    4.7 s
-commit_s16      wsc_commit, S = 16                    abc pdr           unbounded               pass    5.4 s
-seq_progress    wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
-seq_retries     wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
-accum_sat       wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    16.7 s
-                T = 3                                                   at depth 2)
-increment_sat   wsc_grad_increment, T = 3             smtbmc bitwuzla   unbounded (k-induction  pass    126.5 s
-                                                                        at depth 2)
-counters        wsc_event_counters                    smtbmc yices      unbounded (k-induction  pass    1.8 s
-                                                                        at depth 2)
-apb             wsc_apb_regs, S = 4, T = 3            smtbmc yices      unbounded (k-induction  pass    25.8 s
-                                                                        at depth 2)
-==============  ====================================  ================  ======================  ======  =======
+================  ====================================  ================  ======================  ======  =======
+Proof             Units and size                        Engine            Bound                   Result  Time
+================  ====================================  ================  ======================  ======  =======
+coef_ops          wsc_coef_window, wsc_coef_ops,        abc pdr           unbounded               pass    26.1 s
+                  wsc_grad_accum, wsc_event_counters,
+                  T = 3, shift request free
+commit_s4         wsc_commit, S = 4                     abc pdr           unbounded               pass    4.7 s
+commit_s16        wsc_commit, S = 16                    abc pdr           unbounded               pass    5.4 s
+commit_s4_ahead   wsc_commit, S = 4, ahead_a alone      smtbmc yices      unbounded (k-induction  pass    1.0 s
+                                                                          at depth 2)
+commit_s16_ahead  wsc_commit, S = 16, ahead_a alone     smtbmc yices      unbounded (k-induction  pass    1.1 s
+                                                                          at depth 2)
+seq_progress      wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
+seq_retries       wsc_seq with wsc_coef_window          abc pdr           unbounded               pass    2.9 s
+accum_sat         wsc_grad_accum with wsc_grad_rotate,  smtbmc bitwuzla   unbounded (k-induction  pass    16.7 s
+                  T = 3                                                   at depth 2)
+increment_sat     wsc_grad_increment, T = 3             smtbmc bitwuzla   unbounded (k-induction  pass    126.5 s
+                                                                          at depth 2)
+counters          wsc_event_counters                    smtbmc yices      unbounded (k-induction  pass    1.8 s
+                                                                          at depth 2)
+apb               wsc_apb_regs, S = 4, T = 3            smtbmc yices      unbounded (k-induction  pass    25.8 s
+                                                                          at depth 2)
+================  ====================================  ================  ======================  ======  =======
 
 The cover tasks are given in the following table, from the same run, with
 the deepest step at which a cover was reached and the depth of the task.
@@ -1074,6 +1082,11 @@ property of two clocks compares the clock with the one before.
    * - rotation_idle_a
      - coef_ops
      - no re-initialization or rotation starts while a rotation is in flight
+   * - grant_exact_a
+     - coef_ops
+     - the operation that the control unit granted a clock ahead is the one
+       that the priority gives for the requests of its clock and the rotation
+       of the gradient engine, and none in soft reset
    * - epoch_step_a
      - coef_ops
      - the epoch advances by exactly one per applied operation and clears in
@@ -1124,6 +1137,11 @@ property of two clocks compares the clock with the one before.
      - commit
      - a pending commit stays pending through gaps and loss of signal, a
        request takes AT_FRAME and TARGET, a cancel drops it
+   * - ahead_a
+     - commit
+     - the boundary and the commit due at the next block, registered a clock
+       ahead, equal the rules of the clock that holds them (proved alone by
+       k-induction, and assumed by the other commit proofs)
    * - counter_step_a, counter_hold_a, counter_cleared_a
      - commit
      - the frame counter steps once per accepted block, holds in a gap and

@@ -42,7 +42,9 @@ module wsc_commit_checker
     input logic                   aligned_q,
     input logic                   stale_q,
     input logic [FRAME_NUM_W-1:0] number_q,
-    input logic [FRAME_POS_W-1:0] position_q
+    input logic [FRAME_POS_W-1:0] position_q,
+    input logic                   boundary_q,
+    input logic                   due_q
 );
 
   localparam int unsigned FRAME_BLOCKS = FRAME_SYMBOLS / S;
@@ -156,6 +158,7 @@ module wsc_commit_checker
   logic stale_rule;
   logic hold_rule;
   logic format_tag;
+  logic ahead;
 
   assign at_boundary = !commit_apply_o || boundary;
   assign on_time = !commit_apply_o || due;
@@ -178,6 +181,10 @@ module wsc_commit_checker
   assign hold_rule = frame_hold_o == (lock_wait_q || loss_wait_q);
   assign format_tag = (in_tag_o.format == (commit_apply_o ? shadow_format_i : active_format_i))
                    && (in_tag_o.frame_start == boundary);
+  // The boundary and the commit of the next block, registered a clock ahead
+  assign ahead = (boundary_q == (position_q == '0))
+              && (due_q == (pending_q && (position_q == '0) && !frame_hold_o
+                            && (!at_frame_q || (!stale_q && !distance[FRAME_NUM_W-1]))));
 
   // ===========================================================================
   // Properties
@@ -201,6 +208,7 @@ module wsc_commit_checker
       stale_rule_a: assert (stale_rule);
       hold_rule_a: assert (hold_rule);
       format_tag_a: assert (format_tag);
+      ahead_a: assert (ahead);
     end
   end
 `else
@@ -225,6 +233,7 @@ module wsc_commit_checker
   `WSC_ASSERT(stale_rule_a, checked_q |-> stale_rule, clk_i, rst_ni)
   `WSC_ASSERT(hold_rule_a, hold_rule, clk_i, rst_ni)
   `WSC_ASSERT(format_tag_a, format_tag, clk_i, rst_ni)
+  `WSC_ASSERT(ahead_a, ahead, clk_i, rst_ni)
 `endif
 
 endmodule
