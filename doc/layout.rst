@@ -390,11 +390,18 @@ target was set. The fast corner is not padded to a target of its own.
 ----------------
 
 ``make pnr-outputs`` fails on the netlists of the eleven units synthesized
-alone from the RTL of this revision (``build/pnr/unit/U/syn/netlist.v``). The bits that are not driven
+alone (``build/pnr/unit/U/syn/netlist.v``). The bits that are not driven
 straight by a register are given in the following table, with the cell
 that drives them. Every other output bit comes from a flip-flop through
 one inverter or buffer or more, and ``wsc_pilot`` and ``wsc_false_lock``
-have two constant bits each and ``wsc_gradient`` eight.
+have two constant bits each and ``wsc_gradient`` eight. The rows of
+``wsc_ctrl`` and ``wsc_gradient`` are those of
+``make pnr-outputs PNR_ALL_UNITS="wsc_ctrl wsc_gradient"`` on the RTL of
+this revision, which finds all 743 output bits of ``wsc_gradient`` and
+1,351 of the 1,385 of ``wsc_ctrl`` straight from a register. The other
+rows were read on the netlists of the revision before, in which the
+ingress and the demapper had other ports for the block tag and the LLR
+scale and the same outputs.
 
 =====================  ====================================  ==============================
 Unit                   Port                                  Driver
@@ -404,28 +411,14 @@ Unit                   Port                                  Driver
 ``wsc_carrier``        ``zsat_o``                            AND2x4
 ``wsc_blind_error``    ``dpc_valid_o``                       NOR2x2
 ``wsc_blind_error``    ``pair_format_o[1:0]``                AO22x2
-``wsc_gradient``       ``acc_sat_o``                         NAND2x1
-``wsc_gradient``       ``op_ack_o[2:0]``                     OR2x4, OR2x6
-``wsc_gradient``       ``op_cancel_o``                       OA22x2
 ``wsc_ctrl``           ``pready_o``                          input port, no cell
-``wsc_ctrl``           ``prdata_o[31:0]``                    AND2, AOI21, OA21, OA31
-``wsc_ctrl``           ``pslverr_o``                         AO22x2
-``wsc_ctrl``           ``stage_o[671:0]``                    NOR2x1, OR2x2
-``wsc_ctrl``           ``cfg_o[523:508]``                    OAI21x1
-``wsc_ctrl``           ``in_tag_o[33:25]``                   AND2, AND3, AO22, AO32, OA22
-``wsc_ctrl``           ``in_accept_o``                       AND2x2
-``wsc_ctrl``           ``adapt_o``, ``dpc_en_o``,            OA331, AND2, NAND2, OR2
-                       ``err_mode_o[1:0]``,
-                       ``fls_start_o``, ``freeze_o``,
-                       ``freq_fine_o``
-``wsc_ctrl``           ``op_reinit_o``, ``op_rotate_o``,     NOR2x1, AND2x2
-                       ``op_shift_o``
+``wsc_ctrl``           ``prdata_o[31:0]``                    AND2, NAND2, OA21, OA31, OR2
+``wsc_ctrl``           ``pslverr_o``                         AOI21x1
 =====================  ====================================  ==============================
 
 Such an output spends part of its clock-to-output of 220 ps on logic,
 while the unit beyond it counts on a register. The output ``zsat_o`` of
 ``wsc_carrier`` misses the budget by 2.3 ps after routing (section 4.1).
-The RTL of the units has not been changed for this.
 
 4.3 Equivalence
 ---------------
@@ -481,18 +474,17 @@ proved.
 4.4 Slice top and netlist simulation
 ------------------------------------
 
-``make pnr-top`` fails on the RTL of this revision. The slice top,
-synthesized with every unit a black box, holds one instance of each unit
-and three cells of its own (OR3x1, INVx1 and INVx2), which make
-``op_applied`` for the pilot unit from the three bits of ``op_ack_o`` of
-``wsc_gradient`` (``assign op_applied = (op_ack != OP_NONE)`` in
-``rtl/wsc_slice.sv``). That logic is laid out by no unit, and it lies on a
-path between two units after an output that is itself driven by logic
-(section 4.2). The RTL has not been changed for this.
+The slice top of this revision, synthesized with every unit a black box,
+holds the eleven unit instances and no cell, assignment or connection
+through logic of its own, as ``pnr/top_check.py`` finds it. These are the
+synthesis and the first check of ``make pnr-top``, which were run alone.
+The target itself still fails, because it runs ``make pnr-outputs`` after
+that check (section 4.2).
 
-The top-level test ``smoke`` passes on the synthesized netlist of the whole
-layout build of this revision, started in the team simulator from unknown
-register values (``make gate-smoke``). The model compared 700 blocks, and
+The top-level test ``smoke`` passed on the synthesized netlist of the
+whole layout build of the revision before this one, started in the team
+simulator from unknown register values (``make gate-smoke``), and has not
+been run on this revision. The model compared 700 blocks, and
 the assertion that the control outputs (``out_valid_o``, the APB outputs
 and ``irq_o``) are known held in every clock from the release of the reset
 on. The netlist runs with zero delays and no timing checks.
