@@ -143,6 +143,9 @@ module wsc_slice
   // Control unit
   // ===========================================================================
 
+  // The slave is ready in every clock outside hard reset
+  assign pready_o = rst_ni;
+
   wsc_ctrl #(
       .S(S),
       .T(T)
@@ -155,7 +158,6 @@ module wsc_slice
       .paddr_i       (paddr_i),
       .pwdata_i      (pwdata_i),
       .pstrb_i       (pstrb_i),
-      .pready_o      (pready_o),
       .prdata_o      (prdata_o),
       .pslverr_o     (pslverr_o),
       .in_valid_i    (in_valid_i),

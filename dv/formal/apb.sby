@@ -1,7 +1,7 @@
 # =============================================================================
 # apb.sby: APB4 slave and register file
 # =============================================================================
-# Decode, ready, error, read data and write effects of the registers at
+# Decode, error, read data and write effects of the registers at
 # S = 4 and T = 3, with every status input free. Unbounded: k-induction by
 # smtbmc with yices, which closes at depth 2. The task cover reaches every
 # cover of the bench by bounded model checking.

@@ -1,5 +1,5 @@
 // =============================================================================
-// wsc_apb_checker.sv: APB4 ready, error and read rules of the registers
+// wsc_apb_checker.sv: APB4 error and read rules of the registers
 // =============================================================================
 
 `include "wsc_assert.svh"
@@ -21,7 +21,6 @@ module wsc_apb_checker
     input logic [APB_ADDR_W-1:0] paddr_i,
     input logic [APB_DATA_W-1:0] pwdata_i,
     input logic [APB_STRB_W-1:0] pstrb_i,
-    input logic                  pready_o,
     input logic [APB_DATA_W-1:0] prdata_o,
     input logic                  pslverr_o,
 
@@ -31,6 +30,11 @@ module wsc_apb_checker
     input logic [ NUM_SHADOW-1:0][APB_DATA_W-1:0] active_q,
     input logic [NUM_SHADOW2-1:0][APB_DATA_W-1:0] shadow2_q,
     input logic [NUM_SHADOW2-1:0][APB_DATA_W-1:0] active2_q,
+
+    // Live status
+    input logic [     EVENT_W-1:0]              event_flags_i,
+    input logic [NUM_COUNTERS-1:0][COUNT_W-1:0] counters_i,
+    input logic [     NUM_POL-1:0][ GAIN_W-1:0] agc_gain_i,
 
     // Commands and write strobes to the other units
     input logic                    commit_request_o,
@@ -136,18 +140,17 @@ module wsc_apb_checker
   // Terms
   // ===========================================================================
 
-  logic ready_rule;
   logic reset_blocks;
   logic error_rule;
   logic read_zero;
   logic read_shadow;
+  logic read_live;
   logic no_commands;
   logic no_effect;
   logic active_rule;
   logic fields_legal;
   logic commands;
 
-  assign ready_rule = (pready_o == rst_ni);
   assign reset_blocks = !in_reset_q
                      || ((ctrl_q == ctrl_prev_q) && (shadow_q == shadow_prev_q)
                          && (shadow2_q == shadow2_prev_q) && (active_q == active_prev_q)
@@ -159,6 +162,15 @@ module wsc_apb_checker
                         ? (prdata_o == shadow_q[paddr_i[5:2]])
                         : ((address >= 'h140 && address <= 'h17C)
                            ? (prdata_o == active_q[paddr_i[5:2]]) : 1'b1));
+
+  // Counters, flags and gains as held in the clock of the read
+  assign read_live = !access || pwrite_i || !aligned
+                  || ((address >= 'h080 && address <= 'h0BC)
+                      ? (prdata_o == counters_i[paddr_i[5:2]])
+                      : ((address == 'h01C)
+                         ? (prdata_o == APB_DATA_W'(event_flags_i))
+                         : ((address == 'h024)
+                            ? (prdata_o == {16'(agc_gain_i[1]), 16'(agc_gain_i[0])}) : 1'b1)));
   assign commands = commit_request_o || commit_cancel_o || load_write_o || snapshot_write_o
                  || stage_write_o || fls_start_write_o || mask_write_o || (event_clear_o != '0)
                  || (counter_clear_o != '0);
@@ -180,12 +192,12 @@ module wsc_apb_checker
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
-    ready_rule_a: assert (ready_rule);
     if (rst_ni) begin
       reset_blocks_a: assert (reset_blocks);
       error_rule_a: assert (error_rule);
       read_zero_a: assert (read_zero);
       read_shadow_a: assert (read_shadow);
+      read_live_a: assert (read_live);
       no_commands_a: assert (no_commands);
       no_effect_a: assert (no_effect);
       active_rule_a: assert (active_rule);
@@ -193,12 +205,12 @@ module wsc_apb_checker
     end
   end
 `else
-  `WSC_ASSERT_ALWAYS(ready_rule_a, pready_o == rst_ni, clk_i)
   `WSC_ASSERT(reset_blocks_a, reset_blocks, clk_i, rst_ni)
   `WSC_ASSERT(error_rule_a, pslverr_o == (access && expected_error), clk_i, rst_ni)
   `WSC_ASSERT(read_zero_a, !(access && !pwrite_i && !expected_error) |-> prdata_o == '0, clk_i,
               rst_ni)
   `WSC_ASSERT(read_shadow_a, read_shadow, clk_i, rst_ni)
+  `WSC_ASSERT(read_live_a, read_live, clk_i, rst_ni)
   `WSC_ASSERT(no_commands_a, access && pwrite_i && pslverr_o |-> !commands, clk_i, rst_ni)
   `WSC_ASSERT(no_effect_a, access && pwrite_i && pslverr_o |=> $stable(ctrl_q)
               && $stable(shadow_q) && $stable(shadow2_q), clk_i, rst_ni)

@@ -66,6 +66,36 @@ module wsc_fv_apb
     if (first_q) assume (!rst_ni);
   end
 
+  // ===========================================================================
+  // APB4 master
+  // ===========================================================================
+
+  // An access phase follows a setup phase, or an access phase held in hard
+  // reset, where pready_o is low, and the request holds across them
+  logic                  next_access_q;
+  logic                  pwrite_q;
+  logic [APB_ADDR_W-1:0] paddr_q;
+  logic [APB_DATA_W-1:0] pwdata_q;
+  logic [APB_STRB_W-1:0] pstrb_q;
+
+  always_ff @(posedge clk_i) begin
+    next_access_q <= psel && (!penable || !rst_ni);
+    pwrite_q      <= pwrite;
+    paddr_q       <= paddr;
+    pwdata_q      <= pwdata;
+    pstrb_q       <= pstrb;
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      assume ((psel && penable) == next_access_q);
+      if (psel && penable) begin
+        assume ((pwrite == pwrite_q) && (paddr == paddr_q));
+        if (pwrite) assume ((pwdata == pwdata_q) && (pstrb == pstrb_q));
+      end
+    end
+  end
+
   wsc_apb_regs #(
       .S(S),
       .T(T)
@@ -78,7 +108,6 @@ module wsc_fv_apb
       .paddr_i              (paddr),
       .pwdata_i             (pwdata),
       .pstrb_i              (pstrb),
-      .pready_o             (),
       .prdata_o             (),
       .pslverr_o            (),
       .soft_reset_o         (),

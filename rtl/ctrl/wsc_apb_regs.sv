@@ -22,7 +22,6 @@ module wsc_apb_regs
     input  logic [APB_ADDR_W-1:0] paddr_i,
     input  logic [APB_DATA_W-1:0] pwdata_i,
     input  logic [APB_STRB_W-1:0] pstrb_i,
-    output logic                  pready_o,
     output logic [APB_DATA_W-1:0] prdata_o,
     output logic                  pslverr_o,
 
@@ -271,6 +270,7 @@ module wsc_apb_regs
 
   typedef logic [NUM_SHADOW-1:0][APB_DATA_W-1:0] shadow_words_t;
   typedef logic [NUM_SHADOW2-1:0][APB_DATA_W-1:0] shadow2_words_t;
+  typedef logic [NUM_SINGLE-1:0][APB_DATA_W-1:0] single_words_t;
 
   function automatic logic [APB_DATA_W-1:0] shadow_mask(int unsigned index);
     unique case (index)
@@ -463,14 +463,13 @@ module wsc_apb_regs
   logic [               3:0] shadow_index;
   logic [               3:0] counter_index;
   logic [WINDOW_INDEX_W-1:0] window_index;
-  (* keep *) logic [NUM_SINGLE-1:0] single_hit;
+  logic [    NUM_SINGLE-1:0] single_hit;
   logic                      mapped;
   logic                      read_only;
   logic                      range_error;
   logic                      error;
   logic                      write_ok;
   logic                      write_access;
-  logic [    APB_DATA_W-1:0] read_word;
   logic [    APB_DATA_W-1:0] shadow_written;
   logic [    APB_DATA_W-1:0] shadow_merged;
   logic [    APB_DATA_W-1:0] shadow2_written;
@@ -551,90 +550,15 @@ module wsc_apb_regs
   end
 
   // ===========================================================================
-  // Read mux and access checks
+  // Access checks
   // ===========================================================================
 
-  logic [NUM_SINGLE-1:0][APB_DATA_W-1:0] single_word;
-
-  always_comb begin
-    single_word = '0;
-
-    single_word[I_ID] = ID_VALUE;
-    single_word[I_BUILD] = {VERSION, 8'(LATENCY), 8'(T), 8'(S)};
-    single_word[I_CTRL][CTRL_W-1:0] = ctrl_q;
-
-    single_word[I_STATUS][STATUS_FAST_LOSS] = fast_loss_i;
-    single_word[I_STATUS][STATUS_LOS] = los_i;
-    single_word[I_STATUS][STATUS_COMMIT_PEND] = commit_pending_i;
-    single_word[I_STATUS][STATUS_LOAD_PEND] = load_pending_i;
-    single_word[I_STATUS][STATUS_GAIN_RANGE] = active_gain_outside_o;
-    single_word[I_STATUS][STATUS_FRAME_LOCK] = pilot_status_i.lock;
-    single_word[I_STATUS][STATUS_FRAME_STALE] = frame_stale_i;
-    single_word[I_STATUS][STATUS_REINIT_PEND] = reinit_pending_i;
-    single_word[I_STATUS][STATUS_ERR_MODE+:$bits(err_mode_e)] = err_mode_i;
-    single_word[I_STATUS][STATUS_DPC_EN] = dpc_en_i;
-    single_word[I_STATUS][STATUS_ROTATE_PEND] = rotate_pending_i;
-    single_word[I_STATUS][STATUS_FREQ_FINE] = freq_fine_i;
-    single_word[I_STATUS][STATUS_SHIFT_PEND] = shift_pending_i;
-    single_word[I_STATUS][STATUS_FRAME_HOLD] = frame_hold_i;
-    single_word[I_STATUS][STATUS_EPOCH+:REG_EPOCH_W] = active_epoch_i[REG_EPOCH_W-1:0];
-    single_word[I_STATUS][STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
-    single_word[I_STATUS][STATUS_FORMAT+:$bits(format_e)] = active_cfg_o.format;
-
-    single_word[I_COMMIT][COMMIT_REQUEST] = commit_pending_i;
-    single_word[I_COMMIT][COMMIT_AT_FRAME] = commit_at_frame_i;
-    single_word[I_COMMIT][COMMIT_TARGET+:FRAME_NUM_W] = commit_target_i;
-
-    single_word[I_FRAME][FRAME_NUMBER+:FRAME_NUM_W] = frame_number_i;
-    single_word[I_FRAME][FRAME_POSITION+:FRAME_POS_W] = frame_position_i;
-
-    single_word[I_COEF_CMD][COEF_CMD_LOAD] = load_pending_i;
-    single_word[I_COEF_CMD][COEF_CMD_SNAP_EPOCH+:REG_EPOCH_W] = snap_epoch_i[REG_EPOCH_W-1:0];
-
-    single_word[I_EVENT][EVENT_W-1:0] = event_flags_i;
-    single_word[I_EVENT_MASK][EVENT_W-1:0] = event_mask_i;
-
-    single_word[I_AGC_GAIN][AGC_GAIN_X+:GAIN_W] = agc_gain_i[0];
-    single_word[I_AGC_GAIN][AGC_GAIN_Y+:GAIN_W] = agc_gain_i[1];
-
-    single_word[I_FLS_CMD][FLS_START] = fls_busy_i;
-    single_word[I_FLS_CMD][FLS_BEST+:FLS_OFFSET_W] = fls_best_i;
-    single_word[I_FLS_CMD][FLS_ROTATED] = fls_rotated_i;
-    single_word[I_FLS_CMD][FLS_CANCELLED] = fls_cancelled_i;
-
-    single_word[I_PILOT_STAT][PILOT_LOCK] = pilot_status_i.lock;
-    single_word[I_PILOT_STAT][PILOT_NUMBER_VALID] = pilot_status_i.number_valid;
-    single_word[I_PILOT_STAT][PILOT_SWAP] = pilot_status_i.swap;
-    single_word[I_PILOT_STAT][PILOT_QUAD_X+:2] = pilot_status_i.quadrant[0];
-    single_word[I_PILOT_STAT][PILOT_QUAD_Y+:2] = pilot_status_i.quadrant[1];
-    single_word[I_PILOT_STAT][PILOT_POSITION+:PILOT_POS_W] = pilot_status_i.position;
-    single_word[I_PILOT_STAT][PILOT_WRONG_DATA] = pilot_status_i.wrong_data;
-    single_word[I_PILOT_STAT][PILOT_PHASE_OK] = pilot_status_i.phase_ok;
-    single_word[I_PILOT_STAT][PILOT_FRAME_NUMBER+:FRAME_NUM_W] = pilot_status_i.frame_num;
-
-    single_word[I_FREQ_EST][PHASE_W-1:0] = freq_word_i;
-    single_word[I_FREQ_EST][FREQ_EST_SATURATED] = freq_sat_i;
-
-    single_word[I_SNR] = snr_word_i;
-    single_word[I_PDL] = pdl_word_i;
-    single_word[I_DGD] = dgd_word_i;
-
-    single_word[I_SKEW][SKEW_SKEW+:SKEW_W] = pilot_status_i.skew;
-    single_word[I_SKEW][SKEW_VALID] = pilot_status_i.skew_valid;
-    single_word[I_SKEW][SKEW_EPOCH+:REG_EPOCH_W] = pilot_status_i.skew_epoch[REG_EPOCH_W-1:0];
-    single_word[I_SKEW][SKEW_SHIFT_X+:SHIFT_W] = last_shift_i[0];
-    single_word[I_SKEW][SKEW_SHIFT_Y+:SHIFT_W] = last_shift_i[1];
-
-    single_word[I_CNT_SHIFT] = shift_count_i;
-  end
-
-  // Word selects of the blocks, decoded from the address and kept apart so
-  // that no shared decode net drives every bit of the read data
-  (* keep *) logic [NUM_SHADOW-1:0]   shadow_select;
-  (* keep *) logic [NUM_SHADOW-1:0]   active_select;
-  (* keep *) logic [NUM_SHADOW2-1:0]  shadow2_select;
-  (* keep *) logic [NUM_SHADOW2-1:0]  active2_select;
-  (* keep *) logic [NUM_COUNTERS-1:0] counter_select;
+  // Word selects of the blocks
+  logic [NUM_SHADOW-1:0]   shadow_select;
+  logic [NUM_SHADOW-1:0]   active_select;
+  logic [NUM_SHADOW2-1:0]  shadow2_select;
+  logic [NUM_SHADOW2-1:0]  active2_select;
+  logic [NUM_COUNTERS-1:0] counter_select;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_SHADOW; i++) begin
@@ -647,25 +571,6 @@ module wsc_apb_regs
     end
     for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
       counter_select[k] = counter_hit && (32'(counter_index) == k);
-    end
-  end
-
-  // Read data as an AND-OR of the selects, with no priority between sources
-  always_comb begin
-    read_word = ({APB_DATA_W{stage_hit}} & stage_word_i) | ({APB_DATA_W{snap_hit}} & snap_word_i);
-    for (int unsigned i = 0; i < NUM_SHADOW; i++) begin
-      read_word = read_word | ({APB_DATA_W{shadow_select[i]}} & shadow_q[i])
-                | ({APB_DATA_W{active_select[i]}} & active_q[i]);
-    end
-    for (int unsigned i = 0; i < NUM_SHADOW2; i++) begin
-      read_word = read_word | ({APB_DATA_W{shadow2_select[i]}} & shadow2_q[i])
-                | ({APB_DATA_W{active2_select[i]}} & active2_q[i]);
-    end
-    for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
-      read_word = read_word | ({APB_DATA_W{counter_select[k]}} & counters_i[k]);
-    end
-    for (int unsigned i = 0; i < NUM_SINGLE; i++) begin
-      read_word = read_word | ({APB_DATA_W{single_hit[i]}} & single_word[i]);
     end
   end
 
@@ -710,9 +615,175 @@ module wsc_apb_regs
   // no range check, so a write to it cannot fail and skips the error term
   assign write_access = access && pwrite_i;
 
-  assign pready_o  = rst_ni;
-  assign pslverr_o = access && error;
-  assign prdata_o  = (access && !pwrite_i && aligned && mapped) ? read_word : '0;
+  // ===========================================================================
+  // Read words
+  // ===========================================================================
+
+  // Held fields change only by a write of this slave, which never falls in
+  // the clock before an access phase, or by a commit, whose next value is
+  // known here. Live fields may change at the end of any clock.
+  function automatic single_words_t held_fields(
+      logic [CTRL_W-1:0] ctrl, shadow_words_t active, shadow2_words_t active2);
+    single_words_t words;
+    words = '0;
+    words[I_ID] = ID_VALUE;
+    words[I_BUILD] = {VERSION, 8'(LATENCY), 8'(T), 8'(S)};
+    words[I_CTRL][CTRL_W-1:0] = ctrl;
+    words[I_STATUS][STATUS_GAIN_RANGE] = gain_outside(
+        active[W_ADAPT][3:0], active2[W_GAINS][11:8], active2[W_GAINS][3:0]);
+    words[I_STATUS][STATUS_FORMAT+:$bits(format_e)] = active[W_FORMAT][1:0];
+    return words;
+  endfunction
+
+  single_words_t held_unit;
+  single_words_t held_single_d;
+  single_words_t held_single_q;
+  single_words_t live_single;
+
+  // Held fields of the other blocks of the unit
+  always_comb begin
+    held_unit = '0;
+    held_unit[I_COMMIT][COMMIT_AT_FRAME] = commit_at_frame_i;
+    held_unit[I_COMMIT][COMMIT_TARGET+:FRAME_NUM_W] = commit_target_i;
+    held_unit[I_COEF_CMD][COEF_CMD_SNAP_EPOCH+:REG_EPOCH_W] = snap_epoch_i[REG_EPOCH_W-1:0];
+    held_unit[I_EVENT_MASK][EVENT_W-1:0] = event_mask_i;
+  end
+
+  assign held_single_d = held_fields(ctrl_d, active_d, active2_d) | held_unit;
+  assign held_single_q = held_fields(ctrl_q, active_q, active2_q) | held_unit;
+
+  always_comb begin
+    live_single = '0;
+
+    live_single[I_STATUS][STATUS_FAST_LOSS] = fast_loss_i;
+    live_single[I_STATUS][STATUS_LOS] = los_i;
+    live_single[I_STATUS][STATUS_COMMIT_PEND] = commit_pending_i;
+    live_single[I_STATUS][STATUS_LOAD_PEND] = load_pending_i;
+    live_single[I_STATUS][STATUS_FRAME_LOCK] = pilot_status_i.lock;
+    live_single[I_STATUS][STATUS_FRAME_STALE] = frame_stale_i;
+    live_single[I_STATUS][STATUS_REINIT_PEND] = reinit_pending_i;
+    live_single[I_STATUS][STATUS_ERR_MODE+:$bits(err_mode_e)] = err_mode_i;
+    live_single[I_STATUS][STATUS_DPC_EN] = dpc_en_i;
+    live_single[I_STATUS][STATUS_ROTATE_PEND] = rotate_pending_i;
+    live_single[I_STATUS][STATUS_FREQ_FINE] = freq_fine_i;
+    live_single[I_STATUS][STATUS_SHIFT_PEND] = shift_pending_i;
+    live_single[I_STATUS][STATUS_FRAME_HOLD] = frame_hold_i;
+    live_single[I_STATUS][STATUS_EPOCH+:REG_EPOCH_W] = active_epoch_i[REG_EPOCH_W-1:0];
+    live_single[I_STATUS][STATUS_SEQ_STATE+:$bits(seq_state_e)] = seq_state_i;
+
+    live_single[I_COMMIT][COMMIT_REQUEST] = commit_pending_i;
+
+    live_single[I_FRAME][FRAME_NUMBER+:FRAME_NUM_W] = frame_number_i;
+    live_single[I_FRAME][FRAME_POSITION+:FRAME_POS_W] = frame_position_i;
+
+    live_single[I_COEF_CMD][COEF_CMD_LOAD] = load_pending_i;
+
+    live_single[I_EVENT][EVENT_W-1:0] = event_flags_i;
+
+    live_single[I_AGC_GAIN][AGC_GAIN_X+:GAIN_W] = agc_gain_i[0];
+    live_single[I_AGC_GAIN][AGC_GAIN_Y+:GAIN_W] = agc_gain_i[1];
+
+    live_single[I_FLS_CMD][FLS_START] = fls_busy_i;
+    live_single[I_FLS_CMD][FLS_BEST+:FLS_OFFSET_W] = fls_best_i;
+    live_single[I_FLS_CMD][FLS_ROTATED] = fls_rotated_i;
+    live_single[I_FLS_CMD][FLS_CANCELLED] = fls_cancelled_i;
+
+    live_single[I_PILOT_STAT][PILOT_LOCK] = pilot_status_i.lock;
+    live_single[I_PILOT_STAT][PILOT_NUMBER_VALID] = pilot_status_i.number_valid;
+    live_single[I_PILOT_STAT][PILOT_SWAP] = pilot_status_i.swap;
+    live_single[I_PILOT_STAT][PILOT_QUAD_X+:2] = pilot_status_i.quadrant[0];
+    live_single[I_PILOT_STAT][PILOT_QUAD_Y+:2] = pilot_status_i.quadrant[1];
+    live_single[I_PILOT_STAT][PILOT_POSITION+:PILOT_POS_W] = pilot_status_i.position;
+    live_single[I_PILOT_STAT][PILOT_WRONG_DATA] = pilot_status_i.wrong_data;
+    live_single[I_PILOT_STAT][PILOT_PHASE_OK] = pilot_status_i.phase_ok;
+    live_single[I_PILOT_STAT][PILOT_FRAME_NUMBER+:FRAME_NUM_W] = pilot_status_i.frame_num;
+
+    live_single[I_FREQ_EST][PHASE_W-1:0] = freq_word_i;
+    live_single[I_FREQ_EST][FREQ_EST_SATURATED] = freq_sat_i;
+
+    live_single[I_SNR] = snr_word_i;
+    live_single[I_PDL] = pdl_word_i;
+    live_single[I_DGD] = dgd_word_i;
+
+    live_single[I_SKEW][SKEW_SKEW+:SKEW_W] = pilot_status_i.skew;
+    live_single[I_SKEW][SKEW_VALID] = pilot_status_i.skew_valid;
+    live_single[I_SKEW][SKEW_EPOCH+:REG_EPOCH_W] = pilot_status_i.skew_epoch[REG_EPOCH_W-1:0];
+    live_single[I_SKEW][SKEW_SHIFT_X+:SHIFT_W] = last_shift_i[0];
+    live_single[I_SKEW][SKEW_SHIFT_Y+:SHIFT_W] = last_shift_i[1];
+
+    live_single[I_CNT_SHIFT] = shift_count_i;
+  end
+
+  // Held words, in the order of their selects
+  localparam int unsigned NUM_HELD = NUM_SINGLE + 2 * NUM_SHADOW + 2 * NUM_SHADOW2 + 2;
+  localparam int unsigned NUM_LIVE = NUM_SINGLE + NUM_COUNTERS;
+
+  logic [NUM_HELD-1:0]                 held_select;
+  logic [NUM_HELD-1:0][APB_DATA_W-1:0] held_next;
+  logic [NUM_HELD-1:0][APB_DATA_W-1:0] held_now;
+  logic [NUM_LIVE-1:0]                 live_select;
+  logic [NUM_LIVE-1:0][APB_DATA_W-1:0] live_now;
+
+  assign held_select = {single_hit, shadow_select, active_select, shadow2_select, active2_select,
+                        stage_hit, snap_hit};
+  assign held_next = {held_single_d, shadow_d, active_d, shadow2_d, active2_d, stage_word_i,
+                      snap_word_i};
+  assign held_now = {held_single_q, shadow_q, active_q, shadow2_q, active2_q, stage_word_i,
+                     snap_word_i};
+  assign live_select = {single_hit, counter_select};
+  assign live_now = {live_single, counters_i};
+
+  function automatic logic [APB_DATA_W-1:0] held_pick(
+      logic [NUM_HELD-1:0] select, logic [NUM_HELD-1:0][APB_DATA_W-1:0] words);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    for (int unsigned i = 0; i < NUM_HELD; i++) begin
+      word = word | ({APB_DATA_W{select[i]}} & words[i]);
+    end
+    return word;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] live_pick(
+      logic [NUM_LIVE-1:0] select, logic [NUM_LIVE-1:0][APB_DATA_W-1:0] words);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    for (int unsigned i = 0; i < NUM_LIVE; i++) begin
+      word = word | ({APB_DATA_W{select[i]}} & words[i]);
+    end
+    return word;
+  endfunction
+
+  // ===========================================================================
+  // Response, decoded a clock ahead
+  // ===========================================================================
+
+  // An access phase follows a setup phase, and in hard reset it is held by
+  // pready_o low (rst_ni at the slice) and followed by another one. The
+  // address, direction, write data and strobes hold until it ends, so the
+  // response is decoded in the clock before it.
+  logic next_access;
+  logic next_read;
+
+  assign next_access = psel_i && (!penable_i || !rst_ni);
+  assign next_read   = next_access && !pwrite_i && aligned && mapped;
+
+  // These registers have no reset because an access whose setup phase falls
+  // in the last clock of hard reset completes in the first clock after it.
+  // They are loaded in every clock.
+  logic                  pslverr_q;
+  logic [APB_DATA_W-1:0] fetch_q;
+  logic [  NUM_LIVE-1:0] live_select_q;
+
+  always_ff @(posedge clk_i) begin
+    pslverr_q     <= next_access && error;
+    fetch_q       <= next_read ? held_pick(held_select, held_next) : '0;
+    live_select_q <= {NUM_LIVE{next_read}} & live_select;
+  end
+
+  // Fields of other units and live fields of this unit are read in the
+  // access phase, because they may change at the end of the setup phase.
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = fetch_q | live_pick(live_select_q, live_now);
 
   // ===========================================================================
   // Register writes
@@ -809,7 +880,6 @@ module wsc_apb_regs
   `WSC_ASSERT_STATIC(shadow2_block_check, NUM_SHADOW2 <= 16)
   `WSC_ASSERT_STATIC(counter_block_check, NUM_COUNTERS == 16)
 
-  `WSC_ASSERT_ALWAYS(pready_known_a, !$isunknown(pready_o), clk_i)
   `WSC_ASSERT_KNOWN(psel_known_a, psel_i, clk_i, rst_ni)
   `WSC_ASSERT(access_known_a, psel_i && penable_i |-> !$isunknown({pwrite_i, paddr_i}), clk_i,
               rst_ni)
@@ -825,6 +895,12 @@ module wsc_apb_regs
 
   `WSC_ASSERT(pslverr_in_access_a, pslverr_o |-> access, clk_i, rst_ni)
   `WSC_ASSERT(read_data_in_read_a, (prdata_o != '0) |-> access && !pwrite_i, clk_i, rst_ni)
+
+  // The response decoded ahead equals the one decoded in the access phase
+  `WSC_ASSERT(error_ahead_a, pslverr_o == (access && error), clk_i, rst_ni)
+  `WSC_ASSERT(read_ahead_a, prdata_o == ((access && !pwrite_i && aligned && mapped)
+              ? (held_pick(held_select, held_now) | live_pick(live_select, live_now)) : '0),
+              clk_i, rst_ni)
 
   // Range-checked fields never hold an illegal value
   `WSC_ASSERT(shadow_format_legal_a, shadow_q[W_FORMAT][1:0] != 2'd3, clk_i, rst_ni)

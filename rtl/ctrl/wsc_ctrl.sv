@@ -20,7 +20,6 @@ module wsc_ctrl
     input  logic [APB_ADDR_W-1:0] paddr_i,
     input  logic [APB_DATA_W-1:0] pwdata_i,
     input  logic [APB_STRB_W-1:0] pstrb_i,
-    output logic                  pready_o,
     output logic [APB_DATA_W-1:0] prdata_o,
     output logic                  pslverr_o,
 
@@ -197,7 +196,6 @@ module wsc_ctrl
       .paddr_i          (paddr_i),
       .pwdata_i         (pwdata_i),
       .pstrb_i          (pstrb_i),
-      .pready_o         (pready_o),
       .prdata_o         (prdata_o),
       .pslverr_o        (pslverr_o),
       .soft_reset_o     (soft_reset),
