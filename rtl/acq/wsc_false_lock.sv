@@ -50,6 +50,7 @@ module wsc_false_lock
 
   fls_state_e state_d, state_q;
   logic [PICK_W-1:0] pick_d, pick_q;
+  logic busy_q;
 
   // Stage n holds the pair at clock p + n
   logic [FLS_COUNT_CLK:1] valid_q;
@@ -204,6 +205,7 @@ module wsc_false_lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= FLS_IDLE;
+      busy_q          <= 1'b0;
       pick_q          <= '0;
       count_q         <= '0;
       pairs_q         <= '0;
@@ -216,10 +218,12 @@ module wsc_false_lock
       end
     end else if (clear_i) begin
       state_q <= FLS_IDLE;
+      busy_q  <= 1'b0;
       pick_q  <= '0;
       count_q <= '0;
     end else begin
       state_q <= state_d;
+      busy_q  <= state_d != FLS_IDLE;
       pick_q  <= pick_d;
       if (start) begin
         pairs_q      <= cfg_i.fls_pairs;
@@ -364,7 +368,7 @@ module wsc_false_lock
     end
   end
 
-  assign fls_busy_o      = state_q != FLS_IDLE;
+  assign fls_busy_o      = busy_q;
   assign fls_done_o      = done_q;
   assign fls_best_o      = best_q;
   assign fls_rotated_o   = rotated_q;
@@ -402,6 +406,7 @@ module wsc_false_lock
               rst_ni)
   `WSC_ASSERT(a_best_not_above_zero, decide |-> best_sum <= sum_zero, clk_i, rst_ni)
   `WSC_ASSERT(a_busy_after_start, started_q |-> fls_busy_o, clk_i, rst_ni)
+  `WSC_ASSERT(a_busy_state, fls_busy_o == (state_q != FLS_IDLE), clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_start_known, fls_start_i, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_busy_known, fls_busy_o, clk_i, rst_ni)
   `WSC_ASSERT_KNOWN(a_rot_known, rot_req_valid_o, clk_i, rst_ni)

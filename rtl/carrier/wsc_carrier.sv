@@ -61,7 +61,8 @@ module wsc_carrier
   format_e short_format_q[NUM_SELECTED];
   format_e format_q[S];
   xsym_t [NUM_POL-1:0][S-1:0] x_q[CLK_ROTATE_IN];
-  logic z_sat;
+  logic z_sat_next;
+  logic zsat_d, zsat_q;
 
   logic signed [BPS_Q_W:0] y_re[S][NUM_POL][BPS_PHASES];
   logic signed [BPS_Q_W:0] y_im[S][NUM_POL][BPS_PHASES];
@@ -84,10 +85,13 @@ module wsc_carrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      zsat_q  <= 1'b0;
     end else if (clear_i) begin
       valid_q <= '0;
+      zsat_q  <= 1'b0;
     end else begin
       valid_q <= valid[LATENCY-1:0];
+      zsat_q  <= zsat_d;
     end
   end
 
@@ -224,12 +228,16 @@ module wsc_carrier
   wsc_carrier_rotate #(
       .S(S)
   ) u_rotate (
-      .clk_i  (clk_i),
-      .phase_i(group_phase),
-      .x_i    (x_q[CLK_ROTATE_IN-1]),
-      .z_o    (z_sym_o),
-      .sat_o  (z_sat)
+      .clk_i     (clk_i),
+      .phase_i   (group_phase),
+      .x_i       (x_q[CLK_ROTATE_IN-1]),
+      .z_o       (z_sym_o),
+      .sat_next_o(z_sat_next)
   );
+
+  // ZSAT of the block that enters the output register, so that the port
+  // comes straight from a register
+  assign zsat_d = valid[LATENCY-1] && z_sat_next;
 
   always_ff @(posedge clk_i) begin
     phase_q[0] <= group_phase[GROUPS-1];
@@ -240,7 +248,7 @@ module wsc_carrier
 
   assign z_valid_o = valid[LATENCY];
   assign z_tag_o   = tag_q[LATENCY];
-  assign zsat_o    = valid[LATENCY] && z_sat;
+  assign zsat_o    = zsat_q;
   assign phase_o   = phase_q[CLK_OUTPUT-CLK_PHASE-1];
 
   // ===========================================================================
@@ -306,6 +314,15 @@ module wsc_carrier
   end
 
   `WSC_ASSERT(a_z_from_block, !z_valid_o || x_valid_past[LATENCY], clk_i, rst_ni)
+
+  // Saturation of the block in the output register, valid or not
+  logic z_sat_held_q;
+
+  always_ff @(posedge clk_i) begin
+    z_sat_held_q <= z_sat_next;
+  end
+
+  `WSC_ASSERT(a_zsat_ahead, zsat_o == (z_valid_o && z_sat_held_q), clk_i, rst_ni)
   `WSC_ASSERT(a_short_from_block, !short_valid_o || x_valid_past[CLK_SHORT], clk_i, rst_ni)
   `WSC_ASSERT(a_latency, clean_clocks < LATENCY || z_valid_o == x_valid_past[LATENCY], clk_i,
               rst_ni)

@@ -16,8 +16,8 @@ module wsc_carrier_rotate
     input  logic  [CARRIER_PHASE_W-1:0]        phase_i[S/BPS_GROUP],
     input  xsym_t [        NUM_POL-1:0][S-1:0] x_i,
     output xsym_t [        NUM_POL-1:0][S-1:0] z_o,
-    // A component of the block in z_o saturated
-    output logic                               sat_o
+    // A component of the block entering z_o saturates
+    output logic                               sat_next_o
 );
 
   localparam int unsigned ROT_SHIFT = ROT_W - 1;
@@ -35,7 +35,7 @@ module wsc_carrier_rotate
   save_t re_sin_d[NUM_POL][S], re_sin_q[NUM_POL][S];
   save_t im_sin_d[NUM_POL][S], im_sin_q[NUM_POL][S];
   xsym_t [NUM_POL-1:0][S-1:0] z_d, z_q;
-  logic [NUM_POL-1:0][S-1:0] sat_d, sat_q;
+  logic [NUM_POL-1:0][S-1:0] sat_d;
 
   // Signed product by rows of AND gates, reduced by levels of full adders
   // to carry-save form. The row of the phasor sign bit is the complement of
@@ -52,16 +52,27 @@ module wsc_carrier_rotate
   endfunction
 
   // The sum of two carry-save products, or their difference, with the
-  // rounding bias
+  // rounding bias, in full adders ahead of one parallel-prefix carry chain.
+  // Synthesis makes a ripple-carry adder of a plus sign, and the OR of the
+  // flags of the block behind it would miss the clock.
   function automatic logic signed [ROUNDED_W-1:0] round_sum(save_t first, save_t second,
                                                             logic subtract);
+    rows_t term;
+    save_t partial;
     logic signed [SUM_W-1:0] biased;
+    term    = '0;
+    term[0] = first.sum;
+    term[1] = first.carry;
+    term[2] = second.sum;
+    term[3] = second.carry;
+    term[4] = SUM_W'(1 << (ROT_SHIFT - 1));
     if (subtract) begin
-      biased = first.sum + first.carry + ~second.sum + ~second.carry +
-          SUM_W'(2 + (1 << (ROT_SHIFT - 1)));
-    end else begin
-      biased = first.sum + first.carry + second.sum + second.carry + SUM_W'(1 << (ROT_SHIFT - 1));
+      term[2] = ~second.sum;
+      term[3] = ~second.carry;
+      term[4] = SUM_W'(2 + (1 << (ROT_SHIFT - 1)));
     end
+    partial = wsc_carry_save#(SUM_W, ROT_W)::tree(term, 5);
+    biased  = wsc_adder#(SUM_W)::prefix_add(partial.sum, partial.carry);
     return ROUNDED_W'(biased >>> ROT_SHIFT);
   endfunction
 
@@ -108,9 +119,7 @@ module wsc_carrier_rotate
   // ===========================================================================
 
   // A rotation by a unit phasor can take a component up to sqrt(2) past the
-  // range of Z, so the saturations are flagged. The flags are registered per
-  // symbol and joined behind the register, which keeps the wide OR out of the
-  // rounding stage.
+  // range of Z, so the saturations are flagged
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < S; s++) begin
@@ -126,12 +135,11 @@ module wsc_carrier_rotate
   end
 
   always_ff @(posedge clk_i) begin
-    z_q   <= z_d;
-    sat_q <= sat_d;
+    z_q <= z_d;
   end
 
-  assign z_o   = z_q;
-  assign sat_o = |sat_q;
+  assign z_o        = z_q;
+  assign sat_next_o = |sat_d;
 
   // ===========================================================================
   // Assertions

@@ -42,7 +42,8 @@ module wsc_ingress
   logic [NUM_POL-1:0][2*S-1:0][PHASOR_W-2:0] cos_magnitude, neg_sin_magnitude;
   logic [NUM_POL-1:0][2*S-1:0] cos_negative, neg_sin_negative;
   logic [NUM_POL-1:0][GAIN_W-1:0] gain;
-  logic sat;
+  logic sat_next;
+  logic rsat_d, rsat_q;
   logic fast_loss;
 
   // ===========================================================================
@@ -60,9 +61,11 @@ module wsc_ingress
     if (!rst_ni) begin
       valid_q <= '0;
       tag_q   <= '0;
+      rsat_q  <= 1'b0;
     end else begin
       valid_q <= valid_d;
       tag_q   <= {tag_q[INGRESS_LAT-1:1], in_tag_i};
+      rsat_q  <= rsat_d;
     end
   end
 
@@ -101,12 +104,16 @@ module wsc_ingress
       .neg_sin_negative_i (neg_sin_negative),
       .r_sample_o         (r_sample_o),
       .r_copy_o           (r_copy_o),
-      .sat_o              (sat)
+      .sat_next_o         (sat_next)
   );
+
+  // RSAT of the block that enters the output register, so that the port
+  // comes straight from a register
+  assign rsat_d = valid_d[INGRESS_LAT] && sat_next;
 
   assign r_valid_o = valid_q[INGRESS_LAT];
   assign r_tag_o   = tag_q[INGRESS_LAT];
-  assign rsat_o    = valid_q[INGRESS_LAT] && sat;
+  assign rsat_o    = rsat_q;
 
   // ===========================================================================
   // AGC
@@ -188,6 +195,15 @@ module wsc_ingress
 
   `WSC_ASSERT(a_latency, r_valid_o == (in_valid_past_q[INGRESS_LAT-1] && cleared_q == '0), clk_i,
               rst_ni)
+
+  // Saturation of the block in the output register, valid or not
+  logic sat_held_q;
+
+  always_ff @(posedge clk_i) begin
+    sat_held_q <= sat_next;
+  end
+
+  `WSC_ASSERT(a_rsat_ahead, rsat_o == (r_valid_o && sat_held_q), clk_i, rst_ni)
 `endif
 
   `WSC_ASSERT_STATIC(g_symbols_power_of_two, S >= 4 && (S & (S - 1)) == 0)

@@ -20,7 +20,8 @@ module wsc_ingress_derot
     input  logic    [ NUM_POL-1:0][    2*S-1:0]               neg_sin_negative_i,
     output sample_t [ NUM_POL-1:0][    2*S-1:0]               r_sample_o,
     output sample_t [R_COPIES-1:0][NUM_POL-1:0][     2*S-1:0] r_copy_o,
-    output logic                                              sat_o
+    // A component of the block entering r_sample_o saturates
+    output logic                                              sat_next_o
 );
 
   localparam int unsigned GAIN_SHIFT = 8;
@@ -99,7 +100,7 @@ module wsc_ingress_derot
   product_t [NUM_POL-1:0][2*S-1:0] product_d, product_q;
   sample_t [NUM_POL-1:0][2*S-1:0] r_sample_d, r_sample_q;
   (* keep *) sample_t [R_COPIES-1:0][NUM_POL-1:0][2*S-1:0] r_copy_q;
-  logic sat_d, sat_q;
+  logic sat_d;
 
   // ===========================================================================
   // Row sums
@@ -324,12 +325,11 @@ module wsc_ingress_derot
     for (int c = 0; c < R_COPIES; c++) begin
       r_copy_q[c] <= r_sample_d;
     end
-    sat_q <= sat_d;
   end
 
   assign r_sample_o = r_sample_q;
   assign r_copy_o   = r_copy_q;
-  assign sat_o      = sat_q;
+  assign sat_next_o = sat_d;
 
   // ===========================================================================
   // Assertions
