@@ -76,6 +76,11 @@ TEAM_EQUIV_RUN     = sh tools/equiv.sh
 # synthesized netlist, top and threads; the liberty files follow
 TEAM_EQUIV_NETLISTS = sh tools/equiv_netlists.sh
 
+# Each variant of a kept module proved alone against the RTL of the module,
+# by tools/equiv_alone.sh with the words work folder, netlist, stages
+# folder, module, file list and threads; the liberty files follow
+TEAM_EQUIV_ALONE   = sh tools/equiv_alone.sh
+
 # Netlist simulation with the ASAP7 cell models, timing checks off
 ASAP7_CELL_MODELS  = $(wildcard $(ASAP7_PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
                      $(ASAP7_PLATFORM_DIR)/verilog/stdcell/empty.v

@@ -1,0 +1,33 @@
+#!/bin/sh
+# =============================================================================
+# equiv_alone.sh: each variant of a kept module against its RTL
+# =============================================================================
+
+# Words: work folder, netlist, stages folder, module, file list, threads,
+# then the liberty files. EQUIV_WALL_S and EQUIV_RSS_GB bound each run.
+# Every variant that synthesis wrote of the module is proved alone, as the
+# top, by equiv.sh in a folder of its own, with EQUIV_RESET as given. The
+# module takes no parameters. Its proof puts no bound on the inputs, so it
+# holds for every instance, whose pins the proof of the unit compares.
+set -e
+work=$1
+netlist=$2
+stages=$3
+module=$4
+file_list=$5
+threads=$6
+shift 6
+
+rm -rf "$work"
+mkdir -p "$work"
+python3 "$(dirname "$0")/module_variants.py" "$netlist" "$work/netlists" "$module" \
+  > "$work/variants.txt"
+
+# Every variant is run, and any that is not proved fails the module
+status=0
+while read -r variant; do
+  EQUIV_BOXES= sh "$(dirname "$0")/equiv.sh" "$work/$variant" \
+    "$work/netlists/$variant.v" "$stages" "$module" - - "$file_list" "$threads" "$@" ||
+    status=1
+done < "$work/variants.txt"
+exit $status
