@@ -439,6 +439,14 @@ pnr_taps       = $(or $(PNR_T_$(1)),-)
 # quick proofs first
 PNR_KEEP_wsc_carrier := wsc_bps_group_sum wsc_bps_window wsc_bps_argmin wsc_bps_unwrap \
                         wsc_carrier_rotate wsc_bps_short wsc_bps_distance wsc_bps_rotate
+
+# The blind error unit keeps its CORDICs and test-phase selects apart in
+# the same way. Each select reads the test-phase table at 20 addresses,
+# which elaborate to a design of about 127,000,000 for the proof, so the
+# four selects in place would pass its size limit. The select is therefore
+# proved alone, each variant of its netlist against its RTL as the top.
+PNR_KEEP_wsc_blind_error  := wsc_dpc_cordic wsc_dpc_select
+PNR_ALONE_wsc_blind_error := wsc_dpc_select
 pnr_hierarchy  = $(if $(PNR_KEEP_$(1)),OPENROAD_HIERARCHICAL=1)
 
 # The flow in a work folder ($(1)) from a netlist ($(2)) of a design ($(3))
@@ -499,6 +507,13 @@ pnr_equiv      = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQU
                  EQUIV_BOXES="$(3)" $(PNR_LOCK) $(TEAM_EQUIV_RUN) $(PNR_DIR)/unit/$(1)/$(2) \
                  $(4) $(PNR_DIR)/unit/$(1)/syn/stages $(1) $(call pnr_symbols,$(1)) \
                  $(call pnr_taps,$(1)) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+
+# The variants of module $(2) of unit $(1), each proved alone against the
+# RTL of the module
+pnr_equiv_alone = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$(1)),8) \
+                  $(PNR_LOCK) $(TEAM_EQUIV_ALONE) $(PNR_DIR)/unit/$(1)/equiv/$(2) \
+                  $(call pnr_synthesized,$(1)) $(PNR_DIR)/unit/$(1)/syn/stages $(2) \
+                  $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
 pnr_routed     = $(PNR_DIR)/unit/$(1)/flow/results/asap7/$(1)/base/6_final.v
 pnr_synthesized = $(PNR_DIR)/unit/$(1)/syn/netlist.v
 
@@ -508,7 +523,9 @@ pnr_synthesized = $(PNR_DIR)/unit/$(1)/syn/netlist.v
 # register by register. The synthesized netlist, whose kept modules have
 # the ports of their text, is proved equal to the RTL with all of them as
 # black boxes (top), then once with each of them in place and the others
-# as black boxes.
+# as black boxes. A module of PNR_ALONE_U is proved alone instead, every
+# variant that synthesis wrote of it against its RTL, which with the pins
+# compared in the proof of the top covers each of its instances.
 pnr-equiv-%:
 	status=0; \
 	if [ -z "$(PNR_KEEP_$*)" ]; then \
@@ -519,8 +536,13 @@ pnr-equiv-%:
 	    $* $(PNR_CORES) $(TEAM_SYNTH_LIBS) || status=1; \
 	  $(call pnr_equiv,$*,equiv/top,$(PNR_KEEP_$*),$(call pnr_synthesized,$*)) || status=1; \
 	  for module in $(PNR_KEEP_$*); do \
-	    boxes=$$(for box in $(PNR_KEEP_$*); do test $$box = $$module || echo $$box; done); \
-	    $(call pnr_equiv,$*,equiv/$$module,$$boxes,$(call pnr_synthesized,$*)) || status=1; \
+	    case " $(PNR_ALONE_$*) " in \
+	    *" $$module "*) \
+	      $(call pnr_equiv_alone,$*,$$module) || status=1;; \
+	    *) \
+	      boxes=$$(for box in $(PNR_KEEP_$*); do test $$box = $$module || echo $$box; done); \
+	      $(call pnr_equiv,$*,equiv/$$module,$$boxes,$(call pnr_synthesized,$*)) || status=1;; \
+	    esac; \
 	  done; \
 	fi; \
 	exit $$status
