@@ -3,8 +3,9 @@
 # equiv.sh: routed netlist against the RTL reference
 # =============================================================================
 
-# Words: work folder, netlist, stages folder, top, S, T, file list, threads,
-# then the liberty files. EQUIV_WALL_S and EQUIV_RSS_GB bound the run.
+# Words: work folder, netlist, stages folder ("-" for none), top, S, T,
+# file list, threads, then the liberty files. EQUIV_WALL_S and EQUIV_RSS_GB
+# bound the run.
 # EQUIV_RESET names an active-low reset that both designs are held in before
 # the comparison starts, for a unit whose registers find no relation from
 # an arbitrary power-up. EQUIV_BOXES names modules kept in the netlist that
@@ -25,7 +26,11 @@ shift 8
 
 rm -rf "$work"
 mkdir -p "$work/in"
-cp -r "$stages" "$work/in/stages"
+hints=""
+if [ "$stages" != "-" ]; then
+  cp -r "$stages" "$work/in/stages"
+  hints="hints: ['in/stages']"
+fi
 boxes=""
 if [ -n "${EQUIV_BOXES:-}" ]; then
   python3 "$(dirname "$0")/box_modules.py" "$netlist" "$work/in/netlist.v" $EQUIV_BOXES \
@@ -64,7 +69,7 @@ mode: replace
 golden_x: dont_care
 coarse_cells: true
 clock: ['clk_i']
-hints: ['in/stages']
+$hints
 threads: $threads
 budget_wall_s: ${EQUIV_WALL_S:-5400}
 budget_rss_gb: ${EQUIV_RSS_GB:-8}

@@ -3,20 +3,22 @@
 # equiv_alone.sh: each variant of a kept module against its RTL
 # =============================================================================
 
-# Words: work folder, netlist, stages folder, module, file list, threads,
-# then the liberty files. EQUIV_WALL_S and EQUIV_RSS_GB bound each run.
-# Every variant that synthesis wrote of the module is proved alone, as the
-# top, by equiv.sh in a folder of its own, with EQUIV_RESET as given. The
-# module takes no parameters. Its proof puts no bound on the inputs, so it
-# holds for every instance, whose pins the proof of the unit compares.
+# Words: work folder, netlist, module, file list, threads, then the
+# liberty files. EQUIV_WALL_S and EQUIV_RSS_GB bound each run. Every
+# variant that synthesis wrote of the module is proved alone, as the top,
+# by equiv.sh in a folder of its own, with EQUIV_RESET as given. The module
+# takes no parameters. Its proof puts no bound on the inputs, so it holds
+# for every instance, whose pins the proof of the unit compares. The stages
+# of the unit are not given as hints, because their ports are those of the
+# unit, and eqcheck spent its share of memory on them before it started
+# without.
 set -e
 work=$1
 netlist=$2
-stages=$3
-module=$4
-file_list=$5
-threads=$6
-shift 6
+module=$3
+file_list=$4
+threads=$5
+shift 5
 
 rm -rf "$work"
 mkdir -p "$work"
@@ -27,7 +29,7 @@ python3 "$(dirname "$0")/module_variants.py" "$netlist" "$work/netlists" "$modul
 status=0
 while read -r variant; do
   EQUIV_BOXES= sh "$(dirname "$0")/equiv.sh" "$work/$variant" \
-    "$work/netlists/$variant.v" "$stages" "$module" - - "$file_list" "$threads" "$@" ||
+    "$work/netlists/$variant.v" - "$module" - - "$file_list" "$threads" "$@" ||
     status=1
 done < "$work/variants.txt"
 exit $status

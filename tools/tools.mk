@@ -77,8 +77,8 @@ TEAM_EQUIV_RUN     = sh tools/equiv.sh
 TEAM_EQUIV_NETLISTS = sh tools/equiv_netlists.sh
 
 # Each variant of a kept module proved alone against the RTL of the module,
-# by tools/equiv_alone.sh with the words work folder, netlist, stages
-# folder, module, file list and threads; the liberty files follow
+# by tools/equiv_alone.sh with the words work folder, netlist, module, file
+# list and threads; the liberty files follow
 TEAM_EQUIV_ALONE   = sh tools/equiv_alone.sh
 
 # Netlist simulation with the ASAP7 cell models, timing checks off
