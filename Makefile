@@ -501,6 +501,10 @@ pnr-equiv:
 PNR_EQUIV_RESET_wsc_carrier := rst_ni
 PNR_EQUIV_GB_wsc_carrier    := 12
 
+# The select of the blind error unit alone took 11.3 GB on one thread
+PNR_EQUIV_GB_wsc_blind_error := 13
+PNR_ALONE_THREADS            ?= 1
+
 # One proof of netlist $(4) of unit $(1) against its RTL in folder $(2),
 # with the modules $(3) as black boxes
 pnr_equiv      = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$(1)),8) \
@@ -509,11 +513,11 @@ pnr_equiv      = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQU
                  $(call pnr_taps,$(1)) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
 
 # The variants of module $(2) of unit $(1), each proved alone against the
-# RTL of the module
+# RTL of the module, on PNR_ALONE_THREADS threads
 pnr_equiv_alone = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$(1)),8) \
                   $(PNR_LOCK) $(TEAM_EQUIV_ALONE) $(PNR_DIR)/unit/$(1)/equiv/$(2) \
-                  $(call pnr_synthesized,$(1)) $(PNR_DIR)/unit/$(1)/syn/stages $(2) \
-                  $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
+                  $(call pnr_synthesized,$(1)) $(2) $(RTL_F) $(PNR_ALONE_THREADS) \
+                  $(TEAM_SYNTH_LIBS)
 pnr_routed     = $(PNR_DIR)/unit/$(1)/flow/results/asap7/$(1)/base/6_final.v
 pnr_synthesized = $(PNR_DIR)/unit/$(1)/syn/netlist.v
 
