@@ -513,9 +513,12 @@ pnr_equiv      = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQU
                  $(call pnr_taps,$(1)) $(RTL_F) $(PNR_CORES) $(TEAM_SYNTH_LIBS)
 
 # The variants of module $(2) of unit $(1), each proved alone against the
-# RTL of the module, on PNR_ALONE_THREADS threads
+# RTL of the module, on PNR_ALONE_THREADS threads. Such a proof takes as
+# much memory as a synthesis of the whole slice, so it takes the lock of
+# heavy runs too, before that of layout, to keep layouts running while it
+# waits.
 pnr_equiv_alone = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$(1)),8) \
-                  $(PNR_LOCK) $(TEAM_EQUIV_ALONE) $(PNR_DIR)/unit/$(1)/equiv/$(2) \
+                  $(HEAVY_LOCK) $(PNR_LOCK) $(TEAM_EQUIV_ALONE) $(PNR_DIR)/unit/$(1)/equiv/$(2) \
                   $(call pnr_synthesized,$(1)) $(2) $(RTL_F) $(PNR_ALONE_THREADS) \
                   $(TEAM_SYNTH_LIBS)
 pnr_routed     = $(PNR_DIR)/unit/$(1)/flow/results/asap7/$(1)/base/6_final.v
