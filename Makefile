@@ -501,7 +501,7 @@ pnr-equiv:
 PNR_EQUIV_RESET_wsc_carrier := rst_ni
 PNR_EQUIV_GB_wsc_carrier    := 12
 
-# The select of the blind error unit alone took 11.3 GB on one thread
+# The select of the blind error unit alone peaks at 11.9 GB on one thread
 PNR_EQUIV_GB_wsc_blind_error := 13
 PNR_ALONE_THREADS            ?= 1
 
