@@ -116,6 +116,12 @@ in place and the other seven as black boxes, once for each module. A
 black box is compared at its pins, so the nine proofs together cover
 every cell of the synthesized unit.
 
+The blind error unit (``wsc_blind_error``) keeps its four CORDICs
+(``wsc_dpc_cordic``) and its four test-phase selects (``wsc_dpc_select``)
+apart in the same way (``PNR_KEEP_wsc_blind_error``) and is laid out in
+the hierarchical mode, because its RTL as a whole is over the size limit
+of the equivalence check (section 4.3).
+
 1.3 Slice top
 -------------
 
@@ -265,8 +271,9 @@ Variable                     Value                    Use
                                                       port delays, then the
                                                       repair
 ``POST_FINAL_REPORT_TCL``    ``corner_report.tcl``    figures per corner
-``OPENROAD_HIERARCHICAL``    1, ``wsc_carrier``       kept modules, from the
-                             only (Makefile)          Makefile
+``OPENROAD_HIERARCHICAL``    1, ``wsc_carrier`` and   kept modules, from the
+                             ``wsc_blind_error``      Makefile
+                             only (Makefile)
 ===========================  =======================  =========================
 
 Setup is repaired to 20 ps because detailed routing took up to 1.6 ps
@@ -307,14 +314,15 @@ at either corner.
 
 The figures of the units laid out with the constraints of section 2 are
 given in the following table, as printed by ``make pnr-report`` after
-``make pnr`` for nine units and ``make pnr-unit-U`` for ``wsc_pilot`` and
-``wsc_ctrl``, one at a time under the layout lock, beside other work on
-the machine. Every unit was laid out from the RTL of this revision. Slacks
-are the worst of every endpoint after the final extraction, in
-picoseconds, with the setup uncertainty of 50 ps, and ``Ports`` is the
-worst setup or hold slack of the port paths at either corner. The run time
-is the sum over the stages of the flow on 4 threads, without the synthesis
-of the unit, and the memory is the peak of any stage.
+``make pnr`` for eight units and ``make pnr-unit-U`` for ``wsc_pilot``,
+``wsc_ctrl`` and ``wsc_blind_error``, one at a time under the layout lock,
+beside other work on the machine. Every unit was laid out from the RTL
+of this revision. Slacks are the worst of every endpoint after the final
+extraction, in picoseconds, with the setup uncertainty of 50 ps, and
+``Ports`` is the worst setup or hold slack of the port paths at either
+corner. The run time is the sum over the stages of the flow on 4 threads,
+without the synthesis of the unit, and the memory is the peak of any
+stage.
 
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DRC  Unrouted Minutes Peak GB
@@ -325,7 +333,7 @@ Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  D
 ``wsc_freq_est``     33,998  4,450.0  22.0     102.2   123.6    38.7    22.0   0    0        1.0     0.55
 ``wsc_ingress``      87,242  11,285.7 17.3     91.3    120.9    35.8    17.3   0    0        2.4     1.07
 ``wsc_ctrl``         86,556  12,035.7 -789.7   46.4    -523.0   -2.5    -789.7 0    0        7.9     1.45
-``wsc_blind_error``  85,237  11,196.1 22.3     94.3    124.7    30.0    22.3   0    0        2.4     1.10
+``wsc_blind_error``  83,815  11,076.3 19.6     88.4    125.5    26.4    19.6   0    0        1.3     1.09
 ``wsc_false_lock``   72,437  8,881.1  24.4     85.9    123.5    31.0    24.4   0    0        2.6     1.11
 ``wsc_butterfly``    261,910 33,510.1 15.6     93.1    125.1    24.3    15.6   0    0        6.5     2.90
 ``wsc_carrier``      360,887 42,554.0 -2.3     81.6    112.6    26.9    -2.3   0    0        9.9     4.08
@@ -352,7 +360,8 @@ ports that come from logic and not straight from a register (section 4.2):
 The worst setup of the other units is that of their output paths at the
 slow corner (15.6 to 24.4 ps), which the repair holds near its setup
 margin of 20 ps while the hold repair pads the same paths at the fast
-corner. ``wsc_carrier`` was laid out with its modules kept (section 1.2).
+corner. ``wsc_carrier`` and ``wsc_blind_error`` were laid out with their
+modules kept (section 1.2).
 
 The clock trees of the same runs are given in the following table: the
 mean late arrival at the registers of the tree that the flow built, the
@@ -369,7 +378,7 @@ Unit                 Built  Buffers Padded WC range        Ref WC Ref BC
 ``wsc_freq_est``     153.7  6       386.9  384.6 to 388.8  386.9  191.3
 ``wsc_ingress``      238.0  4       401.4  399.4 to 402.6  401.4  206.8
 ``wsc_ctrl``         227.0  4       391.3  388.8 to 393.1  391.3  198.0
-``wsc_blind_error``  220.1  4       392.1  390.1 to 394.6  392.1  198.0
+``wsc_blind_error``  203.4  5       391.3  388.2 to 395.4  391.3  202.2
 ``wsc_false_lock``   196.7  5       398.4  395.9 to 400.9  398.4  197.1
 ``wsc_butterfly``    295.8  2       398.6  394.0 to 403.6  398.6  213.3
 ``wsc_carrier``      338.8  1       409.4  406.9 to 412.9  409.4  211.2
@@ -438,9 +447,11 @@ state of the RTL, and an unknown value in the RTL may take any value. A
 black box is compared at its pins. The proofs of ``wsc_carrier`` against
 its RTL start after both designs are held in reset, because from an
 arbitrary power-up the check found no relation between their registers.
-Every proof of ``wsc_carrier`` is held to 12 GB of memory. Each proof ran
-alone under the layout lock, beside other work on the machine, on 4
-threads. The results are given in the following table.
+Every proof of ``wsc_carrier`` is held to 12 GB of memory and every proof
+of ``wsc_blind_error`` to 13 GB. Each proof ran alone under the layout
+lock, beside other work on the machine, on 4 threads, but for the proof
+of ``wsc_dpc_select`` alone, which ran on one thread and under the lock of
+heavy runs too. The results are given in the following table.
 
 ========================================  ==================
 Proof                                     Result
@@ -451,7 +462,10 @@ Proof                                     Result
 ``wsc_freq_est``                          equivalent
 ``wsc_ingress``                           equivalent
 ``wsc_ctrl``                              equivalent
-``wsc_blind_error``                       not checked
+``wsc_blind_error``, layout               equivalent
+``wsc_blind_error``, top                  equivalent
+``wsc_blind_error``, ``wsc_dpc_cordic``   equivalent
+``wsc_blind_error``, ``wsc_dpc_select``   equivalent
 ``wsc_false_lock``                        equivalent
 ``wsc_butterfly``                         equivalent
 ``wsc_gradient``                          equivalent
@@ -467,16 +481,31 @@ Proof                                     Result
 ``wsc_carrier``, ``wsc_bps_rotate``       equivalent
 ========================================  ==================
 
-The routed netlists of ten units are proved equal to their RTL, those of
-``wsc_ctrl`` and ``wsc_gradient`` although their layouts miss timing. The
-routed netlist of ``wsc_carrier`` is proved equal to its synthesized
+The routed netlists of all eleven units are proved equal to their RTL,
+those of ``wsc_ctrl`` and ``wsc_gradient`` although their layouts miss
+timing. The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
 netlist register by register, and the synthesized netlist equal to the RTL
 around its modules and with each of its eight modules in place, so the
 unit is proved in parts that cover it whole. The proof with
-``wsc_bps_rotate`` in place took 7.5 minutes. The check did not read the
-RTL of ``wsc_blind_error``, whose elaborated design is over its size limit
-(513,758,844 against 268,435,456), so the routed netlist of that unit is not
-proved.
+``wsc_bps_rotate`` in place took 7.5 minutes.
+
+The RTL of ``wsc_blind_error`` as a whole elaborates to a design of
+513,758,844 for the check, over its size limit of 268,435,456. Nearly all
+of it comes from the test-phase table. Each of the four selects
+(``wsc_dpc_select``) reads that table at its 20 copies of the table
+address. Each read elaborates as two shifts, of 42,240 and of 5,280
+bits, that take out a whole entry of 660 bits, although the select uses
+33 of them. One select alone elaborates to 127,020,534, and the unit with
+its selects as black boxes to 5,676,648. The unit is therefore proved in
+parts. Its routed netlist is proved equal to its synthesized netlist
+register by register (``layout``), and the synthesized netlist equal to the RTL with
+both modules as black boxes (``top``) and with the four CORDICs in place.
+The four selects in place would be over the limit again, so the select is
+proved alone (``PNR_ALONE_wsc_blind_error`` in the Makefile): each
+variant that synthesis wrote of it, one on this revision, is proved equal
+to the RTL of ``wsc_dpc_select`` as the top. Its pins are compared in the
+proof of the top, so these proofs cover every cell of the unit. The proof
+of the select took 32.4 minutes with a peak of 11.9 GB.
 
 4.4 Slice top and netlist simulation
 ------------------------------------

@@ -226,7 +226,7 @@ the layout build is not held to them.
 | Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -218.7 ps (blind error unit, CORDIC of the DPC pairs); layout estimate met (51 ps); 1,295,308 cells; RTL of the revision before, as above | `make synth-layout` |
 | Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | all eleven units laid out on the RTL of this revision, every net routed and no DRC violation; eight units met (worst 14.2 ps, hold of wsc_dd_error at BC); wsc_carrier misses by 2.3 ps at WC on `zsat_o`, wsc_ctrl by up to 789.7 ps (`prdata_o`) and 2.5 ps in hold at BC (`cfg_o[518]`), and wsc_gradient by up to 487.2 ps (`op_cancel_o`) and 33.1 ps in hold at BC, all on outputs driven by logic | `make pnr`, `make pnr-unit-U`, `make pnr-report` |
 | Unit outputs from a register | every output bit of every unit | failed on the RTL of this revision: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
-| Routed netlists against the RTL | each proved equal | ten units proved, wsc_ctrl and wsc_gradient though their layouts miss timing; wsc_carrier proved in parts that cover it (routed against synthesized register by register, synthesized against RTL around its modules and with each of its eight modules in place); wsc_blind_error not checked, because its elaborated RTL is over the size limit of the equivalence check | `make pnr-equiv` |
+| Routed netlists against the RTL | each proved equal | all eleven units proved, wsc_ctrl and wsc_gradient though their layouts miss timing; wsc_carrier and wsc_blind_error proved in parts that cover them (routed against synthesized register by register, synthesized against RTL around their kept modules and with each module in place, but the test-phase select of wsc_blind_error, which is proved alone against its RTL, because the unit's RTL as a whole is over the size limit of the equivalence check) | `make pnr-equiv` |
 | Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of this revision, 700 blocks compared with the model | `make gate-smoke` |
 
 The target runs `make acquire`, `make accuracy` and `make tracking` ran in
