@@ -58,6 +58,16 @@ set_design_rules -same_polarity
 read_sdc $sdc_file
 
 # -----------------------------------------------------------------------------
+# Estimate of the layout
+# -----------------------------------------------------------------------------
+
+# The timing report takes wires by fan-out, with loads that grow with the
+# area of the design, and counts a net of many register pins unbuffered.
+# Synthesis therefore builds against wires 1.3 times those of its estimate
+# and a 5 % derate between registers, and buffers such nets from 16 pins.
+set_layout_estimate -figures {wires 1.3 derate 0.05 pin_trees 16}
+
+# -----------------------------------------------------------------------------
 # Synthesis and reports
 # -----------------------------------------------------------------------------
 
