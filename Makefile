@@ -388,7 +388,7 @@ UNIT_T_wsc_gradient   := T
 unit_symbols = $(or $(UNIT_S_$(UNIT)),$(S_$(SIZE)))
 unit_taps    = $(if $(UNIT_T_$(UNIT)),$(T_$(SIZE)),-)
 
-synth-unit: $(RTL_SRC) syn/wsc_unit.sdc
+synth-unit: $(RTL_SRC) syn/wsc_unit.sdc tools/synth.tcl
 	@mkdir -p $(BUILD)/syn/unit/$(UNIT)-$(SIZE)
 	$(TEAM_SYNTH_RUN) $(BUILD)/syn/unit/$(UNIT)-$(SIZE) $(UNIT) $(unit_symbols) $(unit_taps) \
 	  syn/wsc_unit.sdc $(RTL_F) $(JOBS) $(TEAM_SYNTH_LIBS) > $(BUILD)/syn/unit/$(UNIT)-$(SIZE)/synth.log 2>&1
@@ -396,7 +396,7 @@ synth-unit: $(RTL_SRC) syn/wsc_unit.sdc
 	  > $(BUILD)/syn/unit/$(UNIT)-$(SIZE)/summary.txt
 	cat $(BUILD)/syn/unit/$(UNIT)-$(SIZE)/summary.txt
 
-$(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc
+$(BUILD)/syn/%/netlist.v: $(RTL_SRC) syn/wsc_slice.sdc tools/synth.tcl
 	@mkdir -p $(dir $@)
 	$(TEAM_SYNTH_RUN) $(dir $@) wsc_slice $(S_$*) $(T_$*) syn/wsc_slice.sdc $(RTL_F) $(JOBS) \
 	  $(TEAM_SYNTH_LIBS) > $(dir $@)synth.log 2>&1

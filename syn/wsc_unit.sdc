@@ -23,3 +23,8 @@ set_output_delay -clock clk -min $io_min [all_outputs]
 # the delay of the wires after placement. It tightens the clock for the
 # synthesis of every path and counts in every reported slack.
 set_clock_uncertainty -setup $setup_margin [get_clocks clk]
+
+# Fan-out limit for synthesis, which then buffers the wide nets of sign and
+# select registers itself instead of leaving them to layout, so that its
+# timing report sees them buffered.
+set_max_fanout 24 [current_design]
