@@ -225,8 +225,8 @@ the layout build is not held to them.
 | Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.2 % of lines and 96.4 % of branches, layout build 96.2 % and 96.3 %, from the passing Verilator runs only; all 58 cover points of the test plan hit in both builds | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass at reduced sizes, and the 8 cover tasks reach all 88 of their covers under the same assumptions | `make formal` |
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows, row 13 on the saturation compare of the arithmetic package, which the blind error unit now uses; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 15, 28 and 30, ABC dprove proves 33 on its miter, and 13 and 21 are shown by exhaustive Verilator benches, not by a tool proof | `make mutants`, `make mutant-proofs` |
-| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -178.7 ps (blind error unit, CORDIC of the DPC pairs); layout estimate met (29 ps); 3,846,731 cells; RTL of the revision before, without the widened singularity check and the pilot amplitude check | `make synth` |
-| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -218.7 ps (blind error unit, CORDIC of the DPC pairs); layout estimate met (51 ps); 1,295,308 cells; RTL of the revision before, as above | `make synth-layout` |
+| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -51.3 ps (pilot unit; the CORDIC of the blind error unit -15.0 ps), layout estimate -18 ps (APB address into the read data); 3,947,566 cells; with the synthesis settings of Team Tools section 3 | `make synth` |
+| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the layout estimate: -3 ps (APB address into the read data); timing report met (16.1 ps); 1,332,705 cells; settings as above | `make synth-layout` |
 | Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | all eleven units laid out on the RTL of this revision, every net routed and no DRC violation; eight units met (worst 14.2 ps, hold of wsc_dd_error at BC); wsc_carrier misses by 2.3 ps at WC on `zsat_o`, wsc_ctrl by up to 789.7 ps (`prdata_o`) and 2.5 ps in hold at BC (`cfg_o[518]`), and wsc_gradient by up to 487.2 ps (`op_cancel_o`) and 33.1 ps in hold at BC, all on outputs driven by logic | `make pnr`, `make pnr-unit-U`, `make pnr-report` |
 | Unit outputs from a register | every output bit of every unit | failed on the RTL of this revision: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
 | Routed netlists against the RTL | each proved equal | ten units proved, wsc_ctrl and wsc_gradient though their layouts miss timing; wsc_carrier proved in parts that cover it (routed against synthesized register by register, synthesized against RTL around its modules and with each of its eight modules in place); wsc_blind_error not checked, because its elaborated RTL is over the size limit of the equivalence check | `make pnr-equiv` |
@@ -245,13 +245,15 @@ make targets.
 Every test, cover point and weakness below stands, with its reason, in
 `dv/tests/known_issues.list`.
 
-- Neither build meets 600 MHz in the timing report of synthesis with its
-  150 ps setup margin: `make synth-layout` gives -218.7 ps and `make synth`
-  -178.7 ps, both on the CORDIC of the DPC pairs in the blind error unit,
-  while the estimates of both meet the clock (51 ps and 29 ps). The DPC
+- Neither build meets 600 MHz in synthesis with its 150 ps setup margin.
+  The estimate of the layout misses by 3 ps (`make synth-layout`) and
+  18 ps (`make synth`), on the path from the APB address into the read
+  data. The timing report meets the clock in the layout build (16.1 ps)
+  and misses by 51.3 ps in the product build, in the pilot unit and by
+  15.0 ps in the CORDIC of the DPC pairs in the blind error unit. The DPC
   loop is at its 16 clocks, so that CORDIC cannot take a clock more.
 - Both builds are far above the cell estimate of the architecture
-  (1,295,308 and 3,846,731 cells against 300,000 and 1.2 million).
+  (1,332,705 and 3,947,566 cells against 300,000 and 1.2 million).
 - The layout is taken unit by unit and the assembled slice is not timed
   as a whole. The nets between units are not laid out, and a path across a
   unit boundary holds only as far as the wire and skew allowances of the
