@@ -127,6 +127,8 @@ module wsc_blind_error
   logic signed [DPC_SUM_W-1:0] dpc_sum_d, dpc_sum_q;
 
   pair_t pair_q;
+  format_e pair_format_q;
+  logic dpc_valid_q;
 
   // Selected symbols for the products of X1*conj(X2), a copy for each part,
   // then the real and imaginary parts of each pair
@@ -641,7 +643,16 @@ module wsc_blind_error
     dpc_sum_q <= dpc_sum_d;
   end
 
-  assign dpc_valid_o = valid_q[BLIND_DPC_LAT] && dpc_en_q[BLIND_DPC_LAT];
+  // The valid leaves from a register of its own, loaded from the stage before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dpc_valid_q <= 1'b0;
+    end else begin
+      dpc_valid_q <= !clear_i && valid_q[BLIND_DPC_LAT-1] && dpc_en_q[BLIND_DPC_LAT-1];
+    end
+  end
+
+  assign dpc_valid_o = dpc_valid_q;
   assign dpc_phase_o = dpc_sum_q;
   assign dpc_epoch_o = epoch_q[BLIND_DPC_LAT];
 
@@ -655,10 +666,19 @@ module wsc_blind_error
     pair_q.ring[1] <= class_7_q[1][0];
   end
 
+  // Format of slot k_0, selected a clock ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_format_q <= FMT_QPSK;
+    end else begin
+      pair_format_q <= prev_q[BLIND_PAIR_LAT-1][0] ? format_prev_q[BLIND_PAIR_LAT-1] :
+                                                     format_q[BLIND_PAIR_LAT-1];
+    end
+  end
+
   assign pair_valid_o = valid_q[BLIND_PAIR_LAT];
   assign pair_o = pair_q;
-  assign pair_format_o = prev_q[BLIND_PAIR_LAT][0] ? format_prev_q[BLIND_PAIR_LAT] :
-                                                     format_q[BLIND_PAIR_LAT];
+  assign pair_format_o = pair_format_q;
   assign pair_epoch_o = epoch_q[BLIND_PAIR_LAT];
 
   // ===========================================================================
@@ -700,6 +720,11 @@ module wsc_blind_error
       clk_i, rst_ni)
   `WSC_ASSERT(a_dpc_valid_origin, dpc_valid_o |-> x_valid_seen_q[BLIND_DPC_LAT], clk_i, rst_ni)
   `WSC_ASSERT(a_pair_with_errors, pair_valid_o == e_valid_o, clk_i, rst_ni)
+  `WSC_ASSERT(a_dpc_valid_ahead, dpc_valid_o == (valid_q[BLIND_DPC_LAT] && dpc_en_q[BLIND_DPC_LAT]),
+              clk_i, rst_ni)
+  `WSC_ASSERT(a_pair_format_ahead,
+              pair_format_o == (prev_q[BLIND_PAIR_LAT][0] ? format_prev_q[BLIND_PAIR_LAT] :
+                                                            format_q[BLIND_PAIR_LAT]), clk_i, rst_ni)
   `WSC_ASSERT(a_dpc_no_wrap,
               dpc_valid_o |-> (int'(dpc_phase_o) <= DPC_BOUND && int'(dpc_phase_o) >= -DPC_BOUND),
               clk_i, rst_ni)
