@@ -422,8 +422,6 @@ Unit                   Port                                  Driver
 ``wsc_ingress``        ``rsat_o``                            NOR2x1
 ``wsc_false_lock``     ``fls_busy_o``                        NAND2x2
 ``wsc_carrier``        ``zsat_o``                            AND2x4
-``wsc_blind_error``    ``dpc_valid_o``                       NOR2x2
-``wsc_blind_error``    ``pair_format_o[1:0]``                AO22x2
 ``wsc_ctrl``           ``pready_o``                          input port, no cell
 ``wsc_ctrl``           ``prdata_o[31:0]``                    AND2, NAND2, OA21, OA31, OR2
 ``wsc_ctrl``           ``pslverr_o``                         AOI21x1
