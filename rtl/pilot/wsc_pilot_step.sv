@@ -72,17 +72,30 @@ module wsc_pilot_step
   logic swap_q;
   logic here_q;
   logic [SLOT_W-1:0] slot_q;
+  logic [S-1:0] pick_q;
+  logic [S-1:0] later_q;
   logic [PILOT_IDX_W-1:0] pilot_q;
   quadrant_t [NUM_POL-1:0] expect_q;
   logic known_q;
 
   logic here_d;
+  logic [SLOT_W-1:0] slot_d;
+  logic [S-1:0] pick_d;
+  logic [S-1:0] later_d;
   logic [PILOT_IDX_W-1:0] pilot_d;
   quadrant_t [NUM_POL-1:0] expect_d;
 
+  // The slot is also kept decoded, one-hot for the pilot pick and as the
+  // lanes after the pilot, because the binary select reaches too many lanes
+  // on the path of the late correction.
   always_comb begin
     here_d = lock_i && (align_i[PILOT_POS_W-1:0] >> SLOT_W) ==
         (index_next_i[PILOT_POS_W-1:0] >> SLOT_W);
+    slot_d = SLOT_W'(align_i[PILOT_POS_W-1:0]);
+    for (int i = 0; i < S; i++) begin
+      pick_d[i]  = int'(slot_d) == i;
+      later_d[i] = here_d && i > int'(slot_d);
+    end
     pilot_d = PILOT_IDX_W'(index_next_i[FRAME_SYM_W-1:PILOT_POS_W] -
                            align_i[FRAME_SYM_W-1:PILOT_POS_W] + PERIOD_W'(SYNC_PILOTS - 1));
     expect_d[0] = PILOT_QUAD_X[2*pilot_d+:2];
@@ -95,6 +108,8 @@ module wsc_pilot_step
       swap_q   <= 1'b0;
       here_q   <= 1'b0;
       slot_q   <= '0;
+      pick_q   <= S'(1);
+      later_q  <= '0;
       pilot_q  <= '0;
       expect_q <= '0;
       known_q  <= 1'b0;
@@ -103,6 +118,8 @@ module wsc_pilot_step
       swap_q   <= 1'b0;
       here_q   <= 1'b0;
       slot_q   <= '0;
+      pick_q   <= S'(1);
+      later_q  <= '0;
       pilot_q  <= '0;
       expect_q <= '0;
       known_q  <= 1'b0;
@@ -110,7 +127,9 @@ module wsc_pilot_step
       lock_q   <= lock_i;
       swap_q   <= swap_i;
       here_q   <= here_d;
-      slot_q   <= SLOT_W'(align_i[PILOT_POS_W-1:0]);
+      slot_q   <= slot_d;
+      pick_q   <= pick_d;
+      later_q  <= later_d;
       pilot_q  <= pilot_d;
       expect_q <= expect_d;
       known_q  <= pilot_d < PILOT_NUMBER_FIRST || pilot_d > PILOT_NUMBER_LAST;
@@ -151,14 +170,30 @@ module wsc_pilot_step
   // ===========================================================================
 
   xsym_t [NUM_POL-1:0][S-1:0] lane;
+  xsym_t [NUM_POL-1:0][S-1:0] locked_lane;
   xsym_t [NUM_POL-1:0] pilot_sym;
+  logic [NUM_POL-1:0][1:0] pilot_sign;
   quadrant_t [NUM_POL-1:0] pilot_quadrant;
 
+  // Sign bits of the pilot, picked before the lane exchange
+  always_comb begin
+    pilot_sign = '0;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int i = 0; i < S; i++) begin
+        pilot_sign[p] |= {2{pick_q[i]}} & {sym_i[p][i].im[X_W-1], sym_i[p][i].re[X_W-1]};
+      end
+    end
+  end
+
+  // Where the lanes are worked under lock the exchange is swap_q, which is
+  // a register. The late hold-back of the lock after a delay change then
+  // only chooses between the worked and the plain block.
   always_comb begin
     for (int o = 0; o < NUM_POL; o++) begin
       lane[o]           = sym_i[o^int'(swap_now)];
+      locked_lane[o]    = sym_i[o^int'(swap_q)];
       pilot_sym[o]      = lane[o][slot_q];
-      pilot_quadrant[o] = quadrant_of(pilot_sym[o]);
+      pilot_quadrant[o] = {pilot_sign[o^int'(swap_q)][1], ^pilot_sign[o^int'(swap_q)]};
     end
   end
 
@@ -416,8 +451,8 @@ module wsc_pilot_step
   always_comb begin
     for (int o = 0; o < NUM_POL; o++) begin
       for (int i = 0; i < S; i++) begin
-        lane_negated[o][i].re = -lane[o][i].re;
-        lane_negated[o][i].im = -lane[o][i].im;
+        lane_negated[o][i].re = -locked_lane[o][i].re;
+        lane_negated[o][i].im = -locked_lane[o][i].im;
       end
     end
   end
@@ -445,10 +480,11 @@ module wsc_pilot_step
         zp_tag_d.tag.frame_start = start;
         for (int o = 0; o < NUM_POL; o++) begin
           for (int i = 0; i < S; i++) begin
-            if (here_q && i > int'(slot_q)) begin
-              zp_sym_d[o][i] = rotate_select(lane[o][i], lane_negated[o][i], correction_d[o]);
+            if (later_q[i]) begin
+              zp_sym_d[o][i] = rotate_select(locked_lane[o][i], lane_negated[o][i],
+                                             correction_d[o]);
             end else begin
-              zp_sym_d[o][i] = rotate_select(lane[o][i], lane_negated[o][i],
+              zp_sym_d[o][i] = rotate_select(locked_lane[o][i], lane_negated[o][i],
                                              correction_before[o]);
             end
           end
@@ -602,6 +638,13 @@ module wsc_pilot_step
   `WSC_ASSERT(a_input_known, valid_i |-> !$isunknown({sym_i, tag_i}), clk_i, rst_ni)
   `WSC_ASSERT(a_symmetric_input, valid_i |-> symmetric_input, clk_i, rst_ni)
   `WSC_ASSERT(a_swap_needs_lock, swap_q |-> lock_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_pick_is_slot, pick_q == S'(1) << slot_q, clk_i, rst_ni)
+  `WSC_ASSERT(a_later_after_slot, later_q == (here_q ? ~((S'(2) << slot_q) - S'(1)) : '0), clk_i,
+              rst_ni)
+  `WSC_ASSERT(a_locked_lane, lock_now |-> locked_lane == lane, clk_i, rst_ni)
+  `WSC_ASSERT(a_pilot_quadrant,
+              lock_now |-> pilot_quadrant == {quadrant_of(pilot_sym[1]), quadrant_of(pilot_sym[0])},
+              clk_i, rst_ni)
   `WSC_ASSERT(
       a_quiet_output,
       !zp_valid_q |-> (zp_sym_q == '0 && zp_pilot_q == '0 && zp_tag_q == '0 && frame_align_q == '0),
