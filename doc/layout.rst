@@ -130,14 +130,15 @@ of the equivalence check (section 4.3).
 -------------
 
 The slice top is meant to hold no logic of its own. It connects the
-eleven units to each other and to the ports. Its only other statements are assertions,
-which are not synthesized, and two nets that nothing reads (the reduction
-of the APB protection bits and the rotation flag of the false-lock
-search), which synthesis removes. Laying out the units then covers every
-cell of the layout build. ``make pnr-top`` checks this on the synthesized
-slice: it fails if the top module holds any cell other than exactly one
-instance of each unit. On this revision it fails on the three cells of
-``op_applied`` (section 4.4).
+eleven units to each other and to the ports, and wires ``rst_ni`` to
+``pready_o``, which the interface defines as the hard reset. Its only other
+statements are assertions, which are not synthesized, and two nets that
+nothing reads (the reduction of the APB protection bits and the rotation
+flag of the false-lock search), which synthesis removes. Laying out the
+units then covers every cell of the layout build. ``make pnr-top`` checks
+this on the synthesized slice: it fails if the top module holds any cell
+other than exactly one instance of each unit, then runs
+``make pnr-outputs`` (section 1.4).
 
 The assembled slice is not timed as a whole. The nets between units are
 not laid out, and no path that crosses a unit boundary is timed from its
