@@ -1241,9 +1241,10 @@ property of two clocks compares the clock with the one before.
    * - irq_level_a
      - counters
      - ``irq_o`` is the OR of the masked flags
-   * - ready_rule_a
+   * - read_live_a
      - apb
-     - ``pready_o`` is low in hard reset and high outside it
+     - a read of a counter, the event flags or the AGC gains returns them as
+       held in the access clock
    * - reset_blocks_a
      - apb
      - a clock in hard reset changes no register
