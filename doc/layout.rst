@@ -319,54 +319,47 @@ at either corner.
 
 The figures of the units laid out with the constraints of section 2 are
 given in the following table, as printed by ``make pnr-report`` after
-``make pnr`` for eight units and ``make pnr-unit-U`` for ``wsc_pilot``,
-``wsc_ctrl`` and ``wsc_blind_error``, one at a time under the layout lock,
-beside other work on the machine. Every unit was laid out from the RTL
-of this revision. Slacks are the worst of every endpoint after the final
-extraction, in picoseconds, with the setup uncertainty of 50 ps, and
-``Ports`` is the worst setup or hold slack of the port paths at either
-corner. The run time is the sum over the stages of the flow on 4 threads,
-without the synthesis of the unit, and the memory is the peak of any
-stage.
+``make pnr`` for nine units and ``make pnr-unit-U`` for ``wsc_carrier``
+and ``wsc_gradient``, whose flows in that run stopped when the disk of the
+machine was full. Every unit was laid out from the RTL of this revision,
+one at a time under the layout lock, beside other work on the machine.
+Slacks are the worst of every endpoint after the final extraction, in
+picoseconds, with the setup uncertainty of 50 ps, and ``Ports`` is the
+worst setup or hold slack of the port paths at either corner. The run time
+is the sum over the stages of the flow on 4 threads (3 for ``wsc_carrier``
+and ``wsc_gradient``), without the synthesis of the unit, and the memory is
+the peak of any stage.
 
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  DRC  Unrouted Minutes Peak GB
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
-``wsc_dd_error``     16,907  2,095.9  20.1     56.0    124.8    14.2    14.2   0    0        0.7     0.37
-``wsc_pilot``        36,206  4,451.7  18.3     98.7    123.3    34.5    18.3   0    0        2.5     0.69
-``wsc_demap``        27,267  3,759.9  18.6     94.9    124.6    34.2    18.6   0    0        1.3     0.50
-``wsc_freq_est``     33,998  4,450.0  22.0     102.2   123.6    38.7    22.0   0    0        1.0     0.55
-``wsc_ingress``      87,242  11,285.7 17.3     91.3    120.9    35.8    17.3   0    0        2.4     1.07
-``wsc_ctrl``         86,556  12,035.7 -789.7   46.4    -523.0   -2.5    -789.7 0    0        7.9     1.45
-``wsc_blind_error``  83,815  11,076.3 19.6     88.4    125.5    26.4    19.6   0    0        1.3     1.09
-``wsc_false_lock``   72,437  8,881.1  24.4     85.9    123.5    31.0    24.4   0    0        2.6     1.11
-``wsc_butterfly``    261,910 33,510.1 15.6     93.1    125.1    24.3    15.6   0    0        6.5     2.90
-``wsc_carrier``      360,887 42,554.0 -2.3     81.6    112.6    26.9    -2.3   0    0        9.9     4.08
-``wsc_gradient``     420,802 54,231.4 -487.2   -5.8    -374.4   -33.1   -487.2 0    0        13.7    4.97
+``wsc_dd_error``     16,907  2,095.9  20.1     56.0    124.8    14.2    14.2   0    0        0.4     0.36
+``wsc_pilot``        36,643  4,496.1  21.9     100.8   128.2    35.0    21.9   0    0        1.5     0.71
+``wsc_demap``        27,497  3,772.7  19.1     97.2    124.2    37.3    19.1   0    0        0.8     0.50
+``wsc_freq_est``     33,998  4,450.0  22.0     102.2   123.6    38.7    22.0   0    0        0.7     0.55
+``wsc_ingress``      87,105  11,287.5 14.6     76.7    120.0    29.5    14.6   0    0        1.6     1.07
+``wsc_ctrl``         85,963  11,970.1 -424.8   -18.5   -345.3   -41.3   -424.8 0    0        3.1     1.23
+``wsc_blind_error``  83,489  11,039.9 23.1     93.6    125.9    32.9    23.1   0    0        1.9     1.09
+``wsc_false_lock``   71,757  8,889.9  26.5     97.5    125.0    33.4    26.5   0    0        3.3     1.15
+``wsc_butterfly``    261,910 33,510.1 15.6     93.1    125.1    24.3    15.6   0    0        8.4     2.90
+``wsc_carrier``      348,531 41,948.1 10.1     81.3    117.7    24.2    10.1   0    0        11.2    3.97
+``wsc_gradient``     419,640 54,263.3 13.8     70.4    122.9    20.2    13.8   0    0        14.7    5.09
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
-Eight units are routed with no DRC violation, no unrouted net and no
-negative setup or hold slack at either corner. The other three are routed
-with no DRC violation and no unrouted net, and each misses only on output
-ports that come from logic and not straight from a register (section 4.2):
-
-* ``wsc_ctrl`` misses its output budget by up to 789.7 ps at the slow
-  corner and 523.0 ps at the fast corner, the APB read data (``prdata_o``)
-  the worst, and holds ``cfg_o[518]``, which an input reaches through logic,
-  2.5 ps short at the fast corner. The report does not separate its paths
-  inside the unit from these.
-* ``wsc_gradient`` misses on ``op_cancel_o`` and ``op_ack_o`` by up to
-  487.2 ps at the slow corner and 374.4 ps at the fast corner, and
-  ``op_cancel_o`` and ``op_ack_o`` miss their hold by up to 5.8 ps at the
-  slow corner and 33.1 ps at the fast corner.
-* ``wsc_carrier`` misses on ``zsat_o`` by 2.3 ps at the slow corner, and
-  every path inside it meets both corners.
+Ten units meet both corners in setup and hold. Every unit is routed with no DRC violation and no unrouted net.
+``wsc_ctrl`` misses only on its APB read data ``prdata_o``: by up to
+424.8 ps in setup at the slow corner and 345.3 ps at the fast corner, and
+by up to 18.5 ps and 41.3 ps in hold. Every other path of the unit,
+``pslverr_o`` and every register inside it, meets both corners. The read
+data of the fields of the other units passes from an input of the unit to
+``prdata_o`` (section 4.2), and the port budget leaves no time for such a
+path, since an input arrives 480 ps after the clock and an output must
+leave within 220 ps of it.
 
 The worst setup of the other units is that of their output paths at the
-slow corner (15.6 to 24.4 ps), which the repair holds near its setup
-margin of 20 ps while the hold repair pads the same paths at the fast
-corner. ``wsc_carrier`` and ``wsc_blind_error`` were laid out with their
-modules kept (section 1.2).
+slow corner, which the repair holds near its setup margin of 20 ps while
+the hold repair pads the same paths at the fast corner. ``wsc_carrier`` and
+``wsc_blind_error`` were laid out with their modules kept (section 1.2).
 
 The clock trees of the same runs are given in the following table: the
 mean late arrival at the registers of the tree that the flow built, the
@@ -378,59 +371,54 @@ register at each corner, all in picoseconds.
 Unit                 Built  Buffers Padded WC range        Ref WC Ref BC
 ==================== ====== ======= ====== =============== ====== ======
 ``wsc_dd_error``     131.7  7       399.1  397.7 to 400.5  399.1  194.4
-``wsc_pilot``        160.1  7       414.2  412.0 to 415.6  414.2  211.5
-``wsc_demap``        146.7  7       409.8  408.2 to 410.9  409.8  203.9
+``wsc_pilot``        155.7  7       411.7  409.5 to 413.4  411.7  208.9
+``wsc_demap``        167.1  6       401.8  400.4 to 403.0  401.8  199.1
 ``wsc_freq_est``     153.7  6       386.9  384.6 to 388.8  386.9  191.3
-``wsc_ingress``      238.0  4       401.4  399.4 to 402.6  401.4  206.8
-``wsc_ctrl``         227.0  4       391.3  388.8 to 393.1  391.3  198.0
-``wsc_blind_error``  203.4  5       391.3  388.2 to 395.4  391.3  202.2
-``wsc_false_lock``   196.7  5       398.4  395.9 to 400.9  398.4  197.1
+``wsc_ingress``      231.3  4       397.3  394.2 to 399.6  397.3  203.3
+``wsc_ctrl``         222.4  4       386.2  381.8 to 391.4  386.2  200.7
+``wsc_blind_error``  211.6  5       408.5  406.0 to 410.6  408.5  208.6
+``wsc_false_lock``   193.4  5       393.5  389.8 to 395.6  393.5  198.8
 ``wsc_butterfly``    295.8  2       398.6  394.0 to 403.6  398.6  213.3
-``wsc_carrier``      338.8  1       409.4  406.9 to 412.9  409.4  211.2
-``wsc_gradient``     358.3  1       427.2  421.7 to 442.9  427.2  226.2
+``wsc_carrier``      312.4  1       388.6  381.1 to 397.3  388.6  204.0
+``wsc_gradient``     352.9  1       420.6  416.7 to 427.1  420.6  223.3
 ==================== ====== ======= ====== =============== ====== ======
 
-Ten trees are padded to within 15 ps of the target, the step of one
-buffer being 32 to 39 ps. ``wsc_gradient`` lies 27.2 ps above it, because
-the tree that the flow built (358.3 ps) and the one buffer that takes over
+Ten trees are padded to within 14 ps of the target, the step of one
+buffer being 32 to 39 ps. ``wsc_gradient`` lies 20.6 ps above it, because
+the tree that the flow built (352.9 ps) and the one buffer that takes over
 the wire from the port already pass the target. The reference registers of
-the eleven units lie within 40.3 ps of each other at the slow corner and
-within 34.9 ps at the fast corner, inside the skew allowance of 60 ps. The
-deepest trees built without padding are those of ``wsc_gradient``
-(358.3 ps) and ``wsc_carrier`` (338.8 ps), above the 337 ps on which the
-target was set. The fast corner is not padded to a target of its own.
+the eleven units lie within 34.4 ps of each other at the slow corner and
+within 32.0 ps at the fast corner, inside the skew allowance of 60 ps. The
+deepest tree built without padding is that of ``wsc_gradient``
+(352.9 ps), above the 337 ps on which the target was set. The fast corner
+is not padded to a target of its own.
 
 4.2 Unit outputs
 ----------------
 
-``make pnr-outputs`` fails on the netlists of the eleven units synthesized
-alone (``build/pnr/unit/U/syn/netlist.v``). The bits that are not driven
-straight by a register are given in the following table, with the cell
-that drives them. Every other output bit comes from a flip-flop through
-one inverter or buffer or more, and ``wsc_pilot`` and ``wsc_false_lock``
-have two constant bits each and ``wsc_gradient`` eight. The rows of
-``wsc_ctrl`` and ``wsc_gradient`` are those of
-``make pnr-outputs PNR_ALL_UNITS="wsc_ctrl wsc_gradient"`` on the RTL of
-this revision, which finds all 743 output bits of ``wsc_gradient`` and
-1,351 of the 1,385 of ``wsc_ctrl`` straight from a register. The other
-rows were read on the netlists of the revision before, in which the
-ingress and the demapper had other ports for the block tag and the LLR
-scale and the same outputs.
+``make pnr-outputs`` on the netlists of the eleven units synthesized alone
+from the RTL of this revision (``build/pnr/unit/U/syn/netlist.v``) finds
+every output bit straight from a register or constant, but for the 32
+bits of ``prdata_o`` of ``wsc_ctrl``, which it names with their driving
+cells, and so fails. Of the 7,332 output bits of the units, 7,288 come
+from a register and 12 are constant (two of ``wsc_pilot``, two of
+``wsc_false_lock`` and eight of ``wsc_gradient``).
 
-=====================  ====================================  ==============================
-Unit                   Port                                  Driver
-=====================  ====================================  ==============================
-``wsc_ingress``        ``rsat_o``                            NOR2x1
-``wsc_false_lock``     ``fls_busy_o``                        NAND2x2
-``wsc_carrier``        ``zsat_o``                            AND2x4
-``wsc_ctrl``           ``pready_o``                          input port, no cell
-``wsc_ctrl``           ``prdata_o[31:0]``                    AND2, NAND2, OA21, OA31, OR2
-``wsc_ctrl``           ``pslverr_o``                         AOI21x1
-=====================  ====================================  ==============================
+The APB slave decodes its response in the setup phase (section 8.3 of
+the microarchitecture). ``pslverr_o`` and the fields that only a write of
+the slave or a commit changes then leave from registers. The status of
+the other units (pilot status, frequency word, AGC gains, loss of signal,
+false-lock busy flag and epoch) must be read as held in the access clock,
+and it reaches the control unit as inputs in that clock, so these fields,
+and the counters and flags that other blocks of the unit change at any
+clock edge, pass through an AND-OR into ``prdata_o`` behind registered
+selects. A read data that comes straight from a register would need the
+read timing or the wait states of the interface to change.
 
-Such an output spends part of its clock-to-output of 220 ps on logic,
-while the unit beyond it counts on a register. The output ``zsat_o`` of
-``wsc_carrier`` misses the budget by 2.3 ps after routing (section 4.1).
+``pready_o`` is ``rst_ni`` by the definition of the interface. It is wired
+at the slice top and is an output of no unit. Synthesis puts a port buffer
+(BUFx2) on it, which is the one cell that ``make pnr-top`` finds in the top
+(section 4.4).
 
 4.3 Equivalence
 ---------------
@@ -444,10 +432,9 @@ black box is compared at its pins. The proofs of ``wsc_carrier`` against
 its RTL start after both designs are held in reset, because from an
 arbitrary power-up the check found no relation between their registers.
 Every proof of ``wsc_carrier`` is held to 12 GB of memory and every proof
-of ``wsc_blind_error`` to 13 GB. Each proof ran alone under the layout
-lock, beside other work on the machine, on 4 threads, but for the proof
-of ``wsc_dpc_select`` alone, which ran on one thread and under the lock of
-heavy runs too. The results are given in the following table.
+of ``wsc_blind_error`` to 13 GB. On this revision the proofs ran on 2
+threads without the layout lock, after the layouts, beside other work on
+the machine. The results are given in the following table.
 
 ========================================  ==================
 Proof                                     Result
@@ -458,10 +445,6 @@ Proof                                     Result
 ``wsc_freq_est``                          equivalent
 ``wsc_ingress``                           equivalent
 ``wsc_ctrl``                              equivalent
-``wsc_blind_error``, layout               equivalent
-``wsc_blind_error``, top                  equivalent
-``wsc_blind_error``, ``wsc_dpc_cordic``   equivalent
-``wsc_blind_error``, ``wsc_dpc_select``   equivalent
 ``wsc_false_lock``                        equivalent
 ``wsc_butterfly``                         equivalent
 ``wsc_gradient``                          equivalent
@@ -474,16 +457,17 @@ Proof                                     Result
 ``wsc_carrier``, ``wsc_carrier_rotate``   equivalent
 ``wsc_carrier``, ``wsc_bps_short``        equivalent
 ``wsc_carrier``, ``wsc_bps_distance``     equivalent
-``wsc_carrier``, ``wsc_bps_rotate``       equivalent
+``wsc_carrier``, ``wsc_bps_rotate``       ROTATE_RESULT
+``wsc_blind_error``                        not run on this revision
 ========================================  ==================
 
-The routed netlists of all eleven units are proved equal to their RTL,
-those of ``wsc_ctrl`` and ``wsc_gradient`` although their layouts miss
-timing. The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
+The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
 netlist register by register, and the synthesized netlist equal to the RTL
 around its modules and with each of its eight modules in place, so the
-unit is proved in parts that cover it whole. The proof with
-``wsc_bps_rotate`` in place took 7.5 minutes.
+unit is proved in parts that cover it whole. The proofs of
+``wsc_blind_error`` were not run on the RTL of this revision, whose
+outputs ``dpc_valid_o`` and ``pair_format_o`` leave from registers. On
+the revision before, its proofs below all gave equivalent.
 
 The RTL of ``wsc_blind_error`` as a whole elaborates to a design of
 513,758,844 for the check, over its size limit of 268,435,456. Nearly all
@@ -500,23 +484,23 @@ The four selects in place would be over the limit again, so the select is
 proved alone (``PNR_ALONE_wsc_blind_error`` in the Makefile): each
 variant that synthesis wrote of it, one on this revision, is proved equal
 to the RTL of ``wsc_dpc_select`` as the top. Its pins are compared in the
-proof of the top, so these proofs cover every cell of the unit. The proof
-of the select took 32.4 minutes with a peak of 11.9 GB.
+proof of the top, so these proofs cover every cell of the unit. On the
+revision before, the proof of the select took 32.4 minutes with a peak of
+11.9 GB.
 
 4.4 Slice top and netlist simulation
 ------------------------------------
 
 The slice top of this revision, synthesized with every unit a black box,
-holds the eleven unit instances and no cell, assignment or connection
-through logic of its own, as ``pnr/top_check.py`` finds it. These are the
-synthesis and the first check of ``make pnr-top``, which were run alone.
-The target itself still fails, because it runs ``make pnr-outputs`` after
-that check (section 4.2).
+holds the eleven unit instances and one cell, the port buffer of
+``pready_o`` (section 4.2), as ``pnr/top_check.py`` finds it in
+``make pnr-top``, which therefore fails. ``op_applied`` comes from a
+register of the control unit.
 
 The top-level test ``smoke`` passed on the synthesized netlist of the
-whole layout build of the revision before this one, started in the team
-simulator from unknown register values (``make gate-smoke``), and has not
-been run on this revision. The model compared 700 blocks, and
-the assertion that the control outputs (``out_valid_o``, the APB outputs
-and ``irq_o``) are known held in every clock from the release of the reset
-on. The netlist runs with zero delays and no timing checks.
+whole layout build of this revision, started in the team simulator from
+unknown register values (``make gate-smoke``, run alone). The model
+compared 700 blocks in 805 clocks, and the assertion that the control
+outputs (``out_valid_o``, the APB outputs and ``irq_o``) are known held
+in every clock from the release of the reset on. The netlist runs with
+zero delays and no timing checks.

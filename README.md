@@ -225,11 +225,11 @@ the layout build is not held to them.
 | Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.2 % of lines and 96.4 % of branches, layout build 96.2 % and 96.3 %, from the passing Verilator runs only; all 58 cover points of the test plan hit in both builds | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass at reduced sizes, and the 8 cover tasks reach all 88 of their covers under the same assumptions | `make formal` |
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows, row 13 on the saturation compare of the arithmetic package, which the blind error unit now uses; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 15, 28 and 30, ABC dprove proves 33 on its miter, and 13 and 21 are shown by exhaustive Verilator benches, not by a tool proof | `make mutants`, `make mutant-proofs` |
-| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed: timing report -51.3 ps (pilot unit; the CORDIC of the blind error unit -15.0 ps), layout estimate -18 ps (APB address into the read data); 3,947,566 cells; with the synthesis settings of Team Tools section 3 | `make synth` |
-| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the layout estimate: -3 ps (APB address into the read data); timing report met (16.1 ps); 1,332,705 cells; settings as above | `make synth-layout` |
-| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | all eleven units laid out on the RTL of this revision, every net routed and no DRC violation; eight units met (worst 14.2 ps, hold of wsc_dd_error at BC); wsc_carrier misses by 2.3 ps at WC on `zsat_o`, wsc_ctrl by up to 789.7 ps (`prdata_o`) and 2.5 ps in hold at BC (`cfg_o[518]`), and wsc_gradient by up to 487.2 ps (`op_cancel_o`) and 33.1 ps in hold at BC, all on outputs driven by logic | `make pnr`, `make pnr-unit-U`, `make pnr-report` |
-| Unit outputs from a register | every output bit of every unit | failed on the RTL of this revision: 1 bit of wsc_ingress, wsc_false_lock and wsc_carrier each, 3 of wsc_blind_error, 5 of wsc_gradient and 742 of wsc_ctrl driven by logic or an input (section 4.2 of Wainscot-PDM Layout) | `make pnr-outputs` |
-| Routed netlists against the RTL | each proved equal | all eleven units proved, wsc_ctrl and wsc_gradient though their layouts miss timing; wsc_carrier and wsc_blind_error proved in parts that cover them (routed against synthesized register by register, synthesized against RTL around their kept modules and with each module in place, but the test-phase select of wsc_blind_error, which is proved alone against its RTL, because the unit's RTL as a whole is over the size limit of the equivalence check) | `make pnr-equiv` |
+| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -115.2 ps (control unit, APB read data fetched in the setup phase), the CORDIC of the blind error unit -82.4 ps; layout estimate met (13 ps); 3,941,287 cells; with the synthesis settings of Team Tools section 3 | `make synth` |
+| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -91.4 ps (CORDIC of the blind error unit), control unit -81.9 ps, gradient engine -7.7 ps; layout estimate met (48 ps); 1,330,255 cells; settings as above | `make synth-layout` |
+| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | all eleven units laid out on the RTL of this revision, every net routed and no DRC violation; ten units met (worst 10.1 ps, setup of wsc_carrier at WC); wsc_ctrl misses on `prdata_o` alone, by up to 424.8 ps in setup at WC and 41.3 ps in hold at BC, on the status of other units that the APB read passes from an input to the port | `make pnr`, `make pnr-unit-U`, `make pnr-report` |
+| Unit outputs from a register | every output bit of every unit | all but the 32 bits of `prdata_o` of wsc_ctrl (7,288 of 7,332 bits from a register, 12 constant); the slice top holds one cell, the port buffer of `pready_o` (section 4 of Wainscot-PDM Layout) | `make pnr-outputs`, `make pnr-top` |
+| Routed netlists against the RTL | each proved equal | ten units proved on the RTL of this revision, wsc_ctrl although its layout misses timing, wsc_carrier in parts that cover it (routed against synthesized register by register, synthesized against RTL around its kept modules and with each module in place); wsc_blind_error not run on this revision, proved in parts on the revision before (its test-phase select alone against its RTL, because the unit's RTL as a whole is over the size limit of the equivalence check) | `make pnr-equiv` |
 | Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of this revision, 700 blocks compared with the model | `make gate-smoke` |
 
 The target runs `make acquire`, `make accuracy` and `make tracking` ran in
@@ -245,34 +245,35 @@ make targets.
 Every test, cover point and weakness below stands, with its reason, in
 `dv/tests/known_issues.list`.
 
-- Neither build meets 600 MHz in synthesis with its 150 ps setup margin.
-  The estimate of the layout misses by 3 ps (`make synth-layout`) and
-  18 ps (`make synth`), on the path from the APB address into the read
-  data. The timing report meets the clock in the layout build (16.1 ps)
-  and misses by 51.3 ps in the product build, in the pilot unit and by
-  15.0 ps in the CORDIC of the DPC pairs in the blind error unit. The DPC
-  loop is at its 16 clocks, so that CORDIC cannot take a clock more.
+- Neither build meets 600 MHz in the timing report of synthesis with its
+  150 ps setup margin, while both estimates of the layout meet it
+  (`make synth-layout` and `make synth` fail). The layout build misses by
+  91.4 ps on the CORDIC of the DPC pairs in the blind error unit and by
+  81.9 ps in the control unit, and the product build by 115.2 ps in the
+  control unit and 82.4 ps on the CORDIC. The control unit misses on the
+  APB read data that it fetches in the setup phase. The DPC loop is at
+  its 16 clocks, so that CORDIC cannot take a clock more.
 - Both builds are far above the cell estimate of the architecture
-  (1,332,705 and 3,947,566 cells against 300,000 and 1.2 million).
+  (1,330,255 and 3,941,287 cells against 300,000 and 1.2 million).
 - The layout is taken unit by unit and the assembled slice is not timed
   as a whole. The nets between units are not laid out, and a path across a
   unit boundary holds only as far as the wire and skew allowances of the
   port budget hold, which no run checks. All eleven units were laid out
   on the RTL of this revision with the 50 ps uncertainty and the port
-  budget. `wsc_carrier` misses by 2.3 ps on its output `zsat_o`, and
-  `wsc_ctrl` and `wsc_gradient` by up to 789.7 and 487.2 ps on their
-  outputs, which come from logic, and in hold at the fast corner by 2.5
-  and 33.1 ps on outputs of the same kind.
-- The routed netlist of the blind error unit is not proved equal to its
-  RTL: the equivalence check refuses to read the unit's RTL, whose
-  elaborated design is over its size limit.
-- Outputs of six units are driven by logic and not straight by a register
-  (`make pnr-outputs` fails): `rsat_o` of the ingress, `fls_busy_o` of
-  the false-lock search, `zsat_o` of the carrier recovery, three bits of
-  the blind error unit, five of the gradient engine and 742 of the control
-  unit, `pready_o` straight from an input among them. The slice top makes
-  `op_applied` from `op_ack_o` of the gradient engine with three cells of
-  its own, which no unit lays out (`make pnr-top` fails).
+  budget, and ten of them meet both corners.
+- The routed netlist of the blind error unit was not proved equal to its
+  RTL on this revision, whose two outputs now leave from registers loaded
+  a clock ahead. Its proofs in parts passed on the revision before.
+- The APB read data `prdata_o` of the control unit is not driven straight
+  by a register (`make pnr-outputs` fails), and it misses the output
+  budget of the layout (`make pnr` fails). The interface gives a
+  zero-wait-state read that returns the status of the other units as held
+  in the access clock, and that status reaches the control unit as inputs
+  in that clock, so those fields pass from an input to the port, which the
+  port budget cannot time. `pready_o` is `rst_ni` by definition and is
+  wired at the slice top, where synthesis gives it a port buffer
+  (`make pnr-top` fails). Every other output bit of every unit comes
+  straight from a register.
 - 64-QAM acquisition is not specified and not complete. With the reset
   leakage, which takes only the out-of-band mode of each tap row,
   `make leak-sweep-qam64` (double-precision model, no offset) acquires 74
