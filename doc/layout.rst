@@ -457,14 +457,16 @@ Proof                                     Result
 ``wsc_carrier``, ``wsc_carrier_rotate``   equivalent
 ``wsc_carrier``, ``wsc_bps_short``        equivalent
 ``wsc_carrier``, ``wsc_bps_distance``     equivalent
-``wsc_carrier``, ``wsc_bps_rotate``       ROTATE_RESULT
+``wsc_carrier``, ``wsc_bps_rotate``       not finished
 ``wsc_blind_error``                        not run on this revision
 ========================================  ==================
 
 The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
 netlist register by register, and the synthesized netlist equal to the RTL
-around its modules and with each of its eight modules in place, so the
-unit is proved in parts that cover it whole. The proofs of
+around its modules and with seven of its eight modules in place. The proof
+with ``wsc_bps_rotate`` in place had not finished after 65 minutes on 2
+threads beside other work, so that module is not proved on this revision.
+The proofs of
 ``wsc_blind_error`` were not run on the RTL of this revision, whose
 outputs ``dpc_valid_o`` and ``pair_format_o`` leave from registers. On
 the revision before, its proofs below all gave equivalent.

@@ -229,7 +229,7 @@ the layout build is not held to them.
 | Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -91.4 ps (CORDIC of the blind error unit), control unit -81.9 ps, gradient engine -7.7 ps; layout estimate met (48 ps); 1,330,255 cells; settings as above | `make synth-layout` |
 | Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | all eleven units laid out on the RTL of this revision, every net routed and no DRC violation; ten units met (worst 10.1 ps, setup of wsc_carrier at WC); wsc_ctrl misses on `prdata_o` alone, by up to 424.8 ps in setup at WC and 41.3 ps in hold at BC, on the status of other units that the APB read passes from an input to the port | `make pnr`, `make pnr-unit-U`, `make pnr-report` |
 | Unit outputs from a register | every output bit of every unit | all but the 32 bits of `prdata_o` of wsc_ctrl (7,288 of 7,332 bits from a register, 12 constant); the slice top holds one cell, the port buffer of `pready_o` (section 4 of Wainscot-PDM Layout) | `make pnr-outputs`, `make pnr-top` |
-| Routed netlists against the RTL | each proved equal | ten units proved on the RTL of this revision, wsc_ctrl although its layout misses timing, wsc_carrier in parts that cover it (routed against synthesized register by register, synthesized against RTL around its kept modules and with each module in place); wsc_blind_error not run on this revision, proved in parts on the revision before (its test-phase select alone against its RTL, because the unit's RTL as a whole is over the size limit of the equivalence check) | `make pnr-equiv` |
+| Routed netlists against the RTL | each proved equal | nine units proved on the RTL of this revision, wsc_ctrl although its layout misses timing; wsc_carrier in parts (routed against synthesized register by register, synthesized against RTL around its kept modules and with seven of its eight modules in place, the proof with wsc_bps_rotate unfinished after 65 minutes); wsc_blind_error not run on this revision, proved in parts on the revision before (its test-phase select alone against its RTL, because the unit's RTL as a whole is over the size limit of the equivalence check) | `make pnr-equiv` |
 | Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of this revision, 700 blocks compared with the model | `make gate-smoke` |
 
 The target runs `make acquire`, `make accuracy` and `make tracking` ran in
