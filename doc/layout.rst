@@ -135,7 +135,8 @@ eleven units to each other and to the ports, and wires ``rst_ni`` to
 statements are assertions, which are not synthesized, and two nets that
 nothing reads (the reduction of the APB protection bits and the rotation
 flag of the false-lock search), which synthesis removes. Laying out the
-units then covers every cell of the layout build. ``make pnr-top`` checks
+units then covers every cell of the layout build but the port buffer that
+synthesis puts on ``pready_o`` (section 4.2). ``make pnr-top`` checks
 this on the synthesized slice: it fails if the top module holds any cell
 other than exactly one instance of each unit, then runs
 ``make pnr-outputs`` (section 1.4).
@@ -346,11 +347,13 @@ Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  D
 ``wsc_gradient``     419,640 54,263.3 13.8     70.4    122.9    20.2    13.8   0    0        14.7    5.09
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
-Ten units meet both corners in setup and hold. Every unit is routed with no DRC violation and no unrouted net.
-``wsc_ctrl`` misses only on its APB read data ``prdata_o``: by up to
-424.8 ps in setup at the slow corner and 345.3 ps at the fast corner, and
-by up to 18.5 ps and 41.3 ps in hold. Every other path of the unit,
-``pslverr_o`` and every register inside it, meets both corners. The read
+Ten units meet both corners in setup and hold. Every unit is routed with
+no DRC violation and no unrouted net. ``wsc_ctrl`` misses on its APB read
+data ``prdata_o``: by up to 424.8 ps in setup at the slow corner and
+345.3 ps at the fast corner, and by up to 18.5 ps and 41.3 ps in hold. The
+failing endpoints that the report lists at each corner are all bits of
+``prdata_o``, and the total negative setup slack at the slow corner
+(13,216.2 ps) is that of its 32 bits. The read
 data of the fields of the other units passes from an input of the unit to
 ``prdata_o`` (section 4.2), and the port budget leaves no time for such a
 path, since an input arrives 480 ps after the clock and an output must
