@@ -131,6 +131,9 @@ leave in it after the byte strobes are applied, so a field whose bytes are
 not strobed is not checked. A write to a CLR register clears it whatever its
 data and strobes. ``prdata_o`` is zero outside the access phase and in the
 access phase of a write, and ``pslverr_o`` is zero outside the access phase.
+Both are zero while ``rst_ni`` is low, from its fall on, also before the
+first clock edge after power-up and in an access phase that the reset
+interrupts or that the master holds through it.
 
 4 Register map
 ==============
@@ -596,7 +599,11 @@ the staging window and the snapshot window to its reset value, empties the
 pipeline and holds ``pready_o`` and ``out_valid_o`` low. The accumulators
 and the active coefficient bank hold the identity. In the first clock after
 ``rst_ni`` rises, an APB access completes normally and an input block is
-accepted as block 0 of frame 0.
+accepted as block 0 of frame 0. The access of that clock may have its setup
+phase in the last clock of the reset, or be an access phase that the master
+held through the reset while ``pready_o`` was low. Either way it completes
+with the response and the effect of an access phase that follows its setup
+phase.
 
 8.2 Soft reset
 --------------
