@@ -1489,6 +1489,11 @@ their units, and the exclusion list holds no entry.
 =======  =======================  ======================  ================  ========
 Build    Lines                    Branches                Cover properties  Excluded
 =======  =======================  ======================  ================  ========
-product  4,443 of 4,617 (96.2 %)  1,022 of 1,060 (96.4 %)  58 of 58 hit      none
-layout   4,442 of 4,618 (96.2 %)  1,021 of 1,060 (96.3 %)  58 of 58 hit      none
+product  4,443 of 4,617 (96.2 %)  1,022 of 1,060 (96.4 %)  57 of 58 hit      none
+layout   4,442 of 4,618 (96.2 %)  1,021 of 1,060 (96.3 %)  57 of 58 hit      none
 =======  =======================  ======================  ================  ========
+
+The cover property that no simulation hits is ``rotation_held_c`` of
+``wsc_coef_ops``, a request held off by the copy of a rotation in flight.
+It stands on the known-issues list, and the formal cover task
+``coef_ops_cover`` reaches it.
