@@ -769,7 +769,8 @@ module wsc_apb_regs
 
   // These registers have no reset because an access whose setup phase falls
   // in the last clock of hard reset completes in the first clock after it.
-  // They are loaded in every clock.
+  // They are loaded in every clock, so rst_ni gates the response to zero
+  // from its fall on.
   logic                  pslverr_q;
   logic [APB_DATA_W-1:0] fetch_q;
   logic [  NUM_LIVE-1:0] live_select_q;
@@ -782,8 +783,8 @@ module wsc_apb_regs
 
   // Fields of other units and live fields of this unit are read in the
   // access phase, because they may change at the end of the setup phase.
-  assign pslverr_o = pslverr_q;
-  assign prdata_o  = fetch_q | live_pick(live_select_q, live_now);
+  assign pslverr_o = rst_ni && pslverr_q;
+  assign prdata_o  = {APB_DATA_W{rst_ni}} & (fetch_q | live_pick(live_select_q, live_now));
 
   // ===========================================================================
   // Register writes
@@ -884,10 +885,11 @@ module wsc_apb_regs
   `WSC_ASSERT(access_known_a, psel_i && penable_i |-> !$isunknown({pwrite_i, paddr_i}), clk_i,
               rst_ni)
 
-  // APB4 phases: every access phase follows a setup phase, every setup phase
-  // is followed by an access phase, and the request holds across both.
-  `WSC_ASSERT(apb_access_after_setup_a, psel_i && penable_i |-> $past(psel_i && !penable_i), clk_i,
-              rst_ni)
+  // APB4 phases: every access phase follows a setup phase or an access phase
+  // held in hard reset, every setup phase is followed by an access phase, and
+  // the request holds across both.
+  `WSC_ASSERT(apb_access_after_setup_a,
+              psel_i && penable_i |-> $past(psel_i && (!penable_i || !rst_ni)), clk_i, rst_ni)
   `WSC_ASSERT(apb_setup_to_access_a, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
   `WSC_ASSERT(apb_stable_a, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i)
                             && (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))), clk_i,
