@@ -509,6 +509,13 @@ pnr-equiv:
 PNR_EQUIV_RESET_wsc_carrier := rst_ni
 PNR_EQUIV_GB_wsc_carrier    := 12
 
+# The control unit is proved in the two steps of a unit with kept modules,
+# without any. The proof of its routed netlist against the RTL from an
+# arbitrary power-up found no relation between their registers, while the
+# routed netlist against the synthesized one and the synthesized netlist
+# against the RTL each pass within minutes.
+PNR_EQUIV_SPLIT_wsc_ctrl := 1
+
 # The select of the blind error unit alone peaks at 11.9 GB on one thread
 PNR_EQUIV_GB_wsc_blind_error := 13
 PNR_ALONE_THREADS            ?= 1
@@ -532,10 +539,10 @@ pnr_equiv_alone = EQUIV_RESET=$(PNR_EQUIV_RESET_$(1)) EQUIV_RSS_GB=$(or $(PNR_EQ
 pnr_routed     = $(PNR_DIR)/unit/$(1)/flow/results/asap7/$(1)/base/6_final.v
 pnr_synthesized = $(PNR_DIR)/unit/$(1)/syn/netlist.v
 
-# A unit that keeps modules apart is proved in two steps. Layout, which
-# adds ports to kept modules as it buffers across them, keeps every
-# register, so the routed netlist is proved equal to the synthesized one
-# register by register. The synthesized netlist, whose kept modules have
+# A unit that keeps modules apart, or that PNR_EQUIV_SPLIT_U names, is
+# proved in two steps. Layout, which adds ports to kept modules as it
+# buffers across them, keeps every register, so the routed netlist is
+# proved equal to the synthesized one register by register. The synthesized netlist, whose kept modules have
 # the ports of their text, is proved equal to the RTL with all of them as
 # black boxes (top), then once with each of them in place and the others
 # as black boxes. A module of PNR_ALONE_U is proved alone instead, every
@@ -543,7 +550,7 @@ pnr_synthesized = $(PNR_DIR)/unit/$(1)/syn/netlist.v
 # compared in the proof of the top covers each of its instances.
 pnr-equiv-%:
 	status=0; \
-	if [ -z "$(PNR_KEEP_$*)" ]; then \
+	if [ -z "$(PNR_KEEP_$*)$(PNR_EQUIV_SPLIT_$*)" ]; then \
 	  $(call pnr_equiv,$*,equiv,,$(call pnr_routed,$*)) || status=1; \
 	else \
 	  EQUIV_RSS_GB=$(or $(PNR_EQUIV_GB_$*),8) $(PNR_LOCK) $(TEAM_EQUIV_NETLISTS) \
