@@ -219,6 +219,30 @@ module tb_top
   assert property (p_pilot_pairs)
   else fail("out_pilot_o without valid or different between the polarizations");
 
+  // APB response zero in hard reset, from time zero on and just after every
+  // fall of rst_ni, before any edge has reset the slave
+  property p_reset_response;
+    @(posedge clk) !rst_ni |-> prdata === '0 && pslverr === 1'b0;
+  endproperty
+  a_reset_response :
+  assert property (p_reset_response)
+  else fail("prdata_o or pslverr_o not zero at a rising edge in hard reset");
+
+  initial begin
+    #1;
+    if (!rst_ni && (prdata !== '0 || pslverr !== 1'b0)) begin
+      fail($sformatf("prdata_o 0x%08h pslverr_o %b at power-up in hard reset", prdata, pslverr));
+    end
+  end
+
+  always @(negedge rst_ni) begin
+    #1;
+    if (!rst_ni && (prdata !== '0 || pslverr !== 1'b0)) begin
+      fail($sformatf("prdata_o 0x%08h pslverr_o %b just after the fall of rst_ni", prdata,
+                     pslverr));
+    end
+  end
+
   property p_known;
     @(posedge clk) disable iff (!reset_seen) rst_ni |-> !$isunknown(
         {pready, out_valid, out_frame_start, out_format, irq}
@@ -383,6 +407,7 @@ module tb_top
   `include "wsc_tb_tests_ops.svh"
   `include "wsc_tb_tests_gain.svh"
   `include "wsc_tb_tests_sing.svh"
+  `include "wsc_tb_tests_apb.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -476,6 +501,8 @@ module tb_top
       "gain_staged":      test_gain_staged();
       "sing_unitary":     test_sing_unitary();
       "sing_track":       test_sing_track();
+      "apb_reset_outputs": test_apb_reset_outputs();
+      "apb_reset_held":   test_apb_reset_held();
       default:            $fatal(1, "TEST FAILED: unknown test %s", test_name);
     endcase
     finish_test();
