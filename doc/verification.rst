@@ -39,7 +39,10 @@ scoreboard steps the bit-exact model in every clock with the pins driven to
 the slice and compares every hard decision, LLR, pilot flag, frame start,
 format, the interrupt and the APB response. A latency checker, independent
 of the model, requires ``out_valid_o`` to equal the accepted input valid of
-``L`` clocks earlier. A cycle watchdog ends a hung test. Tests start from a
+``L`` clocks earlier. In every test the bench requires ``prdata_o`` and
+``pslverr_o`` to be zero while ``rst_ni`` is low, at every rising edge in
+hard reset, one time unit after time zero and one time unit after every
+fall of ``rst_ni``. A cycle watchdog ends a hung test. Tests start from a
 random initial state of the slice.
 
 The scoreboard also checks the centre-tap invariant of the requirements in
@@ -140,6 +143,8 @@ every unit against the model in every clock     ``smoke``
 ingress, gaps, LOS, AGC                         ``gaps``, ``los``
 butterfly, coefficient loads and snapshots      ``coef_load``
 registers, shadows, resets                      ``registers``, ``resets``
+APB response in hard reset, access held         ``apb_reset_outputs``,
+through it                                      ``apb_reset_held``
 commits at the boundary and at a target         ``commit_boundary`` (lanes 0 to 3)
 frame, format change, lanes of the frame start
 events, counters, interrupt                     ``events``, ``events saturation``
@@ -185,6 +190,20 @@ gaps                single, long, back-to-back and random gaps, bit-exact, with
                     the fixed latency
 resets              hard and soft reset in mid-traffic, an APB access and an
                     input block in the first clock after each, what each keeps
+apb_reset_outputs   ``prdata_o`` and ``pslverr_o`` zero before the first edge
+                    after power-up, and from the fall of ``rst_ni`` when it
+                    cuts the access phase of a read of ID, of an unmapped and
+                    of an unaligned address (the master drops its select at
+                    the fall), then the same reads after the reset
+apb_reset_held      an access phase that the master holds through a hard reset
+                    of 2 to 6 clocks, its setup phase before the fall, in the
+                    clock of the fall or in the reset, completes in the first
+                    clock after the rise: legal writes of FORMAT and
+                    EVENT_MASK take effect, writes to ID, to an unmapped
+                    address and of FORMAT 3 fail with no effect, reads of ID
+                    and of FORMAT at its reset value return their data and
+                    unmapped and unaligned reads fail, with the response zero
+                    and ``pready_o`` low throughout the reset
 commit_boundary     commits at the next boundary and at a target frame, the
                     collisions of a commit with shadow writes, requests and
                     cancels, a format change end to end, then, locked to the
