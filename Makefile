@@ -443,6 +443,12 @@ pnr_taps       = $(or $(PNR_T_$(1)),-)
 PNR_KEEP_wsc_carrier := wsc_bps_group_sum wsc_bps_window wsc_bps_argmin wsc_bps_unwrap \
                         wsc_carrier_rotate wsc_bps_short wsc_bps_distance wsc_bps_rotate
 
+# With the eight test-phase rotations in place, the proof from reset found
+# no relation within its budget for the register bits that synthesis merged
+# in them, while each variant alone is proved in seconds. The rotation is
+# therefore proved alone, as the select of the blind error unit is.
+PNR_ALONE_wsc_carrier := wsc_bps_rotate
+
 # The blind error unit keeps its CORDICs and test-phase selects apart in
 # the same way. Each select reads the test-phase table at 20 addresses,
 # which elaborate to a design of about 127,000,000 for the proof, so the

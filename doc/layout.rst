@@ -115,10 +115,15 @@ synthesis. ``make pnr-equiv-wsc_carrier`` therefore proves the routed
 netlist equal to the synthesized netlist of the unit register by register
 (``layout``), and then the synthesized netlist, whose kept modules have
 the ports of their text, equal to the RTL in nine proofs: the unit with
-all eight modules as black boxes (``top``), and the unit with one module
-in place and the other seven as black boxes, once for each module. A
-black box is compared at its pins, so the nine proofs together cover
-every cell of the synthesized unit.
+all eight modules as black boxes (``top``), the unit with one module in
+place and the other seven as black boxes, once for each module but
+``wsc_bps_rotate``, and ``wsc_bps_rotate`` alone
+(``PNR_ALONE_wsc_carrier``), each variant that synthesis wrote of it
+against its RTL as the top. With the eight rotations in place, the proof
+from reset found no relation within its budget for the register bits that
+synthesis merged in them, while each variant alone is proved in seconds. A
+black box is compared at its pins, so the nine proofs together cover every
+cell of the synthesized unit.
 
 The blind error unit (``wsc_blind_error``) keeps its four CORDICs
 (``wsc_dpc_cordic``) and its four test-phase selects (``wsc_dpc_select``)
