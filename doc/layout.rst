@@ -125,6 +125,13 @@ synthesis merged in them, while each variant alone is proved in seconds. A
 black box is compared at its pins, so the nine proofs together cover every
 cell of the synthesized unit.
 
+The control unit (``wsc_ctrl``) keeps no module apart but is proved in the
+same two steps (``PNR_EQUIV_SPLIT_wsc_ctrl``): its routed netlist against
+its synthesized netlist register by register, and the synthesized netlist
+against the RTL. The proof of its routed netlist against the RTL from an
+arbitrary power-up found no relation between their registers within 14
+minutes, while each of the two steps passes within a minute.
+
 The blind error unit (``wsc_blind_error``) keeps its four CORDICs
 (``wsc_dpc_cordic``) and its four test-phase selects (``wsc_dpc_select``)
 apart in the same way (``PNR_KEEP_wsc_blind_error``) and is laid out in
@@ -324,15 +331,17 @@ at either corner.
 ----------
 
 The figures of the units laid out with the constraints of section 2 are
-given in the following table, as printed by ``make pnr-report`` after
-``make pnr`` for nine units and ``make pnr-unit-U`` for ``wsc_carrier``
-and ``wsc_gradient``, whose flows in that run stopped when the disk of the
-machine was full. Every unit was laid out from the RTL of this revision,
-one at a time under the layout lock, beside other work on the machine.
+given in the following table. ``wsc_ctrl`` and ``wsc_carrier`` were laid
+out from the RTL of this revision by ``make pnr-unit-U``, beside other work
+on the machine. The other nine units were laid out from the RTL of the
+revision before, which is the same for them, as printed by
+``make pnr-report`` after ``make pnr`` for eight units and
+``make pnr-unit-wsc_gradient`` for ``wsc_gradient``, one at a time under
+the layout lock.
 Slacks are the worst of every endpoint after the final extraction, in
 picoseconds, with the setup uncertainty of 50 ps, and ``Ports`` is the
 worst setup or hold slack of the port paths at either corner. The run time
-is the sum over the stages of the flow on 4 threads (3 for ``wsc_carrier``
+is the sum over the stages of the flow on 4 threads (3 for ``wsc_ctrl``
 and ``wsc_gradient``), without the synthesis of the unit, and the memory is
 the peak of any stage.
 
@@ -344,21 +353,25 @@ Unit                 Cells   Area um2 WC setup WC hold BC setup BC hold Ports  D
 ``wsc_demap``        27,497  3,772.7  19.1     97.2    124.2    37.3    19.1   0    0        0.8     0.50
 ``wsc_freq_est``     33,998  4,450.0  22.0     102.2   123.6    38.7    22.0   0    0        0.7     0.55
 ``wsc_ingress``      87,105  11,287.5 14.6     76.7    120.0    29.5    14.6   0    0        1.6     1.07
-``wsc_ctrl``         85,963  11,970.1 -424.8   -18.5   -345.3   -41.3   -424.8 0    0        3.1     1.23
+``wsc_ctrl``         86,356  11,992.6 -427.3   -27.5   -350.0   -42.4   -427.3 0    0        1.2     1.22
 ``wsc_blind_error``  83,489  11,039.9 23.1     93.6    125.9    32.9    23.1   0    0        1.9     1.09
 ``wsc_false_lock``   71,757  8,889.9  26.5     97.5    125.0    33.4    26.5   0    0        3.3     1.15
 ``wsc_butterfly``    261,910 33,510.1 15.6     93.1    125.1    24.3    15.6   0    0        8.4     2.90
-``wsc_carrier``      348,531 41,948.1 10.1     81.3    117.7    24.2    10.1   0    0        11.2    3.97
+``wsc_carrier``      348,531 41,948.1 10.1     81.3    117.7    24.2    10.1   0    0        10.3    4.02
 ``wsc_gradient``     419,640 54,263.3 13.8     70.4    122.9    20.2    13.8   0    0        14.7    5.09
 ==================== ======= ======== ======== ======= ======== ======= ====== ==== ======== ======= =======
 
 Ten units meet both corners in setup and hold. Every unit is routed with
 no DRC violation and no unrouted net. ``wsc_ctrl`` misses on its APB read
-data ``prdata_o``: by up to 424.8 ps in setup at the slow corner and
-345.3 ps at the fast corner, and by up to 18.5 ps and 41.3 ps in hold. The
-failing endpoints that the report lists at each corner are all bits of
-``prdata_o``, and the total negative setup slack at the slow corner
-(13,216.2 ps) is that of its 32 bits. The read
+data ``prdata_o``: by up to 427.3 ps in setup at the slow corner and
+350.0 ps at the fast corner, and by up to 27.5 ps and 42.4 ps in hold. The
+20 worst endpoints that the report lists for each corner and check are all
+bits of ``prdata_o``, and the total negative setup slack at the slow
+corner is 13,792.2 ps. The worst setup at the slow corner starts at
+``freq_word_i``, and the others at ``rst_ni``, which gates ``prdata_o``
+and ``pslverr_o`` in hard reset (section 4.2). The same flow on the RTL of
+the revision before, without that gate, gave 424.8, 345.3, 18.5 and
+41.3 ps. The read
 data of the fields of the other units passes from an input of the unit to
 ``prdata_o`` (section 4.2), and the port budget leaves no time for such a
 path, since an input arrives 480 ps after the clock and an output must
@@ -383,7 +396,7 @@ Unit                 Built  Buffers Padded WC range        Ref WC Ref BC
 ``wsc_demap``        167.1  6       401.8  400.4 to 403.0  401.8  199.1
 ``wsc_freq_est``     153.7  6       386.9  384.6 to 388.8  386.9  191.3
 ``wsc_ingress``      231.3  4       397.3  394.2 to 399.6  397.3  203.3
-``wsc_ctrl``         222.4  4       386.2  381.8 to 391.4  386.2  200.7
+``wsc_ctrl``         229.2  4       392.8  388.6 to 396.3  392.8  203.9
 ``wsc_blind_error``  211.6  5       408.5  406.0 to 410.6  408.5  208.6
 ``wsc_false_lock``   193.4  5       393.5  389.8 to 395.6  393.5  198.8
 ``wsc_butterfly``    295.8  2       398.6  394.0 to 403.6  398.6  213.3
@@ -395,7 +408,7 @@ Ten trees are padded to within 14 ps of the target, the step of one
 buffer being 32 to 39 ps. ``wsc_gradient`` lies 20.6 ps above it, because
 the tree that the flow built (352.9 ps) and the one buffer that takes over
 the wire from the port already pass the target. The reference registers of
-the eleven units lie within 34.4 ps of each other at the slow corner and
+the eleven units lie within 33.7 ps of each other at the slow corner and
 within 32.0 ps at the fast corner, inside the skew allowance of 60 ps. The
 deepest tree built without padding is that of ``wsc_gradient``
 (352.9 ps), above the 337 ps on which the target was set. The fast corner
@@ -407,21 +420,25 @@ is not padded to a target of its own.
 ``make pnr-outputs`` on the netlists of the eleven units synthesized alone
 from the RTL of this revision (``build/pnr/unit/U/syn/netlist.v``) finds
 every output bit straight from a register or constant, but for the 32
-bits of ``prdata_o`` of ``wsc_ctrl``, which it names with their driving
-cells, and so fails. Of the 7,332 output bits of the units, 7,288 come
-from a register and 12 are constant (two of ``wsc_pilot``, two of
-``wsc_false_lock`` and eight of ``wsc_gradient``).
+bits of ``prdata_o`` and for ``pslverr_o`` of ``wsc_ctrl``, which it names
+with their driving cells, and so fails. Of the 7,332 output bits of the
+units, 7,287 come from a register and 12 are constant (two of
+``wsc_pilot``, two of ``wsc_false_lock`` and eight of ``wsc_gradient``).
 
 The APB slave decodes its response in the setup phase (section 8.3 of
 the microarchitecture). ``pslverr_o`` and the fields that only a write of
-the slave or a commit changes then leave from registers. The status of
+the slave or a commit changes then come from registers. The status of
 the other units (pilot status, frequency word, AGC gains, loss of signal,
 false-lock busy flag and epoch) must be read as held in the access clock,
 and it reaches the control unit as inputs in that clock, so these fields,
 and the counters and flags that other blocks of the unit change at any
 clock edge, pass through an AND-OR into ``prdata_o`` behind registered
-selects. A read data that comes straight from a register would need the
-read timing or the wait states of the interface to change.
+selects. Both outputs are zero from the fall of ``rst_ni``, and an access
+whose setup phase lies in the last clock of a reset completes in the first
+clock after it. A register cleared by the reset cannot take that response,
+so ``rst_ni`` gates both outputs at the last level. A read data and error
+that come straight from a register would need the read timing, the reset
+response or the wait states of the interface to change.
 
 ``pready_o`` is ``rst_ni`` by the definition of the interface. It is wired
 at the slice top and is an output of no unit. Synthesis puts a port buffer
@@ -440,44 +457,45 @@ black box is compared at its pins. The proofs of ``wsc_carrier`` against
 its RTL start after both designs are held in reset, because from an
 arbitrary power-up the check found no relation between their registers.
 Every proof of ``wsc_carrier`` is held to 12 GB of memory and every proof
-of ``wsc_blind_error`` to 13 GB. On this revision the proofs ran on 2
-threads without the layout lock, after the layouts, beside other work on
-the machine. The results are given in the following table.
+of ``wsc_blind_error`` to 13 GB. The proofs of ``wsc_ctrl`` and
+``wsc_carrier`` ran on the RTL of this revision on 3 threads without the
+layout lock, beside other work on the machine, and those of the other
+units on the RTL of the revision before, which is the same for them, on
+2 threads. The results are given in the following table.
 
-========================================  ==================
-Proof                                     Result
-========================================  ==================
-``wsc_dd_error``                          equivalent
-``wsc_pilot``                             equivalent
-``wsc_demap``                             equivalent
-``wsc_freq_est``                          equivalent
-``wsc_ingress``                           equivalent
-``wsc_ctrl``                              equivalent
-``wsc_false_lock``                        equivalent
-``wsc_butterfly``                         equivalent
-``wsc_gradient``                          equivalent
-``wsc_carrier``, layout                   equivalent
-``wsc_carrier``, top                      equivalent
-``wsc_carrier``, ``wsc_bps_group_sum``    equivalent
-``wsc_carrier``, ``wsc_bps_window``       equivalent
-``wsc_carrier``, ``wsc_bps_argmin``       equivalent
-``wsc_carrier``, ``wsc_bps_unwrap``       equivalent
-``wsc_carrier``, ``wsc_carrier_rotate``   equivalent
-``wsc_carrier``, ``wsc_bps_short``        equivalent
-``wsc_carrier``, ``wsc_bps_distance``     equivalent
-``wsc_carrier``, ``wsc_bps_rotate``       not finished
-``wsc_blind_error``                        not run on this revision
-========================================  ==================
+=========================================  =================================
+Proof                                      Result
+=========================================  =================================
+``wsc_dd_error``                           equivalent
+``wsc_pilot``                              equivalent
+``wsc_demap``                              equivalent
+``wsc_freq_est``                           equivalent
+``wsc_ingress``                            equivalent
+``wsc_ctrl``, layout                       equivalent
+``wsc_ctrl``, top                          equivalent
+``wsc_false_lock``                         equivalent
+``wsc_butterfly``                          equivalent
+``wsc_gradient``                           equivalent
+``wsc_carrier``, layout                    equivalent
+``wsc_carrier``, top                       equivalent
+``wsc_carrier``, ``wsc_bps_group_sum``     equivalent
+``wsc_carrier``, ``wsc_bps_window``        equivalent
+``wsc_carrier``, ``wsc_bps_argmin``        equivalent
+``wsc_carrier``, ``wsc_bps_unwrap``        equivalent
+``wsc_carrier``, ``wsc_carrier_rotate``    equivalent
+``wsc_carrier``, ``wsc_bps_short``         equivalent
+``wsc_carrier``, ``wsc_bps_distance``      equivalent
+``wsc_carrier``, ``wsc_bps_rotate`` alone  equivalent, 8 variants
+``wsc_blind_error``                        not run since its outputs changed
+=========================================  =================================
 
-The routed netlist of ``wsc_carrier`` is proved equal to its synthesized
-netlist register by register, and the synthesized netlist equal to the RTL
-around its modules and with seven of its eight modules in place. The proof
-with ``wsc_bps_rotate`` in place had not finished after 65 minutes on 2
-threads beside other work, so that module is not proved on this revision.
-The proofs of
-``wsc_blind_error`` were not run on the RTL of this revision, whose
-outputs ``dpc_valid_o`` and ``pair_format_o`` leave from registers. On
-the revision before, its proofs below all gave equivalent.
+The ten proofs of ``wsc_carrier`` took 163 s in all, the longest
+``wsc_bps_distance`` (60.9 s, 9.2 GB), and each variant of
+``wsc_bps_rotate`` alone 3.7 to 3.8 s on one thread. The two proofs of
+``wsc_ctrl`` took 28 s. The proofs of ``wsc_blind_error`` were not run
+since its outputs ``dpc_valid_o`` and ``pair_format_o`` began to leave
+from registers. On the revision before that, its proofs below all gave
+equivalent.
 
 The RTL of ``wsc_blind_error`` as a whole elaborates to a design of
 513,758,844 for the check, over its size limit of 268,435,456. Nearly all

@@ -225,12 +225,12 @@ the layout build is not held to them.
 | Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.2 % of lines and 96.4 % of branches, layout build 96.2 % and 96.3 %, from the passing Verilator runs only; 57 of the 58 cover points of the test plan hit in both builds, and `wsc_coef_ops.rotation_held_c` is reached only by the formal cover task `coef_ops_cover` | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass at reduced sizes, and the 8 cover tasks reach all 88 of their covers under the same assumptions | `make formal` |
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows, row 13 on the saturation compare of the arithmetic package, which the blind error unit now uses; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 15, 28 and 30, ABC dprove proves 33 on its miter, and 13 and 21 are shown by exhaustive Verilator benches, not by a tool proof | `make mutants`, `make mutant-proofs` |
-| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -115.2 ps (control unit, APB read data fetched in the setup phase), the CORDIC of the blind error unit -82.4 ps; layout estimate met (13 ps); 3,941,287 cells; with the synthesis settings of Team Tools section 3 | `make synth` |
-| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -91.4 ps (CORDIC of the blind error unit), control unit -81.9 ps, gradient engine -7.7 ps; layout estimate met (48 ps); 1,330,255 cells; settings as above | `make synth-layout` |
-| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | all eleven units laid out on the RTL of this revision, every net routed and no DRC violation; ten units met (worst 10.1 ps, setup of wsc_carrier at WC); wsc_ctrl misses on `prdata_o` alone, by up to 424.8 ps in setup at WC and 41.3 ps in hold at BC, on the status of other units that the APB read passes from an input to the port | `make pnr`, `make pnr-unit-U`, `make pnr-report` |
-| Unit outputs from a register | every output bit of every unit | all but the 32 bits of `prdata_o` of wsc_ctrl (7,288 of 7,332 bits from a register, 12 constant); the slice top holds one cell, the port buffer of `pready_o` (section 4 of Wainscot-PDM Layout) | `make pnr-outputs`, `make pnr-top` |
-| Routed netlists against the RTL | each proved equal | nine units proved on the RTL of this revision, wsc_ctrl although its layout misses timing; wsc_carrier in parts (routed against synthesized register by register, synthesized against RTL around its kept modules and with seven of its eight modules in place, the proof with wsc_bps_rotate unfinished after 65 minutes); wsc_blind_error not run on this revision, proved in parts on the revision before (its test-phase select alone against its RTL, because the unit's RTL as a whole is over the size limit of the equivalence check) | `make pnr-equiv` |
-| Synthesized layout netlist from X | one top-level test, every control output known after reset | `smoke` passed on the RTL of this revision, 700 blocks compared with the model | `make gate-smoke` |
+| Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -115.2 ps (control unit, APB read data fetched in the setup phase), the CORDIC of the blind error unit -82.4 ps; layout estimate met (13 ps); 3,941,287 cells; with the synthesis settings of Team Tools section 3; run on the RTL of the revision before, whose control unit differs only in the reset gate of the APB outputs, not in the fetch path that misses | `make synth` |
+| Clock of the layout build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -91.4 ps (CORDIC of the blind error unit), control unit -81.9 ps, gradient engine -7.7 ps; layout estimate met (48 ps); 1,330,255 cells; settings as above; RTL of the revision before, as above | `make synth-layout` |
+| Layout of the layout build, unit by unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC with 50 ps of setup uncertainty | wsc_ctrl and wsc_carrier laid out on the RTL of this revision, the other nine units on that of the revision before, which is the same for them; every net routed and no DRC violation; ten units met (worst 10.1 ps, setup of wsc_carrier at WC); wsc_ctrl misses on `prdata_o` alone, by up to 427.3 ps in setup at WC and 42.4 ps in hold at BC, on the status of other units that the APB read passes from an input to the port and on the reset gate of the APB response | `make pnr`, `make pnr-unit-U`, `make pnr-report` |
+| Unit outputs from a register | every output bit of every unit | all but the 32 bits of `prdata_o` and `pslverr_o` of wsc_ctrl (7,287 of 7,332 bits from a register, 12 constant); the slice top holds one cell, the port buffer of `pready_o` (section 4 of Wainscot-PDM Layout) | `make pnr-outputs`, `make pnr-top` |
+| Routed netlists against the RTL | each proved equal | wsc_ctrl and wsc_carrier proved on the RTL of this revision, each in parts (routed against synthesized register by register, then synthesized against RTL; wsc_carrier around its kept modules, with seven of them in place and wsc_bps_rotate alone), wsc_ctrl although its layout misses timing; eight units proved whole on the revision before, whose RTL is the same for them; wsc_blind_error not run since its outputs changed, proved in parts before that (its test-phase select alone against its RTL, because the unit's RTL as a whole is over the size limit of the equivalence check) | `make pnr-equiv` |
+| Synthesized layout netlist from X | one top-level test, every control output known after reset | GATE_FIGURES | `make gate-smoke` |
 
 The target runs `make acquire`, `make accuracy` and `make tracking` ran in
 Verilator on the product build of this revision, each once, and
@@ -259,18 +259,28 @@ Every test, cover point and weakness below stands, with its reason, in
   as a whole. The nets between units are not laid out, and a path across a
   unit boundary holds only as far as the wire and skew allowances of the
   port budget hold, which no run checks. All eleven units were laid out
-  on the RTL of this revision with the 50 ps uncertainty and the port
-  budget, and ten of them meet both corners.
+  with the 50 ps uncertainty and the port budget (wsc_ctrl and
+  wsc_carrier on this revision, the others on the revision before, whose
+  RTL is the same for them), and ten of them meet both corners.
 - The routed netlist of the blind error unit was not proved equal to its
-  RTL on this revision, whose two outputs now leave from registers loaded
-  a clock ahead. Its proofs in parts passed on the revision before.
-- The APB read data `prdata_o` of the control unit is not driven straight
-  by a register (`make pnr-outputs` fails), and it misses the output
-  budget of the layout (`make pnr` fails). The interface gives a
-  zero-wait-state read that returns the status of the other units as held
-  in the access clock, and that status reaches the control unit as inputs
-  in that clock, so those fields pass from an input to the port, which the
-  port budget cannot time. `pready_o` is `rst_ni` by definition and is
+  RTL since its two outputs began to leave from registers loaded a clock
+  ahead. Its proofs in parts passed on the revision before that.
+- The proof of the carrier recovery with its test-phase rotation in place
+  no longer finishes, on this RTL or on that of the revision that passed
+  it, so the rotation is proved alone, each synthesized variant against
+  its RTL. The routed control unit is proved in two steps, because its
+  direct proof from an arbitrary power-up no longer finishes.
+- The APB read data `prdata_o` and `pslverr_o` of the control unit are
+  not driven straight by a register (`make pnr-outputs` fails), and
+  `prdata_o` misses the output budget of the layout (`make pnr` fails).
+  The interface gives a zero-wait-state read that returns the status of
+  the other units as held in the access clock, and that status reaches
+  the control unit as inputs in that clock, so those fields pass from an
+  input to the port, which the port budget cannot time. Both outputs are
+  zero from the fall of `rst_ni`, and an access whose setup phase lies in
+  the last clock of a reset completes in the first clock after it, so
+  `rst_ni` gates them. The gate lengthens the layout's miss by 2.5 ps in
+  setup at WC, 4.7 ps at BC and 9.0 ps in hold at WC. `pready_o` is `rst_ni` by definition and is
   wired at the slice top, where synthesis gives it a port buffer
   (`make pnr-top` fails). Every other output bit of every unit comes
   straight from a register.
