@@ -527,8 +527,9 @@ register of the control unit.
 
 The top-level test ``smoke`` passed on the synthesized netlist of the
 whole layout build of this revision, started in the team simulator from
-unknown register values (``make gate-smoke``, run alone). The model
+unknown register values (``make gate-smoke``, beside other work). The model
 compared 700 blocks in 805 clocks, and the assertion that the control
 outputs (``out_valid_o``, the APB outputs and ``irq_o``) are known held
-in every clock from the release of the reset on. The netlist runs with
+in every clock from the release of the reset on, and the APB response was
+zero at every clock edge in reset and just after the fall of ``rst_ni``. The netlist runs with
 zero delays and no timing checks.
