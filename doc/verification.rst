@@ -1508,8 +1508,8 @@ their units, and the exclusion list holds no entry.
 =======  =======================  ======================  ================  ========
 Build    Lines                    Branches                Cover properties  Excluded
 =======  =======================  ======================  ================  ========
-product  4,443 of 4,617 (96.2 %)  1,022 of 1,060 (96.4 %)  57 of 58 hit      none
-layout   4,442 of 4,618 (96.2 %)  1,021 of 1,060 (96.3 %)  57 of 58 hit      none
+product  4,489 of 4,663 (96.3 %)  1,032 of 1,072 (96.3 %)  59 of 60 hit      none
+layout   4,490 of 4,664 (96.3 %)  1,031 of 1,072 (96.2 %)  59 of 60 hit      none
 =======  =======================  ======================  ================  ========
 
 The cover property that no simulation hits is ``rotation_held_c`` of

@@ -222,7 +222,7 @@ the layout build is not held to them.
 | BER after full acquisition at each format's BER 1e-3 SNR, 2 dB PDL | within 1.5 times the double-precision model plus 20 errors | QPSK and 16-QAM in both builds; 64-QAM in both builds in Verilator with the present leakage (layout 3.25e-3 against the bound 3.43e-3, product 3.31e-3 against 3.96e-3) | `make test` (`acquire_qpsk`, `acquire_qam16`, `acquire_qam64`) |
 | Cycle slips at dfT = 1e-3 repaired by pilots | | `acq_slips` passes in both builds | `make test` |
 | Monitors against the emulated channel | section 14.4 of the microarchitecture | every channel point within its bound on both builds in Verilator: the mean of 16 PDL or DGD evaluations in tracking, and four single SNR readings of the reset window per format; `make monitors-long` ran on the RTL before the singularity and pilot amplitude changes, the CI points of `monitors` and `monitors_dgd` on this revision | `make test`, `make monitors-long` |
-| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.2 % of lines and 96.4 % of branches, layout build 96.2 % and 96.3 %, from the passing Verilator runs only; 57 of the 58 cover points of the test plan hit in both builds, and `wsc_coef_ops.rotation_held_c` is reached only by the formal cover task `coef_ops_cover` | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % each, every cover point hit | product build 96.3 % of lines and 96.3 % of branches, layout build 96.3 % and 96.2 %, from the passing Verilator runs only; 59 of the 60 cover points of the test plan hit in both builds, and `wsc_coef_ops.rotation_held_c` is reached only by the formal cover task `coef_ops_cover` | `make coverage` |
 | Formal proofs | every proof decided | 9 of 9 proofs pass at reduced sizes, and the 8 cover tasks reach all 88 of their covers under the same assumptions | `make formal` |
 | Mutants | each killed, proved equivalent or one of two waived | 38 rows, row 13 on the saturation compare of the arithmetic package, which the blind error unit now uses; the 16 tests first pass on the unmutated RTL, 30 rows killed by a failing test or assertion, 6 survive on the equivalence list (13, 15, 21, 28, 30, 33), 2 waived (25, 29); eqy proves 15, 28 and 30, ABC dprove proves 33 on its miter, and 13 and 21 are shown by exhaustive Verilator benches, not by a tool proof | `make mutants`, `make mutant-proofs` |
 | Clock of the product build at the slow corner, 150 ps setup margin | 600 MHz | missed in the timing report: -115.2 ps (control unit, APB read data fetched in the setup phase), the CORDIC of the blind error unit -82.4 ps; layout estimate met (13 ps); 3,941,287 cells; with the synthesis settings of Team Tools section 3; run on the RTL of the revision before, whose control unit differs only in the reset gate of the APB outputs, not in the fetch path that misses | `make synth` |
