@@ -548,8 +548,9 @@ pnr_synthesized = $(PNR_DIR)/unit/$(1)/syn/netlist.v
 # A unit that keeps modules apart, or that PNR_EQUIV_SPLIT_U names, is
 # proved in two steps. Layout, which adds ports to kept modules as it
 # buffers across them, keeps every register, so the routed netlist is
-# proved equal to the synthesized one register by register. The synthesized netlist, whose kept modules have
-# the ports of their text, is proved equal to the RTL with all of them as
+# proved equal to the synthesized one register by register. The
+# synthesized netlist, whose kept modules have the ports of their text, is
+# proved equal to the RTL with all of them as
 # black boxes (top), then once with each of them in place and the others
 # as black boxes. A module of PNR_ALONE_U is proved alone instead, every
 # variant that synthesis wrote of it against its RTL, which with the pins
