@@ -228,20 +228,15 @@ module tb_top
   assert property (p_reset_response)
   else fail("prdata_o or pslverr_o not zero at a rising edge in hard reset");
 
-  initial begin
-    #1;
+  function automatic void check_reset_response(input string when);
     if (!rst_ni && (prdata !== '0 || pslverr !== 1'b0)) begin
-      fail($sformatf("prdata_o 0x%08h pslverr_o %b at power-up in hard reset", prdata, pslverr));
+      fail($sformatf("prdata_o 0x%08h pslverr_o %b %s", prdata, pslverr, when));
     end
-  end
+  endfunction
 
-  always @(negedge rst_ni) begin
-    #1;
-    if (!rst_ni && (prdata !== '0 || pslverr !== 1'b0)) begin
-      fail($sformatf("prdata_o 0x%08h pslverr_o %b just after the fall of rst_ni", prdata,
-                     pslverr));
-    end
-  end
+  initial #1 check_reset_response("at power-up in hard reset");
+
+  always @(negedge rst_ni) #1 check_reset_response("just after the fall of rst_ni");
 
   property p_known;
     @(posedge clk) disable iff (!reset_seen) rst_ni |-> !$isunknown(
